@@ -1,0 +1,60 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests and synthesis of the combiner
+# =============================================================================
+
+export URN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD           ?= $(URN_ROOT)/build
+BUILDS          := urn_tdmr3 urn_tdmr2
+
+include $(URN_ROOT)/tools/tools.mk
+
+.PHONY: all lint elab test
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing \
+                  $(URN_ROOT)/rtl/lint_waivers.vlt -f $(URN_ROOT)/rtl/macros.f
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR_LINT) -f $(URN_ROOT)/rtl/$*.f --top-module $*
+	slang --quiet -Weverything -Wno-unused -f $(URN_ROOT)/rtl/macros.f \
+	  -f $(URN_ROOT)/rtl/$*.f --top $*
+
+# =============================================================================
+# Elaboration with chip rules
+# =============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(call elab_run,$*,$(URN_ROOT)/rtl/$*.f,$(BUILD)/elab/$*.log)
+	@grep -iE 'latch|loop|undriven|multiply' $(BUILD)/elab/$*.log || true
+
+# =============================================================================
+# Unit tests: dv/unit/NAME holds tb_NAME.sv, files.f and any C sources
+# =============================================================================
+
+UNIT_TESTS := $(notdir $(wildcard $(URN_ROOT)/dv/unit/*))
+
+test-unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),urn_$*,$(BUILD)/unit/$*/sim.log)
+	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
+
+test: $(addprefix test-unit-,$(UNIT_TESTS))
+
+# =============================================================================
+# Synthesis of one unit: make syn-unit UNIT=urn_interp
+# =============================================================================
+
+syn-unit:
+	$(SYN_UNIT) $(UNIT) $(BUILD)/syn/$(UNIT) -I$(URN_ROOT)/rtl \
+	  $(URN_ROOT)/rtl/urn_tdmr_pkg.sv $(filter-out %_pkg.sv %urn_tdmr_core.sv %urn_tdmr3.sv %urn_tdmr2.sv,$(wildcard $(URN_ROOT)/rtl/urn_*.sv))
