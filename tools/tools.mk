@@ -1,0 +1,27 @@
+# =============================================================================
+# tools.mk
+# Tool commands behind the project's make targets
+# =============================================================================
+
+# simulator
+SIM          ?= poppy
+SIM_SEED     ?= 1
+SIM_FLAGS    ?= --timescale 1ns/1ps
+
+# sim_run TOP, FILELISTS, C_SOURCES, DUT_MODULE, LOG
+define sim_run
+	$(SIM) sim $(SIM_FLAGS) $(addprefix -f ,$(2)) $(3) --top $(1) --seed $(SIM_SEED) \
+	  --two-state=random:$(SIM_SEED) --two-state-module $(4) $(SIM_PLUSARGS) > $(5) 2>&1 \
+	  || { tail -40 $(5); exit 1; }
+endef
+
+# chip-rule elaboration lint
+ELAB         ?= gatesyn
+define elab_run
+	$(ELAB) lint --top $(1) --rules chip --no-latches \
+	  --blackbox fakeram7_256x32 --blackbox fakeram7_2048x39 --blackbox fakeregfile_128x64 \
+	  -f $(2) > $(3) 2>&1 || { cat $(3); exit 1; }
+endef
+
+# one unit synthesized and timed at the slow corner
+SYN_UNIT     ?= $(URN_ROOT)/tools/syn_unit.sh
