@@ -9,9 +9,17 @@ BUILDS          := urn_tdmr3 urn_tdmr2
 
 include $(URN_ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test
+.PHONY: all ci check-tools lint elab test
 
 all: lint elab test
+
+# the test command of the README
+ci: lint elab test
+
+check-tools:
+	@for t in $(TOOLS_NEEDED); do \
+	  command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	done
 
 # =============================================================================
 # Lint
