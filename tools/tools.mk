@@ -15,11 +15,12 @@ define sim_run
 	  || { tail -40 $(5); exit 1; }
 endef
 
-# chip-rule elaboration lint
+# chip-rule elaboration lint, macro models trusted and kept as black boxes
+MACRO_MODELS ?= $(wildcard $(URN_ROOT)/rtl/macros/*.sv)
 ELAB         ?= gatesyn
 define elab_run
 	$(ELAB) lint --top $(1) --rules chip --no-latches \
-	  --blackbox fakeram7_256x32 --blackbox fakeram7_2048x39 --blackbox fakeregfile_128x64 \
+	  $(foreach m,$(MACRO_MODELS),--ours $(m) --blackbox $(basename $(notdir $(m)))) \
 	  -f $(2) > $(3) 2>&1 || { cat $(3); exit 1; }
 endef
 
