@@ -40,6 +40,32 @@ package urn_tdmr_pkg;
   localparam int unsigned TAP_W       = 10;
   localparam int unsigned TAP_ACC_W   = 22;
 
+  // preliminary detector (pdet)
+  localparam int unsigned PDET_WINDOWS  = 32;  // 5-bit decision windows
+  localparam int unsigned PDET_REF_W    = 11;  // reference level in quarter LSBs
+  localparam int unsigned PDET_BM_W     = 8;
+  localparam int unsigned PDET_PAIR_W   = 9;
+  localparam int unsigned PDET_HALF_W   = 10;
+  localparam int unsigned PDET_BLOCK_W  = 11;
+  localparam int unsigned PDET_METRIC_W = 14;  // modulo path metric
+
+  // preliminary detector: winner of four candidates from later[i][j], set when
+  // candidate j > i is strictly better than i, so ties go to the lowest index
+  function automatic logic [1:0] pdet_winner(input logic [2:0][3:0] later);
+    logic [1:0] best;
+    best = 2'd0;
+    if (later[0][1] && !later[1][2] && !later[1][3]) begin
+      best = 2'd1;
+    end
+    if (later[0][2] && later[1][2] && !later[2][3]) begin
+      best = 2'd2;
+    end
+    if (later[0][3] && later[1][3] && later[2][3]) begin
+      best = 2'd3;
+    end
+    return best;
+  endfunction
+
   // timing: period Q2.22 unsigned, phase Q5.22 signed
   localparam int unsigned NCO_FRAC_W = 22;
   localparam int unsigned PERIOD_W   = 24;
@@ -59,6 +85,13 @@ package urn_tdmr_pkg;
   localparam int          WIN_FIRST = -5;
   localparam int unsigned WIN_LEN   = 18;
 
+  // Farrow sub-filter outputs at base positions -2 to 8 (interp)
+  localparam int          FARROW_BASE_FIRST = -2;
+  localparam int unsigned FARROW_BASES      = 11;
+  localparam int unsigned FARROW_SUBFILTERS = 4;
+  localparam int unsigned FARROW_V_W        = 16;
+  localparam int unsigned FARROW_V_FRAC     = 5;
+
   // ===========================================================================
   // Pipeline latencies in cycles
   // ===========================================================================
@@ -72,6 +105,8 @@ package urn_tdmr_pkg;
   localparam int unsigned LAT_TED       = 1;   // Mueller-Muller products
   localparam int unsigned LAT_NCO       = 2;   // error sum with candidates, phase register
   localparam int unsigned LAT_PDET_DEEP = 7;   // detector to deep decisions
+  localparam int unsigned LAT_SEQ_SEARCH = 3;  // sync search after deep decisions
+  localparam int unsigned LAT_SEQ       = LAT_PDET_DEEP + LAT_SEQ_SEARCH;  // comb_o to out beat
   localparam int unsigned LAT_TIMING_LOOP = LAT_INTERP + LAT_COMB + LAT_PDET_FAST
                                             + LAT_TED + LAT_NCO;
   localparam int unsigned PIPE_CLEAR    = 64;  // beats between sector starts
@@ -83,6 +118,7 @@ package urn_tdmr_pkg;
   typedef logic signed [ADC_W-1:0]    adc_sample_t;
   typedef logic signed [FE_W-1:0]     fe_sample_t;
   typedef logic signed [INTERP_W-1:0] interp_sample_t;
+  typedef logic signed [FARROW_V_W-1:0] farrow_v_t;  // (interp)
   typedef logic signed [COMB_W-1:0]   comb_sample_t;
   typedef logic signed [OUT_W-1:0]    out_sample_t;
   typedef logic signed [ERR_W-1:0]    err_sample_t;
@@ -131,7 +167,7 @@ package urn_tdmr_pkg;
   typedef struct packed {
     logic                          erase;
     frac_t                         comp;   // ceil(d) - d, Q0.12
-    fe_sample_t  [WIN_LEN-1:0]     sample;
+    farrow_v_t   [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v;  // sub-filter outputs (interp)
   } urn_win_t;
 
   // baud instants of one beat from the NCO
@@ -186,6 +222,15 @@ package urn_tdmr_pkg;
     logic        [LANES-1:0]       erase;
     out_sample_t [LANES-1:0]       sample;
   } urn_out_beat_t;
+
+  // packed output beat inside the output buffer
+  typedef struct packed {
+    logic                          valid;
+    logic                          last;
+    logic        [2:0]             user;       // sector start, sync found, erasure
+    logic        [LANES-1:0]       keep;
+    out_sample_t [LANES-1:0]       data;
+  } urn_axis_beat_t;
 
   // ===========================================================================
   // Sector sequence

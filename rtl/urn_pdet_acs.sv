@@ -1,0 +1,238 @@
+// =============================================================================
+// urn_pdet_acs.sv
+// Detector add-compare-select, path memory and decisions
+// =============================================================================
+
+`include "urn_assert.svh"
+
+module urn_pdet_acs
+  import urn_tdmr_pkg::*;
+(
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  logic         [            63:0][PDET_BLOCK_W-1:0] block_i,
+  input  logic         [            63:0][             1:0] older_i,
+  input  logic         [            63:0][       LANES-1:0] bits_i,
+  input  cnt_t                                              acs_n_i,
+  input  logic                                              acs_sos_i,
+  input  cnt_t                                              out_n_i,
+  input  comb_sample_t [PDET_WINDOWS-1:0]                   level_i,
+  output logic         [       LANES-1:0]                   fast_bits_o,
+  output comb_sample_t [       LANES-1:0]                   fast_level_o,
+  output logic         [       LANES-1:0]                   deep_bits_o
+);
+
+  localparam int unsigned States = 4;
+  localparam int unsigned MetricW = PDET_METRIC_W;
+  localparam int unsigned SpreadMax = 2295;
+
+  typedef logic [MetricW-1:0] metric_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic metric_t majority(input metric_t x, input metric_t y, input metric_t z);
+    return (x & y) | (x & z) | (y & z);
+  endfunction
+
+  // Sign of (a - b + c - d) modulo 2^MetricW from two carry-save levels, so the
+  // compare runs beside the candidate adds instead of after them. The two
+  // inverted operands take their +1 as the free carry-in bits.
+  function automatic logic negative(input metric_t a, input metric_t b, input metric_t c,
+                                    input metric_t d);
+    metric_t first_sum;
+    metric_t first_carry;
+    metric_t second_sum;
+    metric_t second_carry;
+    metric_t total;
+    first_sum    = a ^ ~b ^ c;
+    first_carry  = (majority(a, ~b, c) << 1) | metric_t'(1);
+    second_sum   = first_sum ^ first_carry ^ ~d;
+    second_carry = (majority(first_sum, first_carry, ~d) << 1) | metric_t'(1);
+    total        = second_sum + second_carry;
+    return total[MetricW-1];
+  endfunction
+
+  function automatic logic reachable(input cnt_t steps, input logic [1:0] from_state,
+                                     input logic [1:0] to_state);
+    if (steps == '0) begin
+      return to_state == from_state;
+    end
+    if (steps == cnt_t'(1)) begin
+      return to_state[1] == from_state[0];
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  metric_t [States-1:0]            metric_q;
+  logic    [States-1:0][      1:0] older_q;
+  logic    [States-1:0][      3:0] context_q;
+  logic    [States-1:0][LANES-1:0] latest_q;
+  logic    [States-1:0][LANES-1:0] previous_q;
+  logic    [States-1:0][LANES-1:0] oldest_q;
+
+  metric_t [States-1:0]            metric_d;
+  logic    [States-1:0][      1:0] older_d;
+  logic    [States-1:0][      3:0] context_d;
+  logic    [States-1:0][LANES-1:0] latest_d;
+  logic    [States-1:0][LANES-1:0] previous_d;
+  logic    [States-1:0][LANES-1:0] oldest_d;
+
+  // ===========================================================================
+  // Best state of the registered metrics
+  // ===========================================================================
+
+  logic    [       1:0]            best_state;
+
+  always_comb begin
+    logic [2:0][3:0] later;
+    later = '0;
+    for (int unsigned i = 0; i < States - 1; i++) begin
+      for (int unsigned j = i + 1; j < States; j++) begin
+        later[i][j] = negative(metric_q[j], metric_q[i], '0, '0);
+      end
+    end
+    best_state = pdet_winner(later);
+  end
+
+  // ===========================================================================
+  // Add-compare-select, one block per cycle
+  // ===========================================================================
+
+  metric_t [States-1:0]      start_metric;
+  logic    [States-1:0][1:0] start_older;
+
+  // a sector start restarts the trellis from equal metrics
+  always_comb begin
+    for (int unsigned s = 0; s < States; s++) begin
+      start_metric[s] = acs_sos_i ? '0 : metric_q[s];
+      start_older[s]  = acs_sos_i ? '0 : older_q[s];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < States; e++) begin
+      logic    [States-1:0][5:0] entry;
+      metric_t [States-1:0]      branch;
+      metric_t [States-1:0]      candidate;
+      logic    [States-1:0]      valid;
+      logic    [       2:0][3:0] later;
+      logic    [       1:0]      best;
+
+      // survivor-indexed select of each predecessor's block entry
+      for (int unsigned s = 0; s < States; s++) begin
+        entry[s]     = {start_older[s], s[1:0], e[1:0]};
+        branch[s]    = MetricW'(block_i[entry[s]]);
+        candidate[s] = start_metric[s] + branch[s];
+        valid[s]     = reachable(acs_n_i, s[1:0], e[1:0]);
+      end
+
+      // six pairwise signs in parallel with the adds
+      later = '0;
+      for (int unsigned i = 0; i < States - 1; i++) begin
+        for (int unsigned j = i + 1; j < States; j++) begin
+          later[i][j] = valid[j] &&
+            (!valid[i] || negative(start_metric[j], start_metric[i], branch[j], branch[i]));
+        end
+      end
+      best = pdet_winner(later);
+
+      metric_d[e]   = candidate[best];
+      older_d[e]    = older_i[entry[best]];
+      context_d[e]  = {start_older[best], best};
+      latest_d[e]   = bits_i[entry[best]];
+      previous_d[e] = acs_sos_i ? latest_q[best_state] : latest_q[best];
+      oldest_d[e]   = acs_sos_i ? previous_q[best_state] : previous_q[best];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      metric_q   <= '0;
+      older_q    <= '0;
+      context_q  <= '0;
+      latest_q   <= '0;
+      previous_q <= '0;
+      oldest_q   <= '0;
+    end else begin
+      metric_q   <= metric_d;
+      older_q    <= older_d;
+      context_q  <= context_d;
+      latest_q   <= latest_d;
+      previous_q <= previous_d;
+      oldest_q   <= oldest_d;
+    end
+  end
+
+  // ===========================================================================
+  // Decisions of the best state
+  // ===========================================================================
+
+  logic         [LANES-1:0] fast_bits_d;
+  comb_sample_t [LANES-1:0] fast_level_d;
+
+  always_comb begin
+    logic [LANES+3:0] path;
+
+    // context bits first, newest context bit just below lane 0
+    path = {
+      latest_q[best_state],
+      context_q[best_state][0],
+      context_q[best_state][1],
+      context_q[best_state][2],
+      context_q[best_state][3]
+    };
+    fast_bits_d = latest_q[best_state];
+    for (int unsigned k = 0; k < LANES; k++) begin
+      logic [4:0] window;
+      for (int unsigned j = 0; j < 5; j++) begin
+        window[j] = path[k+4-j];
+      end
+      fast_level_d[k] = '0;
+      if (cnt_t'(k) < out_n_i) begin
+        fast_level_d[k] = level_i[window];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fast_bits_o  <= '0;
+      fast_level_o <= '0;
+      deep_bits_o  <= '0;
+    end else begin
+      fast_bits_o  <= fast_bits_d;
+      fast_level_o <= fast_level_d;
+      deep_bits_o  <= oldest_q[best_state];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  function automatic logic spread_ok(input metric_t [States-1:0] metric);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned i = 0; i < States; i++) begin
+      for (int unsigned j = 0; j < States; j++) begin
+        metric_t diff;
+        diff = metric[i] - metric[j];
+        if (!diff[MetricW-1] && (diff > metric_t'(SpreadMax))) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  `URN_ASSERT(pdet_acs_spread, spread_ok(metric_q))
+  `URN_ASSERT(pdet_acs_n_range, (acs_n_i <= cnt_t'(LANES)) && (out_n_i <= cnt_t'(LANES)))
+  `URN_ASSERT_KNOWN(pdet_acs_metric_known, metric_q)
+
+endmodule
