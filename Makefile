@@ -9,7 +9,7 @@ BUILDS          := urn_tdmr3 urn_tdmr2
 
 include $(URN_ROOT)/tools/tools.mk
 
-.PHONY: all ci check-tools lint elab test
+.PHONY: all ci check-tools lint elab test regs-check
 
 all: lint elab test
 
@@ -57,7 +57,11 @@ test-unit-%:
 	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),urn_$*,$(BUILD)/unit/$*/sim.log)
 	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
 
-test: $(addprefix test-unit-,$(UNIT_TESTS))
+test: regs-check $(addprefix test-unit-,$(UNIT_TESTS))
+
+# the committed register header equals a fresh generation
+regs-check:
+	python3 $(URN_ROOT)/scripts/gen_regs.py --check
 
 # =============================================================================
 # Synthesis of one unit: make syn-unit UNIT=urn_interp

@@ -1,7 +1,9 @@
 // =============================================================================
 // urn_mon.sv
-// Port contract only, body pending
+// Error power, signal power and SNR monitor
 // =============================================================================
+
+`include "urn_assert.svh"
 
 module urn_mon
   import urn_tdmr_pkg::*;
@@ -13,6 +15,299 @@ module urn_mon
   output urn_mon_result_t result_o
 );
 
-  assign result_o = '0;
+  localparam int unsigned SqW      = 2 * ERR_W - 1;       // err^2 fits 25 bits
+  localparam int unsigned SumW     = 40;
+  localparam int unsigned WinW     = 4;
+  localparam int unsigned CountW   = 16;
+  localparam int unsigned PosW     = 6;
+  localparam int unsigned LogW     = PosW + 8;
+  localparam int unsigned MinWin   = 3;
+  localparam logic [11:0] DbScale  = 12'd3083;            // 10 log10(2) in Q.10
+  localparam int unsigned RankW    = 4;
+  localparam logic [15:0] CountOne = 16'd1;
+
+  // ===========================================================================
+  // Input stage and window size
+  // ===========================================================================
+
+  logic [LANES-1:0]             take_q;
+  err_sample_t [LANES-1:0]      err_q;
+  comb_sample_t [LANES-1:0]     sample_q;
+  logic                         sos_q;
+  logic [WinW-1:0]              win_q;
+  logic [WinW-1:0]              win_new;
+
+  assign win_new = (cfg_i.glb.mon_window < WinW'(MinWin)) ? WinW'(MinWin) : cfg_i.glb.mon_window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q   <= '0;
+      err_q    <= '0;
+      sample_q <= '0;
+      sos_q    <= 1'b0;
+      win_q    <= WinW'(MinWin);
+    end else begin
+      for (int unsigned k = 0; k < LANES; k++) begin
+        take_q[k] <= (CNT_W'(k) < err_i.ctl.n) && !err_i.erase[k] && err_i.ctl.mark.in_sector;
+      end
+      err_q    <= err_i.err;
+      sample_q <= err_i.sample;
+      sos_q    <= err_i.ctl.mark.sos;
+      if (err_i.ctl.mark.sos) begin
+        win_q <= win_new;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window count and split of the beat
+  // ===========================================================================
+
+  logic [CountW-1:0]        count_q;
+  logic [CountW-1:0]        count_base;
+  logic [CountW-1:0]        count_room;
+  logic [CountW-1:0]        count_sum;
+  logic [RankW-1:0]         rank [LANES];
+  logic [RankW-1:0]         taken;
+  logic                     window_end;
+
+  logic [LANES-1:0]         cur_q;
+  logic [LANES-1:0]         next_q;
+  logic [SqW-1:0]           sq_err_q    [LANES];
+  logic [SqW-1:0]           sq_sample_q [LANES];
+  logic                     end_q [4];
+  logic                     sos_pipe_q [4];
+  logic [WinW-1:0]          win_pipe_q [4];
+
+  always_comb begin
+    rank[0] = '0;
+    for (int unsigned k = 1; k < LANES; k++) begin
+      rank[k] = rank[k-1] + RankW'(take_q[k-1]);
+    end
+    taken = rank[LANES-1] + RankW'(take_q[LANES-1]);
+  end
+
+  assign count_base = sos_q ? '0 : count_q;
+  assign count_room = (CountOne << win_q) - count_base;
+  assign count_sum  = count_base + CountW'(taken);
+  assign window_end = CountW'(taken) >= count_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      cur_q   <= '0;
+      next_q  <= '0;
+    end else begin
+      count_q <= window_end ? count_sum - (CountOne << win_q) : count_sum;
+      for (int unsigned k = 0; k < LANES; k++) begin
+        cur_q[k]  <= take_q[k] && (CountW'(rank[k]) < count_room);
+        next_q[k] <= take_q[k] && (CountW'(rank[k]) >= count_room);
+      end
+    end
+  end
+
+  // squares
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      sq_err_q[k]    <= $unsigned(SqW'(err_q[k]) * SqW'(err_q[k]));
+      sq_sample_q[k] <= $unsigned(SqW'(sample_q[k]) * SqW'(sample_q[k]));
+    end
+  end
+
+  // ===========================================================================
+  // Adder trees for the two parts of the beat
+  // ===========================================================================
+
+  // part 0 closes the current window, part 1 opens the next
+  logic [SqW:0]    level1_q [4][LANES/2];
+  logic [SqW+1:0]  level2_q [4][LANES/4];
+  logic [SqW+2:0]  level3_q [4];
+
+  function automatic logic [SqW:0] pick(input logic sel, input logic [SqW-1:0] value);
+    return sel ? (SqW + 1)'(value) : '0;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < LANES / 2; i++) begin
+      level1_q[0][i] <= pick(cur_q[2*i], sq_err_q[2*i]) + pick(cur_q[2*i+1], sq_err_q[2*i+1]);
+      level1_q[1][i] <= pick(next_q[2*i], sq_err_q[2*i]) + pick(next_q[2*i+1], sq_err_q[2*i+1]);
+      level1_q[2][i] <= pick(cur_q[2*i], sq_sample_q[2*i])
+                        + pick(cur_q[2*i+1], sq_sample_q[2*i+1]);
+      level1_q[3][i] <= pick(next_q[2*i], sq_sample_q[2*i])
+                        + pick(next_q[2*i+1], sq_sample_q[2*i+1]);
+    end
+    for (int unsigned s = 0; s < 4; s++) begin
+      for (int unsigned i = 0; i < LANES / 4; i++) begin
+        level2_q[s][i] <= (SqW + 2)'(level1_q[s][2*i]) + (SqW + 2)'(level1_q[s][2*i+1]);
+      end
+      level3_q[s] <= (SqW + 3)'(level2_q[s][0]) + (SqW + 3)'(level2_q[s][1]);
+    end
+  end
+
+  // window end, start and size follow the tree
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_q      <= '{default: '0};
+      sos_pipe_q <= '{default: '0};
+      win_pipe_q <= '{default: WinW'(MinWin)};
+    end else begin
+      end_q[0]      <= window_end;
+      sos_pipe_q[0] <= sos_q;
+      win_pipe_q[0] <= win_q;
+      for (int unsigned i = 1; i < 4; i++) begin
+        end_q[i]      <= end_q[i-1];
+        sos_pipe_q[i] <= sos_pipe_q[i-1];
+        win_pipe_q[i] <= win_pipe_q[i-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window sums
+  // ===========================================================================
+
+  logic [SumW-1:0] acc_err_q;
+  logic [SumW-1:0] acc_sample_q;
+  logic [SumW-1:0] total_err;
+  logic [SumW-1:0] total_sample;
+  logic [SumW-1:0] sum_err_q;
+  logic [SumW-1:0] sum_sample_q;
+  logic            sum_valid_q;
+  logic [WinW-1:0] sum_win_q;
+
+  assign total_err    = (sos_pipe_q[3] ? '0 : acc_err_q) + SumW'(level3_q[0]);
+  assign total_sample = (sos_pipe_q[3] ? '0 : acc_sample_q) + SumW'(level3_q[2]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_err_q    <= '0;
+      acc_sample_q <= '0;
+      sum_err_q    <= '0;
+      sum_sample_q <= '0;
+      sum_valid_q  <= 1'b0;
+      sum_win_q    <= WinW'(MinWin);
+    end else begin
+      sum_valid_q <= end_q[3];
+      if (end_q[3]) begin
+        acc_err_q    <= SumW'(level3_q[1]);
+        acc_sample_q <= SumW'(level3_q[3]);
+        sum_err_q    <= total_err;
+        sum_sample_q <= total_sample;
+        sum_win_q    <= win_pipe_q[3];
+      end else begin
+        acc_err_q    <= total_err;
+        acc_sample_q <= total_sample;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Means and log2 of the sums
+  // ===========================================================================
+
+  function automatic logic [PosW-1:0] lead_one(input logic [SumW-1:0] value);
+    logic [PosW-1:0] pos;
+    pos = '0;
+    for (int unsigned b = 0; b < SumW; b++) begin
+      if (value[b]) begin
+        pos = PosW'(b);
+      end
+    end
+    return pos;
+  endfunction
+
+  logic [31:0]     mse_q [3];
+  logic [31:0]     power_q [3];
+  logic [SumW-1:0] norm_err_q;
+  logic [SumW-1:0] norm_sample_q;
+  logic [PosW-1:0] pos_err_q;
+  logic [PosW-1:0] pos_sample_q;
+  logic            zero_err_q [3];
+  logic            log_valid_q [3];
+  logic [LogW-1:0] log_err_q;
+  logic [LogW-1:0] log_sample_q;
+  logic signed [LogW:0] log_diff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mse_q         <= '{default: '0};
+      power_q       <= '{default: '0};
+      norm_err_q    <= '0;
+      norm_sample_q <= '0;
+      pos_err_q     <= '0;
+      pos_sample_q  <= '0;
+      zero_err_q    <= '{default: '0};
+      log_valid_q   <= '{default: '0};
+      log_err_q     <= '0;
+      log_sample_q  <= '0;
+      log_diff_q    <= '0;
+    end else begin
+      // leading ones and means
+      log_valid_q[0] <= sum_valid_q;
+      zero_err_q[0]  <= (sum_err_q == '0);
+      mse_q[0]       <= 32'(sum_err_q >> sum_win_q);
+      power_q[0]     <= 32'(sum_sample_q >> sum_win_q);
+      pos_err_q      <= lead_one(sum_err_q);
+      pos_sample_q   <= lead_one(sum_sample_q);
+      norm_err_q     <= sum_err_q;
+      norm_sample_q  <= sum_sample_q;
+
+      // eight bits after the leading one
+      log_valid_q[1] <= log_valid_q[0];
+      zero_err_q[1]  <= zero_err_q[0];
+      mse_q[1]       <= mse_q[0];
+      power_q[1]     <= power_q[0];
+      log_err_q      <= {pos_err_q,
+                         8'((norm_err_q << (PosW'(SumW - 1) - pos_err_q)) >> (SumW - 9))};
+      log_sample_q   <= {pos_sample_q,
+                         8'((norm_sample_q << (PosW'(SumW - 1) - pos_sample_q)) >> (SumW - 9))};
+
+      // difference
+      log_valid_q[2] <= log_valid_q[1];
+      zero_err_q[2]  <= zero_err_q[1];
+      mse_q[2]       <= mse_q[1];
+      power_q[2]     <= power_q[1];
+      log_diff_q     <= $signed({1'b0, log_sample_q}) - $signed({1'b0, log_err_q});
+    end
+  end
+
+  // ===========================================================================
+  // SNR in dB and results
+  // ===========================================================================
+
+  logic signed [LogW+13:0] db_product;
+
+  assign db_product = log_diff_q * $signed({1'b0, DbScale});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_o <= '0;
+    end else begin
+      result_o.valid <= log_valid_q[2];
+      if (log_valid_q[2]) begin
+        result_o.mse    <= mse_q[2];
+        result_o.power  <= power_q[2];
+        result_o.snr_db <= zero_err_q[2] ? 16'sh7FFF : 16'(db_product >>> 10);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `URN_ASSERT(count_in_window, !sos_q |-> count_q < (CountOne << win_q))
+  `URN_ASSERT(split_disjoint, (cur_q & next_q) == '0)
+  `URN_ASSERT(next_only_at_end, (next_q != '0) |-> end_q[0])
+  `URN_ASSERT(window_min, win_q >= WinW'(MinWin))
+  `URN_ASSERT_KNOWN(valid_known, result_o.valid)
+
+  // unused configuration
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.zone, cfg_i.zone_idx, cfg_i.load_preset, cfg_i.glb.enable,
+                        cfg_i.glb.preamble_len, cfg_i.glb.sync_pattern, cfg_i.glb.sync_len,
+                        cfg_i.glb.sync_tol, cfg_i.glb.sync_window, cfg_i.glb.data_len,
+                        cfg_i.glb.freeze, err_i.ctl.mark.eos,
+                        err_i.ctl.mark.eos_servo, err_i.ctl.mark.servo};
 
 endmodule

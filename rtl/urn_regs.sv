@@ -1,7 +1,9 @@
 // =============================================================================
 // urn_regs.sv
-// Port contract only, body pending
+// APB4 register block, commit and status
 // =============================================================================
+
+`include "urn_assert.svh"
 
 module urn_regs
   import urn_tdmr_pkg::*;
@@ -36,14 +38,625 @@ module urn_regs
   output logic                                          irq_o
 );
 
-  assign prdata_o = '0;
-  assign pready_o = '0;
-  assign pslverr_o = '0;
-  assign sector_cfg_o = '0;
-  assign enable_o = '0;
-  assign zone_ready_o = '0;
-  assign reader_mask_o = '0;
-  assign preset_coef_o = '0;
-  assign irq_o = '0;
+  // ===========================================================================
+  // Register map, word addresses
+  // ===========================================================================
+
+  localparam int unsigned AW       = 10;
+  localparam int unsigned WordW    = $clog2(ZONE_WORDS);
+  localparam int unsigned PairW    = $clog2(FIR_TAPS / 2);
+  localparam int unsigned ReaderW  = 2;
+  localparam int unsigned RdrW     = $clog2(NUM_READERS);
+
+  localparam logic [AW-1:0] AddrInfo       = 10'h000;
+  localparam logic [AW-1:0] AddrCtrl       = 10'h001;
+  localparam logic [AW-1:0] AddrCmd        = 10'h002;
+  localparam logic [AW-1:0] AddrStatus     = 10'h003;
+  localparam logic [AW-1:0] AddrSticky     = 10'h004;
+  localparam logic [AW-1:0] AddrIntStatus  = 10'h005;
+  localparam logic [AW-1:0] AddrIntEnable  = 10'h006;
+  localparam logic [AW-1:0] AddrStage      = 10'h007;
+  localparam logic [AW-1:0] AddrSectorFmt  = 10'h008;
+  localparam logic [AW-1:0] AddrSyncPat    = 10'h009;
+  localparam logic [AW-1:0] AddrSyncWindow = 10'h00A;
+  localparam logic [AW-1:0] AddrDataLen    = 10'h00B;
+  localparam logic [AW-1:0] AddrTaCount0   = 10'h010;
+  localparam logic [AW-1:0] AddrDropCount  = 10'h013;
+  localparam logic [AW-1:0] AddrSatCount   = 10'h014;
+  localparam logic [AW-1:0] AddrMonMse     = 10'h018;
+  localparam logic [AW-1:0] AddrMonPower   = 10'h019;
+  localparam logic [AW-1:0] AddrMonSnr     = 10'h01A;
+  localparam logic [AW-1:0] AddrTargetSnap = 10'h1A0;
+
+  // range bases on the upper address bits
+  localparam logic [2:0]    PresetBase     = 3'b010;     // 0x400 to 0x5FF
+  localparam logic [4:0]    SnapBase       = 5'b01100;   // 0x600 to 0x67F
+
+  localparam logic [15:0]   MapVersion     = 16'd1;
+
+  // command bits
+  localparam int unsigned   CmdCommit      = 0;
+  localparam int unsigned   CmdSnapshot    = 1;
+  localparam int unsigned   CmdPresetReq   = 2;
+  localparam int unsigned   CmdClear       = 3;
+  localparam int unsigned   CmdDiscard     = 4;
+
+  // status bit positions shared by STICKY and INT_STATUS
+  localparam int unsigned   EvStart        = 0;
+  localparam int unsigned   EvSync         = 1;
+  localparam int unsigned   EvDone         = 2;
+  localparam int unsigned   EvMon          = 3;
+  localparam int unsigned   EvAbort        = 4;
+  localparam int unsigned   EvServo        = 5;
+  localparam int unsigned   EvNoSync       = 6;
+  localparam int unsigned   EvOverflow     = 7;
+  localparam int unsigned   EvZoneLate     = 8;
+  localparam int unsigned   EvTargetSat    = 9;
+  localparam int unsigned   EvCombSat      = 10;
+  localparam int unsigned   EvCoefSat      = 12;
+  localparam int unsigned   EvDead         = 16;
+  localparam int unsigned   EvTa           = 20;
+  localparam int unsigned   EvW            = 23;
+
+  localparam logic [NUM_READERS-1:0] AllReaders = '1;
+  localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
+  localparam logic [EvW-1:0] IntMask    = (ReaderBits << EvTa) | (ReaderBits << EvDead)
+                                          | (ReaderBits << EvCoefSat) | EvW'(12'h7FF);
+  localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
+
+  localparam int unsigned   TaCountW       = 16;
+  localparam int unsigned   CountW         = 32;
+
+  // ===========================================================================
+  // APB state
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    APB_IDLE  = 2'd0,
+    APB_RESP  = 2'd1,
+    APB_ZREAD = 2'd2,
+    APB_BURST = 2'd3
+  } apb_state_e;
+
+  apb_state_e      apb_state_q;
+  logic [AW-1:0]   addr_q;
+  logic            pready_q;
+  logic            pslverr_q;
+  logic [31:0]     prdata_q;
+
+  logic [AW-1:0]   addr;
+  logic [31:0]     byte_mask;
+  logic            start;
+  logic            done;
+  logic            wr_fire;
+
+  // ===========================================================================
+  // Register state
+  // ===========================================================================
+
+  urn_glb_cfg_t    shadow_q;
+  urn_glb_cfg_t    glb_q;
+  coef_t           preset_shadow_q [PRESETS][NUM_READERS][FIR_TAPS];
+  coef_t           preset_q        [PRESETS][NUM_READERS][FIR_TAPS];
+  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] active_preset_q;
+  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] snap_coef_q;
+  tap_t            [TARGET_TAPS-1:0]               snap_target_q;
+  logic            [EvW-1:0]        sticky_q;
+  logic            [EvW-1:0]        int_status_q;
+  logic            [EvW-1:0]        int_enable_q;
+  logic                             irq_q;
+  logic            [TaCountW-1:0]   ta_count_q [NUM_READERS];
+  logic            [CountW-1:0]     drop_count_q;
+  logic            [CountW-1:0]     sat_count_q;
+  logic                             commit_copy_q;
+  logic                             preset_pending_q;
+  logic                             first_q;
+  urn_sector_cfg_t                  active_q;
+  urn_sector_cfg_t                  next_cfg;
+
+  // zone table
+  logic                  stage_we;
+  logic                  discard;
+  logic                  burst_start;
+  logic                  commit;
+  logic                  zone_rd;
+  logic [31:0]           zone_rd_data;
+  logic                  burst_busy;
+  logic                  burst_last;
+  logic [ZONE_W-1:0]     stage_zone;
+  logic [ZONE_WORDS-1:0] stage_mask;
+  urn_zone_cfg_t         copy;
+  logic [ZONE_W-1:0]     copy_zone;
+  logic                  copy_valid;
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  logic addr_zone;
+  logic addr_preset;
+  logic addr_snap;
+  logic addr_target_snap;
+  logic addr_writable;
+  logic addr_mapped;
+  logic addr_q_preset;
+
+  assign addr_zone        = addr[AW-1];
+  assign addr_preset      = (addr[AW-1:7] == PresetBase) && (addr[4:3] != 2'd3);
+  assign addr_snap        = (addr[AW-1:5] == SnapBase) && (addr[4:3] != 2'd3);
+  assign addr_target_snap = (addr >= AddrTargetSnap) && (addr <= AddrTargetSnap + 10'd2);
+  assign addr_q_preset    = (addr_q[AW-1:7] == PresetBase) && (addr_q[4:3] != 2'd3);
+
+  // read-write and write-only registers, then read-only ones
+  always_comb begin
+    case (addr)
+      AddrCtrl, AddrCmd, AddrSticky, AddrIntStatus, AddrIntEnable, AddrSectorFmt,
+      AddrSyncPat, AddrSyncWindow, AddrDataLen: addr_writable = 1'b1;
+      default: addr_writable = addr_preset || addr_zone;
+    endcase
+    case (addr)
+      AddrInfo, AddrStatus, AddrStage, AddrTaCount0, AddrTaCount0 + 10'd1,
+      AddrTaCount0 + 10'd2, AddrDropCount, AddrSatCount, AddrMonMse, AddrMonPower,
+      AddrMonSnr: addr_mapped = 1'b1;
+      default: addr_mapped = addr_writable || addr_snap || addr_target_snap;
+    endcase
+  end
+
+  // ===========================================================================
+  // Register images as read
+  // ===========================================================================
+
+  logic [31:0] ctrl_image;
+  logic [31:0] fmt_image;
+  logic [31:0] status_image;
+  logic [31:0] read_data;
+
+  assign ctrl_image = {12'd0, shadow_q.mon_window, 2'd0, shadow_q.freeze, 7'd0, shadow_q.enable};
+  assign fmt_image  = {3'd0, shadow_q.sync_tol, 2'd0, shadow_q.sync_len, 4'd0,
+                       shadow_q.preamble_len};
+
+  assign status_image = {7'd0, preset_pending_q, 3'd0, active_q.zone_idx, 3'd0, copy_zone,
+                         glb_q.enable, rd_gate_i, copy_valid, zone_ready_o, 1'b0, seq_state_i};
+
+  // preset and snapshot words hold an even tap in the low half
+  function automatic logic [31:0] coef_pair(input coef_t even, input coef_t odd);
+    return {4'd0, odd, 4'd0, even};
+  endfunction
+
+  always_comb begin
+    logic [ReaderW-1:0] reader;
+    logic [PairW-1:0]   pair;
+    logic [1:0]         set;
+
+    reader    = addr[4:3];
+    pair      = addr[PairW-1:0];
+    set       = addr[6:5];
+    read_data = '0;
+
+    if (addr_preset) begin
+      if (32'(reader) < NUM_READERS) begin
+        read_data = coef_pair(preset_shadow_q[set][reader[RdrW-1:0]][{pair, 1'b0}],
+                              preset_shadow_q[set][reader[RdrW-1:0]][{pair, 1'b1}]);
+      end
+    end else if (addr_snap) begin
+      if (32'(reader) < NUM_READERS) begin
+        read_data = coef_pair(snap_coef_q[reader[RdrW-1:0]][{pair, 1'b0}],
+                              snap_coef_q[reader[RdrW-1:0]][{pair, 1'b1}]);
+      end
+    end else begin
+      case (addr)
+        AddrInfo:       read_data = {MapVersion, 8'(ZONES), 4'(PRESETS), 4'(NUM_READERS)};
+        AddrCtrl:       read_data = ctrl_image;
+        AddrStatus:     read_data = status_image;
+        AddrSticky:     read_data = 32'(sticky_q);
+        AddrIntStatus:  read_data = 32'(int_status_q);
+        AddrIntEnable:  read_data = 32'(int_enable_q);
+        AddrStage:      read_data = {stage_mask, 11'd0, stage_zone};
+        AddrSectorFmt:  read_data = fmt_image;
+        AddrSyncPat:    read_data = shadow_q.sync_pattern;
+        AddrSyncWindow: read_data = 32'(shadow_q.sync_window);
+        AddrDataLen:    read_data = 32'(shadow_q.data_len);
+        AddrDropCount:  read_data = drop_count_q;
+        AddrSatCount:   read_data = sat_count_q;
+        AddrMonMse:     read_data = mon_i.mse;
+        AddrMonPower:   read_data = mon_i.power;
+        AddrMonSnr:     read_data = {16'd0, mon_i.snr_db};
+        AddrTargetSnap: read_data = {6'd0, snap_target_q[1], 6'd0, snap_target_q[0]};
+        AddrTargetSnap + 10'd1: read_data = {6'd0, snap_target_q[3], 6'd0, snap_target_q[2]};
+        AddrTargetSnap + 10'd2: read_data = {22'd0, snap_target_q[4]};
+        default: begin
+          for (int unsigned r = 0; r < NUM_READERS; r++) begin
+            if (addr == AddrTaCount0 + AW'(r)) begin
+              read_data = 32'(ta_count_q[r]);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // APB4 slave
+  // ===========================================================================
+
+  // Read data, ready and error are registered. The transfer is decoded in its
+  // setup cycle, so a register access still completes without wait states.
+  assign addr      = (apb_state_q == APB_IDLE) ? paddr_i[11:2] : addr_q;
+  assign byte_mask = strobe_mask(pstrb_i);
+  assign start     = (apb_state_q == APB_IDLE) && psel_i;
+  assign done      = (apb_state_q == APB_RESP) && psel_i && penable_i;
+  assign wr_fire   = done && pwrite_i && !pslverr_q;
+
+  logic start_err;
+  logic start_zone_rd;
+  logic start_burst;
+
+  always_comb begin
+    start_err = !addr_mapped;
+    if (pwrite_i) begin
+      start_err = !addr_writable
+                  || (addr_zone && (pstrb_i != 4'hF))
+                  || (addr_zone && (stage_mask != '0) && (addr[AW-2:WordW] != stage_zone));
+    end
+  end
+
+  assign start_zone_rd = start && !pwrite_i && addr_zone;
+  assign start_burst   = start && pwrite_i && (addr == AddrCmd) && pstrb_i[0]
+                         && pwdata_i[CmdCommit] && !pwdata_i[CmdDiscard] && (stage_mask != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_state_q <= APB_IDLE;
+      addr_q      <= '0;
+      pready_q    <= 1'b0;
+      pslverr_q   <= 1'b0;
+      prdata_q    <= '0;
+    end else begin
+      case (apb_state_q)
+        APB_IDLE: begin
+          if (start) begin
+            addr_q <= addr;
+            if (start_zone_rd) begin
+              apb_state_q <= APB_ZREAD;
+            end else if (start_burst) begin
+              apb_state_q <= APB_BURST;
+            end else begin
+              apb_state_q <= APB_RESP;
+              pready_q    <= 1'b1;
+              pslverr_q   <= start_err;
+              prdata_q    <= (pwrite_i || start_err) ? '0 : read_data;
+            end
+          end
+        end
+        APB_ZREAD: begin
+          apb_state_q <= APB_RESP;
+          pready_q    <= 1'b1;
+          prdata_q    <= zone_rd_data;
+        end
+        APB_BURST: begin
+          if (burst_last) begin
+            apb_state_q <= APB_RESP;
+            pready_q    <= 1'b1;
+          end
+        end
+        APB_RESP: begin
+          if (done || !psel_i) begin
+            apb_state_q <= APB_IDLE;
+            pready_q    <= 1'b0;
+            pslverr_q   <= 1'b0;
+            prdata_q    <= '0;
+          end
+        end
+        default: apb_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  assign prdata_o  = prdata_q;
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+
+  // ===========================================================================
+  // Write strobes
+  // ===========================================================================
+
+  logic [31:0] write_image;
+  logic [31:0] cmd_bits;
+  logic        commit_fire;
+  logic        snap_fire;
+  logic        preset_req_fire;
+  logic        clear_fire;
+  logic [EvW-1:0] sticky_clear;
+  logic [EvW-1:0] int_clear;
+
+  assign write_image     = pwdata_i & byte_mask;
+  assign cmd_bits        = (wr_fire && (addr_q == AddrCmd)) ? write_image : '0;
+  assign commit_fire     = cmd_bits[CmdCommit];
+  assign snap_fire       = cmd_bits[CmdSnapshot];
+  assign preset_req_fire = cmd_bits[CmdPresetReq];
+  assign clear_fire      = cmd_bits[CmdClear];
+  assign discard         = cmd_bits[CmdDiscard];
+  assign sticky_clear    = (wr_fire && (addr_q == AddrSticky)) ? write_image[EvW-1:0] : '0;
+  assign int_clear       = (wr_fire && (addr_q == AddrIntStatus)) ? write_image[EvW-1:0] : '0;
+
+  // merged image of a read-write register
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [31:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // ===========================================================================
+  // Shadow and committed copies
+  // ===========================================================================
+
+  logic [31:0] ctrl_write;
+  logic [31:0] fmt_write;
+  logic [31:0] pattern_write;
+  logic [31:0] window_write;
+  logic [31:0] length_write;
+  logic [31:0] enable_write;
+  logic [31:0] preset_write;
+
+  assign ctrl_write    = merge(ctrl_image, pwdata_i, byte_mask);
+  assign fmt_write     = merge(fmt_image, pwdata_i, byte_mask);
+  assign pattern_write = merge(shadow_q.sync_pattern, pwdata_i, byte_mask);
+  assign window_write  = merge(32'(shadow_q.sync_window), pwdata_i, byte_mask);
+  assign length_write  = merge(32'(shadow_q.data_len), pwdata_i, byte_mask);
+  assign enable_write  = merge(32'(int_enable_q), pwdata_i, byte_mask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q     <= '0;
+      int_enable_q <= '0;
+    end else if (wr_fire) begin
+      case (addr_q)
+        AddrCtrl: begin
+          shadow_q.enable     <= ctrl_write[0];
+          shadow_q.freeze     <= ctrl_write[13:8];
+          shadow_q.mon_window <= ctrl_write[19:16];
+        end
+        AddrSectorFmt: begin
+          shadow_q.preamble_len <= fmt_write[11:0];
+          shadow_q.sync_len     <= fmt_write[21:16];
+          shadow_q.sync_tol     <= fmt_write[28:24];
+        end
+        AddrSyncPat:    shadow_q.sync_pattern <= pattern_write;
+        AddrSyncWindow: shadow_q.sync_window <= window_write[11:0];
+        AddrDataLen:    shadow_q.data_len <= length_write[19:0];
+        AddrIntEnable:  int_enable_q <= enable_write[EvW-1:0] & IntMask;
+        default: ;
+      endcase
+    end
+  end
+
+  // preset bank, shadow then committed
+  logic [1:0]       preset_set;
+  logic [RdrW-1:0]  preset_reader;
+  logic [PairW-1:0] preset_pair;
+
+  coef_t            preset_even;
+  coef_t            preset_odd;
+
+  assign preset_even   = coef_t'(preset_write[11:0]);
+  assign preset_odd    = coef_t'(preset_write[27:16]);
+  assign preset_set    = addr_q[6:5];
+  assign preset_reader = addr_q[RdrW+2:3];
+  assign preset_pair   = addr_q[PairW-1:0];
+  assign preset_write = merge(read_data, pwdata_i, byte_mask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preset_shadow_q <= '{default: '0};
+      preset_q        <= '{default: '0};
+    end else begin
+      if (wr_fire && addr_q_preset && (32'(addr_q[4:3]) < NUM_READERS)) begin
+        preset_shadow_q[preset_set][preset_reader][{preset_pair, 1'b0}] <= preset_even;
+        preset_shadow_q[preset_set][preset_reader][{preset_pair, 1'b1}] <= preset_odd;
+      end
+      if (commit_copy_q) begin
+        preset_q <= preset_shadow_q;
+      end
+    end
+  end
+
+  // The committed copy follows the commit by one cycle, so a sector start
+  // decided with the old zone copy ready still takes the old registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_copy_q <= 1'b0;
+      glb_q         <= '0;
+    end else begin
+      commit_copy_q <= commit_fire;
+      if (commit_copy_q) begin
+        glb_q <= shadow_q;
+      end
+    end
+  end
+
+  assign enable_o = glb_q.enable;
+
+  // ===========================================================================
+  // Zone table
+  // ===========================================================================
+
+  assign stage_we    = wr_fire && addr_q[AW-1];
+  assign burst_start = start_burst;
+  assign commit      = commit_fire;
+  assign zone_rd     = start_zone_rd;
+
+  urn_zone #(
+    .NUM_READERS (NUM_READERS)
+  ) u_zone (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .zone_i        (zone_i),
+    .stage_we_i    (stage_we),
+    .stage_zone_i  (addr_q[AW-2:WordW]),
+    .stage_word_i  (addr_q[WordW-1:0]),
+    .stage_data_i  (pwdata_i),
+    .discard_i     (discard),
+    .burst_start_i (burst_start),
+    .commit_i      (commit),
+    .apb_rd_i      (zone_rd),
+    .apb_rd_zone_i (addr[AW-2:WordW]),
+    .apb_rd_word_i (addr[WordW-1:0]),
+    .apb_rd_data_o (zone_rd_data),
+    .burst_busy_o  (burst_busy),
+    .burst_last_o  (burst_last),
+    .stage_zone_o  (stage_zone),
+    .stage_mask_o  (stage_mask),
+    .copy_o        (copy),
+    .copy_zone_o   (copy_zone),
+    .copy_valid_o  (copy_valid),
+    .zone_ready_o  (zone_ready_o)
+  );
+
+  // ===========================================================================
+  // Active configuration
+  // ===========================================================================
+
+  always_comb begin
+    next_cfg             = '0;
+    next_cfg.zone        = copy;
+    next_cfg.glb         = glb_q;
+    next_cfg.zone_idx    = copy_zone;
+    next_cfg.load_preset = first_q || preset_pending_q || (copy_zone != active_q.zone_idx);
+  end
+
+  // the sector start takes the next copy on its own cycle
+  assign sector_cfg_o = sos_i ? next_cfg : active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q         <= '0;
+      active_preset_q  <= '0;
+      first_q          <= 1'b1;
+      preset_pending_q <= 1'b0;
+    end else begin
+      if (sos_i) begin
+        active_q <= next_cfg;
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+            active_preset_q[r][t] <= preset_q[copy.preset_sel][r][t];
+          end
+        end
+      end
+      first_q          <= !glb_q.enable || (first_q && !sos_i);
+      preset_pending_q <= preset_req_fire || (preset_pending_q && !sos_i);
+    end
+  end
+
+  assign preset_coef_o = active_preset_q;
+  assign reader_mask_o = sector_cfg_o.zone.reader_en[NUM_READERS-1:0]
+                         & ~sticky_q[EvDead+:NUM_READERS];
+
+  // ===========================================================================
+  // Coefficient snapshot
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_coef_q   <= '0;
+      snap_target_q <= '0;
+    end else if (snap_fire) begin
+      snap_coef_q   <= coef_i;
+      snap_target_q <= target_i;
+    end
+  end
+
+  // ===========================================================================
+  // Status, interrupts and counters
+  // ===========================================================================
+
+  logic [EvW-1:0] event_bits;
+
+  always_comb begin
+    event_bits                            = '0;
+    event_bits[EvStart]                   = events_i.sector_start;
+    event_bits[EvSync]                    = events_i.sync_found;
+    event_bits[EvDone]                    = events_i.sector_done;
+    event_bits[EvMon]                     = mon_i.valid;
+    event_bits[EvAbort]                   = events_i.aborted;
+    event_bits[EvServo]                   = events_i.servo;
+    event_bits[EvNoSync]                  = events_i.no_sync;
+    event_bits[EvOverflow]                = events_i.overflow;
+    event_bits[EvZoneLate]                = events_i.zone_late;
+    event_bits[EvTargetSat]               = events_i.target_sat;
+    event_bits[EvCombSat]                 = events_i.comb_sat;
+    event_bits[EvCoefSat+:NUM_READERS]    = events_i.coef_sat[NUM_READERS-1:0];
+    event_bits[EvDead+:NUM_READERS]       = events_i.dead[NUM_READERS-1:0];
+    event_bits[EvTa+:NUM_READERS]         = events_i.ta_start[NUM_READERS-1:0];
+  end
+
+  // an event wins over a clear in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_q     <= '0;
+      int_status_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      sticky_q     <= ((sticky_q & ~sticky_clear) | event_bits) & StickyMask;
+      int_status_q <= ((int_status_q & ~int_clear) | event_bits) & IntMask;
+      irq_q        <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // saturating counters, an event in the cycle of a clear counts one
+  function automatic logic [CountW-1:0] count_up(input logic [CountW-1:0] count,
+                                                 input logic              clear,
+                                                 input logic              inc,
+                                                 input logic [CountW-1:0] limit);
+    logic [CountW-1:0] base;
+    base = clear ? '0 : count;
+    return (inc && (base != limit)) ? base + 1'b1 : base;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ta_count_q   <= '{default: '0};
+      drop_count_q <= '0;
+      sat_count_q  <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        ta_count_q[r] <= TaCountW'(count_up(CountW'(ta_count_q[r]), clear_fire,
+                                            events_i.ta_start[r], CountW'({TaCountW{1'b1}})));
+      end
+      drop_count_q <= count_up(drop_count_q, clear_fire, events_i.drop, '1);
+      sat_count_q  <= count_up(sat_count_q, clear_fire, events_i.comb_sat, '1);
+    end
+  end
+
+  // ===========================================================================
+  // Unused inputs
+  // ===========================================================================
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, burst_busy, ctrl_write[31:20], ctrl_write[15:14],
+                          ctrl_write[7:1], fmt_write[31:29], fmt_write[23:22], fmt_write[15:12],
+                          window_write[31:12], length_write[31:20], enable_write[31:EvW],
+                          preset_write[31:28], preset_write[15:12], write_image[31:5]};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `URN_ASSERT(ready_in_access, pready_o |-> psel_i && penable_i)
+  `URN_ASSERT(error_with_ready, pslverr_o |-> pready_o)
+  `URN_ASSERT_STABLE(addr_held, psel_i && penable_i, pready_o, paddr_i)
+  `URN_ASSERT_STABLE(write_held, psel_i && penable_i, pready_o, pwrite_i)
+  `URN_ASSERT_IMPLY(burst_in_burst_state, burst_busy, apb_state_q == APB_BURST)
+  `URN_ASSERT(commit_after_burst, commit_fire |-> !burst_busy)
+  `URN_ASSERT(sos_with_copy, sos_i |-> $past(zone_ready_o))
+  `URN_ASSERT(cfg_holds, !sos_i |-> sector_cfg_o == $past(sector_cfg_o))
+  `URN_ASSERT_KNOWN(pready_known, pready_o)
+  `URN_ASSERT_KNOWN(irq_known, irq_o)
+  `URN_COVER(commit_in_start, commit_fire && sos_i)
+  `URN_COVER(clear_meets_event, |(sticky_clear & event_bits))
 
 endmodule
