@@ -69,4 +69,4 @@ regs-check:
 
 syn-unit:
 	$(SYN_UNIT) $(UNIT) $(BUILD)/syn/$(UNIT) -I$(URN_ROOT)/rtl \
-	  $(URN_ROOT)/rtl/urn_tdmr_pkg.sv $(filter-out %_pkg.sv %urn_tdmr_core.sv %urn_tdmr3.sv %urn_tdmr2.sv,$(wildcard $(URN_ROOT)/rtl/urn_*.sv))
+	  $(URN_ROOT)/rtl/urn_tdmr_pkg.sv $(URN_ROOT)/rtl/urn_farrow_coef_pkg.sv $(filter-out %_pkg.sv %urn_tdmr_core.sv %urn_tdmr3.sv %urn_tdmr2.sv,$(wildcard $(URN_ROOT)/rtl/urn_*.sv))

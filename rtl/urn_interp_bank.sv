@@ -1,0 +1,121 @@
+// =============================================================================
+// urn_interp_bank.sv
+// Farrow sub-filters at every base position of a window
+// =============================================================================
+
+module urn_interp_bank
+  import urn_tdmr_pkg::*;
+  import urn_farrow_coef_pkg::*;
+(
+  input  fe_sample_t [     WIN_LEN-1:0]                        win_i,
+  output farrow_v_t  [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v_o
+);
+
+  `include "urn_assert.svh"
+
+  // ===========================================================================
+  // Word lengths
+  // ===========================================================================
+
+  localparam int unsigned PAIR_W = FE_W + 1;
+  localparam int unsigned ACC_W = PAIR_W + FARROW_COEF_W + 1;
+  localparam int unsigned V_SHIFT = FARROW_COEF_FRAC - FARROW_V_FRAC;
+  localparam int unsigned V_ROUND = 1 << (V_SHIFT - 1);
+  localparam int NBASES = int'(FARROW_BASES);
+  localparam int NPAIRS = int'(FARROW_PAIRS);
+  localparam int NORDER = int'(FARROW_ORDER);
+  localparam int NDIGITS = int'(FARROW_DIGITS);
+
+  // window sample of base position 0
+  localparam int BASE_SAMPLE = FARROW_BASE_FIRST - WIN_FIRST;
+
+  // ===========================================================================
+  // Pair sums and differences
+  // ===========================================================================
+
+  typedef logic signed [PAIR_W-1:0] pair_t;
+
+  pair_t [FARROW_BASES-1:0][FARROW_PAIRS-1:0] pair_sum;
+  pair_t [FARROW_BASES-1:0][FARROW_PAIRS-1:0] pair_diff;
+
+  always_comb begin
+    for (int base = 0; base < NBASES; base++) begin
+      for (int q = 0; q < NPAIRS; q++) begin
+        pair_sum[base][q]  = pair_t'(win_i[BASE_SAMPLE+base+1+q])
+                           + pair_t'(win_i[BASE_SAMPLE+base-q]);
+        pair_diff[base][q] = pair_t'(win_i[BASE_SAMPLE+base+1+q])
+                           - pair_t'(win_i[BASE_SAMPLE+base-q]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Constant products as signed digits
+  // ===========================================================================
+
+  // Sub-filters 0 and 2 are symmetric about the base interval and take the pair
+  // sums, 1 and 3 are antisymmetric and take the differences.
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  acc_t acc  [FARROW_BASES][FARROW_SUBFILTERS];
+  acc_t term;
+
+  always_comb begin
+    term = '0;
+    for (int base = 0; base < NBASES; base++) begin
+      for (int k = 0; k <= NORDER; k++) begin
+        acc[base][k] = acc_t'(V_ROUND);
+        for (int q = 0; q < NPAIRS; q++) begin
+          term = (k % 2 == 0) ? acc_t'(pair_sum[base][q]) : acc_t'(pair_diff[base][q]);
+          for (int digit = 0; digit < NDIGITS; digit++) begin
+            if (FARROW_SIGN[k][q][digit] > 0) begin
+              acc[base][k] = acc[base][k] + (term <<< FARROW_SHIFT[k][q][digit]);
+            end else if (FARROW_SIGN[k][q][digit] < 0) begin
+              acc[base][k] = acc[base][k] - (term <<< FARROW_SHIFT[k][q][digit]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rounding to five fraction bits
+  // ===========================================================================
+
+  always_comb begin
+    for (int base = 0; base < NBASES; base++) begin
+      for (int k = 0; k <= NORDER; k++) begin
+        v_o[base][k] = farrow_v_t'(acc[base][k] >>> V_SHIFT);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Elaboration checks
+  // ===========================================================================
+
+  function automatic bit digits_match_coef();
+    for (int k = 0; k <= NORDER; k++) begin
+      for (int q = 0; q < NPAIRS; q++) begin
+        int value = 0;
+        for (int digit = 0; digit < NDIGITS; digit++) begin
+          value += FARROW_SIGN[k][q][digit] * (1 << FARROW_SHIFT[k][q][digit]);
+        end
+        if (value != FARROW_COEF[k][q]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `URN_STATIC_ASSERT(digits_sum_to_coef, digits_match_coef())
+
+  `URN_STATIC_ASSERT(subfilters_match, FARROW_SUBFILTERS == FARROW_ORDER + 1)
+
+  `URN_STATIC_ASSERT(
+    window_covers_bases,
+    (BASE_SAMPLE - NPAIRS + 1 >= 0) && (BASE_SAMPLE + NBASES - 1 + NPAIRS <= int'(WIN_LEN) - 1))
+
+endmodule

@@ -1,0 +1,170 @@
+// =============================================================================
+// urn_interp_lane.sv
+// Lane select and Estrin cubic of one reader lane
+// =============================================================================
+
+module urn_interp_lane
+  import urn_tdmr_pkg::*;
+(
+  input  logic                                                     clk_i,
+  input  logic                                                     rst_ni,
+  input  logic                                                     valid_i,
+  input  pos_t                                                     pos_i,
+  input  frac_t                                                    comp_i,
+  input  farrow_v_t      [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v_i,
+  output interp_sample_t                                           sample_o
+);
+
+  `include "urn_assert.svh"
+
+  // ===========================================================================
+  // Word lengths
+  // ===========================================================================
+
+  localparam int unsigned P_W = POS_W + 1;
+  localparam int unsigned BASE_W = P_W - POS_FRAC_W;
+  localparam int unsigned V_W = FARROW_V_W;
+  localparam int unsigned MU_W = POS_FRAC_W;
+  localparam int unsigned M2_W = MU_W - 1;
+  localparam int unsigned PROD_W = V_W + MU_W + 2;
+  localparam int unsigned Y_W = V_W + MU_W + 2;
+  localparam int unsigned OUT_FRAC = 2;
+  localparam int unsigned Y_SHIFT = MU_W + FARROW_V_FRAC - OUT_FRAC;
+  localparam int OUT_MAX = (1 <<< (INTERP_W - 1)) - 1;
+  localparam int OUT_MIN = -(1 <<< (INTERP_W - 1));
+  localparam int BASE_MIN = FARROW_BASE_FIRST;
+  localparam int BASE_MAX = FARROW_BASE_FIRST + int'(FARROW_BASES) - 1;
+  localparam int NBASES = int'(FARROW_BASES);
+  localparam int NSUBFILTERS = int'(FARROW_SUBFILTERS);
+
+  typedef logic signed [MU_W-1:0] m_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [Y_W-1:0] y_t;
+
+  // ===========================================================================
+  // Stage 1: position, base select, centred fraction
+  // ===========================================================================
+
+  logic signed [              P_W-1:0] position;
+  logic signed [           BASE_W-1:0] base;
+  logic        [     FARROW_BASES-1:0] base_hit;
+  farrow_v_t   [FARROW_SUBFILTERS-1:0] v_sel;
+  m_t                                  m_d;
+
+  always_comb begin
+    position = P_W'(pos_i) + P_W'($signed({1'b0, comp_i}));
+    base     = $signed(position[P_W-1:POS_FRAC_W]);
+
+    // one-hot base select, positions outside the window take the nearest base
+    for (int index = 0; index < NBASES; index++) begin
+      base_hit[index] = base == BASE_W'(BASE_MIN + index);
+    end
+    base_hit[0]        = base_hit[0] | (base < BASE_W'(BASE_MIN));
+    base_hit[NBASES-1] = base_hit[NBASES-1] | (base > BASE_W'(BASE_MAX));
+
+    v_sel              = '0;
+    for (int index = 0; index < NBASES; index++) begin
+      if (base_hit[index]) begin
+        for (int k = 0; k < NSUBFILTERS; k++) begin
+          v_sel[k] = v_sel[k] | v_i[index][k];
+        end
+      end
+    end
+
+    m_d = $signed({~position[MU_W-1], position[MU_W-2:0]});
+  end
+
+  farrow_v_t [FARROW_SUBFILTERS-1:0] v_q;
+  m_t                                m_q;
+  logic                              valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_q     <= '0;
+      m_q     <= '0;
+      valid_q <= 1'b0;
+    end else begin
+      v_q     <= v_sel;
+      m_q     <= m_d;
+      valid_q <= valid_i;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: a = v0 + v1 m, b = v2 + v3 m, m2 = m m
+  // ===========================================================================
+
+  localparam int unsigned ROUND_MU = 1 << (MU_W - 1);
+
+  prod_t a_full;
+  prod_t b_full;
+  prod_t m2_full;
+
+  always_comb begin
+    a_full  = (prod_t'(v_q[0]) <<< MU_W) + prod_t'(v_q[1]) * prod_t'(m_q) + prod_t'(ROUND_MU);
+    b_full  = (prod_t'(v_q[2]) <<< MU_W) + prod_t'(v_q[3]) * prod_t'(m_q) + prod_t'(ROUND_MU);
+    m2_full = prod_t'(m_q) * prod_t'(m_q) + prod_t'(ROUND_MU);
+  end
+
+  farrow_v_t            a_q;
+  farrow_v_t            b_q;
+  logic      [M2_W-1:0] m2_q;
+  logic                 valid2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_q      <= '0;
+      b_q      <= '0;
+      m2_q     <= '0;
+      valid2_q <= 1'b0;
+    end else begin
+      a_q      <= farrow_v_t'(a_full >>> MU_W);
+      b_q      <= farrow_v_t'(b_full >>> MU_W);
+      m2_q     <= M2_W'($unsigned(m2_full >>> MU_W));
+      valid2_q <= valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: y = a + m2 b, rounded to two fraction bits and saturated
+  // ===========================================================================
+
+  localparam int unsigned Y_ROUND = 1 << (Y_SHIFT - 1);
+
+  y_t y_full;
+  y_t y_round;
+
+  always_comb begin
+    y_full  = (y_t'(a_q) <<< MU_W) + y_t'(b_q) * y_t'($signed({1'b0, m2_q})) + y_t'(Y_ROUND);
+    y_round = y_full >>> Y_SHIFT;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_o <= '0;
+    end else if (!valid2_q) begin
+      sample_o <= '0;
+    end else if (y_round > y_t'(OUT_MAX)) begin
+      sample_o <= interp_sample_t'(OUT_MAX);
+    end else if (y_round < y_t'(OUT_MIN)) begin
+      sample_o <= interp_sample_t'(OUT_MIN);
+    end else begin
+      sample_o <= interp_sample_t'(y_round);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // the window covers every position timing recovery can hand over
+  `URN_ASSERT_IMPLY(base_in_window, valid_i,
+                    (base >= BASE_W'(BASE_MIN)) && (base <= BASE_W'(BASE_MAX)))
+
+  `URN_COVER(lowest_base, valid_i && (base == BASE_W'(BASE_MIN)))
+  `URN_COVER(highest_base, valid_i && (base == BASE_W'(BASE_MAX)))
+  `URN_COVER(output_saturates, valid2_q && ((y_round > y_t'(OUT_MAX)) || (y_round < y_t'(OUT_MIN))))
+
+  `URN_ASSERT_IMPLY(m2_in_range, valid2_q, m2_q <= (M2_W'(1'b1) << (MU_W - 2)))
+
+endmodule
