@@ -1,35 +1,633 @@
 // =============================================================================
 // urn_adapt.sv
-// Port contract only, body pending
+// Live coefficients and target, error and joint LMS
 // =============================================================================
+
+`include "urn_assert.svh"
 
 module urn_adapt
   import urn_tdmr_pkg::*;
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  urn_sector_cfg_t                               cfg_i,
-  input  coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_i,
-  input  logic           [NUM_READERS-1:0]              mask_i,
-  input  urn_baud_ctl_t                                 interp_ctl_i,
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0]   interp_i,
-  input  logic           [NUM_READERS-1:0]              interp_erase_i,
-  input  urn_comb_beat_t                                comb_i,
-  input  urn_deep_dec_t                                 deep_i,
-  input  urn_seq_state_e                                seq_state_i,
-  output coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] coef_o,
-  output tap_t           [TARGET_TAPS-1:0]              target_o,
-  output urn_err_beat_t                                 err_o,
-  output logic           [NUM_READERS-1:0]              coef_sat_o,
-  output logic                                          target_sat_o
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  // verilator lint_off UNUSEDSIGNAL
+  input  urn_sector_cfg_t                                 cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_i,
+  input  logic            [NUM_READERS-1:0]               mask_i,
+  input  urn_baud_ctl_t                                   interp_ctl_i,
+  input  interp_sample_t  [NUM_READERS-1:0][   LANES-1:0] interp_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic            [NUM_READERS-1:0]               interp_erase_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  urn_comb_beat_t                                  comb_i,
+  input  urn_deep_dec_t                                   deep_i,
+  input  urn_seq_state_e                                  seq_state_i,
+  output coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_o,
+  output tap_t            [TARGET_TAPS-1:0]               target_o,
+  output urn_err_beat_t                                   err_o,
+  output logic            [NUM_READERS-1:0]               coef_sat_o,
+  output logic                                            target_sat_o
 );
 
-  assign coef_o = '0;
-  assign target_o = '0;
-  assign err_o = '0;
-  assign coef_sat_o = '0;
-  assign target_sat_o = '0;
+  // ===========================================================================
+  // Word lengths
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int unsigned HIST_LEN   = FIR_TAPS - 1;
+  localparam int unsigned SEQ_LEN    = HIST_LEN + LANES;
+  localparam int unsigned DEC_HIST   = TARGET_TAPS - 1;
+  localparam int unsigned DEC_LEN    = DEC_HIST + LANES;
+  localparam int unsigned PAIRS      = LANES / 2;
+  localparam int unsigned GPROD_W    = ERR_W + INTERP_W + 1;
+  localparam int unsigned GRAD_W     = GPROD_W + 2;
+  localparam int unsigned TSUM_W     = ERR_W + 3;
+  localparam int unsigned TSTEP_W    = TSUM_W + 8;
+  localparam int unsigned REF_W      = ERR_W;
+  localparam int unsigned DELAY_X    = LAT_COMB + LAT_PDET_DEEP;
+  localparam int unsigned DELAY_C    = LAT_PDET_DEEP;
+  localparam int unsigned MOMENT_W   = 20;
+  localparam int unsigned CORR_W     = MOMENT_W + 4;
+  localparam int unsigned STEP_W     = COEF_ACC_W + 2;
+  localparam int unsigned RAWSTEP_W  = GRAD_W + 1;
+  localparam int unsigned ACC_FRAC_W = COEF_ACC_W - COEF_W;
+  localparam int unsigned TAP_FRAC_W = TAP_ACC_W - TAP_W;
+
+  typedef logic signed [GPROD_W-1:0]    gprod_t;
+  typedef logic signed [GRAD_W-1:0]     grad_t;
+  typedef logic signed [TSUM_W-1:0]     tsum_t;
+  typedef logic signed [TSTEP_W-1:0]    tstep_t;
+  typedef logic signed [REF_W+1:0]      ediff_t;
+  typedef logic signed [COEF_ACC_W-1:0] coef_acc_t;
+  typedef logic signed [TAP_ACC_W-1:0]  tap_acc_t;
+  typedef logic signed [MOMENT_W-1:0]   moment_t;
+  typedef logic signed [CORR_W-1:0]     corr_t;
+  typedef logic signed [STEP_W-1:0]     step_t;
+  typedef logic signed [RAWSTEP_W-1:0]  rawstep_t;
+  typedef logic signed [STEP_W:0]       coef_sum_t;
+  typedef logic signed [TSTEP_W:0]      tap_sum_t;
+  typedef logic        [FIR_TAPS-1:0]   tap_mask_t;
+
+  localparam rawstep_t  StepMax    = rawstep_t'((1 << (STEP_W - 1)) - 1);
+  localparam rawstep_t  StepMin    = rawstep_t'(-(1 << (STEP_W - 1)));
+  localparam coef_sum_t CoefAccMax = coef_sum_t'((1 << (COEF_ACC_W - 1)) - 1);
+  localparam coef_sum_t CoefAccMin = coef_sum_t'(-(1 << (COEF_ACC_W - 1)));
+  localparam tap_sum_t  TapAccMax  = tap_sum_t'((1 << (TAP_ACC_W - 1)) - 1);
+  localparam tap_sum_t  TapAccMin  = tap_sum_t'(-(1 << (TAP_ACC_W - 1)));
+  localparam ediff_t    ErrMax     = ediff_t'((1 << (ERR_W - 1)) - 1);
+  localparam ediff_t    ErrMin     = ediff_t'(-(1 << (ERR_W - 1)));
+  // verilog_format: on
+
+  // active window of N taps centred on tap 8, as in the combiner
+  function automatic tap_mask_t window_mask(input logic [TAPCNT_W-1:0] taps);
+    int unsigned count;
+    int unsigned first;
+    count = 32'(taps);
+    if (count < 32'd8) begin
+      count = 32'd8;
+    end else if (count > 32'd16) begin
+      count = 32'd16;
+    end
+    first = FIR_TAPS / 2 - count / 2;
+    for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+      window_mask[t] = (t >= first) && (t < first + count);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sector start at the combiner input
+  // ===========================================================================
+
+  logic                        sector_start;
+  logic                        load;
+  logic                        gen_q;
+  logic                        gen_d;
+  tap_mask_t [NUM_READERS-1:0] tap_en_q;
+  logic      [            2:0] target_len_q;
+  logic      [            3:0] coef_mu_q;
+  logic      [            3:0] target_mu_q;
+  logic                        freeze_coef_q;
+  logic                        freeze_target_q;
+
+  assign sector_start = interp_ctl_i.mark.sos;
+  assign load         = sector_start && cfg_i.load_preset;
+  assign gen_d        = sector_start ? !gen_q : gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q           <= 1'b0;
+      tap_en_q        <= '0;
+      target_len_q    <= '0;
+      coef_mu_q       <= '0;
+      target_mu_q     <= '0;
+      freeze_coef_q   <= 1'b1;
+      freeze_target_q <= 1'b1;
+    end else begin
+      gen_q <= gen_d;
+      if (sector_start) begin
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          tap_en_q[r] <= window_mask(cfg_i.zone.fir_taps[r]);
+        end
+        target_len_q    <= cfg_i.zone.target_len;
+        coef_mu_q       <= cfg_i.zone.coef_mu;
+        target_mu_q     <= cfg_i.zone.target_mu;
+        freeze_coef_q   <= cfg_i.glb.freeze.coef;
+        freeze_target_q <= cfg_i.glb.freeze.target;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Delay lines to the deep decisions
+  // ===========================================================================
+
+  interp_sample_t [DELAY_X-1:0][NUM_READERS-1:0][LANES-1:0] x_pipe_q;
+  urn_baud_ctl_t  [DELAY_X-1:0]                             xctl_pipe_q;
+  logic           [DELAY_X-1:0]                             gen_pipe_q;
+  urn_comb_beat_t [DELAY_C-1:0]                             comb_pipe_q;
+
+  always_ff @(posedge clk_i) begin
+    x_pipe_q[0] <= interp_i;
+    for (int unsigned s = 1; s < DELAY_X; s++) begin
+      x_pipe_q[s] <= x_pipe_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xctl_pipe_q <= '0;
+      gen_pipe_q  <= '0;
+      comb_pipe_q <= '0;
+    end else begin
+      xctl_pipe_q[0] <= interp_ctl_i;
+      gen_pipe_q[0]  <= gen_d;
+      comb_pipe_q[0] <= comb_i;
+      for (int unsigned s = 1; s < DELAY_X; s++) begin
+        xctl_pipe_q[s] <= xctl_pipe_q[s-1];
+        gen_pipe_q[s]  <= gen_pipe_q[s-1];
+      end
+      for (int unsigned s = 1; s < DELAY_C; s++) begin
+        comb_pipe_q[s] <= comb_pipe_q[s-1];
+      end
+    end
+  end
+
+  interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_lanes;
+  urn_baud_ctl_t                               x_ctl;
+  urn_comb_beat_t                              comb_d;
+  logic                                        gen_e;
+
+  assign x_lanes = x_pipe_q[DELAY_X-1];
+  assign x_ctl   = xctl_pipe_q[DELAY_X-1];
+  assign gen_e   = gen_pipe_q[DELAY_X-1];
+  assign comb_d  = comb_pipe_q[DELAY_C-1];
+
+  // ===========================================================================
+  // Stage E: input window, decisions, error
+  // ===========================================================================
+
+  // input history, seq[0] oldest, seq[HIST_LEN + k] lane k
+  interp_sample_t [NUM_READERS-1:0][HIST_LEN-1:0] xhist_q;
+  interp_sample_t [NUM_READERS-1:0][HIST_LEN-1:0] xhist_d;
+  interp_sample_t [NUM_READERS-1:0][ SEQ_LEN-1:0] xseq;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned i = 0; i < HIST_LEN; i++) begin
+        xseq[r][i] = x_ctl.mark.sos ? interp_sample_t'(0) : xhist_q[r][HIST_LEN-1-i];
+      end
+      for (int unsigned k = 0; k < LANES; k++) begin
+        xseq[r][HIST_LEN+k] = x_lanes[r][k];
+      end
+      for (int unsigned i = 0; i < HIST_LEN; i++) begin
+        xhist_d[r][i] = '0;
+        for (int unsigned n = 0; n <= LANES; n++) begin
+          if (x_ctl.n == cnt_t'(n)) begin
+            xhist_d[r][i] = xseq[r][HIST_LEN-1+n-i];
+          end
+        end
+      end
+    end
+  end
+
+  // decision history, dseq[0] oldest, dseq[DEC_HIST + k] lane k
+  logic [DEC_HIST-1:0] dhist_q;
+  logic [DEC_HIST-1:0] dhist_d;
+  logic [ DEC_LEN-1:0] dseq;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEC_HIST; i++) begin
+      dseq[i] = deep_i.ctl.mark.sos ? 1'b0 : dhist_q[DEC_HIST-1-i];
+    end
+    for (int unsigned k = 0; k < LANES; k++) begin
+      dseq[DEC_HIST+k] = deep_i.bits[k];
+    end
+    dhist_d = '0;
+    for (int unsigned i = 0; i < DEC_HIST; i++) begin
+      for (int unsigned n = 0; n <= LANES; n++) begin
+        if (deep_i.ctl.n == cnt_t'(n)) begin
+          dhist_d[i] = dseq[DEC_HIST-1+n-i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xhist_q <= '0;
+      dhist_q <= '0;
+    end else begin
+      xhist_q <= xhist_d;
+      dhist_q <= dhist_d;
+    end
+  end
+
+  // error against the target on the decisions
+  err_sample_t [LANES-1:0] err;
+  logic        [LANES-1:0] lane_erase;
+  logic        [LANES-1:0] lane_upd;
+  logic                    data_phase;
+
+  assign data_phase = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA);
+
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      ediff_t level;
+      ediff_t diff;
+      level = ediff_t'(0);
+      for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+        if (dseq[DEC_HIST+k-j]) begin
+          level = level + ediff_t'(target_o[j]);
+        end else begin
+          level = level - ediff_t'(target_o[j]);
+        end
+      end
+      diff = ediff_t'(comb_d.sample[k]) - level;
+      if (diff > ErrMax) begin
+        err[k] = err_sample_t'(ErrMax);
+      end else if (diff < ErrMin) begin
+        err[k] = err_sample_t'(ErrMin);
+      end else begin
+        err[k] = err_sample_t'(diff);
+      end
+      lane_erase[k] = (cnt_t'(k) < deep_i.ctl.n) && (deep_i.erase[k] || comb_d.erase[k]);
+      lane_upd[k]   = (cnt_t'(k) < deep_i.ctl.n) && !lane_erase[k] && data_phase;
+    end
+  end
+
+  // error toward the monitor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o     <= '0;
+      err_o.ctl <= deep_i.ctl;
+      for (int unsigned k = 0; k < LANES; k++) begin
+        if (cnt_t'(k) < deep_i.ctl.n) begin
+          err_o.erase[k]  <= lane_erase[k];
+          err_o.err[k]    <= err[k];
+          err_o.sample[k] <= comb_d.sample[k];
+        end
+      end
+    end
+  end
+
+  // error, window and conditions toward the update pipeline
+  err_sample_t    [      LANES-1:0]              e_upd_q;
+  interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0] xseq_q;
+  logic           [    DEC_LEN-1:0]              dseq_q;
+  logic           [NUM_READERS-1:0]              branch_en_e_q;
+  logic                                          gen_e_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      e_upd_q[k] <= lane_upd[k] ? err[k] : err_sample_t'(0);
+    end
+    xseq_q <= xseq;
+    dseq_q <= dseq;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_e_q <= '0;
+      gen_e_q       <= 1'b0;
+    end else begin
+      branch_en_e_q <= (|lane_upd && !freeze_coef_q) ? mask_i : '0;
+      gen_e_q       <= gen_e;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: gradient products in lane pairs, target sums
+  // ===========================================================================
+
+  gprod_t [NUM_READERS-1:0][FIR_TAPS-1:0][PAIRS-1:0] gprod_q;
+  tsum_t  [TARGET_TAPS-1:1][   PAIRS-1:0]            tpair_d;
+  tsum_t  [TARGET_TAPS-1:1][   PAIRS-1:0]            tpair_q;
+  logic   [NUM_READERS-1:0]                          branch_en_s1_q;
+  logic                                              gen_s1_q;
+
+  always_comb begin
+    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+      for (int unsigned m = 0; m < PAIRS; m++) begin
+        tpair_d[j][m] = tsum_t'(0);
+        for (int unsigned k = 2 * m; k < 2 * m + 2; k++) begin
+          if (dseq_q[DEC_HIST+k-j]) begin
+            tpair_d[j][m] = tpair_d[j][m] + tsum_t'(e_upd_q[k]);
+          end else begin
+            tpair_d[j][m] = tpair_d[j][m] - tsum_t'(e_upd_q[k]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        for (int unsigned m = 0; m < PAIRS; m++) begin
+          gprod_q[r][t][m] <= gprod_t'(e_upd_q[2*m]) * gprod_t'(xseq_q[r][HIST_LEN+2*m-t])
+                              + gprod_t'(e_upd_q[2*m+1]) * gprod_t'(xseq_q[r][HIST_LEN+2*m+1-t]);
+        end
+      end
+    end
+    tpair_q <= tpair_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_s1_q <= '0;
+      gen_s1_q       <= 1'b0;
+    end else begin
+      branch_en_s1_q <= branch_en_e_q;
+      gen_s1_q       <= gen_e_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: lane sums
+  // ===========================================================================
+
+  grad_t [NUM_READERS-1:0][FIR_TAPS-1:0] grad_d;
+  grad_t [NUM_READERS-1:0][FIR_TAPS-1:0] grad_q;
+  tsum_t [TARGET_TAPS-1:1]               tsum_d;
+  tsum_t [TARGET_TAPS-1:1]               tsum_s2_q;
+  logic  [NUM_READERS-1:0]               branch_en_s2_q;
+  logic                                  gen_s2_q;
+
+  always_comb begin
+    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+      tsum_d[j] = tsum_t'(0);
+      for (int unsigned m = 0; m < PAIRS; m++) begin
+        tsum_d[j] = tsum_d[j] + tpair_q[j][m];
+      end
+    end
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        grad_d[r][t] = grad_t'(0);
+        for (int unsigned m = 0; m < PAIRS; m++) begin
+          grad_d[r][t] = grad_d[r][t] + grad_t'(gprod_q[r][t][m]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    grad_q    <= grad_d;
+    tsum_s2_q <= tsum_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_s2_q <= '0;
+      gen_s2_q       <= 1'b0;
+    end else begin
+      branch_en_s2_q <= branch_en_s1_q;
+      gen_s2_q       <= gen_s1_q;
+    end
+  end
+
+  // ===========================================================================
+  // Branch centroid
+  // ===========================================================================
+
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_TAPS = FIR_TAPS / GROUPS;
+
+  // first moment about tap 8 of the active taps in one group
+  function automatic moment_t moment(input coef_t [FIR_TAPS-1:0] taps, input tap_mask_t active,
+                                     input int unsigned first, input int unsigned count);
+    moment = moment_t'(0);
+    for (int unsigned t = first; t < first + count; t++) begin
+      if (active[t]) begin
+        moment = moment + moment_t'(taps[t]) * (moment_t'(t) - moment_t'(FIR_TAPS / 2));
+      end
+    end
+  endfunction
+
+  // The moment is summed over two cycles, in groups of four taps. The
+  // reference is taken from the same sum two cycles after a preset load,
+  // when it covers the preset, rather than from the preset port.
+  moment_t [NUM_READERS-1:0]               moment_ref_q;
+  moment_t [NUM_READERS-1:0][  GROUPS-1:0] moment_part_q;
+  moment_t [NUM_READERS-1:0]               moment_sum;
+  moment_t [NUM_READERS-1:0]               moment_q;
+  corr_t   [NUM_READERS-1:0][FIR_TAPS-1:0] corr_q;
+  logic    [            1:0]               ref_take_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      moment_sum[r] = moment_t'(0);
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        moment_sum[r] = moment_sum[r] + moment_part_q[r][g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_take_q    <= '0;
+      moment_ref_q  <= '0;
+      moment_part_q <= '0;
+      moment_q      <= '0;
+      corr_q        <= '0;
+    end else begin
+      ref_take_q <= {ref_take_q[0], load};
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (ref_take_q[1]) begin
+          moment_ref_q[r] <= moment_sum[r];
+        end
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          moment_part_q[r][g] <= moment(coef_o[r], tap_en_q[r], g * GROUP_TAPS, GROUP_TAPS);
+        end
+        moment_q[r] <= moment_sum[r];
+        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+          corr_q[r][t] <= ((corr_t'(moment_q[r]) - corr_t'(moment_ref_q[r]))
+                           * (corr_t'(t) - corr_t'(FIR_TAPS / 2))) <<< 1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: step-size shifts and centroid correction
+  // ===========================================================================
+
+  step_t  [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t [TARGET_TAPS-1:1]               tap_step_q;
+  logic   [NUM_READERS-1:0]               branch_en_s3_q;
+  logic   [TARGET_TAPS-1:1]               tap_en_s3_q;
+  logic                                   gen_s3_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        rawstep_t raw;
+        raw = (rawstep_t'(grad_q[r][t]) >>> coef_mu_q) + rawstep_t'(corr_q[r][t]);
+        // A step beyond 26 bits always clamps, so limiting it here changes no
+        // result and keeps the accumulator add short.
+        if (raw > StepMax) begin
+          coef_step_q[r][t] <= step_t'(StepMax);
+        end else if (raw < StepMin) begin
+          coef_step_q[r][t] <= step_t'(StepMin);
+        end else begin
+          coef_step_q[r][t] <= step_t'(raw);
+        end
+      end
+    end
+    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+      tap_step_q[j] <= (tstep_t'(tsum_s2_q[j]) <<< 8) >>> target_mu_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_s3_q <= '0;
+      tap_en_s3_q    <= '0;
+      gen_s3_q       <= 1'b0;
+    end else begin
+      branch_en_s3_q <= branch_en_s2_q;
+      for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+        tap_en_s3_q[j] <= !freeze_target_q && (3'(j) < target_len_q);
+      end
+      gen_s3_q <= gen_s2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: accumulate and clamp
+  // ===========================================================================
+
+  coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_q;
+  tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_q;
+  logic                                      upd_ok;
+
+  logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_q;
+  logic      [TARGET_TAPS-1:0]               tap_clamp_q;
+
+  // a sector start discards the updates of earlier beats
+  assign upd_ok = (gen_s3_q == gen_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_acc_q <= '0;
+      clamp_q    <= '0;
+    end else begin
+      clamp_q <= '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+          coef_sum_t sum;
+          sum = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
+          if (load) begin
+            coef_acc_q[r][t] <= $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
+          end else if (upd_ok && branch_en_s3_q[r] && tap_en_q[r][t]) begin
+            if (sum > CoefAccMax) begin
+              coef_acc_q[r][t] <= coef_acc_t'(CoefAccMax);
+              clamp_q[r][t]    <= 1'b1;
+            end else if (sum < CoefAccMin) begin
+              coef_acc_q[r][t] <= coef_acc_t'(CoefAccMin);
+              clamp_q[r][t]    <= 1'b1;
+            end else begin
+              coef_acc_q[r][t] <= coef_acc_t'(sum);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_acc_q   <= '0;
+      tap_clamp_q <= '0;
+    end else begin
+      tap_clamp_q <= '0;
+      for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+        if (load) begin
+          if (3'(j) < cfg_i.zone.target_len) begin
+            tap_acc_q[j] <= $signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)});
+          end else begin
+            tap_acc_q[j] <= '0;
+          end
+        end else if ((j != 0) && upd_ok && tap_en_s3_q[j]) begin
+          tap_sum_t sum;
+          sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
+          if (sum > TapAccMax) begin
+            tap_acc_q[j]   <= tap_acc_t'(TapAccMax);
+            tap_clamp_q[j] <= 1'b1;
+          end else if (sum < TapAccMin) begin
+            tap_acc_q[j]   <= tap_acc_t'(TapAccMin);
+            tap_clamp_q[j] <= 1'b1;
+          end else begin
+            tap_acc_q[j] <= tap_acc_t'(sum);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  // clamp flags leave a cycle after the clamped value, off the accumulator path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_sat_o   <= '0;
+      target_sat_o <= 1'b0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        coef_sat_o[r] <= |clamp_q[r];
+      end
+      target_sat_o <= |tap_clamp_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        coef_o[r][t] = coef_acc_q[r][t][COEF_ACC_W-1-:COEF_W];
+      end
+    end
+    for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+      target_o[j] = (3'(j) < target_len_q) ? tap_acc_q[j][TAP_ACC_W-1-:TAP_W] : tap_t'(0);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `URN_ASSERT(deep_meets_comb_a, deep_i.ctl == comb_d.ctl)
+  `URN_ASSERT(deep_meets_input_a, deep_i.ctl == x_ctl)
+  `URN_ASSERT(main_tap_fixed_a, !$past(load) |-> $stable(tap_acc_q[0]))
+  `URN_ASSERT_KNOWN(coef_known_a, coef_o)
+  `URN_ASSERT_KNOWN(target_known_a, target_o)
+  `URN_COVER(coef_sat_c, |coef_sat_o)
+  `URN_COVER(target_sat_c, target_sat_o)
+  `URN_STATIC_ASSERT(delay_depth_a, (DELAY_X >= 1) && (DELAY_C >= 1))
 
 endmodule

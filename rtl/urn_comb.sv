@@ -1,28 +1,304 @@
 // =============================================================================
 // urn_comb.sv
-// Port contract only, body pending
+// FIR branch per reader and branch sum
 // =============================================================================
+
+`include "urn_assert.svh"
 
 module urn_comb
   import urn_tdmr_pkg::*;
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  urn_sector_cfg_t                               cfg_i,
-  input  urn_baud_ctl_t                                 ctl_i,
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0]   sample_i,
-  input  logic           [NUM_READERS-1:0]              erase_i,
-  input  logic           [NUM_READERS-1:0]              mask_i,
-  input  coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
-  output urn_comb_beat_t                                comb_o,
-  output comb_sample_t   [NUM_READERS-1:0][LANES-1:0]   branch_o,
-  output logic                                          sat_o
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  // only the tap counts of the configuration are used
+  // verilator lint_off UNUSEDSIGNAL
+  input  urn_sector_cfg_t                                 cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  urn_baud_ctl_t                                   ctl_i,
+  input  interp_sample_t  [NUM_READERS-1:0][   LANES-1:0] sample_i,
+  input  logic            [NUM_READERS-1:0]               erase_i,
+  input  logic            [NUM_READERS-1:0]               mask_i,
+  input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
+  output urn_comb_beat_t                                  comb_o,
+  output comb_sample_t    [NUM_READERS-1:0][   LANES-1:0] branch_o,
+  output logic                                            sat_o
 );
 
-  assign comb_o = '0;
-  assign branch_o = '0;
-  assign sat_o = '0;
+  // ===========================================================================
+  // Word lengths
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int unsigned HIST_LEN    = FIR_TAPS - 1;
+  localparam int unsigned SEQ_LEN     = HIST_LEN + LANES;
+  localparam int unsigned COEF_FRAC_W = 9;
+  localparam int unsigned PROD_W      = COEF_W + INTERP_W;
+  localparam int unsigned SUM_W       = PROD_W + 4;
+  localparam int unsigned TOTAL_W     = SUM_W + 2;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
+  typedef logic [FIR_TAPS-1:0] tap_mask_t;
+
+  localparam total_t CombMax  = total_t'((1 << (COMB_W - 1)) - 1);
+  localparam total_t CombMin  = total_t'(-(1 << (COMB_W - 1)));
+  localparam total_t RoundBit = total_t'(1 << (COEF_FRAC_W - 1));
+  // verilog_format: on
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // active window of N taps centred on tap 8, N clamped to 8..16
+  function automatic tap_mask_t window_mask(input logic [TAPCNT_W-1:0] taps);
+    int unsigned count;
+    int unsigned first;
+    count = 32'(taps);
+    if (count < 32'd8) begin
+      count = 32'd8;
+    end else if (count > 32'd16) begin
+      count = 32'd16;
+    end
+    first = FIR_TAPS / 2 - count / 2;
+    for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+      window_mask[t] = (t >= first) && (t < first + count);
+    end
+  endfunction
+
+  // round half up after the coefficient fraction, saturate to 12 bits
+  function automatic comb_sample_t round_sat(input total_t value);
+    total_t rounded;
+    rounded = (value + RoundBit) >>> COEF_FRAC_W;
+    if (rounded > CombMax) begin
+      round_sat = comb_sample_t'(CombMax);
+    end else if (rounded < CombMin) begin
+      round_sat = comb_sample_t'(CombMin);
+    end else begin
+      round_sat = comb_sample_t'(rounded);
+    end
+  endfunction
+
+  function automatic logic saturates(input total_t value);
+    total_t rounded;
+    rounded   = (value + RoundBit) >>> COEF_FRAC_W;
+    saturates = (rounded > CombMax) || (rounded < CombMin);
+  endfunction
+
+  // ===========================================================================
+  // Sector window
+  // ===========================================================================
+
+  tap_mask_t [NUM_READERS-1:0] tap_en_q;
+  tap_mask_t [NUM_READERS-1:0] tap_en;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      tap_en[r] = ctl_i.mark.sos ? window_mask(cfg_i.zone.fir_taps[r]) : tap_en_q[r];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_en_q <= '0;
+    end else if (ctl_i.mark.sos) begin
+      tap_en_q <= tap_en;
+    end
+  end
+
+  // ===========================================================================
+  // History and sample sequence
+  // ===========================================================================
+
+  // seq[0] is the oldest history sample, seq[HIST_LEN + k] is lane k
+  interp_sample_t [NUM_READERS-1:0][HIST_LEN-1:0] hist_q;
+  interp_sample_t [NUM_READERS-1:0][HIST_LEN-1:0] hist_d;
+  interp_sample_t [NUM_READERS-1:0][ SEQ_LEN-1:0] seq;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned i = 0; i < HIST_LEN; i++) begin
+        seq[r][i] = hist_q[r][HIST_LEN-1-i];
+      end
+      for (int unsigned k = 0; k < LANES; k++) begin
+        seq[r][HIST_LEN+k] = sample_i[r][k];
+      end
+    end
+  end
+
+  // newest history entry is the last valid lane, and a sector starts empty
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned i = 0; i < HIST_LEN; i++) begin
+        hist_d[r][i] = '0;
+        for (int unsigned n = 0; n <= LANES; n++) begin
+          if ((ctl_i.n == cnt_t'(n)) && !(ctl_i.mark.sos && (HIST_LEN - 1 + n - i < HIST_LEN))) begin
+            hist_d[r][i] = seq[r][HIST_LEN-1+n-i];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q <= '0;
+    end else begin
+      hist_q <= hist_d;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: products
+  // ===========================================================================
+
+  prod_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] prod_q;
+  urn_baud_ctl_t                                            ctl_s1_q;
+  logic          [NUM_READERS-1:0]                          contrib_s1_q;
+  logic                                                     erase_s1_q;
+
+  // Products are data only and need no reset. The tap window and the empty
+  // history of a first beat are applied in stage 2, off the multiplier path.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned k = 0; k < LANES; k++) begin
+        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+          prod_q[r][k][t] <= prod_t'(coef_i[r][t]) * prod_t'(seq[r][HIST_LEN+k-t]);
+        end
+      end
+    end
+  end
+
+  tap_mask_t [NUM_READERS-1:0] tap_en_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_en_s1_q  <= '0;
+      ctl_s1_q     <= '0;
+      contrib_s1_q <= '0;
+      erase_s1_q   <= 1'b0;
+    end else begin
+      tap_en_s1_q  <= tap_en;
+      ctl_s1_q     <= ctl_i;
+      contrib_s1_q <= mask_i & ~erase_i;
+      erase_s1_q   <= |(mask_i & erase_i);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: adder tree per branch and lane
+  // ===========================================================================
+
+  sum_t          [NUM_READERS-1:0][LANES-1:0] sum_d;
+  sum_t          [NUM_READERS-1:0][LANES-1:0] sum_q;
+  urn_baud_ctl_t                              ctl_s2_q;
+  logic          [NUM_READERS-1:0]            contrib_s2_q;
+  logic                                       erase_s2_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned k = 0; k < LANES; k++) begin
+        sum_d[r][k] = sum_t'(0);
+        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+          if (tap_en_s1_q[r][t] && !(ctl_s1_q.mark.sos && (t > k))) begin
+            sum_d[r][k] = sum_d[r][k] + sum_t'(prod_q[r][k][t]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_q <= sum_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_s2_q     <= '0;
+      contrib_s2_q <= '0;
+      erase_s2_q   <= 1'b0;
+    end else begin
+      ctl_s2_q     <= ctl_s1_q;
+      contrib_s2_q <= contrib_s1_q;
+      erase_s2_q   <= erase_s1_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: branch outputs and combined sum
+  // ===========================================================================
+
+  total_t         [      LANES-1:0]            total;
+  logic           [      LANES-1:0]            lane_valid;
+  urn_comb_beat_t                              comb_d;
+  comb_sample_t   [NUM_READERS-1:0][LANES-1:0] branch_d;
+  logic                                        sat_d;
+
+  always_comb begin
+    comb_d     = '0;
+    branch_d   = '0;
+    sat_d      = 1'b0;
+    comb_d.ctl = ctl_s2_q;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      lane_valid[k] = cnt_t'(k) < ctl_s2_q.n;
+      total[k]      = total_t'(0);
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (contrib_s2_q[r]) begin
+          total[k] = total[k] + total_t'(sum_q[r][k]);
+        end
+        if (lane_valid[k]) begin
+          branch_d[r][k] = round_sat(total_t'(sum_q[r][k]));
+        end
+      end
+      if (lane_valid[k]) begin
+        comb_d.sample[k] = round_sat(total[k]);
+        comb_d.erase[k]  = erase_s2_q;
+        sat_d            = sat_d | saturates(total[k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      comb_o   <= '0;
+      branch_o <= '0;
+      sat_o    <= 1'b0;
+    end else begin
+      comb_o   <= comb_d;
+      branch_o <= branch_d;
+      sat_o    <= sat_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  function automatic logic idle_lanes_clear(
+      input urn_comb_beat_t beat, input comb_sample_t [NUM_READERS-1:0][LANES-1:0] branch);
+    idle_lanes_clear = 1'b1;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      if (cnt_t'(k) >= beat.ctl.n) begin
+        if ((beat.sample[k] != comb_sample_t'(0)) || beat.erase[k]) begin
+          idle_lanes_clear = 1'b0;
+        end
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          if (branch[r][k] != comb_sample_t'(0)) begin
+            idle_lanes_clear = 1'b0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  `URN_ASSERT(n_in_range_a, ctl_i.n <= cnt_t'(LANES))
+  `URN_ASSERT_KNOWN(ctl_known_a, comb_o.ctl)
+  `URN_ASSERT_IMPLY(ctl_latency_a, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni, 3),
+                    comb_o.ctl == $past(ctl_i, LAT_COMB))
+  `URN_ASSERT(idle_lanes_zero_a, idle_lanes_clear(comb_o, branch_o))
+  `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
+  `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
 
 endmodule

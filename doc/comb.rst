@@ -1,0 +1,151 @@
+=============
+7 Combiner
+=============
+
+The combiner (``urn_comb``) filters each reader's compacted baud stream with a
+16-tap FIR branch and sums the branches into one combined stream. The branch
+outputs are also exported, because the alignment loop takes their slope. The
+coefficients come from the adaptation engine (section 8). A beat leaves exactly
+LAT_COMB = 3 cycles after it entered, with its control word (marker and count
+n) unchanged.
+
+7.1 Ports
+=========
+
+The table lists the ports. All outputs are registered.
+
+==========  ====  ==================================  ==========================================
+Port        Dir   Type                                Meaning
+==========  ====  ==================================  ==========================================
+cfg_i       in    urn_sector_cfg_t                    Active configuration (``fir_taps``)
+ctl_i       in    urn_baud_ctl_t                      Marker and count n of the beat
+sample_i    in    interp_sample_t [reader][lane]      Interpolated samples, lanes 0 to n-1 valid
+erase_i     in    logic [reader]                      Reader's beat is erased
+mask_i      in    logic [reader]                      Reader enabled and not dead (live)
+coef_i      in    coef_t [reader][tap]                Live coefficients
+comb_o      out   urn_comb_beat_t                     Combined beat
+branch_o    out   comb_sample_t [reader][lane]        Branch outputs
+sat_o       out   logic                               Pulse: the beat on comb_o saturated
+==========  ====  ==================================  ==========================================
+
+7.2 Branch filter
+=================
+
+Let x_r[k] be the k-th baud sample of reader r in the sector, in time order,
+and c_r[t] the coefficient of tap t (0 to 15). The branch sum for sample k is
+
+   S_r[k] = sum over t = 0 to 15 of a_r[t] x c_r[t] x x_r[k - t]
+
+where a_r[t] is 1 for an active tap and 0 otherwise, and x_r[j] is zero for
+j before the first sample of the sector. Tap 0 multiplies the newest sample.
+Each branch keeps the 15 newest samples of the sector as its history. The
+``sos`` beat uses a zero history, and every beat shifts its n samples in.
+
+The active taps form one contiguous window of N taps centred on tap 8, where N
+is the zone's ``fir_taps`` for the reader clamped to 8 to 16. The window runs
+from tap F = 8 - floor(N/2) to tap F + N - 1, so 16 taps cover 0 to 15, 12 taps
+cover 2 to 13, and 8 taps cover 4 to 11. The window of a sector is taken from
+``cfg_i`` on the cycle the ``sos`` beat enters and applies to that beat and all
+later ones. Coefficients outside the window are kept by the adaptation engine
+but multiply as zero. After reset the history is zero and no tap is active
+until the first ``sos`` beat, so every branch sum is zero.
+
+7.3 Word lengths and rounding
+=============================
+
+In this section sN is an N-bit signed integer, ``>>>`` is an arithmetic
+right shift and sat_N clamps to the range of sN. Coefficients are s12 with 9
+fractional bits (value c / 512, -4.0 to 3.998).
+Interpolated samples are s10 integers. The table gives the values formed for
+one lane.
+
+===========  ======  =============================================================
+Value        Format  Definition
+===========  ======  =============================================================
+product      s22     c_r[t] x x_r[k - t], exact
+S_r          s26     sum of the 16 products of the branch, exact
+branch       s12     sat_12((S_r + 256) >>> 9)
+C            s28     sum of S_r over the contributing readers, exact
+combined     s12     sat_12((C + 256) >>> 9)
+===========  ======  =============================================================
+
+Rounding is to nearest with ties toward plus infinity. The combined sample is
+rounded once from the exact sum, so it can differ by one LSB from the sum of
+the rounded branch outputs. The branch outputs do not saturate the combined
+sample and raise no flag.
+
+A reader contributes to C when its ``mask_i`` is high and its ``erase_i`` is
+low on the cycle the beat enters. The branch output of every reader is formed
+in any case.
+
+7.4 Output beat
+===============
+
+For lanes k below n, ``comb_o.sample[k]`` is the combined sample and
+``comb_o.erase[k]`` is the OR of ``erase_i[r]`` over the readers with
+``mask_i[r]`` high on the cycle the beat entered. For lanes at or above n the
+sample, erasure flag and branch outputs are zero. ``sat_o`` is high for one
+cycle with a beat on ``comb_o`` in which at least one lane below n saturated,
+so the register block counts saturated beats, not samples.
+
+7.5 Output sample rounding
+==========================
+
+The sequencer sends the combined sample to the output as an 8-bit sample with
+the rule below, which is defined here for every unit that uses it.
+
+   out = sat_8((combined + 8) >>> 4)
+
+This is round to nearest with ties toward plus infinity, saturated to
+-128 to 127.
+
+7.6 Pipeline
+============
+
+The three register stages are given below. Beat b enters on cycle c.
+
+=====  =========  ==========================================================
+Stage  Cycle      Work
+=====  =========  ==========================================================
+1      c          History select (nine-way), 384 products with coef_i of
+                  cycle c
+2      c+1        Tap window and empty history of an ``sos`` beat applied,
+                  16-input adder tree per branch and lane, S_r registered
+3      c+2        Branch rounding and saturation, three-way sum, rounding,
+                  saturation, erasure and saturation flags
+=====  =========  ==========================================================
+
+Products of beat b use the coefficients on ``coef_i`` on cycle c. The
+adaptation engine's update latency (section 8) is stated against this cycle.
+
+The tap window and the empty history are applied in stage 2 because they
+gate products that are already formed. Applying them in front of the
+multipliers put the ``sos`` decode on the multiplier path, which missed the
+clock.
+
+7.7 Synthesis and verification
+==============================
+
+The unit was synthesized alone with three readers at the slow corner for the
+1,739 ps clock. The unit constraints give every input 40% of the period as
+external delay, so the worst path, from ``coef_i`` through one multiplier into
+the product register, has far more room in the core, where ``coef_i`` comes
+straight from a register of the adaptation engine. The table gives the result
+as estimated by synthesis before layout.
+
+==============================  ==========================
+Measure                         Value
+==============================  ==========================
+Cells                           123,436
+Registers                       9,986
+Slack at 1,739 ps               +2 ps
+Worst path                      coef_i to product register
+==============================  ==========================
+
+The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
+written from this section, with random lane counts from 0 to 8, coefficients
+changing on every beat, random tap windows including counts outside 8 to 16,
+sector starts 64 to 300 beats apart, random masks and erasures, stretches with
+full-scale samples and coefficients that saturate, and a reset in mid-traffic.
+Every output lane, branch output, erasure flag and ``sat_o`` is compared on
+every beat. Only the three-reader configuration is simulated.

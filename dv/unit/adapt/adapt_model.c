@@ -1,0 +1,336 @@
+/* =============================================================================
+ * adapt_model.c
+ * Adaptation engine reference model from the datasheet, one call per cycle
+ * ============================================================================= */
+
+#include <stdint.h>
+#include <string.h>
+
+#define READERS   3
+#define LANES     8
+#define TAPS      16
+#define TTAPS     5
+#define DELAY_X   10   /* LAT_COMB + LAT_PDET_DEEP */
+#define DELAY_C   7    /* LAT_PDET_DEEP */
+#define STAGES    4
+#define COEF_MAX  ((1 << 23) - 1)
+#define COEF_MIN  (-(1 << 23))
+#define TAP_MAX   ((1 << 21) - 1)
+#define TAP_MIN   (-(1 << 21))
+#define ERR_MAX   4095
+#define ERR_MIN   (-4096)
+
+typedef struct {
+    int x[READERS][LANES];
+    int sos, n;
+    int gen;
+} xbeat_t;
+
+typedef struct {
+    int sample[LANES];
+    int erase[LANES];
+} cbeat_t;
+
+typedef struct {
+    int valid;
+    int gen;
+    int branch_en[READERS];
+    int64_t coef_step[READERS][TAPS];
+    int tap_en[TTAPS];
+    int64_t tap_step[TTAPS];
+} update_t;
+
+/* inputs of the cycle */
+static int in_x[READERS][LANES];
+static int in_comb[LANES], in_comb_erase[LANES];
+static int in_deep_bits[LANES], in_deep_erase[LANES];
+static int in_preset[READERS][TAPS];
+static int in_target[TTAPS];
+static int in_taps[READERS];
+
+/* state */
+static int64_t acc[READERS][TAPS];
+static int64_t tacc[TTAPS];
+static int tap_en[READERS][TAPS];
+static int target_len, coef_mu, target_mu, freeze_coef, freeze_target;
+static int gen;
+static xbeat_t xpipe[DELAY_X];
+static cbeat_t cpipe[DELAY_C];
+static int xhist[READERS][15];
+static int dhist[4];
+static update_t pipe[STAGES];
+static int64_t moment_ref[READERS], moment_reg[READERS], moment_part[READERS];
+static int64_t corr[READERS][TAPS];
+
+/* registered outputs */
+static int out_err[LANES], out_sample[LANES], out_erase[LANES];
+static int out_coef_sat[READERS], out_target_sat;
+static int clamp[READERS], tap_clamp;
+
+static int64_t asr(int64_t value, int shift)
+{
+    int64_t div = (int64_t)1 << shift;
+    int64_t q = value / div;
+    if ((value % div) != 0 && value < 0) {
+        q -= 1;
+    }
+    return q;
+}
+
+void adapt_model_reset(void)
+{
+    memset(acc, 0, sizeof(acc));
+    memset(tacc, 0, sizeof(tacc));
+    memset(tap_en, 0, sizeof(tap_en));
+    target_len = coef_mu = target_mu = 0;
+    freeze_coef = freeze_target = 1;
+    gen = 0;
+    memset(xpipe, 0, sizeof(xpipe));
+    memset(cpipe, 0, sizeof(cpipe));
+    memset(xhist, 0, sizeof(xhist));
+    memset(dhist, 0, sizeof(dhist));
+    memset(pipe, 0, sizeof(pipe));
+    memset(moment_ref, 0, sizeof(moment_ref));
+    memset(moment_reg, 0, sizeof(moment_reg));
+    memset(moment_part, 0, sizeof(moment_part));
+    memset(corr, 0, sizeof(corr));
+    memset(out_err, 0, sizeof(out_err));
+    memset(out_sample, 0, sizeof(out_sample));
+    memset(out_erase, 0, sizeof(out_erase));
+    memset(out_coef_sat, 0, sizeof(out_coef_sat));
+    out_target_sat = 0;
+    memset(clamp, 0, sizeof(clamp));
+    tap_clamp = 0;
+}
+
+void adapt_model_set_x(int reader, int lane, int value) { in_x[reader][lane] = value; }
+void adapt_model_set_comb(int lane, int value, int erase)
+{
+    in_comb[lane] = value;
+    in_comb_erase[lane] = erase;
+}
+void adapt_model_set_deep(int lane, int bit, int erase)
+{
+    in_deep_bits[lane] = bit;
+    in_deep_erase[lane] = erase;
+}
+void adapt_model_set_preset(int reader, int tap, int value) { in_preset[reader][tap] = value; }
+void adapt_model_set_target(int tap, int value) { in_target[tap] = value; }
+void adapt_model_set_taps(int reader, int value) { in_taps[reader] = value; }
+
+static int64_t moment_of(int reader, const int *active, int from_preset)
+{
+    int64_t m = 0;
+    for (int t = 0; t < TAPS; t++) {
+        if (active[t]) {
+            int c = from_preset ? in_preset[reader][t] : (int)asr(acc[reader][t], 12);
+            m += (int64_t)c * (t - 8);
+        }
+    }
+    return m;
+}
+
+static int target_out(int j)
+{
+    return j < target_len ? (int)asr(tacc[j], 12) : 0;
+}
+
+/* one clock edge with the inputs of the cycle */
+void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in_sector,
+                       int data_phase, int mask, int load_preset, int len, int cmu, int tmu,
+                       int fcoef, int ftarget)
+{
+    int gen_d = x_sos ? !gen : gen;
+    update_t upd;
+    memset(&upd, 0, sizeof(upd));
+
+    /* stage E on the beat that meets its decisions */
+    xbeat_t xb = xpipe[DELAY_X - 1];
+    cbeat_t cb = cpipe[DELAY_C - 1];
+    int seq[READERS][15 + LANES];
+    for (int r = 0; r < READERS; r++) {
+        for (int i = 0; i < 15; i++) {
+            seq[r][i] = xb.sos ? 0 : xhist[r][14 - i];
+        }
+        for (int k = 0; k < LANES; k++) {
+            seq[r][15 + k] = xb.x[r][k];
+        }
+    }
+    int dseq[4 + LANES];
+    for (int i = 0; i < 4; i++) {
+        dseq[i] = deep_sos ? 0 : dhist[3 - i];
+    }
+    for (int k = 0; k < LANES; k++) {
+        dseq[4 + k] = in_deep_bits[k];
+    }
+    int e[LANES], upd_lane[LANES], any = 0;
+    for (int k = 0; k < LANES; k++) {
+        int level = 0;
+        for (int j = 0; j < TTAPS; j++) {
+            level += dseq[4 + k - j] ? target_out(j) : -target_out(j);
+        }
+        int diff = cb.sample[k] - level;
+        e[k] = diff > ERR_MAX ? ERR_MAX : (diff < ERR_MIN ? ERR_MIN : diff);
+        int erased = k < deep_n && (in_deep_erase[k] || cb.erase[k]);
+        upd_lane[k] = k < deep_n && !erased && deep_in_sector && data_phase;
+        any |= upd_lane[k];
+        out_erase[k] = erased;
+        out_err[k] = k < deep_n ? e[k] : 0;
+        out_sample[k] = k < deep_n ? cb.sample[k] : 0;
+    }
+    upd.valid = 1;
+    upd.gen = xb.gen;
+    for (int r = 0; r < READERS; r++) {
+        upd.branch_en[r] = any && !freeze_coef && ((mask >> r) & 1);
+        for (int t = 0; t < TAPS; t++) {
+            int64_t g = 0;
+            for (int k = 0; k < LANES; k++) {
+                if (upd_lane[k]) {
+                    g += (int64_t)e[k] * seq[r][15 + k - t];
+                }
+            }
+            upd.coef_step[r][t] = asr(g, coef_mu);
+        }
+    }
+    for (int j = 1; j < TTAPS; j++) {
+        int64_t h = 0;
+        for (int k = 0; k < LANES; k++) {
+            if (upd_lane[k]) {
+                h += dseq[4 + k - j] ? e[k] : -e[k];
+            }
+        }
+        upd.tap_step[j] = asr(h * 256, target_mu);
+        upd.tap_en[j] = !freeze_target && j < target_len;
+    }
+
+    /* histories */
+    int new_x[READERS][15];
+    for (int r = 0; r < READERS; r++) {
+        for (int i = 0; i < 15; i++) {
+            new_x[r][i] = seq[r][14 + xb.n - i];
+        }
+    }
+    memcpy(xhist, new_x, sizeof(xhist));
+    int new_d[4];
+    for (int i = 0; i < 4; i++) {
+        new_d[i] = dseq[3 + deep_n - i];
+    }
+    memcpy(dhist, new_d, sizeof(dhist));
+
+    /* stage 4 of the oldest update */
+    update_t land = pipe[STAGES - 1];
+    for (int s = STAGES - 1; s > 0; s--) {
+        pipe[s] = pipe[s - 1];
+    }
+    pipe[0] = upd;
+    /* stage 3 adds the centroid correction registered a cycle earlier */
+    for (int r = 0; r < READERS; r++) {
+        for (int t = 0; t < TAPS; t++) {
+            pipe[STAGES - 1].coef_step[r][t] += corr[r][t];
+        }
+    }
+
+    /* centroid registers, from the coefficients before this edge */
+    for (int r = 0; r < READERS; r++) {
+        for (int t = 0; t < TAPS; t++) {
+            corr[r][t] = (moment_reg[r] - moment_ref[r]) * (t - 8) * 2;
+        }
+        moment_reg[r] = moment_part[r];
+        moment_part[r] = moment_of(r, tap_en[r], 0);
+    }
+    if (x_sos && load_preset) {
+        for (int r = 0; r < READERS; r++) {
+            int cnt = in_taps[r] < 8 ? 8 : (in_taps[r] > 16 ? 16 : in_taps[r]);
+            int first = 8 - cnt / 2, win[TAPS];
+            for (int t = 0; t < TAPS; t++) {
+                win[t] = t >= first && t < first + cnt;
+            }
+            moment_ref[r] = moment_of(r, win, 1);
+        }
+    }
+
+    /* clamp flags leave one cycle after the clamp */
+    memcpy(out_coef_sat, clamp, sizeof(clamp));
+    out_target_sat = tap_clamp;
+    memset(clamp, 0, sizeof(clamp));
+    tap_clamp = 0;
+    int load = x_sos && load_preset;
+    if (load) {
+        for (int r = 0; r < READERS; r++) {
+            for (int t = 0; t < TAPS; t++) {
+                acc[r][t] = (int64_t)in_preset[r][t] * 4096;
+            }
+        }
+        for (int j = 0; j < TTAPS; j++) {
+            tacc[j] = j < len ? (int64_t)in_target[j] * 4096 : 0;
+        }
+    } else if (land.valid && land.gen == gen_d) {
+        for (int r = 0; r < READERS; r++) {
+            for (int t = 0; t < TAPS; t++) {
+                if (land.branch_en[r] && tap_en[r][t]) {
+                    int64_t s = acc[r][t] - land.coef_step[r][t];
+                    if (s > COEF_MAX) {
+                        s = COEF_MAX;
+                        clamp[r] = 1;
+                    } else if (s < COEF_MIN) {
+                        s = COEF_MIN;
+                        clamp[r] = 1;
+                    }
+                    acc[r][t] = s;
+                }
+            }
+        }
+        for (int j = 1; j < TTAPS; j++) {
+            if (land.tap_en[j]) {
+                int64_t s = tacc[j] + land.tap_step[j];
+                if (s > TAP_MAX) {
+                    s = TAP_MAX;
+                    tap_clamp = 1;
+                } else if (s < TAP_MIN) {
+                    s = TAP_MIN;
+                    tap_clamp = 1;
+                }
+                tacc[j] = s;
+            }
+        }
+    }
+
+    /* sector start at the combiner input */
+    if (x_sos) {
+        for (int r = 0; r < READERS; r++) {
+            int cnt = in_taps[r] < 8 ? 8 : (in_taps[r] > 16 ? 16 : in_taps[r]);
+            int first = 8 - cnt / 2;
+            for (int t = 0; t < TAPS; t++) {
+                tap_en[r][t] = t >= first && t < first + cnt;
+            }
+        }
+        target_len = len;
+        coef_mu = cmu;
+        target_mu = tmu;
+        freeze_coef = fcoef;
+        freeze_target = ftarget;
+    }
+    gen = gen_d;
+
+    /* delay lines */
+    for (int s = DELAY_X - 1; s > 0; s--) {
+        xpipe[s] = xpipe[s - 1];
+    }
+    memcpy(xpipe[0].x, in_x, sizeof(in_x));
+    xpipe[0].sos = x_sos;
+    xpipe[0].n = x_n;
+    xpipe[0].gen = gen_d;
+    for (int s = DELAY_C - 1; s > 0; s--) {
+        cpipe[s] = cpipe[s - 1];
+    }
+    memcpy(cpipe[0].sample, in_comb, sizeof(in_comb));
+    memcpy(cpipe[0].erase, in_comb_erase, sizeof(in_comb_erase));
+}
+
+int adapt_model_coef(int reader, int tap) { return (int)asr(acc[reader][tap], 12); }
+int adapt_model_target(int tap) { return target_out(tap); }
+int adapt_model_err(int lane) { return out_err[lane]; }
+int adapt_model_sample(int lane) { return out_sample[lane]; }
+int adapt_model_erase(int lane) { return out_erase[lane]; }
+int adapt_model_coef_sat(int reader) { return out_coef_sat[reader]; }
+int adapt_model_target_sat(void) { return out_target_sat; }

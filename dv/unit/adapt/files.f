@@ -1,0 +1,7 @@
+// files.f
+// Adaptation engine unit test, closed through the combiner
++incdir+${URN_ROOT}/rtl
+${URN_ROOT}/rtl/urn_tdmr_pkg.sv
+${URN_ROOT}/rtl/urn_comb.sv
+${URN_ROOT}/rtl/urn_adapt.sv
+${URN_ROOT}/dv/unit/adapt/tb_adapt.sv

@@ -1,0 +1,468 @@
+// =============================================================================
+// tb_adapt.sv
+// Adaptation engine unit testbench against the C model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_adapt;
+  import urn_tdmr_pkg::*;
+
+  // ===========================================================================
+  // C model
+  // ===========================================================================
+
+  import "DPI-C" function void adapt_model_reset();
+  import "DPI-C" function void adapt_model_set_x(
+    input int reader,
+    input int lane,
+    input int value
+  );
+  import "DPI-C" function void adapt_model_set_comb(
+    input int lane,
+    input int value,
+    input int erase
+  );
+  import "DPI-C" function void adapt_model_set_deep(
+    input int lane,
+    input int bit_value,
+    input int erase
+  );
+  import "DPI-C" function void adapt_model_set_preset(
+    input int reader,
+    input int tap,
+    input int value
+  );
+  import "DPI-C" function void adapt_model_set_target(
+    input int tap,
+    input int value
+  );
+  import "DPI-C" function void adapt_model_set_taps(
+    input int reader,
+    input int value
+  );
+  import "DPI-C" function void adapt_model_cycle(
+    input int x_sos,
+    input int x_n,
+    input int deep_sos,
+    input int deep_n,
+    input int deep_in_sector,
+    input int data_phase,
+    input int mask,
+    input int load_preset,
+    input int len,
+    input int cmu,
+    input int tmu,
+    input int fcoef,
+    input int ftarget
+  );
+  import "DPI-C" function int adapt_model_coef(
+    input int reader,
+    input int tap
+  );
+  import "DPI-C" function int adapt_model_target(input int tap);
+  import "DPI-C" function int adapt_model_err(input int lane);
+  import "DPI-C" function int adapt_model_sample(input int lane);
+  import "DPI-C" function int adapt_model_erase(input int lane);
+  import "DPI-C" function int adapt_model_coef_sat(input int reader);
+  import "DPI-C" function int adapt_model_target_sat();
+
+  localparam int unsigned Readers = 3;
+  localparam int unsigned Sectors = 12;
+  localparam int unsigned DataAt = 40;  // beats of a sector before SEQ_DATA
+  localparam int unsigned BitDelay = 10;  // decision delay against the channel, samples
+  localparam int MaxDrift = 200;  // allowed first moment, coefficient LSB x taps
+
+  // ===========================================================================
+  // DUT: combiner and adaptation engine, detector replaced by the true bits
+  // ===========================================================================
+
+  logic                                            clk;
+  logic                                            rst_n;
+  urn_sector_cfg_t                                 cfg;
+  coef_t           [    Readers-1:0][FIR_TAPS-1:0] preset;
+  logic            [    Readers-1:0]               mask;
+  logic            [    Readers-1:0]               mask_next;
+  urn_baud_ctl_t                                   interp_ctl;
+  interp_sample_t  [    Readers-1:0][   LANES-1:0] interp;
+  logic            [    Readers-1:0]               interp_erase;
+  logic            [      LANES-1:0]               interp_bits;
+  urn_comb_beat_t                                  comb;
+  comb_sample_t    [    Readers-1:0][   LANES-1:0] branch;
+  logic                                            comb_sat;
+  urn_deep_dec_t                                   deep;
+  urn_seq_state_e                                  seq_state;
+  coef_t           [    Readers-1:0][FIR_TAPS-1:0] coef;
+  tap_t            [TARGET_TAPS-1:0]               target;
+  urn_err_beat_t                                   err;
+  logic            [    Readers-1:0]               coef_sat;
+  logic                                            target_sat;
+
+  urn_comb #(
+    .NUM_READERS(Readers)
+  ) u_comb (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cfg_i   (cfg),
+    .ctl_i   (interp_ctl),
+    .sample_i(interp),
+    .erase_i (interp_erase),
+    .mask_i  (mask),
+    .coef_i  (coef),
+    .comb_o  (comb),
+    .branch_o(branch),
+    .sat_o   (comb_sat)
+  );
+
+  urn_adapt #(
+    .NUM_READERS(Readers)
+  ) u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .cfg_i         (cfg),
+    .preset_coef_i (preset),
+    .mask_i        (mask),
+    .interp_ctl_i  (interp_ctl),
+    .interp_i      (interp),
+    .interp_erase_i(interp_erase),
+    .comb_i        (comb),
+    .deep_i        (deep),
+    .seq_state_i   (seq_state),
+    .coef_o        (coef),
+    .target_o      (target),
+    .err_o         (err),
+    .coef_sat_o    (coef_sat),
+    .target_sat_o  (target_sat)
+  );
+
+  initial clk = 1'b0;
+  always #0.87 clk = ~clk;
+
+  // stand-in detector: the true bits, deep latency after the combined beat
+  urn_baud_ctl_t [         LAT_PDET_DEEP-1:0]            ctl_pipe;
+  logic          [         LAT_PDET_DEEP-1:0][LANES-1:0] erase_pipe;
+  logic          [LAT_COMB+LAT_PDET_DEEP-1:0][LANES-1:0] bits_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_pipe   <= '0;
+      erase_pipe <= '0;
+      bits_pipe  <= '0;
+    end else begin
+      ctl_pipe   <= {ctl_pipe[LAT_PDET_DEEP-2:0], comb.ctl};
+      erase_pipe <= {erase_pipe[LAT_PDET_DEEP-2:0], comb.erase};
+      bits_pipe  <= {bits_pipe[LAT_COMB+LAT_PDET_DEEP-2:0], interp_bits};
+    end
+  end
+
+  always_comb begin
+    deep       = '0;
+    deep.ctl   = ctl_pipe[LAT_PDET_DEEP-1];
+    deep.erase = erase_pipe[LAT_PDET_DEEP-1];
+    deep.bits  = bits_pipe[LAT_COMB+LAT_PDET_DEEP-1];
+  end
+
+  // sequencer stand-in: data phase after DataAt beats of the deep stream
+  int deep_beats;
+
+  always_ff @(posedge clk) begin
+    if (deep.ctl.mark.sos) begin
+      deep_beats <= 1;
+    end else begin
+      deep_beats <= deep_beats + 1;
+    end
+  end
+
+  assign seq_state = (deep.ctl.mark.in_sector && deep_beats >= DataAt) ? SEQ_DATA : SEQ_ACQUIRE;
+
+  // ===========================================================================
+  // Channel
+  // ===========================================================================
+
+  localparam int Pulse[Readers][5] = '{
+      '{20, 90, 140, 70, 15},
+      '{10, 60, 150, 100, 30},
+      '{40, 120, 110, 40, 5}
+  };
+
+  int                               data_bits   [$];
+  logic [Readers-1:0][TAPCNT_W-1:0] zone_taps;
+  logic [        2:0]               zone_len;
+  int                               cur_sector;
+  int                               cur_beat;
+  int                               max_drift;
+  int                               errors;
+  int                               checked;
+  int                               coef_sats;
+  int                               target_sats;
+  real                              mse_first;
+  real                              mse_last;
+  real                              mse_acc;
+  int                               mse_count;
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  // Gaussian-like noise from a sum of uniforms
+  function automatic int noise(input int sigma);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < 4; i++) sum += rand_range(-1000, 1000);
+    return (sum * sigma) / 1155;
+  endfunction
+
+  task automatic check_outputs();
+    for (int r = 0; r < Readers; r++) begin
+      for (int t = 0; t < FIR_TAPS; t++) begin
+        if (int'(coef[r][t]) != adapt_model_coef(r, t)) begin
+          errors++;
+          if (errors < 10) begin
+            $display("%0t coef[%0d][%0d] %0d, expected %0d", $time, r, t, coef[r][t],
+                     adapt_model_coef(r, t));
+          end
+        end
+      end
+      if (coef_sat[r] !== logic'(adapt_model_coef_sat(r))) begin
+        errors++;
+        if (errors < 10) $display("%0t coef_sat[%0d] %b", $time, r, coef_sat[r]);
+      end
+      if (coef_sat[r]) coef_sats++;
+    end
+    for (int j = 0; j < TARGET_TAPS; j++) begin
+      if (int'(target[j]) != adapt_model_target(j)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("%0t target[%0d] %0d, expected %0d", $time, j, target[j], adapt_model_target(j));
+        end
+      end
+    end
+    if (target_sat !== logic'(adapt_model_target_sat())) begin
+      errors++;
+      if (errors < 10) $display("%0t target_sat %b", $time, target_sat);
+    end
+    if (target_sat) target_sats++;
+    for (int k = 0; k < LANES; k++) begin
+      if (int'(err.err[k]) != adapt_model_err(
+              k
+          ) || int'(err.sample[k]) != adapt_model_sample(
+              k
+          ) || err.erase[k] !== logic'(adapt_model_erase(
+              k
+          ))) begin
+        errors++;
+        if (errors < 10) begin
+          $display("%0t err lane %0d: %0d %0d %b, expected %0d %0d %0d", $time, k, err.err[k],
+                   err.sample[k], err.erase[k], adapt_model_err(k), adapt_model_sample(k),
+                   adapt_model_erase(k));
+        end
+      end
+    end
+    checked++;
+  endtask
+
+  // sample the adaptation engine's inputs of this cycle into the model
+  task automatic model_cycle();
+    for (int r = 0; r < Readers; r++) begin
+      for (int k = 0; k < LANES; k++) begin
+        adapt_model_set_x(r, k, int'(interp[r][k]));
+      end
+      for (int t = 0; t < FIR_TAPS; t++) begin
+        adapt_model_set_preset(r, t, int'(preset[r][t]));
+      end
+      adapt_model_set_taps(r, int'(cfg.zone.fir_taps[r]));
+    end
+    for (int k = 0; k < LANES; k++) begin
+      adapt_model_set_comb(k, int'(comb.sample[k]), int'(comb.erase[k]));
+      adapt_model_set_deep(k, int'(deep.bits[k]), int'(deep.erase[k]));
+    end
+    for (int j = 0; j < TARGET_TAPS; j++) begin
+      adapt_model_set_target(j, int'(cfg.zone.target[j]));
+    end
+    adapt_model_cycle(int'(interp_ctl.mark.sos), int'(interp_ctl.n), int'(deep.ctl.mark.sos),
+                      int'(deep.ctl.n), int'(deep.ctl.mark.in_sector), int'(seq_state == SEQ_DATA),
+                      int'(mask), int'(cfg.load_preset), int'(cfg.zone.target_len),
+                      int'(cfg.zone.coef_mu), int'(cfg.zone.target_mu), int'(cfg.glb.freeze.coef),
+                      int'(cfg.glb.freeze.target));
+  endtask
+
+  // one cycle: check what the last edge produced, then drive the next beat
+  task automatic cycle(input logic sos, input logic in_sector, input int n, input logic erase_beat);
+    @(negedge clk);
+    check_outputs();
+
+    // centroid drift of every branch against the zero preset of the first sector
+    cur_beat++;
+    if (cur_sector < 4 && cur_beat > 200) begin
+      for (int r = 0; r < Readers; r++) begin
+        int moment;
+        moment = 0;
+        for (int t = 0; t < FIR_TAPS; t++) begin
+          if (u_dut.tap_en_q[r][t]) moment += int'(coef[r][t]) * (t - 8);
+        end
+        if (moment > max_drift) max_drift = moment;
+        if (-moment > max_drift) max_drift = -moment;
+      end
+    end
+
+    // error statistics on data beats
+    if (err.ctl.mark.in_sector) begin
+      for (int k = 0; k < int'(err.ctl.n); k++) begin
+        // early window of the first sector against the end of the fourth
+        if (!err.erase[k] && ((cur_sector == 0 && deep_beats >= DataAt + 20
+                               && deep_beats < DataAt + 220)
+                              || (cur_sector == 3 && deep_beats >= 2000))) begin
+          mse_acc += real'(err.err[k]) * real'(err.err[k]);
+          mse_count++;
+        end
+      end
+    end
+
+    mask                      = mask_next;
+    interp_ctl                = '0;
+    interp_ctl.mark.sos       = sos;
+    interp_ctl.mark.in_sector = in_sector;
+    interp_ctl.mark.eos       = !in_sector;
+    interp_ctl.n              = cnt_t'(n);
+    interp_erase              = erase_beat ? 3'($urandom_range(1, 7)) : '0;
+    interp_bits               = '0;
+    interp                    = '0;
+    for (int k = 0; k < n; k++) begin
+      int index;
+      data_bits.push_back(($urandom_range(0, 1) == 1) ? 1 : -1);
+      index = data_bits.size() - 1;
+      for (int r = 0; r < Readers; r++) begin
+        int value;
+        value = noise(8);
+        for (int j = 0; j < 5; j++) begin
+          if (index - j >= 0) value += Pulse[r][j] * data_bits[index-j];
+        end
+        interp[r][k] = interp_sample_t'(value);
+      end
+      if (index >= int'(BitDelay)) interp_bits[k] = (data_bits[index-BitDelay] == 1);
+    end
+    model_cycle();
+  endtask
+
+  // reset in mid-traffic: outputs clear at once, then the model restarts
+  task automatic reset_pulse();
+    @(negedge clk);
+    rst_n = 1'b0;
+    adapt_model_reset();
+    interp_ctl   = '0;
+    interp       = '0;
+    interp_bits  = '0;
+    interp_erase = '0;
+    @(negedge clk);
+    if (coef !== '0 || target !== '0 || err !== '0 || coef_sat !== '0 || target_sat !== 1'b0) begin
+      errors++;
+      $display("%0t outputs not cleared by reset", $time);
+    end
+    rst_n = 1'b1;
+    model_cycle();
+  endtask
+
+  // ===========================================================================
+  // Sectors
+  // ===========================================================================
+
+  initial begin
+    int length;
+    int n;
+    errors       = 0;
+    checked      = 0;
+    coef_sats    = 0;
+    target_sats  = 0;
+    mse_first    = 0.0;
+    mse_last     = 0.0;
+    mse_acc      = 0.0;
+    cur_sector   = 0;
+    cur_beat     = 0;
+    max_drift    = 0;
+    mse_count    = 0;
+    cfg          = '0;
+    mask         = '1;
+    mask_next    = '1;
+    preset       = '0;
+    interp_ctl   = '0;
+    interp       = '0;
+    interp_bits  = '0;
+    interp_erase = '0;
+    rst_n        = 1'b0;
+    adapt_model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int s = 0; s < Sectors; s++) begin
+      cur_sector      = s;
+      cur_beat        = 0;
+      // zone configuration
+      // Window and target length change with the zone, so only with a preset
+      // load. The first sector after the reset in sector 6 loads, as the
+      // register block does on the first sector after enable.
+      cfg.load_preset = (s == 0) || (s == 7) || (s == 9) || (s == 11);
+      if (cfg.load_preset) begin
+        zone_taps[0] = 5'(rand_range(10, 16));
+        zone_taps[1] = 5'(rand_range(8, 16));
+        zone_taps[2] = 5'(rand_range(6, 18));
+        zone_len     = 3'(rand_range(3, 5));
+      end
+      cfg.zone.fir_taps     = zone_taps;
+      cfg.zone.target_len   = zone_len;
+      cfg.zone.target       = '{tap_t'(0), tap_t'(0), tap_t'(40), tap_t'(120), tap_t'(400)};
+      cfg.zone.coef_mu      = 4'(4);
+      cfg.zone.target_mu    = 4'(6);
+      cfg.glb.freeze.coef   = (s == 4);
+      cfg.glb.freeze.target = (s == 5);
+      for (int r = 0; r < Readers; r++) begin
+        for (int t = 0; t < FIR_TAPS; t++) begin
+          preset[r][t] = (s == 0) ? coef_t'(0) : coef_t'(rand_range(-100, 100));
+        end
+      end
+      // a sector with large steps drives the clamps
+      if (s == 8) begin
+        cfg.zone.coef_mu   = 4'(0);
+        cfg.zone.target_mu = 4'(0);
+      end
+      length = (s < 4) ? 2500 : rand_range(200, 700);
+
+      for (int b = 0; b < length; b++) begin
+        if (s >= 4 && $urandom_range(0, 299) == 0) mask_next = 3'($urandom_range(1, 7));
+        if (b == 0 && s > 5) mask_next = '1;
+        n = ($urandom_range(0, 7) == 0) ? rand_range(0, 3) : rand_range(4, 8);
+        cycle(b == 0, 1'b1, n, ($urandom_range(0, 49) == 0));
+        if (s == 6 && b == 100) reset_pulse();
+        // the configuration may change once the start has passed every stage
+        if (b == 20) cfg.zone.fir_taps = '0;
+      end
+      // gap with the end marker, then a few idle beats
+      for (int g = 0; g < rand_range(1, 12); g++) begin
+        cycle(1'b0, 1'b0, rand_range(0, 8), 1'b0);
+      end
+      if (s == 0) begin
+        mse_first = mse_acc / mse_count;
+      end
+      if (s == 3) begin
+        mse_last = mse_acc / mse_count;
+      end
+      mse_acc   = 0.0;
+      mse_count = 0;
+    end
+
+    repeat (20) cycle(1'b0, 1'b0, 0, 1'b0);
+
+    if (errors == 0 && coef_sats > 0 && target_sats > 0 && mse_last * 20.0 < mse_first
+        && max_drift <= MaxDrift) begin
+      $display(
+          "PASS tb_adapt: %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
+          checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
+    end else begin
+      $display(
+          "FAIL tb_adapt: %0d errors in %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
+          errors, checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
+      $error("adaptation mismatch");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,268 @@
+// =============================================================================
+// tb_comb.sv
+// Combiner unit testbench against the C model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_comb;
+  import urn_tdmr_pkg::*;
+
+  // ===========================================================================
+  // C model
+  // ===========================================================================
+
+  import "DPI-C" function void comb_model_reset();
+  import "DPI-C" function void comb_model_set_sample(
+    input int reader,
+    input int lane,
+    input int value
+  );
+  import "DPI-C" function void comb_model_set_coef(
+    input int reader,
+    input int tap,
+    input int value
+  );
+  import "DPI-C" function void comb_model_step(
+    input int sos,
+    input int n,
+    input int taps0,
+    input int taps1,
+    input int taps2,
+    input int mask,
+    input int erase
+  );
+  import "DPI-C" function int comb_model_comb(input int lane);
+  import "DPI-C" function int comb_model_branch(
+    input int reader,
+    input int lane
+  );
+  import "DPI-C" function int comb_model_erase();
+  import "DPI-C" function int comb_model_sat();
+
+  localparam int unsigned Readers = 3;
+  localparam int unsigned Beats = 20000;
+  localparam int unsigned ResetAt = 9000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                                        clk;
+  logic                                        rst_n;
+  urn_sector_cfg_t                             cfg;
+  urn_baud_ctl_t                               ctl;
+  interp_sample_t  [Readers-1:0][   LANES-1:0] sample;
+  logic            [Readers-1:0]               erase;
+  logic            [Readers-1:0]               mask;
+  coef_t           [Readers-1:0][FIR_TAPS-1:0] coef;
+  urn_comb_beat_t                              comb;
+  comb_sample_t    [Readers-1:0][   LANES-1:0] branch;
+  logic                                        sat;
+
+  urn_comb #(
+    .NUM_READERS(Readers)
+  ) u_dut (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cfg_i   (cfg),
+    .ctl_i   (ctl),
+    .sample_i(sample),
+    .erase_i (erase),
+    .mask_i  (mask),
+    .coef_i  (coef),
+    .comb_o  (comb),
+    .branch_o(branch),
+    .sat_o   (sat)
+  );
+
+  initial clk = 1'b0;
+  always #0.87 clk = ~clk;
+
+  // ===========================================================================
+  // Expected beats, indexed by the cycle the beat entered
+  // ===========================================================================
+
+  typedef struct {
+    urn_baud_ctl_t ctl;
+    int            comb[LANES];
+    int            branch[Readers][LANES];
+    logic          erase;
+    logic          sat;
+  } expect_t;
+
+  expect_t expected    [Beats];
+  int      errors;
+  int      checked;
+  int      sat_beats;
+  int      erase_beats;
+  int      sectors;
+
+  task automatic check_beat(input int index);
+    expect_t e;
+    e = expected[index];
+    if (comb.ctl !== e.ctl) begin
+      errors++;
+      if (errors < 10) $display("beat %0d: ctl %h, expected %h", index, comb.ctl, e.ctl);
+    end
+    if (sat !== e.sat) begin
+      errors++;
+      if (errors < 10) $display("beat %0d: sat %b, expected %b", index, sat, e.sat);
+    end
+    for (int k = 0; k < LANES; k++) begin
+      logic lane_erase;
+      lane_erase = (k < int'(e.ctl.n)) ? e.erase : 1'b0;
+      if (int'(comb.sample[k]) != e.comb[k] || comb.erase[k] !== lane_erase) begin
+        errors++;
+        if (errors < 10) begin
+          $display("beat %0d lane %0d: comb %0d/%b, expected %0d/%b", index, k, comb.sample[k],
+                   comb.erase[k], e.comb[k], lane_erase);
+        end
+      end
+      for (int r = 0; r < Readers; r++) begin
+        if (int'(branch[r][k]) != e.branch[r][k]) begin
+          errors++;
+          if (errors < 10) begin
+            $display("beat %0d reader %0d lane %0d: branch %0d, expected %0d", index, r, k,
+                     branch[r][k], e.branch[r][k]);
+          end
+        end
+      end
+    end
+    checked++;
+    if (e.sat) sat_beats++;
+    if (e.erase && e.ctl.n != 0) erase_beats++;
+  endtask
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  // ===========================================================================
+  // Stimulus and checks
+  // ===========================================================================
+
+  int                  to_sos;
+  logic [TAPCNT_W-1:0] taps              [Readers];
+  int                  big;
+  int                  first_after_reset;
+
+  initial begin
+    errors            = 0;
+    checked           = 0;
+    sat_beats         = 0;
+    erase_beats       = 0;
+    sectors           = 0;
+    first_after_reset = 0;
+    cfg               = '0;
+    ctl               = '0;
+    sample            = '0;
+    erase             = '0;
+    mask              = '1;
+    coef              = '0;
+    to_sos            = 3;
+    big               = 0;
+    rst_n             = 1'b0;
+    comb_model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int beat = 0; beat < Beats; beat++) begin
+      @(negedge clk);
+
+      // mid-traffic reset
+      if (beat == ResetAt) begin
+        rst_n = 1'b0;
+        @(negedge clk);
+        if (comb !== '0 || sat !== 1'b0) begin
+          errors++;
+          $display("outputs not cleared by reset");
+        end
+        rst_n = 1'b1;
+        comb_model_reset();
+        first_after_reset = beat;
+        to_sos            = 2;
+      end
+
+      if (beat >= first_after_reset + 3) begin
+        check_beat(beat - 3);
+      end else if (comb.ctl.n != 0 || sat) begin
+        errors++;
+        $display("beat %0d: output beat before any input", beat);
+      end
+
+      // sector starts with a new tap window, at least 64 beats apart
+      ctl                = '0;
+      ctl.mark.in_sector = 1'b1;
+      if (to_sos == 0) begin
+        ctl.mark.sos = 1'b1;
+        for (int r = 0; r < Readers; r++) begin
+          taps[r] = (($urandom_range(0, 7) == 0) ? TAPCNT_W'($urandom_range(0, 31)) :
+                     TAPCNT_W'($urandom_range(8, 16)));
+          cfg.zone.fir_taps[r] = taps[r];
+        end
+        big    = ($urandom_range(0, 3) == 0) ? 1 : 0;
+        to_sos = rand_range(64, 300);
+        sectors++;
+      end else begin
+        to_sos--;
+        // the configuration seen outside a start must not matter
+        for (int r = 0; r < Readers; r++) begin
+          cfg.zone.fir_taps[r] = TAPCNT_W'($urandom_range(0, 31));
+        end
+      end
+
+      // lane count, mostly dense, sometimes empty
+      ctl.n = ($urandom_range(0, 9) == 0) ? cnt_t'($urandom_range(0, 2)) :
+          cnt_t'($urandom_range(3, 8));
+      for (int r = 0; r < Readers; r++) begin
+        for (int k = 0; k < LANES; k++) begin
+          int value;
+          value        = big ? rand_range(-512, 511) : rand_range(-200, 200);
+          sample[r][k] = (k < int'(ctl.n)) ? interp_sample_t'(value) : interp_sample_t'(0);
+          comb_model_set_sample(r, k, int'(sample[r][k]));
+        end
+      end
+
+      // coefficients move every beat, as adaptation does
+      for (int r = 0; r < Readers; r++) begin
+        for (int t = 0; t < FIR_TAPS; t++) begin
+          if (beat == 0 || $urandom_range(0, 3) == 0) begin
+            coef[r][t] = big ? coef_t'(rand_range(-2048, 2047)) : coef_t'(rand_range(-300, 300));
+          end
+          comb_model_set_coef(r, t, int'(coef[r][t]));
+        end
+      end
+
+      if ($urandom_range(0, 15) == 0) mask = 3'($urandom_range(0, 7));
+      erase = ($urandom_range(0, 7) == 0) ? 3'($urandom_range(0, 7)) : '0;
+
+      comb_model_step(int'(ctl.mark.sos), int'(ctl.n), int'(taps[0]), int'(taps[1]), int'(taps[2]),
+                      int'(mask), int'(erase));
+      expected[beat].ctl   = ctl;
+      expected[beat].erase = logic'(comb_model_erase());
+      expected[beat].sat   = logic'(comb_model_sat());
+      for (int k = 0; k < LANES; k++) begin
+        expected[beat].comb[k] = comb_model_comb(k);
+        for (int r = 0; r < Readers; r++) begin
+          expected[beat].branch[r][k] = comb_model_branch(r, k);
+        end
+      end
+    end
+
+    repeat (3) begin
+      @(negedge clk);
+    end
+
+    if (errors == 0 && sat_beats > 0 && erase_beats > 0 && checked > Beats - 10) begin
+      $display("PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased", checked, sectors,
+               sat_beats, erase_beats);
+    end else begin
+      $display("FAIL tb_comb: %0d errors in %0d beats, %0d saturated, %0d erased", errors, checked,
+               sat_beats, erase_beats);
+      $error("combiner mismatch");
+    end
+    $finish;
+  end
+
+endmodule
