@@ -9,7 +9,7 @@ BUILDS          := urn_tdmr3 urn_tdmr2
 
 include $(URN_ROOT)/tools/tools.mk
 
-.PHONY: all ci check-tools lint elab test regs-check
+.PHONY: all ci check-tools lint elab test regs-check mutants
 
 all: lint elab test
 
@@ -70,3 +70,10 @@ regs-check:
 syn-unit:
 	$(SYN_UNIT) $(UNIT) $(BUILD)/syn/$(UNIT) -I$(URN_ROOT)/rtl \
 	  $(URN_ROOT)/rtl/urn_tdmr_pkg.sv $(URN_ROOT)/rtl/urn_farrow_coef_pkg.sv $(filter-out %_pkg.sv %urn_tdmr_core.sv %urn_tdmr3.sv %urn_tdmr2.sv,$(wildcard $(URN_ROOT)/rtl/urn_*.sv))
+
+# =============================================================================
+# Mutants: each row of the table applied to a copy and run against its test
+# =============================================================================
+
+mutants:
+	$(URN_ROOT)/scripts/mutants_run.sh $(URN_ROOT)/dv/mutants/table.tsv $(BUILD)/mutants

@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# =============================================================================
+# mutants_run.sh
+# Apply each mutant of the table to a copy and run its catching test
+# =============================================================================
+# usage: scripts/mutants_run.sh TABLE BUILD_DIR
+# Table columns: id, file, line, old text, new text, test, status.
+# Rows whose status is "ci" run; "waived" rows are reported and skipped with
+# their reason in the table; other rows wait for their unit's tests.
+set -uo pipefail
+
+table=$1
+build=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+mkdir -p "$build"
+
+killed=0
+survived=0
+broken=0
+while IFS=$'\t' read -r id file line old new test status; do
+  case "$id" in ''|'#'*|id) continue ;; esac
+  if [ "$status" != "ci" ]; then
+    echo "$id: $status, not run"
+    continue
+  fi
+
+  copy="$build/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && tar cf - --exclude=./build --exclude=./.git .) | (cd "$copy" && tar xf -)
+
+  # the drawn text, at its line or, if the file has moved, its one other place
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
+  if [ "$current" != "$old" ]; then
+    matches=$(grep -nF -- "$old" "$copy/$file" | cut -d: -f1)
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "$id: FAIL line $file:$line is gone"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$matches
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+text = open(path).read().split("\n")
+indent = text[line - 1][: len(text[line - 1]) - len(text[line - 1].lstrip())]
+text[line - 1] = indent + new
+open(path, "w").write("\n".join(text))
+PY
+
+  if make -C "$copy" "$test" BUILD="$copy/build" > "$copy/run.log" 2>&1; then
+    echo "$id: SURVIVED $file:$line under $test"
+    survived=$((survived + 1))
+  elif grep -qE '^FAIL|Time: [0-9]+|watchdog' "$copy/run.log"; then
+    echo "$id: killed by $test"
+    killed=$((killed + 1))
+  else
+    echo "$id: FAIL no test verdict in the log (build error is no kill)"
+    broken=$((broken + 1))
+  fi
+done < "$table"
+
+echo "mutants: $killed killed, $survived survived, $broken without a verdict"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
