@@ -1,0 +1,104 @@
+/* ============================================================================
+ * urn_gen_int.h
+ * Generator state shared by the generator and the solver
+ * ============================================================================
+ */
+
+#ifndef URN_GEN_INT_H
+#define URN_GEN_INT_H
+
+#include <stdint.h>
+
+#include "urn_gen.h"
+
+typedef struct {
+    uint64_t  rng;
+    double    offset;  /* write phase against the centre track, bits */
+    int64_t   count;
+    int64_t   cap;
+    uint8_t  *bit;
+    double   *jit;     /* transition jitter, bits */
+} urn_gen_track_t;
+
+typedef struct {
+    int       kind;
+    int64_t   len;
+    int64_t   done;
+    uint32_t  pattern;
+} urn_gen_seg_t;
+
+typedef struct {
+    int       reader;
+    int       beat;
+    double    amp;
+    double    tau;
+} urn_gen_ta_t;
+
+typedef struct {
+    int64_t   bit[URN_GEN_SEC_END + 1];
+    int       beat_rise;
+    int       beat_fall;
+} urn_gen_sector_t;
+
+typedef struct {
+    int       taps;
+    int       target_len;
+    int       centre;
+    double    mse;
+    double    mean_abs;  /* mean absolute ADC sample on the sample grid, LSB */
+    double    coef[URN_GEN_READERS][URN_GEN_FIR_TAPS];
+    double    target[URN_GEN_TARGET_TAPS];
+} urn_gen_solution_t;
+
+typedef struct {
+    int               num_readers;
+    uint64_t          seed;
+    uint64_t          rng_bits;
+    uint64_t          rng_noise;
+
+    /* channel */
+    double            ratio;
+    double            pw50;
+    int               shape;
+    double            amp;
+    double            sigma;
+    double            jitter;
+    double            phase;
+    double            delay[URN_GEN_READERS];
+    double            drift[URN_GEN_READERS];
+    double            weight[URN_GEN_READERS][3];
+    int               dead_beat[URN_GEN_READERS];
+    int               dead_mode[URN_GEN_READERS];
+    int               ta_count;
+    urn_gen_ta_t      ta[URN_GEN_MAX_TA];
+
+    /* bits: left, centre and right track */
+    urn_gen_track_t   track[3];
+    urn_gen_seg_t    *seg;
+    int               seg_count;
+    int               seg_cap;
+    int               seg_head;
+    int               sector_count;
+    urn_gen_sector_t  sector[URN_GEN_MAX_SECTORS];
+    int               gate_rise;
+    int               gate_fall;
+
+    /* current beat */
+    int64_t           beat;
+    uint64_t          word[URN_GEN_READERS];
+    int               valid[URN_GEN_READERS];
+    int               overload[URN_GEN_READERS];
+
+    urn_gen_solution_t solution;
+} urn_gen_t;
+
+uint64_t urn_gen_rand(uint64_t *state);
+double   urn_gen_uniform(uint64_t *state);
+double   urn_gen_gauss(uint64_t *state);
+void     urn_gen_init(urn_gen_t *g, int num_readers, int seed);
+void     urn_gen_materialize(urn_gen_t *g, int64_t k);
+double   urn_gen_track_value(urn_gen_t *g, int trk, double x);
+double   urn_gen_reader_value(urn_gen_t *g, int r, double x);
+double   urn_gen_delay_at(const urn_gen_t *g, int r, double m);
+
+#endif

@@ -1,0 +1,11 @@
+// urn_tdmr2_tb.f
+// Top-level testbench of the 2-reader build
+-f ${URN_ROOT}/rtl/macros.f
++define+URN_TDMR2
+-f ${URN_ROOT}/rtl/urn_tdmr2.f
+${URN_ROOT}/dv/tb/urn_model_dpi.sv
+${URN_ROOT}/dv/tb/urn_gen_dpi.sv
+${URN_ROOT}/dv/tb/urn_prog_dpi.sv
+${URN_ROOT}/dv/tb/urn_tb_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_pkg.sv
+${URN_ROOT}/dv/tb/tb_top.sv

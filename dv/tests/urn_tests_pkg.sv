@@ -1,0 +1,1328 @@
+// =============================================================================
+// urn_tests_pkg.sv
+// Top-level tests, one class per test
+// =============================================================================
+
+package urn_tests_pkg;
+
+  import urn_tdmr_pkg::*;
+  import urn_model_dpi_pkg::*;
+  import urn_gen_dpi_pkg::*;
+  import urn_prog_dpi_pkg::*;
+  import urn_tb_pkg::*;
+
+  // sector outcomes a test expects on the stream
+  typedef enum int {
+    OutDone,
+    OutAbort,
+    OutNoSync,
+    OutOverflow,
+    OutAny
+  } urn_outcome_e;
+
+  // ===========================================================================
+  // Base test: bring-up, channel, sectors and checks
+  // ===========================================================================
+
+  class urn_test;
+    urn_env       env;
+    urn_log       log;
+    int           num_readers;
+
+    // sector format
+    int           lead_bits;
+    int           preamble_len;
+    int           sync_pattern;
+    int           sync_len;
+    int           sync_tol;
+    int           sync_window;
+    int           data_len;
+
+    // channel
+    real          ratio_nominal;
+    real          offset;
+    real          pw50;
+    int           shape;
+    real          amp;
+    real          sigma;
+    real          jitter;
+    real          delay[MaxReaders];
+    real          delay_error[MaxReaders];
+    real          fe_gain;
+
+    urn_outcome_e outcome[$];
+    int           outcome_data[$];
+    int           gen_sector[$];
+    chandle       sector_gen[$];
+    string        notes[$];
+
+    function new(urn_env env);
+      this.env      = env;
+      log           = env.log;
+      num_readers   = env.num_readers;
+      lead_bits     = 16;
+      preamble_len  = 160;
+      sync_pattern  = 32'h000b_4c73;
+      sync_len      = 20;
+      sync_tol      = 2;
+      sync_window   = 48;
+      data_len      = 4096;
+      ratio_nominal = 0.70;
+      offset        = 0.0;
+      pw50          = 1.0;
+      shape         = GEN_LORENTZ;
+      amp           = 18.0;
+      sigma         = 0.8;
+      jitter        = 0.02;
+      delay[0]      = 0.0;
+      delay[1]      = 13.4;
+      delay[2]      = 29.8;
+      foreach (delay_error[r]) begin
+        delay_error[r] = 0.0;
+      end
+      fe_gain = 4.0;
+    endfunction
+
+    virtual task run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Cycles and reset
+    // -------------------------------------------------------------------------
+
+    task wait_cycles(int n);
+      repeat (n) @(env.tick);
+    endtask
+
+    task reset(int cycles);
+      env.rst_n_next = 1'b0;
+      wait_cycles(cycles);
+      env.rst_n_next = 1'b1;
+      wait_cycles(3);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // APB
+    // -------------------------------------------------------------------------
+
+    task apb_flush();
+      void'(env.apb.push_prog());
+      while (env.apb.busy()) begin
+        @(env.tick);
+      end
+    endtask
+
+    task apb_read(int addr, output logic [31:0] data, input int expect_err = 0);
+      urn_apb_req req = env.apb.push(PROG_READ, addr, 0, 0, expect_err);
+      while (!req.done) begin
+        @(env.tick);
+      end
+      data = req.rdata;
+    endtask
+
+    task apb_write(int addr, int data, int strb = 4'hf, int expect_err = 0);
+      urn_apb_req req = env.apb.push(PROG_WRITE, addr, data, strb, expect_err);
+      while (!req.done) begin
+        @(env.tick);
+      end
+    endtask
+
+    task read_sticky(output logic [31:0] value);
+      apb_read(urn_prog_addr(REG_STICKY), value);
+    endtask
+
+    task clear_sticky();
+      apb_write(urn_prog_addr(REG_STICKY), 32'hffff_ffff);
+    endtask
+
+    task expect_sticky(int event_code, bit set, int reader = 0);
+      logic [31:0] value;
+      int          mask = urn_prog_event_mask(event_code, reader);
+      read_sticky(value);
+      if (((value & mask) != 0) != set) begin
+        log.error($sformatf(
+                  "STICKY %08h: event %0d expected %s", value, event_code, set ? "set" : "clear"));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Channel and configuration
+    // -------------------------------------------------------------------------
+
+    function real ratio();
+      return ratio_nominal * (1.0 + offset);
+    endfunction
+
+    // a fresh generator for the current channel settings
+    function void make_channel(int seed);
+      real w_side;
+      env.new_generator(seed);
+      urn_gen_set_channel(env.gen, ratio(), pw50, shape);
+      urn_gen_set_amplitude(env.gen, amp);
+      urn_gen_set_noise(env.gen, sigma, jitter);
+      for (int r = 0; r < num_readers; r++) begin
+        // outer readers lean toward one neighbour each
+        w_side = 0.06 + 0.08 * r;
+        urn_gen_set_reader(env.gen, r, delay[r], 0.0, r == 1 ? 0.04 : w_side, 1.0 - 0.05 * r,
+                           r == 1 ? w_side : 0.04);
+      end
+    endfunction
+
+    // zone entry and preset set from the solver for the current channel
+    function void program_zone(int zone, int preset_set);
+      real mse;
+      urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_delay(zone, r, delay[r] + delay_error[r]);
+      end
+      mse     = urn_gen_solve(env.gen, 16, 3, 6000);
+      // The gain loop starts at 4.0 on a preset load, so the gain target is set
+      // to hold it there and the presets are scaled for it.
+      fe_gain = 4.0;
+      urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(
+                          fe_gain * urn_gen_solve_mean_abs(env.gen) + 0.5)));
+      urn_prog_preset_from_solver(env.gen, preset_set, zone, fe_gain);
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(preset_set);
+      log.info($sformatf(
+               "zone %0d: ratio %.4f, MMSE %.2f dB, centre %0d, front-end gain %.2f",
+               zone,
+               ratio(),
+               10.0 * $log10(
+                   mse
+               ),
+               urn_gen_solve_centre(
+                   env.gen
+               ),
+               fe_gain
+               ));
+    endfunction
+
+    function void program_format();
+      urn_prog_sector_fmt(preamble_len, sync_pattern, sync_len, sync_tol, sync_window, data_len);
+    endfunction
+
+    // reset, identity check, format, zone 0, enable and commit
+    task bring_up(int seed, int zone = 0, int freeze = 0);
+      logic [31:0] info;
+      env.traffic = 1'b1;
+      reset(6);
+      apb_read(urn_prog_addr(REG_INFO), info);
+      if (info[3:0] !== 4'(num_readers)) begin
+        log.error($sformatf("INFO.READERS %0d, expected %0d", info[3:0], num_readers));
+      end
+      make_channel(seed);
+      program_format();
+      program_zone(zone, 0);
+      urn_prog_int_enable(32'h00ff_ffff);
+      urn_prog_ctrl(1, freeze, 8);
+      urn_prog_commit();
+      env.ctl.zone = 5'(zone);
+      apb_flush();
+      wait_cycles(24);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Sectors
+    // -------------------------------------------------------------------------
+
+    function int add_sector(int data_bits, urn_outcome_e result, int expect_count = -1);
+      int s = urn_gen_add_sector(
+          env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_bits
+      );
+      gen_sector.push_back(s);
+      sector_gen.push_back(env.gen);
+      outcome.push_back(result);
+      outcome_data.push_back(expect_count);
+      return s;
+    endfunction
+
+    // a sector whose read gate rises gap_beats after the previous one fell
+    function int add_sector_after(int gap_beats, int data_bits, urn_outcome_e result,
+                                  int expect_count = -1);
+      int prev = gen_sector[$];
+      int fall = urn_gen_sector_beat(env.gen, prev, SEC_FALL);
+      longint end_bit = urn_gen_sector_bit(env.gen, prev, SEC_END);
+      longint want = longint'($ceil(
+          (8.0 * (fall + gap_beats) - urn_gen_instant(env.gen, 0)) * ratio()
+      ));
+      int gap = int'(want - end_bit) - lead_bits;
+      void'(urn_gen_add_gap(env.gen, gap > 0 ? gap : 0));
+      return add_sector(data_bits, result, expect_count);
+    endfunction
+
+    // beat of the generator at which a sector's bit lies
+    function int bit_beat(int s, int what, int offset_bits = 0);
+      longint k = urn_gen_sector_bit(env.gen, s, what) + offset_bits;
+      return int'($floor(urn_gen_instant(env.gen, k) / 8.0));
+    endfunction
+
+    task wait_beat(longint beat);
+      while (env.head.beat < beat) begin
+        @(env.tick);
+      end
+    endtask
+
+    // runs until every planned sector has passed and the stream is idle
+    task run_sectors(int tail_beats = 400);
+      int last_fall = 0;
+      foreach (gen_sector[i]) begin
+        int fall = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_FALL);
+        if (fall > last_fall) begin
+          last_fall = fall;
+        end
+      end
+      wait_beat(last_fall + tail_beats);
+    endtask
+
+    task drain(int max_cycles = 20000);
+      int n = 0;
+      env.sink.mode = urn_axis_sink::ReadyAlways;
+      while (n < max_cycles && urn_model_probe(
+          env.model, PROBE_FIFO_LEVEL
+      ) != 0) begin
+        @(env.tick);
+        n++;
+      end
+      wait_cycles(64);
+    endtask
+
+    // stream sectors against the expected outcomes
+    function void check_sectors();
+      int n = env.sb.sectors.size();
+      if (n != outcome.size()) begin
+        log.error($sformatf("%0d sectors on the stream, expected %0d", n, outcome.size()), 1'b1);
+      end
+      for (int i = 0; i < n && i < outcome.size(); i++) begin
+        urn_sector_rec_t rec = env.sb.sectors[i];
+        string what = $sformatf(
+            "sector %0d (%0d samples, %0d data, sync %0b, tlast %0b, close erasure %0b)",
+            i,
+            rec.samples,
+            rec.data_samples,
+            rec.sync_found,
+            rec.closed,
+            rec.close_erasure
+        );
+        log.info(what);
+        if (rec.samples > 64) begin
+          int lag, count;
+          real gain;
+          real mse = sector_mse(i, 32, lag, count, gain);
+          if (count != 0) begin
+            log.info($sformatf(
+                     "sector %0d: output against the true bits %.2f dB, gain %.3f, lag %0d, %0d samples",
+                     i,
+                     mse,
+                     gain,
+                     lag,
+                     count
+                     ));
+          end
+        end
+        if (!rec.closed) begin
+          log.error({what, ": no tlast"});
+        end
+        case (outcome[i])
+          OutDone: begin
+            if (!rec.sync_found || rec.close_erasure) begin
+              log.error({what, ": expected sync and a clean close"});
+            end
+            if (rec.data_samples != (outcome_data[i] >= 0 ? outcome_data[i] : data_len)) begin
+              log.error($sformatf(
+                        "%s: data count %0d, expected %0d",
+                        what,
+                        rec.data_samples,
+                        outcome_data[i] >= 0 ? outcome_data[i] : data_len
+                        ));
+            end
+          end
+          OutAbort, OutOverflow: begin
+            if (!rec.close_erasure) begin
+              log.error({what, ": expected a close with erasure"});
+            end
+          end
+          OutNoSync: begin
+            if (rec.sync_found || rec.close_erasure) begin
+              log.error({what, ": expected no sync and a clean close"});
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    endfunction
+
+    // the samples before the data against the generator's bits
+    function void check_preamble_count(int i, int slack = 2);
+      urn_sector_rec_t rec;
+      int rise, want;
+      longint first;
+      if (i >= env.sb.sectors.size()) begin
+        return;
+      end
+      rec   = env.sb.sectors[i];
+      rise  = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
+      first = longint'($ceil((8.0 * rise - urn_gen_instant(env.gen, 0)) * ratio()));
+      want  = int'(urn_gen_sector_bit(env.gen, gen_sector[i], SEC_DATA) - first);
+      if (rec.samples - rec.data_samples > want + slack ||
+          rec.samples - rec.data_samples < want - slack) begin
+        log.error($sformatf(
+                  "sector %0d: %0d samples before the data, the medium holds %0d",
+                  i,
+                  rec.samples - rec.data_samples,
+                  want
+                  ));
+      end
+    endfunction
+
+    // Output samples of a sector against the target applied to the true bits.
+    // The lag that fits best is searched. The MSE is returned in dB relative
+    // to the square of the main tap at the output scale, and gain is the
+    // least-squares scale of the output against the expected samples.
+    function real sector_mse(int i, int skip, output int best_lag, output int count,
+                             output real gain);
+      real             oo_best;
+      urn_sector_rec_t rec;
+      int rise, first_bit;
+      real main_tap, best;
+      real taps[5];
+      best     = 1.0e30;
+      best_lag = 0;
+      count    = 0;
+      gain     = 0.0;
+      if (i >= env.sb.sectors.size() || i >= sector_gen.size() || sector_gen[i] != env.gen) begin
+        return 999.0;
+      end
+      rec       = env.sb.sectors[i];
+      rise      = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
+      first_bit = int'($ceil((8.0 * rise - urn_gen_instant(env.gen, 0)) * ratio()));
+      main_tap  = 384.0 / 16.0;
+      for (int j = 0; j < 5; j++) begin
+        taps[j] = urn_gen_solve_target(env.gen, j);
+      end
+      for (int lag = -4; lag <= 24; lag++) begin
+        real oo = 0.0;
+        real oy = 0.0;
+        real yy = 0.0;
+        real sum;
+        int  n = 0;
+        for (int k = skip; k < rec.samples; k++) begin
+          real y = 0.0;
+          real o = real'(env.sb.sample_q[rec.first_sample+k]);
+          for (int j = 0; j < 5; j++) begin
+            y += taps[j] * (urn_gen_bit(env.gen, first_bit + k - lag - j) ? 1.0 : -1.0);
+          end
+          y *= main_tap;
+          oo += o * o;
+          oy += o * y;
+          yy += y * y;
+          n++;
+        end
+        // residual after the least-squares gain, relative to the scaled main tap
+        if (n != 0 && yy > 0.0 && oy > 0.0) begin
+          real g = oy / yy;
+          sum = (oo - g * oy) / (g * g * yy);
+          if (sum < best) begin
+            best     = sum;
+            best_lag = lag;
+            count    = n;
+            gain     = g;
+          end
+        end
+      end
+      // yy / n is the mean square of the expected samples, in main-tap units
+      return 10.0 * $log10(best * target_power(taps) + 1.0e-12);
+    endfunction
+
+    // mean square of the noiseless target output for random bits, main tap 1
+    function real target_power(real taps[5]);
+      real p = 0.0;
+      foreach (taps[j]) begin
+        p += taps[j] * taps[j];
+      end
+      return p;
+    endfunction
+
+    virtual function void finish();
+      env.cover_report();
+      env.sb.final_check();
+      check_sectors();
+      if (env.latency_report() != 0) begin
+        log.info($sformatf("sector-start latency at the ports: %0d cycles (max)", env.latency_max));
+      end
+      log.info($sformatf(
+               "stream: %0d beats, %0d samples, %0d compared, %0d mismatches",
+               env.sb.beats,
+               env.sb.samples,
+               env.sb.compared,
+               env.sb.mismatches
+               ));
+      if (env.sb.mismatches != 0) begin
+        log.error(
+            $sformatf(
+            "%0d of %0d stream beats differ from the model", env.sb.mismatches, env.sb.compared),
+            1'b1);
+      end
+      foreach (notes[i]) begin
+        log.info(notes[i]);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // smoke: one short sector at 70%
+  // ===========================================================================
+
+  class urn_test_smoke extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 1024;
+    endfunction
+
+    virtual task run();
+      bring_up(11);
+      void'(add_sector(data_len, OutDone));
+      run_sectors();
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // clean: one sector with no noise, no interference and no skew
+  // ===========================================================================
+
+  class urn_test_clean extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 1024;
+      sigma    = 0.0;
+      jitter   = 0.0;
+      foreach (delay[r]) begin
+        delay[r] = 0.0;
+      end
+    endfunction
+
+    // +URN_CLEAN_DELAYS and +URN_CLEAN_NOISE put back one impairment at a time
+    virtual task run();
+      bit with_delays = $test$plusargs("URN_CLEAN_DELAYS");
+      bit with_noise = $test$plusargs("URN_CLEAN_NOISE");
+      if (with_delays) begin
+        delay[1] = 13.4;
+        delay[2] = 29.8;
+      end
+      if (with_noise) begin
+        sigma  = 0.8;
+        jitter = 0.02;
+      end
+      bring_up(13);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_gen_set_reader(env.gen, r, delay[r], 0.0, 0.0, 1.0, 0.0);
+      end
+      void'(add_sector(data_len, OutDone));
+      run_sectors();
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // rates: sync and data count at 40% - 1%, 70% and 97% + 1%
+  // ===========================================================================
+
+  class urn_test_rates extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    virtual task run();
+      real rates[3] = '{0.40, 0.70, 0.97};
+      real offsets[3] = '{-0.01, 0.0, 0.01};
+      bring_up(21, 0);
+      for (int i = 0; i < 3; i++) begin
+        ratio_nominal = rates[i];
+        offset        = offsets[i];
+        if (i != 0) begin
+          make_channel(21 + i);
+          program_zone(i, i);
+          urn_prog_commit();
+          env.ctl.zone = 5'(i);
+          apb_flush();
+          wait_cycles(24);
+        end
+        gen_sector.push_back(urn_gen_add_sector(
+                             env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_len));
+        sector_gen.push_back(env.gen);
+        outcome.push_back(OutDone);
+        outcome_data.push_back(-1);
+        wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
+        drain();
+        check_preamble_count(i);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // long: 64 kbit sectors at both rate extremes, sample count against the NCO
+  // ===========================================================================
+
+  class urn_test_long extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 65536;
+    endfunction
+
+    virtual task run();
+      real rates[2] = '{0.40, 0.97};
+      real offsets[2] = '{-0.01, 0.01};
+      longint nco_start, comb_start, nco_count, out_count;
+      bring_up(31, 0);
+      for (int i = 0; i < 2; i++) begin
+        ratio_nominal = rates[i];
+        offset        = offsets[i];
+        if (i != 0) begin
+          make_channel(31 + i);
+          program_zone(i, i);
+          urn_prog_commit();
+          env.ctl.zone = 5'(i);
+          apb_flush();
+          wait_cycles(24);
+        end
+        nco_start  = urn_model_probe(env.model, PROBE_NCO_INSTANTS);
+        comb_start = urn_model_probe(env.model, PROBE_OUT_SAMPLES);
+        gen_sector.push_back(urn_gen_add_sector(
+                             env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_len));
+        sector_gen.push_back(env.gen);
+        outcome.push_back(OutDone);
+        outcome_data.push_back(-1);
+        wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
+        drain();
+        check_preamble_count(i);
+        if (i < env.sb.sectors.size()) begin
+          nco_count = urn_model_probe(env.model, PROBE_NCO_INSTANTS) - nco_start;
+          out_count = urn_model_probe(env.model, PROBE_OUT_SAMPLES) - comb_start;
+          notes.push_back($sformatf(
+                          "rate %.4f: %0d stream samples, %0d NCO instants, %0d model samples",
+                          ratio(),
+                          env.sb.sectors[i].samples,
+                          nco_count,
+                          out_count
+                          ));
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // b2b: back-to-back sectors with a 12-beat gap, and a start after an abort
+  // ===========================================================================
+
+  class urn_test_b2b extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      ratio_nominal = 0.97;
+      offset        = 0.01;
+      data_len      = 2048;
+    endfunction
+
+    virtual task run();
+      int s0, s1, s2, s3;
+      int gap_first, gap_abort;
+      bring_up(41, 0);
+
+      // two sectors with read gate low for 12 beats between them
+      s0 = add_sector(data_len, OutDone);
+      s1 = add_sector_after(12, data_len, OutDone);
+
+      // read gate falls 300 bits into the data, and rises again one beat later
+      s2 = add_sector_after(40, 300, OutAbort);
+      s3 = add_sector_after(1, data_len, OutDone);
+      gap_first = urn_gen_sector_beat(env.gen, s1, SEC_RISE) -
+          urn_gen_sector_beat(env.gen, s0, SEC_FALL);
+      gap_abort = urn_gen_sector_beat(env.gen, s3, SEC_RISE) -
+          urn_gen_sector_beat(env.gen, s2, SEC_FALL);
+      notes.push_back(
+          $sformatf(
+          "gate low %0d beats between sectors 0 and 1, %0d after the abort", gap_first, gap_abort));
+      run_sectors();
+      drain();
+      expect_sticky(EV_ABORT, 1'b1);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // gate: read gate dropped in every sequencer state, servo gate in a sector
+  // ===========================================================================
+
+  class urn_test_gate extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 1024;
+    endfunction
+
+    virtual task run();
+      int s;
+      bring_up(51, 0);
+
+      // acquire: in the preamble
+      s = add_sector(data_len, OutAbort);
+      env.ctl.drop_beat.push_back(bit_beat(s, SEC_PREAMBLE, preamble_len / 2));
+
+      // sync search: inside the window, before the mark ends
+      s = add_sector_after(30, data_len, OutAbort);
+      env.ctl.drop_beat.push_back(bit_beat(s, SEC_SYNC, 4));
+
+      // data
+      s = add_sector_after(30, data_len, OutAbort);
+      env.ctl.drop_beat.push_back(bit_beat(s, SEC_DATA, data_len / 2));
+
+      // end: after the data count, the normal fall
+      s = add_sector_after(30, data_len, OutDone);
+
+      // servo gate in the data phase
+      s = add_sector_after(30, data_len, OutAbort);
+      env.ctl.servo_from.push_back(bit_beat(s, SEC_DATA, data_len / 3));
+      env.ctl.servo_to.push_back(bit_beat(s, SEC_DATA, data_len / 3) + 40);
+
+      // idle: read gate high for one beat, so the sector ends on its first beat
+      env.ctl.pulse_beat.push_back(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 100);
+      gen_sector.push_back(s);
+      sector_gen.push_back(null);
+      outcome.push_back(OutAbort);
+      outcome_data.push_back(-1);
+
+      run_sectors();
+      drain();
+      expect_sticky(EV_ABORT, 1'b1);
+      expect_sticky(EV_SERVO, 1'b1);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // sync: a false mark in noise ahead of the true one, then a sync timeout
+  // ===========================================================================
+
+  class urn_test_sync extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len    = 1024;
+      sync_window = 96;
+    endfunction
+
+    virtual task run();
+      int s;
+      int decoy;
+      bring_up(61, 0);
+
+      // decoy: the pattern with tolerance + 1 bits flipped, then the real mark
+      decoy = sync_pattern ^ 32'h0000_0421;
+      s = urn_gen_add_sector_ext(env.gen, lead_bits, preamble_len, decoy, sync_len, 12,
+                                 sync_pattern, sync_len, data_len);
+      gen_sector.push_back(s);
+      sector_gen.push_back(env.gen);
+      outcome.push_back(OutDone);
+      outcome_data.push_back(-1);
+      void'(urn_gen_add_gap(env.gen, 300));
+
+      // timeout: no mark in the window
+      s = urn_gen_add_sector_ext(env.gen, lead_bits, preamble_len, 0, 0, 0, 0, 0, data_len);
+      gen_sector.push_back(s);
+      sector_gen.push_back(env.gen);
+      outcome.push_back(OutNoSync);
+      outcome_data.push_back(0);
+
+      run_sectors();
+      drain();
+      check_preamble_count(0);
+      expect_sticky(EV_NO_SYNC, 1'b1);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // stall: a 64-beat stall absorbed, then heavy backpressure and OVERFLOW
+  // ===========================================================================
+
+  class urn_test_stall extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      ratio_nominal = 0.97;
+      offset        = 0.01;
+      data_len      = 16384;
+    endfunction
+
+    virtual task run();
+      logic [31:0] drops;
+      bring_up(71, 0);
+
+      // one isolated 64-beat stall inside the sector
+      env.sink.mode      = urn_axis_sink::ReadyStalls;
+      env.sink.stall_len = 64;
+      env.sink.stall_gap = 3600;
+      env.sink.count     = 3600 - 600;
+      void'(add_sector(data_len, OutDone));
+      run_sectors(0);
+      drain();
+      expect_sticky(EV_OVERFLOW, 1'b0);
+
+      // ready 40% of the cycles: the sector overflows and closes early
+      env.sink.mode      = urn_axis_sink::ReadyRandom;
+      env.sink.ready_pct = 40;
+      void'(add_sector_after(30, data_len, OutOverflow));
+      void'(add_sector_after(12, data_len, OutAny));
+      run_sectors();
+      drain();
+      expect_sticky(EV_OVERFLOW, 1'b1);
+      apb_read(urn_prog_addr(REG_DROP_COUNT), drops);
+      if (drops == 0) begin
+        log.error("DROP_COUNT zero after an overflow");
+      end
+      notes.push_back(
+          $sformatf("DROP_COUNT %0d, model %0d", drops, urn_model_probe(env.model, PROBE_DROPPED)));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // cfg: APB writes and a commit racing read-gate rise, zone change at a rise
+  // ===========================================================================
+
+  class urn_test_cfg extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 1024;
+    endfunction
+
+    virtual task run();
+      int s;
+      int rise;
+      bring_up(81, 0);
+
+      // the commit completes from three cycles before to three after the rise
+      for (int delta = -3; delta <= 3; delta++) begin
+        s = urn_gen_add_sector(env.gen, lead_bits, preamble_len, sync_pattern, sync_len, 2048);
+        gen_sector.push_back(s);
+        sector_gen.push_back(env.gen);
+        outcome.push_back(OutAny);
+        outcome_data.push_back(-1);
+        void'(urn_gen_add_gap(env.gen, 400));
+        rise     = urn_gen_sector_beat(env.gen, s, SEC_RISE);
+
+        // a format write then the commit; setup and access take two cycles
+        data_len = (delta & 1) ? 2048 : 1024;
+        program_format();
+        wait_beat(rise + delta - 12);
+        void'(env.apb.push_prog());
+        wait_cycles(8);
+        urn_prog_commit();
+        void'(env.apb.push_prog());
+        wait_beat(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 100);
+      end
+
+      // zone index changes on the beat of the rise
+      program_zone(1, 1);
+      urn_prog_commit();
+      apb_flush();
+      wait_cycles(30);
+      clear_sticky();
+      s                    = add_sector(1024, OutAny);
+      env.ctl.zone_at_rise = 1;
+      run_sectors();
+      drain();
+      expect_sticky(EV_ZONE_LATE, 1'b1);
+    endtask
+
+    // every sector must end cleanly with one of the two data lengths
+    virtual function void finish();
+      foreach (env.sb.sectors[i]) begin
+        if (env.sb.sectors[i].data_samples != 1024 && env.sb.sectors[i].data_samples != 2048) begin
+          log.error(
+              $sformatf(
+              "sector %0d: data count %0d is neither format", i, env.sb.sectors[i].data_samples));
+        end
+      end
+      super.finish();
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // align: delay acquisition over 0 to 48 samples at both rate extremes
+  // ===========================================================================
+
+  class urn_test_align extends urn_test;
+    real err_sq;
+    int  err_n;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 512;
+    endfunction
+
+    virtual task run();
+      real rates[2] = '{0.97, 0.40};
+      real offsets[2] = '{0.01, -0.01};
+      real sets[4][3] = '{
+          '{0.0, 47.6, 23.3},
+          '{0.0, 11.2, 36.9},
+          '{0.0, 30.4, 4.7},
+          '{0.0, 15.8, 27.1}
+      };
+      int zone = 0;
+      bring_up(91, 0);
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          ratio_nominal = rates[i];
+          offset        = offsets[i];
+          for (int r = 0; r < MaxReaders; r++) begin
+            delay[r]       = sets[j][r];
+            // the zone's delay is off by up to 0.4 sample
+            delay_error[r] = r == 0 ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+          end
+          zone = 1 + 4 * i + j;
+          make_channel(91 + zone);
+          program_zone(zone, zone % 4);
+          urn_prog_commit();
+          env.ctl.zone = 5'(zone);
+          apb_flush();
+          wait_cycles(24);
+          void'(add_sector(data_len, OutDone));
+          measure(gen_sector[$]);
+          wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
+        end
+      end
+      drain();
+      if (err_n != 0) begin
+        real rms = $sqrt(err_sq / err_n);
+        notes.push_back($sformatf(
+                        "alignment error at sync: %.4f bit RMS over %0d readers", rms, err_n));
+        if (rms >= 1.0 / 16.0) begin
+          log.error($sformatf("alignment error %.4f bit RMS, target under 0.0625", rms));
+        end
+      end else begin
+        log.error("no alignment measurement: the model never reached the data state");
+      end
+    endtask
+
+    // offsets of the model at its move to DATA against the generator's delays
+    task measure(int s);
+      int limit = urn_gen_sector_beat(env.gen, s, SEC_FALL);
+      while (env.head.beat < limit) begin
+        @(env.tick);
+        if (urn_model_probe(env.model, PROBE_SEQ_STATE) == SEQ_DATA) begin
+          real ref_ofs = real'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, 0))) / 4096.0;
+          for (int r = 1; r < num_readers; r++) begin
+            real ofs = real'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r))) / 4096.0;
+            real truth = urn_gen_delay(env.gen, r) - urn_gen_delay(env.gen, 0);
+            real e = (ofs - ref_ofs - truth) * ratio();
+            err_sq += e * e;
+            err_n++;
+            log.info(
+                $sformatf(
+                "reader %0d: offset %.4f, true %.4f, error %.4f bit", r, ofs - ref_ofs, truth, e));
+          end
+          return;
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // ta: a thermal asperity on one reader in the preamble and in the data
+  // ===========================================================================
+
+  class urn_test_ta extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    virtual task run();
+      int s;
+      bring_up(101, 0);
+      s = add_sector(data_len, OutDone);
+      urn_gen_add_ta(env.gen, 1, bit_beat(s, SEC_PREAMBLE, 40), 28.0, 6.0);
+      s = add_sector_after(30, data_len, OutDone);
+      urn_gen_add_ta(env.gen, num_readers - 1, bit_beat(s, SEC_DATA, 700), 28.0, 6.0);
+      run_sectors();
+      drain();
+      expect_sticky(EV_TA, 1'b1, 1);
+      expect_sticky(EV_TA, 1'b1, num_readers - 1);
+      foreach (env.sb.sectors[i]) begin
+        if (!env.sb.sectors[i].erasure) begin
+          log.error($sformatf("sector %0d: no erasure flag during the asperity", i));
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // reset: reset in mid-sector, then APB and a read-gate rise at once
+  // ===========================================================================
+
+  class urn_test_reset extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    virtual task run();
+      int                s;
+      logic       [31:0] info;
+      urn_apb_req        req;
+      bring_up(111, 0);
+      s = add_sector(data_len, OutAny);
+      wait_beat(bit_beat(s, SEC_DATA, 900));
+
+      // reset for five cycles with a read queued behind it
+      env.rst_n_next = 1'b0;
+      wait_cycles(5);
+      req                 = env.apb.push(PROG_READ, urn_prog_addr(REG_INFO), 0, 0, 0);
+      env.ctl.follow_gen  = 1'b0;
+      env.ctl.manual_gate = 1'b0;
+      env.rst_n_next      = 1'b1;
+
+      // read gate rises in the first cycle out of reset, while the block is disabled
+      wait_cycles(2);
+      env.ctl.manual_gate = 1'b1;
+      while (!req.done) begin
+        @(env.tick);
+      end
+      info = req.rdata;
+      if (req.dropped || info[3:0] !== 4'(num_readers)) begin
+        log.error($sformatf("INFO after reset: %08h, dropped %0b", info, req.dropped));
+      end
+
+      // error responses: unmapped address, read-only register, partial zone write
+      apb_write(urn_prog_addr(REG_UNMAPPED), 32'h1234_5678, 4'hf, 1);
+      apb_read(urn_prog_addr(REG_UNMAPPED), info, 1);
+      apb_write(urn_prog_addr(REG_INFO), 32'h0, 4'hf, 1);
+      apb_write(urn_prog_addr(REG_ZONE0), 32'h0, 4'h3, 1);
+      wait_cycles(200);
+      if (urn_model_probe(env.model, PROBE_SECTORS) != 0) begin
+        log.error("the model started a sector while the block was disabled");
+      end
+      env.ctl.manual_gate = 1'b0;
+
+      // the zone table is kept, so enable, commit and read one sector once the
+      // generator has left the sector that reset cut
+      urn_prog_ctrl(1, 0, 8);
+      urn_prog_commit();
+      apb_flush();
+      wait_beat(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 2);
+      env.ctl.follow_gen = 1'b1;
+      void'(urn_gen_add_gap(env.gen, 300));
+      s = add_sector(data_len, OutDone);
+      run_sectors();
+      drain();
+    endtask
+
+    // the sector cut by reset leaves no closing beat
+    virtual function void finish();
+      if (outcome.size() != 0) begin
+        void'(outcome.pop_front());
+        void'(outcome_data.pop_front());
+        if (env.sb.sectors.size() > 1) begin
+          void'(env.sb.sectors.pop_front());
+        end
+      end
+      super.finish();
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // latency: ADC to output at both rate extremes, and the timing loop
+  // ===========================================================================
+
+  class urn_test_latency extends urn_test;
+    int worst;
+    int loop_lat;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 512;
+      delay[0] = 0.0;
+    endfunction
+
+    // One sector in a long sync window, read twice from reset with the same
+    // samples, the second time with a small bump on every reader after the
+    // preamble. The bump changes the output directly for a few beats, and
+    // again once the timing loop has carried it back to the NCO.
+    task loop_probe(output int lat);
+      int run_sector[2];
+      int bump_beat, first, second, quiet;
+      int saved_window = sync_window;
+      lat         = -1;
+      sync_window = 1500;
+      for (int run = 0; run < 2; run++) begin
+        int s;
+        ratio_nominal = 0.97;
+        offset        = 0.01;
+        // the front-end loops would carry the bump on, so they are held
+        bring_up(141, 3, FREEZE_DC | FREEZE_GAIN);
+        s         = add_sector(data_len, OutAny);
+        bump_beat = bit_beat(s, SEC_PREAMBLE, preamble_len + 60);
+        if (run == 1) begin
+          for (int r = 0; r < num_readers; r++) begin
+            urn_gen_add_ta(env.gen, r, bump_beat, 6.0, 0.3);
+          end
+        end
+        run_sector[run] = env.sb.sectors.size();
+        wait_beat(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 200);
+        drain();
+      end
+      sync_window = saved_window;
+      if (run_sector[1] >= env.sb.sectors.size()) begin
+        log.error("timing-loop probe: a probe sector is missing from the stream", 1'b1);
+        return;
+      end
+
+      // first differing beat, then the first one after four equal beats
+      first  = -1;
+      second = -1;
+      quiet  = 0;
+      for (
+          int k = 0;
+          k < env.sb.sectors[run_sector[0]].beats && k < env.sb.sectors[run_sector[1]].beats;
+          k++
+      ) begin
+        urn_beat_t b0 = env.sb.beat_q[env.sb.sectors[run_sector[0]].first_beat+k];
+        urn_beat_t b1 = env.sb.beat_q[env.sb.sectors[run_sector[1]].first_beat+k];
+        bit        differ = b0.tdata !== b1.tdata;
+        if (differ && first < 0) begin
+          first = k;
+        end else if (first >= 0 && second < 0) begin
+          if (!differ) begin
+            quiet++;
+          end else if (quiet >= 4) begin
+            second = k;
+          end else begin
+            quiet = 0;
+          end
+        end
+      end
+      if (first < 0 || second < 0) begin
+        log.error($sformatf(
+                  "timing-loop probe: no loop response seen, first difference at beat %0d", first),
+                  1'b1);
+        return;
+      end
+      lat = env.sb.beat_q[env.sb.sectors[run_sector[1]].first_beat + second].cycle -
+            env.sb.beat_q[env.sb.sectors[run_sector[1]].first_beat + first].cycle;
+    endtask
+
+    virtual task run();
+      real rates[2] = '{0.40, 0.97};
+      real offsets[2] = '{-0.01, 0.01};
+      bring_up(121, 0);
+      for (int i = 0; i < 2; i++) begin
+        ratio_nominal = rates[i];
+        offset        = offsets[i];
+        make_channel(121 + i);
+        program_zone(i + 1, 0);
+        urn_prog_commit();
+        env.ctl.zone = 5'(i + 1);
+        apb_flush();
+        wait_cycles(24);
+        void'(add_sector(data_len, OutDone));
+        wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
+        drain();
+        check_preamble_count(i);
+        measure(i);
+      end
+      loop_probe(loop_lat);
+      notes.push_back($sformatf("timing loop at the ports: %0d cycles", loop_lat));
+      if (loop_lat > 15) begin
+        log.error($sformatf(
+                  "timing loop measured at %0d cycles, limit 14 and one for packing", loop_lat),
+                  1'b1);
+      end
+      if (LAT_TIMING_LOOP > 14) begin
+        log.error($sformatf("timing loop %0d cycles, limit 14", LAT_TIMING_LOOP));
+      end
+      notes.push_back($sformatf("timing loop: %0d cycles by the package latencies", LAT_TIMING_LOOP
+                      ));
+      notes.push_back($sformatf("ADC to output: %0d cycles worst, limit 48", worst));
+    endtask
+
+    // last data sample: from the beat that completes its window on reader 0
+    // to the beat that carries it
+    function void measure(int i);
+      int     n = env.sb.sectors.size();
+      longint last_bit;
+      int in_beat, in_cycle, out_cycle, lat;
+      if (i >= n || !env.sb.sectors[i].closed || !env.sb.sectors[i].sync_found ||
+          env.sb.sectors[i].close_erasure) begin
+        log.error($sformatf("sector %0d: no completed sector to measure", i), 1'b1);
+        return;
+      end
+      last_bit = urn_gen_sector_bit(env.gen, gen_sector[i], SEC_END) - 1;
+      in_beat = int'($floor((urn_gen_instant(env.gen, last_bit) + WIN_FIRST + WIN_LEN - 1) / 8.0));
+      in_cycle = env.gen_cycle0 + in_beat + 1;
+      out_cycle = env.sb.sectors[i].last_cycle;
+      lat = out_cycle - in_cycle;
+      notes.push_back($sformatf(
+                      "rate %.4f: last data sample in at cycle %0d, out at %0d, %0d cycles",
+                      ratio(),
+                      in_cycle,
+                      out_cycle,
+                      lat
+                      ));
+      if (lat > worst) begin
+        worst = lat;
+      end
+      if (lat > 48 || lat < 0) begin
+        log.error($sformatf("ADC-to-output latency %0d cycles, limit 48", lat));
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // accuracy: converged output MSE against the solver, 3 rates by 5 skews
+  // ===========================================================================
+
+  class urn_test_accuracy extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 8192;
+    endfunction
+
+    virtual task run();
+      real rates[3] = '{0.40, 0.70, 0.97};
+      real skews[5][3] = '{
+          '{0.0, 0.0, 0.0},
+          '{0.0, 6.3, 12.7},
+          '{0.0, 18.4, 35.1},
+          '{0.0, 31.6, 9.2},
+          '{0.0, 47.5, 24.8}
+      };
+      int zone, lag, count;
+      real gain, mse, ideal;
+      bring_up(131, 0);
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 5; j++) begin
+          ratio_nominal = rates[i];
+          offset        = 0.0;
+          for (int r = 0; r < MaxReaders; r++) begin
+            delay[r] = skews[j][r];
+          end
+          zone = 1 + 5 * i + j;
+          make_channel(131 + zone);
+          program_zone(zone, zone % 4);
+          ideal = 10.0 * $log10(urn_gen_solve(env.gen, 16, 3, 6000));
+          urn_prog_commit();
+          env.ctl.zone = 5'(zone);
+          apb_flush();
+          wait_cycles(24);
+          void'(add_sector(data_len, OutDone));
+          wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
+          drain();
+
+          // the second half of the data is taken as converged
+          mse   = 999.0;
+          count = 0;
+          if (gen_sector.size() - 1 < env.sb.sectors.size() && env.sb.sectors[$].sync_found &&
+              env.sb.sectors[$].data_samples == data_len) begin
+            mse = sector_mse(gen_sector.size() - 1, env.sb.sectors[$].samples - data_len / 2, lag,
+                             count, gain);
+          end
+          notes.push_back($sformatf(
+                          "rate %.2f skew %0d: output %.2f dB, solver %.2f dB, %0d samples",
+                          ratio(),
+                          j,
+                          mse,
+                          ideal,
+                          count
+                          ));
+          if (count == 0 || mse > ideal + 0.5) begin
+            log.error($sformatf(
+                      "rate %.2f skew %0d: output MSE %.2f dB, solver %.2f dB, limit +0.5 dB",
+                      ratio(),
+                      j,
+                      mse,
+                      ideal
+                      ), 1'b1);
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test by name
+  // ===========================================================================
+
+  function automatic urn_test urn_test_create(string name, urn_env env);
+    urn_test_smoke    t_smoke;
+    urn_test_clean    t_clean;
+    urn_test_rates    t_rates;
+    urn_test_long     t_long;
+    urn_test_b2b      t_b2b;
+    urn_test_gate     t_gate;
+    urn_test_sync     t_sync;
+    urn_test_stall    t_stall;
+    urn_test_cfg      t_cfg;
+    urn_test_align    t_align;
+    urn_test_ta       t_ta;
+    urn_test_reset    t_reset;
+    urn_test_latency  t_latency;
+    urn_test_accuracy t_accuracy;
+    case (name)
+      "smoke": begin
+        t_smoke = new(env);
+        return t_smoke;
+      end
+      "clean": begin
+        t_clean = new(env);
+        return t_clean;
+      end
+      "rates": begin
+        t_rates = new(env);
+        return t_rates;
+      end
+      "long": begin
+        t_long = new(env);
+        return t_long;
+      end
+      "b2b": begin
+        t_b2b = new(env);
+        return t_b2b;
+      end
+      "gate": begin
+        t_gate = new(env);
+        return t_gate;
+      end
+      "sync": begin
+        t_sync = new(env);
+        return t_sync;
+      end
+      "stall": begin
+        t_stall = new(env);
+        return t_stall;
+      end
+      "cfg": begin
+        t_cfg = new(env);
+        return t_cfg;
+      end
+      "align": begin
+        t_align = new(env);
+        return t_align;
+      end
+      "ta": begin
+        t_ta = new(env);
+        return t_ta;
+      end
+      "reset": begin
+        t_reset = new(env);
+        return t_reset;
+      end
+      "latency": begin
+        t_latency = new(env);
+        return t_latency;
+      end
+      "accuracy": begin
+        t_accuracy = new(env);
+        return t_accuracy;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
