@@ -84,8 +84,13 @@ beat. The ``sos`` beat on ``deep_i`` starts from four decisions of bit 0
 
    e[k]   = sat_13(combined[k] - ref[k])
 
-where ``target_o`` is read on cycle D and is zero at and above ``target_len``.
-Lanes at or above n have e = 0.
+where ``target_o`` is read on cycle D. The port itself shows zero for every
+tap j at or above the registered ``target_len`` of section 8.3, whatever its
+accumulator holds, so the detector and the error see the same taps. The
+registered value changes on the cycle after an ``sos`` beat is on
+``interp_ctl_i``, so beats of the previous sector still between the combiner
+and cycle D are compared with the new sector's ``target_len``. Lanes at or
+above n have e = 0.
 
 The erasure of each reader is taken from the combined beat, whose erasure is
 the OR over the active readers, so ``interp_erase_i`` is not used.
@@ -105,13 +110,25 @@ conditions below hold on cycle D.
   erasure is the OR over every active reader, so no update is made while any
   active reader is in TA or has valid low.
 * The beat's marker has ``in_sector`` set.
-* ``seq_state_i`` is SEQ_DATA. Adaptation is frozen in the preamble, the sync
-  search and outside sectors.
+* ``seq_state_i`` is SEQ_DATA on cycle D. Adaptation is frozen in the
+  preamble, the sync search and outside sectors.
 
-A coefficient of branch r and tap t also needs ``mask_i[r]`` high on cycle D,
-``freeze.coef`` clear, and t inside the sector's active window (section 7.2).
-A target tap j needs j from 1 to ``target_len`` - 1 and ``freeze.target``
-clear. Tap 0 never updates. Frozen coefficients and taps keep their values.
+``seq_state_i`` is used as it is on cycle D, with no delay. It is the
+sequencer's state after the beat that was on ``deep_i`` on cycle D - 3
+(section 10.2). Adaptation therefore starts with the third beat after the
+beat that holds the last sync bit, and it continues through the second beat
+after the beat that holds the last data bit, as long as those beats are in the
+sector.
+
+A coefficient of branch r and tap t updates on the beat only when at least
+one lane of the beat contributes, ``mask_i[r]`` is high on cycle D,
+``freeze.coef`` is clear, and t is inside the sector's active window (section
+7.2). A beat with no contributing lane, which includes every beat outside the
+data phase, therefore leaves every coefficient unchanged, and its centroid
+correction (section 8.8) is not applied either. A target tap j updates when j
+is from 1 to ``target_len`` - 1 and ``freeze.target`` is clear. Its step is
+zero on a beat with no contributing lane. Tap 0 never updates. Frozen
+coefficients and taps keep their values.
 
 8.6 Updates
 ===========
@@ -211,6 +228,13 @@ Slack at 1,739 ps               +11 ps
 Worst path                      error register to gradient product
 ==============================  ==================================
 
+Synthesis spends spare time on smaller cells, so the slack above stays small
+whatever the logic depth. With the clock shortened by 50 ps (1,689 ps) the
+unit missed by 27 ps at the normal effort, on a ripple-carry accumulator
+chosen for area, and met it with 20 ps to spare at high effort. A build
+weighted toward speed reached a period of 1,178 ps, limited by the gradient
+products. The gradient products and lane sums are in ``urn_adapt_grad``.
+
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
 noise, and replaces the detector with the true bits delayed by LAT_PDET_DEEP.
@@ -223,5 +247,6 @@ drives coefficients and taps into their clamps. It also checks that the
 error power falls by more than 13 dB between the start of the first sector and
 the end of the fourth, and that the first moment of every branch stays within
 200 coefficient LSB x taps of the zero reference (measured 139 to 141 on three
-seeds, against 477 with the correction removed). A reset in
-mid-traffic and the two-reader configuration are not simulated.
+seeds, against 477 with the correction removed). A reset in the middle of the
+seventh sector checks that every output is zero in reset, and the model
+restarts with the unit. The two-reader configuration is not simulated.

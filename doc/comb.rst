@@ -117,6 +117,9 @@ Stage  Cycle      Work
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
+On the cycle an ``sos`` beat enters, ``coef_i`` still carries the previous
+coefficients even when the sector loads its preset (section 8.3), so the
+``sos`` beat is filtered with them and the preset acts from the next beat.
 
 The tap window and the empty history are applied in stage 2 because they
 gate products that are already formed. Applying them in front of the
@@ -148,4 +151,6 @@ changing on every beat, random tap windows including counts outside 8 to 16,
 sector starts 64 to 300 beats apart, random masks and erasures, stretches with
 full-scale samples and coefficients that saturate, and a reset in mid-traffic.
 Every output lane, branch output, erasure flag and ``sat_o`` is compared on
-every beat. Only the three-reader configuration is simulated.
+every beat. A second instance built for two readers takes readers 0 and 1 of
+the same stimulus. Its branch outputs are compared on every beat, and its
+combined beat on the beats on which reader 2 is masked (9,283 of them).

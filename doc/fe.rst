@@ -56,6 +56,12 @@ finish with their own values. The fields are ``dc_mu``, ``gain_mu_acq``,
 ``freeze.dc`` and ``freeze.gain``. Before the first sector after reset every
 field reads as zero.
 
+During reset every output is zero. The pipeline registers then hold beats
+with valid low and a zero marker, so the first four clock edges after reset
+put erased beats on ``fe_o``: ``fe_o.erase`` and ``ta_o`` set, samples and
+marker zero, no pulses. The beat on ``adc_i`` at the first edge leaves with
+the fifth edge, as every beat does.
+
 3.3 Datapath
 ============
 
@@ -121,9 +127,10 @@ it.
 The preamble is counted in bits from the sector start. A bit counter B (u25,
 bits x 2^-12) is 0 for the ``sos`` beat. A beat is in the preamble when
 B < preamble_len x 2^12 on that beat, and an active beat in the preamble adds
-8 x rate[23:12] to B after its own test. B stops once the preamble has ended,
-so it never wraps. Beats before the first ``sos`` after reset use
-``gain_mu_trk``.
+8 x rate[23:12] to B after its own test. Valid is not checked for this count.
+B stops on the first beat that is no longer in the preamble, so it neither
+wraps nor saturates. Its largest value is below 2^24 + 2^15. Beats before the
+first ``sos`` after reset use ``gain_mu_trk``.
 
 3.6 Loading and carry-over
 ==========================
@@ -180,8 +187,9 @@ that removes it, and a shorted element sits at full scale with overload
 asserted for good. Two zone limits bound a TA for this reason.
 
 * When ``ta_max`` is not zero, the DC loop runs again on TA beats with
-  N > ta_max. The samples stay erased and the gain loop still holds. A DC step
-  is then removed, the sum returns inside and the TA ends after its hangover.
+  N > ta_max, N taken after the beat's own update. The samples stay erased
+  and the gain loop still holds. A DC step is then removed, the sum returns
+  inside and the TA ends after its hangover.
 * When ``ta_max`` and ``ta_dead`` are both non-zero, the TA beat with
   N = ta_max + ta_dead raises ``dead_o``. The register block then masks the
   reader.
@@ -194,6 +202,17 @@ the TA state machine or the loops, and it raises no ``ta_start_o``.
 ``ta_o`` is high for every erased beat, TA or valid low, so that the alignment
 loop holds in both cases. ``fe_o.erase`` equals ``ta_o``.
 
+The erasure flag of every beat follows from the table below.
+
+======================================  ===================================
+Beat                                    ``fe_o.erase`` and ``ta_o``
+======================================  ===================================
+Active, valid high                      1 when the beat is in TA, else 0
+Active, valid low                       1
+Not active (outside a sector, servo,    valid low, whatever the held TA
+or ``mask_i`` low)                      state
+======================================  ===================================
+
 3.9 Dead reader
 ===============
 
@@ -204,7 +223,8 @@ counts consecutive quiet beats, is cleared by a beat that is not quiet, and is
 reset by the ``sos`` beat before its own count. When ``dead_beats`` is not zero,
 the beat that brings the counter to ``dead_beats`` raises ``dead_o``, once. The
 counter then stops at that value until it is cleared. When ``dead_beats`` is
-zero the counter holds its value and never raises ``dead_o``.
+zero the counter does not count, so it stays at zero from the ``sos`` beat on,
+and ``dead_o`` is never raised by it.
 
 ``dead_o`` and ``ta_start_o`` are one-cycle pulses aligned with the beat on
 ``fe_o`` that caused them. The register block keeps the dead status sticky and
@@ -241,6 +261,10 @@ Slack at 1,739 ps               +4 ps
 Worst path                      gain state to gain product
 ==============================  =================================
 
+Synthesis spends spare time on smaller cells, so the slack it reports stays
+small whatever the logic depth. It also estimates that a build for speed
+would leave about 700 ps, and a run with the clock shortened by 50 ps met it.
+
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,
 ``ta_start_o`` and ``dead_o`` on every beat. Sectors carry random zone
@@ -249,4 +273,6 @@ sectors, mask changes and a reset in mid-traffic. Directed sectors cover a TA
 burst, a lasting DC step above the TA threshold (the TA must end after
 ``ta_max`` lets the DC loop remove the step), an element stuck at full scale
 with overload (``dead_o`` must follow after ``ta_max`` + ``ta_dead`` beats),
-a signal that falls below ``dead_level``, and beats with valid low.
+a signal that falls below ``dead_level``, and beats with valid low. After
+every reset it checks that the outputs are zero in reset and that the four
+beats held in the pipeline leave erased.

@@ -140,7 +140,9 @@ Other beat                             Admitted with tlast and erasure, sector o
 Every further beat of an overflowed sector is dropped, its own closing beat
 included. After each beat of a normal sector the next beat still fits, so every
 later beat of a normal sector fits, its closing beat always finds the last
-entry free, and the last entry is used only by a closing beat.
+entry free, and the last entry is used only by a closing beat. A beat of a
+normal sector that does not fit therefore never occurs, and the unit asserts
+this.
 
 A lost sector has every beat dropped. Its loss is owed to the stream as one
 marker beat, with tkeep zero, tdata zero, tuser sector start and erasure, and
@@ -159,6 +161,13 @@ Event       Behaviour
 overflow_o  One pulse in cycle t + 2 for every overflowed sector and every lost sector
 drop_o      One pulse per dropped beat, from cycle t + 2 on, at most one per cycle
 ==========  ===========================================================================
+
+The overflow pulse belongs to the decision, not to a closing beat. For an
+overflowed sector, t is the cycle in which ``out_i`` brings the beat that is
+admitted with tlast and erasure, and for a lost sector the cycle of its first
+beat. A sector
+decides at most once, and at most one sector decides in a cycle, so the pulses
+never merge.
 
 Two beats can be dropped in one cycle, so dropped beats wait in a counter. The
 counter adds the beats dropped in a cycle at the end of that cycle and
@@ -205,9 +214,11 @@ isolated 64-cycle stall every 4,000 cycles, where nothing may be lost. A run
 under random backpressure (tready high 45% of the time) must overflow, and
 every sector is then checked to arrive whole, closed early with tlast and
 erasure, or as a marker, with ``drop_o`` and ``overflow_o`` counts equal to the
-model's. Two directed runs cover section 11.5: one in which the closing beat of
-A takes the last entry and two later sectors leave markers, and one in which A
-is closed early. The latency of section 11.3 is measured once. A last run
-resets the unit under backpressure in mid-sector, checks that tvalid is low
+model's. Three directed runs cover section 11.5: one in which the closing
+beat of A takes the last entry and two later sectors leave markers, one in
+which A is closed early, and one in which the first beat of B finds a single
+free entry and is admitted alone with tlast and erasure. The latency of
+section 11.3 is measured once. A last run resets the unit under backpressure in mid-sector, checks that tvalid is low
 during reset, and sends 40 sectors from the first cycle after reset, which must
-arrive whole.
+arrive whole. The testbench stops with a fatal error after 20 errors, and
+after 20,000 cycles in which no input beat is taken and no drain ends.

@@ -201,4 +201,6 @@ sync pattern planted near the window with up to one error more than the
 tolerance, ends by read gate and by servo gate, and a reader loss on one beat
 in about one sector in ten. Sector starts are at least PIPE_CLEAR beats apart.
 Two resets fall at random points of the traffic, with a beat in the first
-cycle after each. Data lengths above 400 bits are not simulated.
+cycle after each, and ``out_o``, ``state_o`` and every event are checked to be
+zero (IDLE) from the second clock edge in reset on. Data lengths above 400
+bits are not simulated.

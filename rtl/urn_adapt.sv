@@ -42,8 +42,7 @@ module urn_adapt
   localparam int unsigned DEC_HIST   = TARGET_TAPS - 1;
   localparam int unsigned DEC_LEN    = DEC_HIST + LANES;
   localparam int unsigned PAIRS      = LANES / 2;
-  localparam int unsigned GPROD_W    = ERR_W + INTERP_W + 1;
-  localparam int unsigned GRAD_W     = GPROD_W + 2;
+  localparam int unsigned GRAD_W     = ERR_W + INTERP_W + 3;
   localparam int unsigned TSUM_W     = ERR_W + 3;
   localparam int unsigned TSTEP_W    = TSUM_W + 8;
   localparam int unsigned REF_W      = ERR_W;
@@ -56,7 +55,6 @@ module urn_adapt
   localparam int unsigned ACC_FRAC_W = COEF_ACC_W - COEF_W;
   localparam int unsigned TAP_FRAC_W = TAP_ACC_W - TAP_W;
 
-  typedef logic signed [GPROD_W-1:0]    gprod_t;
   typedef logic signed [GRAD_W-1:0]     grad_t;
   typedef logic signed [TSUM_W-1:0]     tsum_t;
   typedef logic signed [TSTEP_W-1:0]    tstep_t;
@@ -80,22 +78,6 @@ module urn_adapt
   localparam ediff_t    ErrMax     = ediff_t'((1 << (ERR_W - 1)) - 1);
   localparam ediff_t    ErrMin     = ediff_t'(-(1 << (ERR_W - 1)));
   // verilog_format: on
-
-  // active window of N taps centred on tap 8, as in the combiner
-  function automatic tap_mask_t window_mask(input logic [TAPCNT_W-1:0] taps);
-    int unsigned count;
-    int unsigned first;
-    count = 32'(taps);
-    if (count < 32'd8) begin
-      count = 32'd8;
-    end else if (count > 32'd16) begin
-      count = 32'd16;
-    end
-    first = FIR_TAPS / 2 - count / 2;
-    for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-      window_mask[t] = (t >= first) && (t < first + count);
-    end
-  endfunction
 
   // ===========================================================================
   // Sector start at the combiner input
@@ -129,7 +111,7 @@ module urn_adapt
       gen_q <= gen_d;
       if (sector_start) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          tap_en_q[r] <= window_mask(cfg_i.zone.fir_taps[r]);
+          tap_en_q[r] <= fir_window(cfg_i.zone.fir_taps[r]);
         end
         target_len_q    <= cfg_i.zone.target_len;
         coef_mu_q       <= cfg_i.zone.coef_mu;
@@ -321,14 +303,31 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 1: gradient products in lane pairs, target sums
+  // Stages 1 and 2: coefficient gradients, target sums
   // ===========================================================================
 
-  gprod_t [NUM_READERS-1:0][FIR_TAPS-1:0][PAIRS-1:0] gprod_q;
-  tsum_t  [TARGET_TAPS-1:1][   PAIRS-1:0]            tpair_d;
-  tsum_t  [TARGET_TAPS-1:1][   PAIRS-1:0]            tpair_q;
-  logic   [NUM_READERS-1:0]                          branch_en_s1_q;
-  logic                                              gen_s1_q;
+  grad_t [NUM_READERS-1:0][FIR_TAPS-1:0] grad_q;
+
+  urn_adapt_grad #(
+    .NUM_READERS(NUM_READERS),
+    .SEQ_LEN    (SEQ_LEN),
+    .GRAD_W     (GRAD_W)
+  ) u_grad (
+    .clk_i (clk_i),
+    .err_i (e_upd_q),
+    .xseq_i(xseq_q),
+    .grad_o(grad_q)
+  );
+
+  // target products are sums and differences of the error, in lane pairs
+  tsum_t [TARGET_TAPS-1:1][PAIRS-1:0] tpair_d;
+  tsum_t [TARGET_TAPS-1:1][PAIRS-1:0] tpair_q;
+  tsum_t [TARGET_TAPS-1:1]            tsum_d;
+  tsum_t [TARGET_TAPS-1:1]            tsum_s2_q;
+  logic  [NUM_READERS-1:0]            branch_en_s1_q;
+  logic  [NUM_READERS-1:0]            branch_en_s2_q;
+  logic                               gen_s1_q;
+  logic                               gen_s2_q;
 
   always_comb begin
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
@@ -342,70 +341,28 @@ module urn_adapt
           end
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        for (int unsigned m = 0; m < PAIRS; m++) begin
-          gprod_q[r][t][m] <= gprod_t'(e_upd_q[2*m]) * gprod_t'(xseq_q[r][HIST_LEN+2*m-t])
-                              + gprod_t'(e_upd_q[2*m+1]) * gprod_t'(xseq_q[r][HIST_LEN+2*m+1-t]);
-        end
-      end
-    end
-    tpair_q <= tpair_d;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      branch_en_s1_q <= '0;
-      gen_s1_q       <= 1'b0;
-    end else begin
-      branch_en_s1_q <= branch_en_e_q;
-      gen_s1_q       <= gen_e_q;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 2: lane sums
-  // ===========================================================================
-
-  grad_t [NUM_READERS-1:0][FIR_TAPS-1:0] grad_d;
-  grad_t [NUM_READERS-1:0][FIR_TAPS-1:0] grad_q;
-  tsum_t [TARGET_TAPS-1:1]               tsum_d;
-  tsum_t [TARGET_TAPS-1:1]               tsum_s2_q;
-  logic  [NUM_READERS-1:0]               branch_en_s2_q;
-  logic                                  gen_s2_q;
-
-  always_comb begin
-    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
       tsum_d[j] = tsum_t'(0);
       for (int unsigned m = 0; m < PAIRS; m++) begin
         tsum_d[j] = tsum_d[j] + tpair_q[j][m];
       end
     end
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        grad_d[r][t] = grad_t'(0);
-        for (int unsigned m = 0; m < PAIRS; m++) begin
-          grad_d[r][t] = grad_d[r][t] + grad_t'(gprod_q[r][t][m]);
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk_i) begin
-    grad_q    <= grad_d;
+    tpair_q   <= tpair_d;
     tsum_s2_q <= tsum_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      branch_en_s1_q <= '0;
       branch_en_s2_q <= '0;
+      gen_s1_q       <= 1'b0;
       gen_s2_q       <= 1'b0;
     end else begin
+      branch_en_s1_q <= branch_en_e_q;
       branch_en_s2_q <= branch_en_s1_q;
+      gen_s1_q       <= gen_e_q;
       gen_s2_q       <= gen_s1_q;
     end
   end

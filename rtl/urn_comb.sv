@@ -52,22 +52,6 @@ module urn_comb
   // Helpers
   // ===========================================================================
 
-  // active window of N taps centred on tap 8, N clamped to 8..16
-  function automatic tap_mask_t window_mask(input logic [TAPCNT_W-1:0] taps);
-    int unsigned count;
-    int unsigned first;
-    count = 32'(taps);
-    if (count < 32'd8) begin
-      count = 32'd8;
-    end else if (count > 32'd16) begin
-      count = 32'd16;
-    end
-    first = FIR_TAPS / 2 - count / 2;
-    for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-      window_mask[t] = (t >= first) && (t < first + count);
-    end
-  endfunction
-
   // round half up after the coefficient fraction, saturate to 12 bits
   function automatic comb_sample_t round_sat(input total_t value);
     total_t rounded;
@@ -96,7 +80,7 @@ module urn_comb
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      tap_en[r] = ctl_i.mark.sos ? window_mask(cfg_i.zone.fir_taps[r]) : tap_en_q[r];
+      tap_en[r] = ctl_i.mark.sos ? fir_window(cfg_i.zone.fir_taps[r]) : tap_en_q[r];
     end
   end
 

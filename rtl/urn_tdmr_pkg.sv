@@ -40,6 +40,22 @@ package urn_tdmr_pkg;
   localparam int unsigned TAP_W       = 10;
   localparam int unsigned TAP_ACC_W   = 22;
 
+  // active FIR taps: N clamped to 8..16, window of N taps centred on tap 8 (comb, adapt)
+  function automatic logic [FIR_TAPS-1:0] fir_window(input logic [TAPCNT_W-1:0] taps);
+    int unsigned count;
+    int unsigned first;
+    count = 32'(taps);
+    if (count < 32'd8) begin
+      count = 32'd8;
+    end else if (count > 32'd16) begin
+      count = 32'd16;
+    end
+    first = FIR_TAPS / 2 - count / 2;
+    for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+      fir_window[t] = (t >= first) && (t < first + count);
+    end
+  endfunction
+
   // preliminary detector (pdet)
   localparam int unsigned PDET_WINDOWS  = 32;  // 5-bit decision windows
   localparam int unsigned PDET_REF_W    = 11;  // reference level in quarter LSBs

@@ -76,6 +76,27 @@ module tb_comb;
     .sat_o   (sat)
   );
 
+  // the two-reader build on readers 0 and 1 of the same stimulus
+  urn_comb_beat_t                                   comb2;
+  comb_sample_t    [    Readers-2:0][   LANES-1:0] branch2;
+  logic                                             sat2;
+
+  urn_comb #(
+    .NUM_READERS(Readers - 1)
+  ) u_dut2 (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cfg_i   (cfg),
+    .ctl_i   (ctl),
+    .sample_i(sample[Readers-2:0]),
+    .erase_i (erase[Readers-2:0]),
+    .mask_i  (mask[Readers-2:0]),
+    .coef_i  (coef[Readers-2:0]),
+    .comb_o  (comb2),
+    .branch_o(branch2),
+    .sat_o   (sat2)
+  );
+
   initial clk = 1'b0;
   always #0.87 clk = ~clk;
 
@@ -89,6 +110,7 @@ module tb_comb;
     int            branch[Readers][LANES];
     logic          erase;
     logic          sat;
+    logic          last_masked;  // the last reader adds nothing, so two readers give the same sum
   } expect_t;
 
   expect_t expected    [Beats];
@@ -97,6 +119,7 @@ module tb_comb;
   int      sat_beats;
   int      erase_beats;
   int      sectors;
+  int      checked2;
 
   task automatic check_beat(input int index);
     expect_t e;
@@ -129,6 +152,36 @@ module tb_comb;
         end
       end
     end
+    // two-reader build: branches always, the sum when the last reader is masked
+    for (int k = 0; k < LANES; k++) begin
+      for (int r = 0; r < Readers - 1; r++) begin
+        if (int'(branch2[r][k]) != e.branch[r][k]) begin
+          errors++;
+          if (errors < 10) begin
+            $display("beat %0d two readers, reader %0d lane %0d: branch %0d, expected %0d", index,
+                     r, k, branch2[r][k], e.branch[r][k]);
+          end
+        end
+      end
+    end
+    if (e.last_masked) begin
+      if (comb2.ctl !== e.ctl || sat2 !== e.sat) begin
+        errors++;
+        if (errors < 10) $display("beat %0d two readers: ctl or sat differ", index);
+      end
+      for (int k = 0; k < LANES; k++) begin
+        logic lane_erase;
+        lane_erase = (k < int'(e.ctl.n)) ? e.erase : 1'b0;
+        if (int'(comb2.sample[k]) != e.comb[k] || comb2.erase[k] !== lane_erase) begin
+          errors++;
+          if (errors < 10) begin
+            $display("beat %0d two readers lane %0d: comb %0d/%b, expected %0d/%b", index, k,
+                     comb2.sample[k], comb2.erase[k], e.comb[k], lane_erase);
+          end
+        end
+      end
+      checked2++;
+    end
     checked++;
     if (e.sat) sat_beats++;
     if (e.erase && e.ctl.n != 0) erase_beats++;
@@ -150,6 +203,7 @@ module tb_comb;
   initial begin
     errors            = 0;
     checked           = 0;
+    checked2          = 0;
     sat_beats         = 0;
     erase_beats       = 0;
     sectors           = 0;
@@ -242,6 +296,7 @@ module tb_comb;
       expected[beat].ctl   = ctl;
       expected[beat].erase = logic'(comb_model_erase());
       expected[beat].sat   = logic'(comb_model_sat());
+      expected[beat].last_masked = !mask[Readers-1];
       for (int k = 0; k < LANES; k++) begin
         expected[beat].comb[k] = comb_model_comb(k);
         for (int r = 0; r < Readers; r++) begin
@@ -254,9 +309,11 @@ module tb_comb;
       @(negedge clk);
     end
 
-    if (errors == 0 && sat_beats > 0 && erase_beats > 0 && checked > Beats - 10) begin
-      $display("PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased", checked, sectors,
-               sat_beats, erase_beats);
+    if (errors == 0 && sat_beats > 0 && erase_beats > 0 && checked > Beats - 10
+        && checked2 > Beats / 4) begin
+      $display(
+          "PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased, %0d sums of the two-reader build",
+          checked, sectors, sat_beats, erase_beats, checked2);
     end else begin
       $display("FAIL tb_comb: %0d errors in %0d beats, %0d saturated, %0d erased", errors, checked,
                sat_beats, erase_beats);

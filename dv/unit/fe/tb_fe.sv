@@ -148,6 +148,18 @@ module tb_fe;
     if (e.dead) deads++;
   endtask
 
+  // the four beats held in the pipeline at reset leave erased
+  task automatic check_reset_beat();
+    if (fe_mark !== '0 || fe.erase !== 1'b1 || ta !== 1'b1 || fe.sample !== '0
+        || ta_start !== 1'b0 || dead !== 1'b0) begin
+      errors++;
+      if (errors < 10) begin
+        $display("reset beat %0d: mark %h erase %b ta %b start %b dead %b samples %h", beat,
+                 fe_mark, fe.erase, ta, ta_start, dead, fe.sample);
+      end
+    end
+  endtask
+
   function automatic int rand_range(input int low, input int high);
     return low + int'($urandom_range(0, high - low));
   endfunction
@@ -167,6 +179,8 @@ module tb_fe;
     @(negedge clk);
     if (beat >= 5) begin
       check_beat(beat - 5);
+    end else if (beat < 4) begin
+      check_reset_beat();
     end
 
     mask  = mask_next;
@@ -326,7 +340,7 @@ module tb_fe;
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
-        if (fe_mark !== '0 || dead !== 1'b0 || ta_start !== 1'b0) begin
+        if (fe !== '0 || fe_mark !== '0 || ta !== 1'b0 || dead !== 1'b0 || ta_start !== 1'b0) begin
           errors++;
           $display("outputs not cleared by reset");
         end

@@ -231,6 +231,36 @@ module tb_obuf;
   end
 
   // ===========================================================================
+  // Watchdog and error limit
+  // ===========================================================================
+
+  // A step of the test is an input beat taken or a drain that ended. A run
+  // with no step for StallLimit cycles, or with ErrorLimit errors, stops.
+  localparam int unsigned StallLimit = 20000;
+  localparam int unsigned ErrorLimit = 20;
+
+  int unsigned since_step;
+  bit          step_done;
+
+  always @(posedge clk) begin
+    if ((rst_n && in_q.size() > 0) || step_done) begin
+      since_step = 0;
+      step_done  = 1'b0;
+    end else begin
+      since_step++;
+    end
+    if (since_step > StallLimit) begin
+      $fatal(1, "tb_obuf: no progress for %0d cycles", StallLimit);
+    end
+  end
+
+  always @(errors) begin
+    if (errors >= ErrorLimit) begin
+      $fatal(1, "tb_obuf: stopped after %0d errors", errors);
+    end
+  end
+
+  // ===========================================================================
   // AXI4-Stream sink and event counts
   // ===========================================================================
 
@@ -318,6 +348,7 @@ module tb_obuf;
         quiet = 0;
       end
     end
+    step_done = 1'b1;
   endtask
 
   function automatic bit is_marker(axis_t beat);
@@ -548,6 +579,26 @@ module tb_obuf;
     repeat (20) @(posedge clk);
     add_sector(KIND_DONE, 300, RATE_ANY, 3);
     run_phase("early-close", READY_ALWAYS, 1'b1, 2, 1);
+
+    // B's first beat finds one free entry, so it is admitted alone with tlast
+    // and erasure, and C after the stall runs normally
+    start_phase();
+    ready_mode = READY_HOLD;
+    repeat (4) @(posedge clk);
+    add_sector(KIND_NO_SYNC, 128 * 8, RATE_HIGH, 3);
+    add_sector(KIND_DONE, 100, RATE_ANY, 70);
+    while (in_q.size() > 0) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    if (tvalid !== 1'b1 || dut.ram_cnt_q + 8'(dut.skid_cnt_q) != 8'(DEPTH)) begin
+      $error("first-beat case: FIFO holds %0d beats, expected %0d", dut.ram_cnt_q, DEPTH);
+      errors++;
+    end
+    ready_mode = READY_ALWAYS;
+    repeat (20) @(posedge clk);
+    add_sector(KIND_DONE, 300, RATE_ANY, 3);
+    run_phase("first-beat", READY_ALWAYS, 1'b1, 1, 0);
 
     // reset under backpressure, then a sector from the first cycle after it
     for (int s = 0; s < 30; s++) begin

@@ -304,10 +304,21 @@ module tb_seq;
   expect_t       pending_q[            $];
   int unsigned   cycle;
 
+  // outputs are checked from the second edge in reset, when the reset has acted for certain
+  logic was_reset;
+
   always @(posedge clk) begin
     stim_t   s;
     expect_t e;
     if (!rst_n) begin
+      if (was_reset === 1'b1
+          && (out_beat !== '0 || state !== SEQ_IDLE || sync_found !== 1'b0
+              || sector_done !== 1'b0 || abort !== 1'b0 || servo !== 1'b0 || no_sync !== 1'b0))
+      begin
+        $error("cycle %0d: outputs not zero in reset", cycle);
+        errors++;
+      end
+      was_reset  <= 1'b1;
       comb       <= '0;
       deep       <= '0;
       any_reader <= 1'b1;
@@ -322,7 +333,8 @@ module tb_seq;
       m_pending = 0;
       m_state   = SEQ_IDLE;
     end else begin
-      cycle <= cycle + 1;
+      was_reset <= 1'b0;
+      cycle     <= cycle + 1;
 
       // check the beat driven LAT_SEQ cycles ago
       if (pending_q.size() > LAT_SEQ) begin
