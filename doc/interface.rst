@@ -238,6 +238,13 @@ and restarts the zone prefetch. At a sector start the committed registers and
 the prefetched zone copy become the active configuration, ``urn_sector_cfg_t``,
 which stays unchanged until the next sector start.
 
+The active configuration is held in a register. The register block loads it at
+the end of the beat on which the input stage decides a start, so the new
+configuration, ``STATUS.ACTIVE_ZONE`` and the reader mask change on the cycle
+in which the sos marker leaves the input registers. No logic lies between the
+start marker and the configuration outputs, so their timing does not depend on
+the fan-out of the marker.
+
 The cycles of a commit are as follows. Let cycle c be the access cycle in which
 the commit write completes (``pready_o`` high).
 
@@ -294,18 +301,44 @@ to reads until it is committed.
 The table is read by APB and by the prefetch and written only by the commit.
 The prefetch copies the entry that ``zone_i`` selects into the next-sector copy,
 one word per cycle, and tags the copy with its zone number. It restarts from
-word 0 in each of these cases: after reset, when ``zone_i`` differs from the tag
-of the copy or of the prefetch in progress, and after every commit. It runs
-whether read gate is high or low, because the copy is separate from the active
-configuration. On any cycle, an APB read has the RAM before the prefetch, and the
-prefetch reads its next word on the following free cycle. Without APB reads the
-copy is complete on the 18th cycle after the restart condition. The copy is ready
-(``STATUS.ZONE_READY``) when it is complete and its tag equals ``zone_i``. The
-input stage checks it on the beat that it makes the first of a sector (section
-1.4), and the register block takes the copy on the next cycle, when that beat
-leaves the input registers with its sos marker. No restart can change the copy
-in between, because a new prefetch first writes the copy at the end of the
-second cycle after its restart condition.
+word 0 in each of these cases: on the first cycle after reset, when ``zone_i``
+differs from the tag of the copy or of the prefetch in progress, and on the
+cycle a commit completes. It runs whether read gate is high or low, because the
+copy is separate from the active configuration.
+
+The prefetch timing is counted from cycle r, the cycle on which the restart
+condition holds (for a zone change, the first cycle on which ``zone_i`` differs
+from the tag). At the end of cycle r the copy is marked invalid and tagged with
+``zone_i`` of cycle r. The table gives the following cycles when no APB read of
+the table and no other restart intervenes.
+
+================  ==============================================================
+Cycle             Event
+================  ==============================================================
+r + 1 + w         Word w (0 to 15) is read from the RAM
+r + 2 + w         Word w is written into the copy at the end of the cycle
+r + 17            The copy is marked complete at the end of the cycle
+r + 18            ``STATUS.COPY_VALID`` reads 1, and the copy is ready if the
+                  tag equals ``zone_i``
+================  ==============================================================
+
+An APB read of the table has the RAM before the prefetch, so each such read
+made while words remain to be read delays the remaining words and the
+completion by one cycle. A commit burst has the RAM for its 16 cycles, and the restart at its end
+begins a new count.
+
+The copy is ready (``STATUS.ZONE_READY``) on every cycle on which it is complete
+and its tag equals ``zone_i`` of that same cycle. ZONE_READY combines the
+registered complete flag and tag with the port value and is not registered
+again. The input stage checks it on the beat that it makes the first of a
+sector (section 1.4), so after a zone change on cycle r the first beat that can
+carry sos is the beat on the ports in cycle r + 18, and its marker leaves the
+input registers in cycle r + 19. The register block loads the active
+configuration from the copy and the committed registers at the end of the beat
+on which the start is decided, so the new configuration and the sos marker
+appear together on the next cycle. No restart can change the copy in between,
+because a new prefetch first writes the copy at the end of the second cycle
+after its restart condition.
 
 The table lists the layout of an entry. Signed fields are two's complement.
 Reserved bits and word 15 are not stored in the copy and read as zero.

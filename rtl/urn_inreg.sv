@@ -19,6 +19,7 @@ module urn_inreg
   input  logic                            zone_ready_i,
   output urn_adc_beat_t [NUM_READERS-1:0] adc_o,
   output urn_mark_t                       mark_o,
+  output logic                            start_o,
   output logic                            zone_late_o
 );
 
@@ -101,6 +102,9 @@ module urn_inreg
     end
   end
 
+  // decided start, one cycle ahead of its sos marker
+  assign start_o = mark_d.sos;
+
   // ===========================================================================
   // Reader samples
   // ===========================================================================
@@ -117,6 +121,7 @@ module urn_inreg
   // Assertions
   // ===========================================================================
 
+  `URN_ASSERT(start_marks_sos, start_o |=> mark_o.sos)
   `URN_ASSERT(sos_only_outside, mark_o.sos |-> mark_o.in_sector && !mark_o.eos)
   `URN_ASSERT(eos_only_after, mark_o.eos |-> !mark_o.in_sector)
   `URN_ASSERT(servo_close_flag, mark_o.eos_servo |-> mark_o.eos)

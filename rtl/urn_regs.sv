@@ -24,6 +24,7 @@ module urn_regs
   output logic                                          pslverr_o,
   input  logic           [ZONE_W-1:0]                   zone_i,
   input  logic                                          rd_gate_i,
+  input  logic                                          start_i,
   input  logic                                          sos_i,
   input  urn_event_t                                    events_i,
   input  urn_seq_state_e                                seq_state_i,
@@ -519,16 +520,26 @@ module urn_regs
   // Active configuration
   // ===========================================================================
 
+  logic first_d;
+  logic preset_pending_d;
+
+  assign first_d          = !glb_q.enable || (first_q && !sos_i);
+  assign preset_pending_d = preset_req_fire || (preset_pending_q && !sos_i);
+
+  // The active copy loads on the cycle the input stage decides the start, one
+  // cycle ahead of sos_i, so sector_cfg_o leaves a register together with the
+  // marker. The copy, the committed registers and the flags that feed it
+  // cannot change across that edge, because a decided start needs a ready copy
+  // and a commit invalidates the copy on its completion cycle.
   always_comb begin
     next_cfg             = '0;
     next_cfg.zone        = copy;
     next_cfg.glb         = glb_q;
     next_cfg.zone_idx    = copy_zone;
-    next_cfg.load_preset = first_q || preset_pending_q || (copy_zone != active_q.zone_idx);
+    next_cfg.load_preset = first_d || preset_pending_d || (copy_zone != active_q.zone_idx);
   end
 
-  // the sector start takes the next copy on its own cycle
-  assign sector_cfg_o = sos_i ? next_cfg : active_q;
+  assign sector_cfg_o = active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,16 +548,18 @@ module urn_regs
       first_q          <= 1'b1;
       preset_pending_q <= 1'b0;
     end else begin
-      if (sos_i) begin
+      if (start_i) begin
         active_q <= next_cfg;
+      end
+      if (sos_i) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           for (int unsigned t = 0; t < FIR_TAPS; t++) begin
             active_preset_q[r][t] <= preset_q[copy.preset_sel][r][t];
           end
         end
       end
-      first_q          <= !glb_q.enable || (first_q && !sos_i);
-      preset_pending_q <= preset_req_fire || (preset_pending_q && !sos_i);
+      first_q          <= first_d;
+      preset_pending_q <= preset_pending_d;
     end
   end
 
@@ -652,8 +665,11 @@ module urn_regs
   `URN_ASSERT_STABLE(write_held, psel_i && penable_i, pready_o, pwrite_i)
   `URN_ASSERT_IMPLY(burst_in_burst_state, burst_busy, apb_state_q == APB_BURST)
   `URN_ASSERT(commit_after_burst, commit_fire |-> !burst_busy)
-  `URN_ASSERT(sos_with_copy, sos_i |-> $past(zone_ready_o))
-  `URN_ASSERT(cfg_holds, !sos_i |-> sector_cfg_o == $past(sector_cfg_o))
+  `URN_ASSERT(start_with_copy, start_i |-> zone_ready_o && glb_q.enable)
+  `URN_ASSERT(start_then_sos, start_i |=> sos_i)
+  `URN_ASSERT(sos_after_start, sos_i |-> $past(start_i))
+  `URN_ASSERT(start_copy_stable, start_i |=> $stable(copy) && $stable(copy_zone) && $stable(glb_q))
+  `URN_ASSERT(cfg_holds, !sos_i |-> $stable(sector_cfg_o))
   `URN_ASSERT_KNOWN(pready_known, pready_o)
   `URN_ASSERT_KNOWN(irq_known, irq_o)
   `URN_COVER(commit_in_start, commit_fire && sos_i)

@@ -3,6 +3,8 @@
 // Combiner core for two or three readers
 // =============================================================================
 
+`include "urn_assert.svh"
+
 module urn_tdmr_core
   import urn_tdmr_pkg::*;
 #(
@@ -71,6 +73,7 @@ module urn_tdmr_core
   // input stage
   urn_adc_beat_t   [NUM_READERS-1:0]         adc_q;
   urn_mark_t                                 mark_in;
+  logic                                      sector_start;
 
   // front ends and skew buffers
   urn_fe_beat_t    [NUM_READERS-1:0]         fe_beat;
@@ -130,6 +133,7 @@ module urn_tdmr_core
     .zone_ready_i (zone_ready),
     .adc_o        (adc_q),
     .mark_o       (mark_in),
+    .start_o      (sector_start),
     .zone_late_o  (zone_late)
   );
 
@@ -172,6 +176,7 @@ module urn_tdmr_core
     .pslverr_o      (pslverr_o),
     .zone_i         (zone_i),
     .rd_gate_i      (rd_gate_i),
+    .start_i        (sector_start),
     .sos_i          (mark_in.sos),
     .events_i       (events),
     .seq_state_i    (seq_state),
@@ -376,5 +381,23 @@ module urn_tdmr_core
     .err_i    (err_beat),
     .result_o (mon_result)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Budgets in cycles. The output buffer adds at most six cycles after the
+  // sequencer: packer wait, packer, skid, FIFO and output register.
+  localparam int unsigned LatObufMax  = 6;
+  localparam int unsigned LatAdcToOut = LAT_IN + LAT_FE + LAT_SKEW + LAT_INTERP + LAT_COMB
+                                        + LAT_SEQ + LatObufMax;
+
+  `URN_STATIC_ASSERT(timing_loop_budget, LAT_TIMING_LOOP <= 14)
+  `URN_STATIC_ASSERT(adc_to_out_budget, LatAdcToOut <= 48)
+
+  // every front end carries the same marker
+  for (genvar r = 1; r < NUM_READERS; r++) begin : g_mark_check
+    `URN_ASSERT(fe_marks_agree, fe_mark[r] == fe_mark[0], clk_i, rst_n)
+  end
 
 endmodule

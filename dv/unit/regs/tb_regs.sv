@@ -30,6 +30,7 @@ module tb_regs;
   logic                                          pslverr;
   logic            [ZONE_W-1:0]                  zone;
   logic                                          rd_gate;
+  logic                                          start;
   logic                                          sos;
   urn_event_t                                    events;
   urn_seq_state_e                                seq_state;
@@ -61,6 +62,7 @@ module tb_regs;
     .pslverr_o     (pslverr),
     .zone_i        (zone),
     .rd_gate_i     (rd_gate),
+    .start_i       (start),
     .sos_i         (sos),
     .events_i      (events),
     .seq_state_i   (seq_state),
@@ -112,6 +114,7 @@ module tb_regs;
     .pslverr_o     (pslverr_two),
     .zone_i        (zone),
     .rd_gate_i     (rd_gate),
+    .start_i       (1'b0),
     .sos_i         (1'b0),
     .events_i      (events),
     .seq_state_i   (seq_state),
@@ -484,14 +487,17 @@ module tb_regs;
     end
   endtask
 
-  // sos on the beat after one with the copy ready, as the input stage issues it
+  // start decided on a beat with the copy ready, sos on the next, as the input
+  // stage issues them
   task automatic start_sector();
     @(negedge clk);
     while (!zone_ready) begin
       @(negedge clk);
     end
+    start = 1'b1;
     @(negedge clk);
-    sos = 1'b1;
+    start = 1'b0;
+    sos   = 1'b1;
     @(posedge clk);
     start_cfg = sector_cfg;
     @(negedge clk);
@@ -699,8 +705,10 @@ module tb_regs;
         end
         // commit completes in this cycle, copy still ready
         check(zone_ready, "copy ready in the commit's completion cycle");
+        start = 1'b1;
         @(negedge clk);
-        sos = 1'b1;
+        start = 1'b0;
+        sos   = 1'b1;
         @(posedge clk);
         before_cfg = sector_cfg;
         @(negedge clk);
@@ -1205,6 +1213,7 @@ module tb_regs;
     pprot        = '0;
     zone         = '0;
     rd_gate      = 1'b0;
+    start        = 1'b0;
     sos          = 1'b0;
     event_drive  = '0;
     access_event = '0;
