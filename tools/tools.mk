@@ -27,5 +27,8 @@ endef
 # one unit synthesized and timed at the slow corner
 SYN_UNIT     ?= $(URN_ROOT)/tools/syn_unit.sh
 
+# whole builds synthesized and timed at the slow corner
+SYN_TOP      ?= $(URN_ROOT)/tools/syn_top.sh
+
 # every tool the targets call, checked before a run
 TOOLS_NEEDED := poppy gatesyn verilator slang gcc python3 shuf
