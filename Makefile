@@ -8,6 +8,7 @@ BUILD           ?= $(URN_ROOT)/build
 BUILDS          := urn_tdmr3 urn_tdmr2
 
 include $(URN_ROOT)/tools/tools.mk
+include $(URN_ROOT)/dv/tests/tests.mk
 
 .PHONY: all ci check-tools lint elab test regs-check mutants
 
@@ -57,7 +58,7 @@ test-unit-%:
 	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),urn_$*,$(BUILD)/unit/$*/sim.log)
 	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
 
-test: regs-check $(addprefix test-unit-,$(UNIT_TESTS))
+test: regs-check $(addprefix test-unit-,$(UNIT_TESTS)) test-top
 
 # the committed register header equals a fresh generation
 regs-check:
@@ -70,6 +71,10 @@ regs-check:
 syn-unit:
 	$(SYN_UNIT) $(UNIT) $(BUILD)/syn/$(UNIT) -I$(URN_ROOT)/rtl \
 	  $(URN_ROOT)/rtl/urn_tdmr_pkg.sv $(URN_ROOT)/rtl/urn_farrow_coef_pkg.sv $(filter-out %_pkg.sv %urn_tdmr_core.sv %urn_tdmr3.sv %urn_tdmr2.sv,$(wildcard $(URN_ROOT)/rtl/urn_*.sv))
+
+# both builds whole, with cells, timing and failing paths by unit
+synth:
+	$(SYN_TOP) $(BUILD)/synth $(BUILDS)
 
 # =============================================================================
 # Mutants: each row of the table applied to a copy and run against its test

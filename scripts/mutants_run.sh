@@ -14,6 +14,9 @@ build=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$build"
 
+# a runaway log of one mutant must not fill the disk
+ulimit -f 1000000
+
 killed=0
 survived=0
 broken=0
@@ -49,14 +52,17 @@ text[line - 1] = indent + new
 open(path, "w").write("\n".join(text))
 PY
 
-  if make -C "$copy" "$test" BUILD="$copy/build" > "$copy/run.log" 2>&1; then
+  # A wall-clock time-out is no kill, so every test needs its own cycle watchdog.
+  if timeout "${MUTANT_TIMEOUT:-300}" make -C "$copy" "$test" BUILD="$copy/build" \
+       > "$copy/run.log" 2>&1; then
     echo "$id: SURVIVED $file:$line under $test"
     survived=$((survived + 1))
-  elif grep -qE '^FAIL|Time: [0-9]+|watchdog' "$copy/run.log"; then
+  elif [ "$(tail -c 100000 "$copy/run.log" | grep -cE '^FAIL|Time: [0-9]+|watchdog')" -gt 0 ]; then
     echo "$id: killed by $test"
     killed=$((killed + 1))
+    rm -rf "$copy"
   else
-    echo "$id: FAIL no test verdict in the log (build error is no kill)"
+    echo "$id: FAIL no test verdict in the log (build error or time-out is no kill)"
     broken=$((broken + 1))
   fi
 done < "$table"
