@@ -31,7 +31,7 @@ Preliminary detector          urn_pdet        9
 Sector sequencer              urn_seq         10
 Output buffer                 urn_obuf        11
 Monitor                       urn_mon         12
-Register block and zone table urn_regs        2
+Registers and zone table      urn_regs        2
 ============================  ==============  =======
 
 .. code-block:: text

@@ -1,0 +1,156 @@
+==================
+15 Design review
+==================
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. A second reading of the plan against the requirements gave six
+more cases (S1 to S6). The table keeps each finding with its severity, the fix
+or the reason for none, and the test or run that covers it. Status gives the
+result of that test in the landing recorded in the README.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - At 97% with 48 samples of skew, converting the whole correlated delay
+       with the nominal period left up to 0.47 bit of alignment error.
+     - Serious
+     - Each reader's correlator window is placed by its integer zone delay, so
+       only the residual is converted (section 6).
+     - ``test-top-align_sweep``
+   * - R2
+     - The reader fraction was applied in the wrong direction, so an offset
+       carrying across an integer stepped the delay by almost two samples.
+     - Serious
+     - Read at ceil(d) and add the complement ceil(d) - d to the common phase,
+       both carried with the beat (section 4).
+     - ``test-unit-interp`` (offset ramp across an integer)
+   * - R3
+     - At 97% plus 1% the 160-bit preamble lasts 20.4 beats, too short for a
+       shared CORDIC and a closed-loop acquisition.
+     - Serious
+     - Open-loop acquisition on raw samples with a CORDIC per reader, all
+       estimates applied on one beat (section 6.5).
+     - ``test-top-rate_high``, ``test-top-align_sweep``
+   * - R4
+     - The timing loop counted 16 to 19 cycles against 14.
+     - Serious
+     - Stage-by-stage budget of 14 cycles (section 13). A slicer in the loop
+       was not adopted because the requirements give the detector to every
+       loop.
+     - ``test-unit-timing`` (loop latency), ``make syn-unit`` on the loop units
+   * - R5
+     - The detector's add-compare-select did not fit one cycle.
+     - Serious
+     - Six pairwise comparisons in parallel as signs, narrow modulo metrics
+       (section 9).
+     - ``make syn-unit UNIT=urn_pdet``
+   * - R6
+     - The next sector cleared the pipeline while the previous sector's tail
+       was still in it, and its closing beat was lost.
+     - Serious
+     - Sector markers ride with the beats and every unit acts on them
+       (section 1.3).
+     - ``test-top-back_to_back``
+   * - R7
+     - A multi-word configuration update could tear at a read-gate rise.
+     - Serious
+     - Shadow, committed and active copies with a one-cycle commit (section 2).
+     - ``test-unit-regs``, ``test-top-commit_race``
+   * - R8
+     - A TA on the reference reader during the preamble gave the NCO a random
+       phase. Presets per reader subset were proposed and not adopted, so beats
+       derived from a reader in TA still carry erasure.
+     - Serious
+     - Estimates from the clean reader with the largest magnitude, offsets of
+       readers in TA held, coefficients held during a TA (sections 3 and 6).
+     - ``test-top-ta_preamble``, ``test-top-ta_data``
+   * - R9
+     - A four-tap Lagrange interpolator leaves only 15 to 19 dB of error margin
+       near 97%.
+     - Serious
+     - Band-optimized sub-filters, cubic in the fraction (section 4).
+     - ``test-unit-interp`` (interpolation error figure)
+   * - R10
+     - A sync close and a full beat can need two FIFO writes in one cycle.
+     - Minor
+     - One skid beat after the packer (section 11).
+     - ``test-unit-obuf`` (closes at every lane)
+   * - R11
+     - A zone-index change in the read-gate rise cycle was missed.
+     - Minor
+     - Tagged prefetch; a mismatch delays the start and raises ZONE_LATE.
+     - ``test-unit-regs``, ``test-top-zone_change``
+   * - R12
+     - Random backpressure overflows the FIFO at 97%, contradicting the no-loss
+       run.
+     - Minor
+     - No-loss runs use isolated stalls; heavy backpressure expects OVERFLOW.
+     - ``test-unit-obuf``, ``test-top-stall``, ``test-top-overflow``
+   * - R13
+     - The front end needs six stages.
+     - Minor
+     - ADC-to-output budget redone (section 13).
+     - ``test-top-latency``
+   * - R14
+     - A zone entry did not fit eight words.
+     - Minor
+     - Sixteen words per entry (section 2).
+     - Register map, ``test-unit-regs``
+   * - R15
+     - Each large unit is over the 40,000-cell layout point.
+     - Minor
+     - Layout runs unit by unit.
+     - Not run: the layout flow has not been set up yet.
+   * - S1
+     - Correlator windows were shifted the wrong way for the readers' skew, so
+       two readers' windows were 96 samples apart on the medium at 48 samples
+       of skew.
+     - Serious
+     - Each window opens at the marker plus the largest integer delay of the
+       zone minus the reader's own (section 6).
+     - ``test-top-align_sweep``
+   * - S2
+     - A reference reader in TA or below threshold moved the offsets of the
+       good readers.
+     - Serious
+     - Relative phases are taken against the clean reader that supplies the
+       zero phase, and a reader failing the quality check keeps its offset
+       (section 6).
+     - ``test-top-ta_preamble``
+   * - S3
+     - A negative timing correction could need a ninth baud lane and lose a
+       sample.
+     - Serious
+     - Signed phase, at most eight instants a beat, the remaining instant
+       carried as a negative phase, bounded correction, window to -2 samples
+       (sections 4 and 5).
+     - ``test-unit-interp`` (positions to -2), ``test-top-long_sector``
+   * - S4
+     - A reader stuck in TA, or a DC step above the TA threshold, erased every
+       beat with no exit.
+     - Serious
+     - Maximum TA duration after which the DC loop runs, then a dead
+       declaration that masks the reader (section 3).
+     - ``test-unit-fe``
+   * - S5
+     - A sector could start with a half-written zone entry.
+     - Serious
+     - Zone entries are staged and written to the table in one burst at
+       commit, with no prefetch in between (section 2).
+     - ``test-unit-regs``
+   * - S6
+     - After an overflow with a full FIFO, the next sector could vanish
+       without a report.
+     - Serious
+     - Each sector that could not be closed is remembered, and one closing beat
+       with sector start, tlast and erasure is written for it when an entry
+       frees (section 11).
+     - ``test-unit-obuf``
