@@ -48,7 +48,7 @@ configuration from ``cfg_i`` on cycle 0.
 
 On cycle 0 the new offset of every reader is formed. With ``cfg_i.load_preset``
 it is the zone delay, d = ``delay[r]`` << 6 (Q6.6 to Q7.12). Otherwise it is the
-offset the reader has now. The new offsets reach ``ofs_o`` on cycle LAT_FE = 5,
+offset the reader has now, the value on ``ofs_o`` on cycle 0. The new offsets reach ``ofs_o`` on cycle LAT_FE = 5,
 which is the cycle the sector-start beat reaches the skew buffers, so the tail of
 the previous sector keeps its own offsets.
 
@@ -100,7 +100,7 @@ The second eight weights mirror the first (w[15 - j] = w[j]). For sample j of a
 half, with x the 6-bit sample and k its table index:
 
 * I_h = sum of x C(k) w[j],
-* Q_h = sum of x C((k + 16) mod 64) w[j],
+* Q_h = sum of x C((k + 64) mod 256) w[j],
 
 both s20 (each product is at most 32 x 63 x 15 in magnitude). The products of a
 beat are registered on cycle b + 1, and the products of each half are added to
@@ -168,8 +168,9 @@ A reader is clean when all of the following hold, and only a clean reader is
 used:
 
 * ``mask_i`` is high on the decision cycle (cycle 19),
-* ``adc_i.valid`` was high on every beat that holds a sample of its window,
-* ``ta_i`` was low for every such beat (sampled LAT_FE cycles after the beat),
+* ``adc_i.valid`` was high on every beat b from s >> 3 to (s + 31) >> 3, the
+  beats that hold a sample of its window,
+* ``ta_i`` was low on cycle b + LAT_FE for every such beat b,
 * (mag >> 8) >= ``corr_thr``.
 
 The estimator reader e is the clean reader with the largest mag, the lowest
@@ -179,14 +180,27 @@ number on a tie. Its offset is held. For every other clean reader r
 * corr = ((P >> 8) x rel) >>> 16, in units of 2^-12 sample (4 P rel),
 * d_r = clamp(d_e + (D_r - D_e) x 4096 + corr, -2 x 4096, 52 x 4096).
 
-A reader that is not clean keeps its offset. The zero phase and the period come
-from reader e alone:
+A reader that is not clean keeps its offset.
 
-* kd = (Delta_e x K_e) >>> 10, mod 2^16, the frequency term over the distance
-  from the window centre to the apply beat,
+The frequency is common to every reader, so the phase advance is averaged over
+the clean readers of similar strength. Reader r is a member when it is clean
+and 4 mag_r >= 3 mag_o for every clean reader o, so e is always a member. With
+S the sum of Delta over the members (s18) and N their number:
+
+* Delta_m = S for N = 1, S >>> 1 for N = 2 and (S x 21846 + 32768) >>> 16 for
+  N = 3, in s17.
+
+A reader of less than three quarters of the strongest magnitude is left out
+because its phase noise would raise the variance of the mean.
+
+The zero phase is taken from reader e and both estimates from Delta_m:
+
+* kd = (Delta_m x K_e) >>> 10, mod 2^16, the frequency term over the distance
+  from the window centre of e to the apply beat,
 * u = zr - h_e - (q_e << 2) - kd, mod 2^16, the fraction of a baud to the
   first instant,
-* T_est = P - ((T2 x Delta_e) >>> 8), the period (first-order in Delta),
+* T_est = P - ((T2 x Delta_m) >>> 8), taken to 24 bits, the period (first-order
+  in Delta_m),
 * acq_phase = ((T_est >> 8) x u) >> 8, Q5.22 in [0, T_est),
 * acq_period = T_est.
 
@@ -199,7 +213,8 @@ and absorbs the channel's delay.
 ==============
 
 The estimates leave on cycle 22, when ``acq_load_o`` pulses with
-``acq_phase_o`` and ``acq_period_o`` valid. The new offsets appear on ``ofs_o`` on
+``acq_phase_o`` and ``acq_period_o`` valid. The schedule runs to its end once a
+sector has started, also when the sector ends before cycle 23. The new offsets appear on ``ofs_o`` on
 cycle 23. Timing recovery registers the load and starts its first loaded beat
 three cycles after the pulse, and the skew buffers apply the offsets with the
 beat that enters them on cycle 23. Both act on the same beat, front-end beat 18 of
@@ -223,8 +238,8 @@ Cycle  Action
 13     Second half complete, enters the CORDIC
 18     CORDIC output of the second half
 19     Delta, q, adj, mag (P1)
-20     Clean flags, estimator e, kd and T2 x Delta products (P2)
-21     rel, u and T_est (P3)
+20     Clean flags, estimator e, members and Delta_m (P2)
+21     rel, kd, u and T_est (P3)
 22     corr and acq_phase products (P4), acq_load_o, acq_phase_o and
        acq_period_o on the ports
 23     Offsets on ``ofs_o``
@@ -286,21 +301,26 @@ The unit test of section 5.8 generates the preamble of three readers in double
 precision, with amplitudes of 18 to 24 LSB, uniform noise of plus or minus one
 LSB and, where it lies below the Nyquist frequency, a third harmonic of 12%. It
 compares the results with the generator's true delays, phase and period. Each
-seed runs 38 sectors at 97% and 40% of the sample rate, at plus and minus 1%, with
+seed runs 39 sectors at 97% and 40% of the sample rate, at plus and minus 1%, with
 delays of 0 to 48 samples, random residuals of up to 0.4 sample and random
-preamble phases. Over seeds 1 to 3 the relative offset error is 0.010 to 0.011
-bit RMS, and the table gives the range of the other figures.
+preamble phases. Over seeds 1 to 10 the relative offset error is 0.008 to 0.011
+bit RMS per seed. The table gives the other figures over the 160 sectors per
+rate of the sweep, with readers of 18, 20 and 22 LSB, which lie within the 3/4
+bound of the mean.
 
 ================================  =================  =================
 Result                            97%                40%
 ================================  =================  =================
-Zero phase error, RMS             0.04 to 0.06 bit   0.05 to 0.06 bit
-Zero phase error, largest         0.13 bit           0.11 bit
-Period error, RMS                 0.07% to 0.10%     0.18% to 0.23%
-Period error, largest             0.20%              0.37%
+Zero phase error, RMS             0.034 bit          0.030 bit
+Zero phase error, largest         0.11 bit           0.08 bit
+Period error, RMS                 0.052%             0.11%
+Period error, largest             0.18%              0.29%
 ================================  =================  =================
 
 The relative offsets meet the alignment target of 1/16 bit RMS by a wide
-margin. The period estimate is limited at 40% by the 6-bit samples, because the
-phase advance over a half window is small there. The timing loop pulled in from
-the estimates of every sector of the test (section 5.8).
+margin. Taking Delta from reader e alone, the same sectors gave a zero phase
+error of 0.055 bit RMS and 0.15 bit largest and a period error of 0.086% RMS and
+0.23% largest at 97%, and 0.050 bit, 0.13 bit, 0.19% and 0.47% at 40%. The
+period estimate is coarser at 40% because the phase advance over a half window
+is small there. The pull-in range of timing recovery against these errors is
+given in section 5.8.

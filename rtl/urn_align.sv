@@ -54,9 +54,12 @@ module urn_align
   typedef logic [5:0] shift_t;
   typedef logic signed [15:0] corr_t;
   typedef logic signed [23:0] tdelta_t;
+  typedef logic signed [16:0] avg_t;
+  typedef logic signed [17:0] avg_sum_t;
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
+  localparam int   Third  = 21846;  // 2^16 / 3, rounded up
 
   // ===========================================================================
   // Helpers
@@ -325,12 +328,11 @@ module urn_align
   logic    [NUM_READERS-1:0] strong_q;
   mag_sum_t [NUM_READERS-1:0] mag_q;
 
-  // P2: clean readers, estimator, per-reader products
+  // P2: clean readers, estimator, mean phase advance
   logic    [NUM_READERS-1:0] clean_q;
   logic    [NUM_READERS-1:0] pick_q;
   logic                      any_clean_q;
-  angle_t  [NUM_READERS-1:0] kd_q;
-  tdelta_t [NUM_READERS-1:0] td_q;
+  avg_t                      delta_avg_q;
   angle_t  [NUM_READERS-1:0] base_phase_q;
 
   // P3: relative phases, baud fraction, period
@@ -352,6 +354,9 @@ module urn_align
   logic    [NUM_READERS-1:0] pick_d;
   logic                      any_clean_d;
   logic    [NUM_READERS-1:0] clean_d;
+  logic    [NUM_READERS-1:0] member_d;
+  avg_sum_t                  delta_sum;
+  avg_t                      delta_avg;
 
   // estimator: the clean reader with the largest magnitude, lowest number on a tie
   always_comb begin
@@ -372,6 +377,34 @@ module urn_align
     end
   end
 
+  // mean phase advance of the clean readers near the strongest
+  // A reader under 3/4 of the strongest magnitude is left out, because its
+  // phase noise would add more to the mean than averaging removes.
+  always_comb begin
+    int unsigned members;
+    logic signed [35:0] third_prod;
+    members   = 0;
+    delta_sum = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      member_d[r] = clean_d[r];
+      for (int unsigned other = 0; other < NUM_READERS; other++) begin
+        if (clean_d[other] && (27'(mag_q[r]) << 2) < 27'(mag_q[other]) * 27'd3) begin
+          member_d[r] = 1'b0;
+        end
+      end
+      if (member_d[r]) begin
+        delta_sum = delta_sum + avg_sum_t'(delta_q[r]);
+        members   = members + 1;
+      end
+    end
+    third_prod = 36'(delta_sum) * 36'(Third) + 36'sd32768;
+    case (members)
+      2:       delta_avg = avg_t'(delta_sum >>> 1);
+      3:       delta_avg = avg_t'(third_prod >>> 16);
+      default: delta_avg = avg_t'(delta_sum);
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q      <= '0;
@@ -383,8 +416,7 @@ module urn_align
       clean_q      <= '0;
       pick_q       <= '0;
       any_clean_q  <= 1'b0;
-      kd_q         <= '0;
-      td_q         <= '0;
+      delta_avg_q  <= '0;
       base_phase_q <= '0;
       rel_q        <= '0;
       frac_q       <= '0;
@@ -422,36 +454,36 @@ module urn_align
       clean_q     <= clean_d;
       pick_q      <= pick_d;
       any_clean_q <= any_clean_d;
+      delta_avg_q <= delta_avg;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        kd_q[r]         <= angle_t'((32'(delta_q[r]) * signed'(32'(k_q[r]))) >>> 10);
-        td_q[r]         <= tdelta_t'((32'(delta_q[r]) * signed'(32'(t2_q))) >>> 8);
         base_phase_q[r] <= zr_q - h_q[r] - {centre_q[r][13:0], 2'b00};
       end
 
       // P3
       begin
-        angle_t  adj_pick;
-        angle_t  kd_pick;
-        angle_t  base_pick;
-        tdelta_t td_pick;
-        ofs_t    ofs_pick;
-        shift_t  shift_pick;
+        angle_t      adj_pick;
+        logic [14:0] k_pick;
+        angle_t      base_pick;
+        angle_t      kd;
+        tdelta_t     td;
+        ofs_t        ofs_pick;
+        shift_t      shift_pick;
         adj_pick   = '0;
-        kd_pick    = '0;
+        k_pick     = '0;
         base_pick  = '0;
-        td_pick    = '0;
         ofs_pick   = '0;
         shift_pick = '0;
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           if (pick_q[r]) begin
             adj_pick   = adj_q[r];
-            kd_pick    = kd_q[r];
+            k_pick     = k_q[r];
             base_pick  = base_phase_q[r];
-            td_pick    = td_q[r];
             ofs_pick   = ofs_q[r];
             shift_pick = shift_q[r];
           end
         end
+        kd = angle_t'((33'(delta_avg_q) * signed'(33'(k_pick))) >>> 10);
+        td = tdelta_t'((33'(delta_avg_q) * signed'(33'(t2_q))) >>> 8);
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           rel_q[r]      <= sangle_t'(adj_q[r] - adj_pick);
           base_ofs_q[r] <= ofs_pick
@@ -459,8 +491,8 @@ module urn_align
                                     <<< OFS_FRAC_W);
           move_q[r]     <= any_clean_q && clean_q[r] && !pick_q[r];
         end
-        frac_q  <= base_pick - kd_pick;
-        t_est_q <= period_t'(signed'(25'(period_q)) - 25'(td_pick));
+        frac_q  <= base_pick - kd;
+        t_est_q <= period_t'(signed'(25'(period_q)) - 25'(td));
         load3_q <= stage_q[1] && any_clean_q;
       end
 

@@ -33,16 +33,21 @@ module urn_timing
   localparam int unsigned ACC_EXT   = 8;                 // integrator bits below T
   localparam int unsigned ACC_W     = PERIOD_W + ACC_EXT;  // Q2.30
   localparam int unsigned PROD_W    = 2 * COMB_W;
-  localparam int unsigned TERM_W    = 16;                // shifted product, saturated
+  localparam int unsigned DIFF_W    = PROD_W + 1;        // a - b
+  localparam int unsigned TERM_W    = 17;                // shifted difference, saturated
   localparam int unsigned TAG_DEPTH = LAT_INTERP + LAT_COMB + LAT_PDET_FAST + 1;
+  localparam int unsigned GEAR_BITS = 256;               // bits at raised gain after a load
+  localparam int unsigned GEAR_W    = 9;
 
   typedef logic signed [CAND_W-1:0] cand_t;
   typedef logic [ACC_W-1:0] acc_t;
   typedef logic [1:0][ACC_W-1:0] pair_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [TERM_W-1:0] term_t;
-  typedef logic [PROD_W-1:0] mask_t;
+  typedef logic [DIFF_W-1:0] mask_t;
   typedef logic [CNT_W-1:0] count_t;
+  typedef logic [GEAR_W-1:0] gear_t;
 
   localparam period_t     TMin       = period_t'(24'h41_0000);  // 1 + 1/64
   localparam period_t     TMax       = period_t'(24'hB0_0000);  // 2.75
@@ -51,8 +56,7 @@ module urn_timing
   localparam acc_t        AccHoldUp  = {TMax, 8'h00} - StepMax;
   localparam acc_t        AccHoldDn  = {TMin, 8'h00} + StepMax;
   localparam cand_t       Eight      = cand_t'(8 << NCO_FRAC_W);
-  localparam acc_t        NegCount   = acc_t'(LANES);           // +1 of each inverted term
-  localparam acc_t        CandConst  = NegCount - acc_t'(8 << NCO_FRAC_W);
+  localparam acc_t        CandConst  = -acc_t'(8 << NCO_FRAC_W);
   localparam int unsigned CandReset0 = 32'hFE00_0000;           // -8 in Q7.22, period 2
 
   // ===========================================================================
@@ -79,50 +83,37 @@ module urn_timing
     return row;
   endfunction
 
-  // sixteen operands to a carry-save pair in six compressor levels
-  function automatic pair_t reduce16(input logic [15:0][ACC_W-1:0] ops);
-    logic [10:0][ACC_W-1:0] l1;
-    logic [7:0][ACC_W-1:0]  l2;
-    logic [5:0][ACC_W-1:0]  l3;
-    logic [3:0][ACC_W-1:0]  l4;
-    logic [2:0][ACC_W-1:0]  l5;
-    for (int unsigned g = 0; g < 5; g++) begin
-      {l1[2*g+1], l1[2*g]} = 64'(csa(ops[3*g], ops[3*g+1], ops[3*g+2]));
-    end
-    l1[10] = ops[15];
-    for (int unsigned g = 0; g < 3; g++) begin
-      {l2[2*g+1], l2[2*g]} = 64'(csa(l1[3*g], l1[3*g+1], l1[3*g+2]));
-    end
-    l2[6] = l1[9];
-    l2[7] = l1[10];
-    for (int unsigned g = 0; g < 2; g++) begin
-      {l3[2*g+1], l3[2*g]} = 64'(csa(l2[3*g], l2[3*g+1], l2[3*g+2]));
-    end
-    l3[4] = l2[6];
-    l3[5] = l2[7];
-    for (int unsigned g = 0; g < 2; g++) begin
-      {l4[2*g+1], l4[2*g]} = 64'(csa(l3[3*g], l3[3*g+1], l3[3*g+2]));
-    end
-    {l5[1], l5[0]} = 64'(csa(l4[0], l4[1], l4[2]));
-    l5[2] = l4[3];
-    return csa(l5[0], l5[1], l5[2]);
+  // eight operands to a carry-save pair in four compressor levels
+  function automatic pair_t reduce8(input logic [LANES-1:0][ACC_W-1:0] ops);
+    logic [5:0][ACC_W-1:0] l1;
+    logic [3:0][ACC_W-1:0] l2;
+    logic [2:0][ACC_W-1:0] l3;
+    {l1[1], l1[0]} = 64'(csa(ops[0], ops[1], ops[2]));
+    {l1[3], l1[2]} = 64'(csa(ops[3], ops[4], ops[5]));
+    l1[4] = ops[6];
+    l1[5] = ops[7];
+    {l2[1], l2[0]} = 64'(csa(l1[0], l1[1], l1[2]));
+    {l2[3], l2[2]} = 64'(csa(l1[3], l1[4], l1[5]));
+    {l3[1], l3[0]} = 64'(csa(l2[0], l2[1], l2[2]));
+    l3[2] = l2[3];
+    return csa(l3[0], l3[1], l3[2]);
   endfunction
 
-  // shifted product saturated to s16, so sixteen terms stay within 2^19; the
-  // overflow test runs on the unshifted product beside the shifter
-  function automatic term_t shift_sat(input prod_t value, input logic [3:0] shift,
+  // shifted difference saturated to s17, so eight terms stay within 2^19
+  // The overflow test runs on the unshifted value beside the shifter.
+  function automatic term_t shift_sat(input diff_t value, input logic [3:0] shift,
                                       input mask_t over_mask);
     mask_t folded;
-    folded = unsigned'(value) ^ {PROD_W{value[PROD_W-1]}};
+    folded = unsigned'(value) ^ {DIFF_W{value[DIFF_W-1]}};
     if ((folded & over_mask) != '0) begin
-      return value[PROD_W-1] ? term_t'(-32768) : term_t'(32767);
+      return value[DIFF_W-1] ? term_t'(-65536) : term_t'(65535);
     end
     return term_t'(value >>> shift);
   endfunction
 
-  // bits of the product above the s16 range after the shift
+  // bits of the difference above the s17 range after the shift
   function automatic mask_t over_bits(input logic [3:0] shift);
-    return {PROD_W{1'b1}} << (TERM_W - 1 + 32'(shift));
+    return {DIFF_W{1'b1}} << (TERM_W - 1 + 32'(shift));
   endfunction
 
   // ===========================================================================
@@ -131,8 +122,17 @@ module urn_timing
 
   logic [3:0] kp_q;
   logic [3:0] ki_q;
+  logic [3:0] kp_next;
+  logic [3:0] ki_next;
+  logic [3:0] kp_use;
+  logic [3:0] ki_use;
+  logic [3:0] kp_act_q;
+  logic [3:0] ki_act_q;
   mask_t      kp_over_q;
   mask_t      ki_over_q;
+  gear_t      gear_q;
+  gear_t      gear_next;
+  logic       beat_tag;
   logic       freeze_q;
   logic       track_q;
   logic       sos_q;
@@ -150,10 +150,36 @@ module urn_timing
   assign reload_phase  = sos_q ? phase_t'(0) : load_phase_q;
   assign reload_period = sos_q ? sos_period_q : load_period_q;
 
+  // ===========================================================================
+  // Acquisition gear
+  // ===========================================================================
+
+  // Both shifts drop by one for the first GEAR_BITS tracked bits after a load.
+  // The shifts in use are registered, so the product path sees no select.
+  always_comb begin
+    kp_next   = mark_i.sos ? cfg_i.zone.timing_kp : kp_q;
+    ki_next   = mark_i.sos ? cfg_i.zone.timing_ki : ki_q;
+    gear_next = gear_q;
+    if (reload) begin
+      gear_next = sos_q ? '0 : gear_t'(GEAR_BITS);
+    end else if (beat_tag) begin
+      gear_next = (gear_q > gear_t'(fast_i.n)) ? gear_q - gear_t'(fast_i.n) : '0;
+    end
+    kp_use = kp_next;
+    ki_use = ki_next;
+    if (gear_next != '0) begin
+      kp_use = (kp_next != '0) ? kp_next - 4'd1 : '0;
+      ki_use = (ki_next != '0) ? ki_next - 4'd1 : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kp_q          <= '0;
       ki_q          <= '0;
+      kp_act_q      <= '0;
+      ki_act_q      <= '0;
+      gear_q        <= '0;
       kp_over_q     <= over_bits('0);
       ki_over_q     <= over_bits('0);
       freeze_q      <= 1'b0;
@@ -164,13 +190,16 @@ module urn_timing
       sos_period_q  <= TReset;
       load_period_q <= TReset;
     end else begin
-      sos_q  <= mark_i.sos;
-      load_q <= acq_load_i;
+      sos_q     <= mark_i.sos;
+      load_q    <= acq_load_i;
+      kp_q      <= kp_next;
+      ki_q      <= ki_next;
+      kp_act_q  <= kp_use;
+      ki_act_q  <= ki_use;
+      kp_over_q <= over_bits(kp_use);
+      ki_over_q <= over_bits(ki_use);
+      gear_q    <= gear_next;
       if (mark_i.sos) begin
-        kp_q         <= cfg_i.zone.timing_kp;
-        ki_q         <= cfg_i.zone.timing_ki;
-        kp_over_q    <= over_bits(cfg_i.zone.timing_kp);
-        ki_over_q    <= over_bits(cfg_i.zone.timing_ki);
         freeze_q     <= cfg_i.glb.freeze.timing;
         sos_period_q <= clamp_period(cfg_i.zone.period);
       end
@@ -215,7 +244,6 @@ module urn_timing
   // ===========================================================================
 
   urn_comb_beat_t     comb_d;
-  logic               beat_tag;
   comb_sample_t [LANES-1:0] y_prev;
   comb_sample_t [LANES-1:0] d_prev;
   logic [LANES-1:0]   e_prev;
@@ -225,18 +253,18 @@ module urn_timing
   logic               integrate;
   prod_t [LANES-1:0]  prod_a;
   prod_t [LANES-1:0]  prod_b;
-  term_t [LANES-1:0]  pa_d;
-  term_t [LANES-1:0]  pb_d;
-  term_t [LANES-1:0]  ia_d;
-  term_t [LANES-1:0]  ib_d;
-  term_t [LANES-1:0]  pa_q;
-  term_t [LANES-1:0]  pb_q;
-  term_t [LANES-1:0]  ia_q;
-  term_t [LANES-1:0]  ib_q;
+  diff_t [LANES-1:0]  mm_diff;
+  term_t [LANES-1:0]  prop_d;
+  term_t [LANES-1:0]  intg_d;
+  term_t [LANES-1:0]  prop_q;
+  term_t [LANES-1:0]  intg_q;
   comb_sample_t       hist_y_q;
   comb_sample_t       hist_d_q;
   logic               hist_e_q;
   logic               hist_v_q;
+  comb_sample_t       last_y;
+  comb_sample_t       last_d;
+  logic               last_e;
 
   assign comb_d   = comb_q[LAT_PDET_FAST-1];
   assign beat_tag = tag_q[TAG_DEPTH-1] && !reload;
@@ -259,46 +287,54 @@ module urn_timing
     integrate   = !beat_erased && !freeze_q;
 
     for (int unsigned k = 0; k < LANES; k++) begin
-      prod_a[k] = prod_t'(comb_d.sample[k]) * prod_t'(d_prev[k]);
-      prod_b[k] = prod_t'(y_prev[k]) * prod_t'(fast_i.level[k]);
-      pa_d[k]   = '0;
-      pb_d[k]   = '0;
-      ia_d[k]   = '0;
-      ib_d[k]   = '0;
+      prod_a[k]  = prod_t'(comb_d.sample[k]) * prod_t'(d_prev[k]);
+      prod_b[k]  = prod_t'(y_prev[k]) * prod_t'(fast_i.level[k]);
+      mm_diff[k] = diff_t'(prod_a[k]) - diff_t'(prod_b[k]);
+      prop_d[k]  = '0;
+      intg_d[k]  = '0;
       if (contrib[k]) begin
-        pa_d[k] = shift_sat(prod_a[k], kp_q, kp_over_q);
-        pb_d[k] = shift_sat(prod_b[k], kp_q, kp_over_q);
+        prop_d[k] = shift_sat(mm_diff[k], kp_act_q, kp_over_q);
         if (integrate) begin
-          ia_d[k] = shift_sat(prod_a[k], ki_q, ki_over_q);
-          ib_d[k] = shift_sat(prod_b[k], ki_q, ki_over_q);
+          intg_d[k] = shift_sat(mm_diff[k], ki_act_q, ki_over_q);
         end
+      end
+    end
+  end
+
+  // last valid lane
+  // The lane flags select it, so no index can pass lane 7 for a count above 8.
+  always_comb begin
+    last_y = comb_d.sample[0];
+    last_d = fast_i.level[0];
+    last_e = comb_d.erase[0];
+    for (int unsigned k = 1; k < LANES; k++) begin
+      if (lane_valid[k]) begin
+        last_y = comb_d.sample[k];
+        last_d = fast_i.level[k];
+        last_e = comb_d.erase[k];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pa_q     <= '0;
-      pb_q     <= '0;
-      ia_q     <= '0;
-      ib_q     <= '0;
+      prop_q   <= '0;
+      intg_q   <= '0;
       hist_y_q <= '0;
       hist_d_q <= '0;
       hist_e_q <= 1'b0;
       hist_v_q <= 1'b0;
     end else begin
-      pa_q <= pa_d;
-      pb_q <= pb_d;
-      ia_q <= ia_d;
-      ib_q <= ib_d;
+      prop_q <= prop_d;
+      intg_q <= intg_d;
 
       // last valid lane of the beat
       if (!beat_tag) begin
         hist_v_q <= 1'b0;
       end else if (fast_i.n != '0) begin
-        hist_y_q <= comb_d.sample[fast_i.n-1];
-        hist_d_q <= fast_i.level[fast_i.n-1];
-        hist_e_q <= comb_d.erase[fast_i.n-1];
+        hist_y_q <= last_y;
+        hist_d_q <= last_d;
+        hist_e_q <= last_e;
         hist_v_q <= 1'b1;
       end
     end
@@ -308,13 +344,11 @@ module urn_timing
   // Candidates and period
   // ===========================================================================
 
-  logic [15:0][ACC_W-1:0] p_ops;
-  logic [15:0][ACC_W-1:0] i_ops;
+  logic [LANES-1:0][ACC_W-1:0] p_ops;
+  logic [LANES-1:0][ACC_W-1:0] i_ops;
   pair_t                  p_pair;
   pair_t                  i_pair;
-  pair_t                  delta_pair;
   pair_t                  step_pair;
-  pair_t                  next_pair;
   acc_t                   delta;
   acc_t                   t_acc_q;
   period_t                period_now;
@@ -326,20 +360,17 @@ module urn_timing
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
   assign period_sel = reload ? reload_period : period_now;
 
-  // b terms enter inverted, and their +1 each joins a constant
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      p_ops[k]       = reload ? '0 : unsigned'(ACC_W'(pa_q[k]));
-      p_ops[LANES+k] = reload ? '1 : ~unsigned'(ACC_W'(pb_q[k]));
-      i_ops[k]       = unsigned'(ACC_W'(ia_q[k]));
-      i_ops[LANES+k] = ~unsigned'(ACC_W'(ib_q[k]));
+      p_ops[k] = reload ? '0 : unsigned'(ACC_W'(prop_q[k]));
+      i_ops[k] = unsigned'(ACC_W'(intg_q[k]));
     end
   end
 
-  assign p_pair = reduce16(p_ops);
-  assign i_pair = reduce16(i_ops);
+  assign p_pair = reduce8(p_ops);
+  assign i_pair = reduce8(i_ops);
 
-  // candidate j: binary multiples of T, the constant -8 + 8 and the error pair
+  // candidate j: binary multiples of T, the constant -8 and the error pair
   always_comb begin
     logic [3:0][ACC_W-1:0] t_ops;
     pair_t                 row1;
@@ -361,10 +392,8 @@ module urn_timing
   end
 
   // integrator step and the period it would give
-  assign delta_pair = csa(i_pair[0], i_pair[1], NegCount);
-  assign delta      = delta_pair[0] + delta_pair[1];
-  assign step_pair  = csa(t_acc_q, i_pair[0], i_pair[1]);
-  assign next_pair  = csa(step_pair[0], step_pair[1], NegCount);
+  assign delta     = i_pair[0] + i_pair[1];
+  assign step_pair = csa(t_acc_q, i_pair[0], i_pair[1]);
 
   // the step holds where it could carry the period past a bound
   assign hold_step = delta[ACC_W-1] ? (t_acc_q < AccHoldDn) : (t_acc_q >= AccHoldUp);
@@ -380,7 +409,7 @@ module urn_timing
       if (reload) begin
         t_acc_q <= {reload_period, 8'h00};
       end else if (!hold_step) begin
-        t_acc_q <= next_pair[0] + next_pair[1];
+        t_acc_q <= step_pair[0] + step_pair[1];
       end
     end
   end
@@ -447,6 +476,7 @@ module urn_timing
   // ===========================================================================
 
   `URN_ASSERT(count_max, nco_o.n <= cnt_t'(LANES))
+  `URN_ASSERT(gear_max, gear_q <= gear_t'(GEAR_BITS))
   `URN_ASSERT(period_in_range, period_now >= TMin && period_now <= TMax)
   `URN_ASSERT(decisions_meet_samples, fast_i.n == comb_d.ctl.n)
   `URN_ASSERT_KNOWN(nco_known, nco_o)

@@ -27,6 +27,8 @@ module tb_timing;
                                        input int fast_n, input int acq_load, input int acq_phase,
                                        input int acq_period);
   import "DPI-C" function int tm_out_n();
+  import "DPI-C" function int tm_margin(input real rate, input int kp, input int ki,
+                                        input int gear, input int runs);
   import "DPI-C" function int tm_out_pos(input int lane);
 
   localparam int unsigned READERS     = 3;
@@ -34,6 +36,8 @@ module tb_timing;
   localparam int unsigned FAST_LAT    = COMB_LAT + LAT_PDET_FAST;
   localparam int unsigned RAND_CYCLES = 6000;
   localparam real         Pi          = 3.14159265358979;
+  localparam real         MarginErr[4] = '{-0.0022, -0.0015, 0.0015, 0.0022};
+  localparam int unsigned MarginRuns   = 20;
 
   // ===========================================================================
   // Clock, reset and devices
@@ -120,6 +124,11 @@ module tb_timing;
   real per_sq;
   int  rel_cnt;
   int  zp_cnt;
+  real rate_sq_zp[2];
+  real rate_sq_per[2];
+  real rate_max_zp[2];
+  real rate_max_per[2];
+  int  rate_cnt[2];
 
   // ===========================================================================
   // Downstream stand-in: the interpolator and combiner as a delay of six
@@ -409,6 +418,8 @@ module tb_timing;
     int             err_cnt;
     int             beats;
     real            period_end;
+    int             last_near;
+    int             slips;
 
     amp   = 1000.0;
     tau0  = 0.4;
@@ -420,9 +431,11 @@ module tb_timing;
       comb_ring[i] = '0;
       fast_ring[i] = '0;
     end
-    err_sum = 0.0;
-    err_sq  = 0.0;
-    err_cnt = 0;
+    err_sum   = 0.0;
+    err_sq    = 0.0;
+    err_cnt   = 0;
+    last_near = -1;
+    slips     = 0;
 
     // sector start with the loop gains, then the load
     idle_inputs();
@@ -480,6 +493,11 @@ module tb_timing;
             fb.level[k] = comb_sample_t'($rtoi(0.5 * amp * ((bits[near] ? 1.0 : -1.0)
                                                             + (bits[near-1] ? 1.0 : -1.0))));
           end
+          // every instant must take the bit after the one before
+          if (last_near >= 0 && near != last_near + 1) begin
+            slips++;
+          end
+          last_near = near;
           if (b >= beats - 400 && b < beats) begin
             err_sum += x - (tau0 + real'(near) * t_true);
             err_sq  += (x - (tau0 + real'(near) * t_true)) ** 2;
@@ -502,9 +520,10 @@ module tb_timing;
     period_end = real'(dut_a.period_now) / 4194304.0;
     $display("RESULT closed loop T %f, start error %f sample and %f%%: phase error %f mean,",
              t_true, phase_err, 100.0 * period_err, err_sum / real'(err_cnt));
-    $display("RESULT   %f RMS (samples) over the last 400 beats, period %f (%f%%)",
-             $sqrt(err_sq / real'(err_cnt)), period_end, 100.0 * (period_end - t_true) / t_true);
-    if ($abs(err_sum / real'(err_cnt)) > 0.05 * t_true
+    $display("RESULT   %f RMS (samples) over the last 400 beats, period %f (%f%%), %0d slips",
+             $sqrt(err_sq / real'(err_cnt)), period_end, 100.0 * (period_end - t_true) / t_true,
+             slips);
+    if (slips != 0 || $abs(err_sum / real'(err_cnt)) > 0.05 * t_true
         || $abs(period_end - t_true) > 0.0005 * t_true) begin
       errors++;
       $display("ERROR closed loop did not lock");
@@ -529,10 +548,12 @@ module tb_timing;
     int    thr;
     int    expect_pick;         // -1 when no load is expected
     logic  keep[READERS];       // offset must not move
+    int    expect_members;      // readers in the mean phase advance, -1 unchecked
   } align_case_t;
 
   task automatic align_run(input align_case_t tc);
     int   load_cycle;
+    int   members;
     int   sos_cycle;
     real  period_true;
     real  phase0;
@@ -582,6 +603,10 @@ module tb_timing;
         end
         // TA as seen after the front end, over the window beats
         ta[r] = tc.ta_on[r] && b >= 5 && b <= 20;
+      end
+      // members of the mean are decided on cycle 19
+      if (dut_align.cyc_q == 5'd19) begin
+        members = int'(dut_align.member_d);
       end
       if (al_load && load_cycle < 0) begin
         load_cycle = cycle - sos_cycle;
@@ -633,6 +658,12 @@ module tb_timing;
         errors++;
         $display("ERROR %s: reader %0d relative offset %f, true %f", tc.name, r, rel, truth);
       end
+    end
+
+    if (tc.expect_members >= 0 && members != tc.expect_members) begin
+      errors++;
+      $display("ERROR %s: readers %b in the mean, expected %b", tc.name, 3'(members),
+               3'(tc.expect_members));
     end
 
     // zero phase: the first instant of beat 18 where the baud phase, taken
@@ -708,7 +739,16 @@ module tb_timing;
     resync();
     ninth_instant_run();
     closed_loop_run(1.0 / 0.9797, `LOOP_PH_FAST, `LOOP_PER_FAST, `LOOP_KP_FAST, `LOOP_KI_FAST);
-    closed_loop_run(1.0 / 0.396, -0.5, -0.004, 5, 5);
+
+    // pull-in margin: a period error f of the estimator comes with a phase
+    // error of f times the 65.5 samples from the window centre to the apply
+    // beat, of the same sign
+    foreach (MarginErr[i]) begin
+      closed_loop_run(1.0 / 0.9797, 65.5 * MarginErr[i], MarginErr[i], `LOOP_KP_FAST,
+                      `LOOP_KI_FAST);
+    end
+    closed_loop_run(1.0 / 0.396, -65.5 * 0.0036, -0.0036, 4, 4);
+    closed_loop_run(1.0 / 0.396, 65.5 * 0.0036, 0.0036, 4, 4);
 
     tc.name        = "97%+1%, delays 0/20.3/47.7";
     tc.rate_nom    = 0.97;
@@ -721,6 +761,7 @@ module tb_timing;
     tc.thr         = 100;
     tc.expect_pick = 1;
     tc.keep        = '{1'b0, 1'b0, 1'b0};
+    tc.expect_members = -1;
     align_run(tc);
     repeat (40) @(posedge clk);
 
@@ -772,8 +813,21 @@ module tb_timing;
     tc.thr         = 300;
     tc.expect_pick = 1;
     tc.keep        = '{1'b0, 1'b0, 1'b1};
+    tc.expect_members = 3'b011;
     align_run(tc);
     repeat (40) @(posedge clk);
+
+    // a clean reader under 3/4 of the strongest magnitude moves its offset
+    // but stays out of the mean phase advance
+    tc.name           = "clean reader left out of the mean";
+    tc.amp            = '{24.0, 20.0, 12.0};
+    tc.thr            = 100;
+    tc.expect_pick    = 0;
+    tc.keep           = '{1'b0, 1'b0, 1'b0};
+    tc.expect_members = 3'b011;
+    align_run(tc);
+    repeat (40) @(posedge clk);
+    tc.expect_members = -1;
 
     // RMS over both ends of the rate range, delays 0 to 48, random residuals and phases
     rel_sq  = 0.0;
@@ -785,6 +839,13 @@ module tb_timing;
     tc.keep  = '{1'b0, 1'b0, 1'b0};
     tc.thr   = 100;
     tc.amp   = '{20.0, 22.0, 18.0};
+    for (int i = 0; i < 2; i++) begin
+      rate_sq_zp[i]  = 0.0;
+      rate_sq_per[i] = 0.0;
+      rate_max_zp[i] = 0.0;
+      rate_max_per[i] = 0.0;
+      rate_cnt[i]    = 0;
+    end
     for (int run = 0; run < 32; run++) begin
       tc.name       = "sweep";
       tc.rate_nom   = (run % 4 < 2) ? 0.97 : 0.40;
@@ -797,19 +858,35 @@ module tb_timing;
       tc.expect_pick = 1;
       align_run(tc);
       repeat (40) @(posedge clk);
+      begin
+        int   slot;
+        real  zp_bit;
+        slot   = (tc.rate_nom > 0.5) ? 0 : 1;
+        zp_bit = acq_phase_err * tc.rate_true;
+        rate_sq_zp[slot]  += zp_bit ** 2;
+        rate_sq_per[slot] += acq_period_err ** 2;
+        rate_cnt[slot]++;
+        if ($abs(zp_bit) > rate_max_zp[slot]) rate_max_zp[slot] = $abs(zp_bit);
+        if ($abs(acq_period_err) > rate_max_per[slot]) rate_max_per[slot] = $abs(acq_period_err);
+      end
 
       // the loop must pull in from what the estimator delivered
       resync();
       if (tc.rate_nom > 0.5) begin
         closed_loop_run(1.0 / tc.rate_true, acq_phase_err, acq_period_err, 6, 7);
       end else begin
-        closed_loop_run(1.0 / tc.rate_true, acq_phase_err, acq_period_err, 5, 5);
+        closed_loop_run(1.0 / tc.rate_true, acq_phase_err, acq_period_err, 4, 4);
       end
     end
     $display("RESULT align sweep of 32 sectors: relative offset error %f bit RMS,",
              $sqrt(rel_sq / real'(rel_cnt)));
     $display("RESULT   zero phase error %f bit RMS, period error %f%% RMS",
              $sqrt(zp_sq / real'(zp_cnt)), 100.0 * $sqrt(per_sq / real'(zp_cnt)));
+    for (int i = 0; i < 2; i++) begin
+      $display("RESULT   at %s: zero phase %f bit RMS, %f largest; period %f%% RMS, %f%% largest",
+               (i == 0) ? "97%" : "40%", $sqrt(rate_sq_zp[i] / real'(rate_cnt[i])), rate_max_zp[i],
+               100.0 * $sqrt(rate_sq_per[i] / real'(rate_cnt[i])), 100.0 * rate_max_per[i]);
+    end
     if ($sqrt(rel_sq / real'(rel_cnt)) > 1.0 / 16.0) begin
       errors++;
       $display("ERROR relative offsets above 1/16 bit RMS");
@@ -817,6 +894,27 @@ module tb_timing;
     if ($sqrt(zp_sq / real'(zp_cnt)) > 1.0 / 8.0 || $sqrt(per_sq / real'(zp_cnt)) > 0.0025) begin
       errors++;
       $display("ERROR zero phase above 1/8 bit RMS or period above 0.25%% RMS");
+    end
+
+    // pull-in limits of the cycle model, with and without the acquisition
+    // gear, against the largest period error the estimator delivered
+    for (int i = 0; i < 2; i++) begin
+      int  plain;
+      int  geared;
+      real rate;
+      int  kp;
+      int  ki;
+      rate   = (i == 0) ? 0.9797 : 0.396;
+      kp     = (i == 0) ? `LOOP_KP_FAST : 4;
+      ki     = (i == 0) ? `LOOP_KI_FAST : 4;
+      plain  = tm_margin(rate, kp, ki, 0, MarginRuns);
+      geared = tm_margin(rate, kp, ki, 256, MarginRuns);
+      $display("RESULT pull-in at rate %f: %f%% without the gear, %f%% with it, estimator %f%%",
+               rate, 0.01 * real'(plain), 0.01 * real'(geared), 100.0 * rate_max_per[i]);
+      if (1.0e-4 * real'(geared) <= rate_max_per[i]) begin
+        errors++;
+        $display("ERROR pull-in range below the largest period error of the estimator");
+      end
     end
 
     tc.name        = "every reader in TA";

@@ -15,6 +15,7 @@
 #define FRAC       22
 #define TAG_DEPTH  12
 #define COMB_DELAY 5
+#define GEAR_BITS  256
 
 static const int64_t t_min      = 0x410000;
 static const int64_t t_max      = 0xB00000;
@@ -40,14 +41,15 @@ static int64_t floor_shift(int64_t value, int shift)
     return -((-value + (((int64_t)1 << shift) - 1)) >> shift);
 }
 
+/* shifted difference saturated to s17 */
 static int64_t shift_sat(int64_t value, int shift)
 {
     int64_t shifted = floor_shift(value, shift);
-    if (shifted > 32767) {
-        return 32767;
+    if (shifted > 65535) {
+        return 65535;
     }
-    if (shifted < -32768) {
-        return -32768;
+    if (shifted < -65536) {
+        return -65536;
     }
     return shifted;
 }
@@ -78,6 +80,7 @@ typedef struct {
     int         sos_q, load_q;
     int64_t     load_phase, sos_period, load_period;
     int         tag[TAG_DEPTH];
+    int         gear;
     comb_beat_t comb[COMB_DELAY];
     int         hist_y, hist_d, hist_e, hist_v;
     int64_t     p_reg, d_reg;
@@ -90,6 +93,7 @@ typedef struct {
 } model_t;
 
 static model_t     st;
+static int         gear_bits = GEAR_BITS;
 static comb_beat_t in_comb;
 static int         in_level[LANES];
 
@@ -177,6 +181,16 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
     int64_t d_sum    = 0;
     int     sp       = st.kp;
     int     si       = st.ki;
+    /* acquisition gear: one step more gain while the count is above zero */
+    if (st.gear > 0) {
+        sp = (sp > 0) ? sp - 1 : 0;
+        si = (si > 0) ? si - 1 : 0;
+    }
+    if (reload) {
+        nx.gear = st.sos_q ? 0 : gear_bits;
+    } else if (tag) {
+        nx.gear = (st.gear > fast_n) ? st.gear - fast_n : 0;
+    }
     for (int k = 0; k < fast_n && k < LANES; k++) {
         erased |= cd->e[k];
     }
@@ -198,9 +212,9 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
         }
         int64_t pa = (int64_t)cd->y[k] * dp;
         int64_t pb = (int64_t)yp * in_level[k];
-        p_sum += shift_sat(pa, sp) - shift_sat(pb, sp);
+        p_sum += shift_sat(pa - pb, sp);
         if (integrate) {
-            d_sum += shift_sat(pa, si) - shift_sat(pb, si);
+            d_sum += shift_sat(pa - pb, si);
         }
     }
     nx.p_reg = p_sum;
@@ -249,6 +263,12 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
     }
 
     st = nx;
+}
+
+/* gear length for the pull-in sweep; the design's value is GEAR_BITS */
+void tm_set_gear(int bits)
+{
+    gear_bits = bits;
 }
 
 int tm_out_n(void)
