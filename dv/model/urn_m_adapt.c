@@ -1,0 +1,223 @@
+/* ============================================================================
+ * urn_m_adapt.c
+ * Joint LMS on coefficients and target, section 8
+ * ============================================================================
+ */
+
+#include "urn_m_int.h"
+
+#define SEQ_DATA        3
+#define ACC_MAX         ((1 << (COEF_ACC_W - 1)) - 1)
+#define ACC_MIN         (-(1 << (COEF_ACC_W - 1)))
+#define TACC_MAX        ((1 << (TAP_ACC_W - 1)) - 1)
+#define TACC_MIN        (-(1 << (TAP_ACC_W - 1)))
+
+void urn_m_adapt_reset(urn_adapt_t *a)
+{
+    int r;
+
+    /* nothing adapts before the first sector start */
+    memset(a, 0, sizeof(*a));
+    a->freeze_coef = 1;
+    a->freeze_target = 1;
+    for (r = 0; r < MAX_READERS; r++) {
+        a->first[r] = 1;
+        a->last[r] = 0;
+    }
+}
+
+/* coefficients on coef_o this cycle; a preset load shows from the next cycle */
+void urn_m_adapt_coef(const urn_model_t *m, int16_t coef[MAX_READERS][FIR_TAPS])
+{
+    int r, t;
+
+    for (r = 0; r < MAX_READERS; r++)
+        for (t = 0; t < FIR_TAPS; t++)
+            coef[r][t] = (int16_t)urn_asr(m->p.adapt.acc[r][t], 12);
+}
+
+/* target_o: zero at and above the registered target length */
+int32_t urn_m_adapt_target(const urn_state_t *p, int j)
+{
+    if (j >= p->adapt.target_len)
+        return 0;
+    return (int32_t)urn_asr(p->adapt.tacc[j], 12);
+}
+
+/* first moment about the centre tap over the active window, as on coef_o */
+static int64_t moment(const int32_t *acc, int first, int last)
+{
+    int64_t mo = 0;
+    int t;
+    for (t = first; t <= last; t++)
+        mo += (int64_t)(t - 8) * urn_asr(acc[t], 12);
+    return mo;
+}
+
+static int32_t sym(uint8_t hist, int i)
+{
+    return ((hist >> i) & 1) ? 1 : -1;
+}
+
+void urn_m_adapt_cycle(urn_model_t *m)
+{
+    const urn_adapt_t *pa = &m->p.adapt;
+    urn_adapt_t *na = &m->s.adapt;
+    const urn_interp_out_t *in = &m->p.interp.r[LAT_INTERP - 1];
+    const urn_sector_cfg_t *cfg = &m->p.regs.active;
+    const urn_deep_dec_t *deep = &m->p.pdet.deep[LAT_PDET_DEEP - 3];
+    const urn_comb_beat_t *cb = &pa->comb_dly[LAT_PDET_DEEP - 1];
+    const urn_adapt_in_t *x = &pa->in_dly[LAT_COMB + LAT_PDET_DEEP - 1];
+    uint8_t mask = urn_m_mask(&m->p, m->readers);
+    uint8_t in_data = m->p.seq.r[2].state == SEQ_DATA;
+    urn_adapt_upd_t u;
+    urn_err_beat_t eb;
+    int32_t tgt[TARGET_TAPS], err[LANES];
+    uint8_t hist, contrib[LANES];
+    int16_t xs[MAX_READERS][FIR_TAPS - 1 + LANES];
+    int r, t, k, j, n, any;
+
+    /* ---- sector start at the combiner input ---- */
+    if (in->ctl.mark.sos) {
+        for (r = 0; r < MAX_READERS; r++) {
+            int taps = (int)urn_clamp(cfg->zone.fir_taps[r], 8, 16);
+            na->first[r] = (uint8_t)(8 - taps / 2);
+            na->last[r] = (uint8_t)(na->first[r] + taps - 1);
+        }
+        na->target_len = cfg->zone.target_len;
+        na->coef_mu = cfg->zone.coef_mu;
+        na->target_mu = cfg->zone.target_mu;
+        na->freeze_coef = cfg->glb.freeze.coef;
+        na->freeze_target = cfg->glb.freeze.target;
+        na->epoch = pa->epoch + 1;
+    }
+
+    /* ---- delay lines to cycle D ---- */
+    for (k = LAT_COMB + LAT_PDET_DEEP - 1; k > 0; k--)
+        na->in_dly[k] = pa->in_dly[k - 1];
+    na->in_dly[0].ctl = in->ctl;
+    memcpy(na->in_dly[0].erase, in->erase, sizeof(in->erase));
+    memcpy(na->in_dly[0].sample, in->sample, sizeof(in->sample));
+    na->in_dly[0].epoch = na->epoch;
+    for (k = LAT_PDET_DEEP - 1; k > 0; k--)
+        na->comb_dly[k] = pa->comb_dly[k - 1];
+    na->comb_dly[0] = m->p.comb.r[LAT_COMB - 1].beat;
+
+    /* ---- stage E: reference, error, conditions ---- */
+    n = deep->ctl.n > LANES ? LANES : deep->ctl.n;
+    for (j = 0; j < TARGET_TAPS; j++)
+        tgt[j] = urn_m_adapt_target(&m->p, j);
+    hist = deep->ctl.mark.sos ? 0 : pa->dec_hist;
+
+    /* decisions: bit i of dec holds a[k - i] relative to the lane */
+    memset(&eb, 0, sizeof(eb));
+    eb.ctl = deep->ctl;
+    {
+        uint32_t path = hist;    /* newest decision in bit 0 */
+        for (k = 0; k < n; k++) {
+            int32_t ref = 0;
+            path = (path << 1) | (deep->bits[k] & 1);
+            for (j = 0; j < TARGET_TAPS; j++)
+                ref += tgt[j] * sym((uint8_t)path, j);
+            err[k] = (int32_t)urn_sat((int64_t)cb->sample[k] - ref, ERR_W);
+            eb.err[k] = (int16_t)err[k];
+            eb.sample[k] = cb->sample[k];
+            eb.erase[k] = deep->erase[k] | cb->erase[k];
+            contrib[k] = !eb.erase[k] && deep->ctl.mark.in_sector && in_data;
+        }
+        na->dec_hist = (uint8_t)(path & 0xF);
+    }
+    na->err_q = eb;
+
+    /* FIR input history of the delayed stream */
+    for (r = 0; r < MAX_READERS; r++) {
+        int nn = x->ctl.n > LANES ? LANES : x->ctl.n;
+        for (k = 0; k < nn; k++)
+            xs[r][k] = x->sample[r][nn - 1 - k];
+        for (k = 0; k < FIR_TAPS - 1; k++)
+            xs[r][nn + k] = x->ctl.mark.sos ? 0 : pa->hist[r][k];
+        for (k = 0; k < FIR_TAPS - 1; k++)
+            na->hist[r][k] = xs[r][k];
+    }
+
+    /* ---- gradients ---- */
+    memset(&u, 0, sizeof(u));
+    u.valid = 1;
+    u.epoch = x->epoch;
+    any = 0;
+    for (k = 0; k < n; k++)
+        any |= contrib[k];
+    for (r = 0; r < m->readers; r++) {
+        int nn = x->ctl.n > LANES ? LANES : x->ctl.n;
+        u.mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
+        for (t = 0; t < FIR_TAPS; t++) {
+            int64_t g = 0;
+            for (k = 0; k < n; k++) {
+                int idx = (nn - 1 - k) + t;   /* sample k - t, newest first */
+                if (contrib[k])
+                    g += (int64_t)err[k] * xs[r][idx];
+            }
+            u.g[r][t] = g;
+            u.coef_en[r][t] = any && ((mask >> r) & 1) && !pa->freeze_coef &&
+                              t >= pa->first[r] && t <= pa->last[r];
+        }
+    }
+    {
+        uint32_t path = hist;
+        for (k = 0; k < n; k++) {
+            path = (path << 1) | (deep->bits[k] & 1);
+            for (j = 1; j < TARGET_TAPS; j++)
+                if (contrib[k])
+                    u.h[j] += (int64_t)err[k] * sym((uint8_t)path, j);
+        }
+        for (j = 1; j < TARGET_TAPS; j++)
+            u.tap_en[j] = j < pa->target_len && !pa->freeze_target;
+    }
+
+    /* ---- update pipeline, applied after stage 4 ---- */
+    for (k = ADAPT_UPD_LAT - 1; k > 0; k--)
+        na->upd[k] = pa->upd[k - 1];
+    na->upd[0] = u;
+
+    memcpy(na->coef_sat_q, pa->coef_sat_d, sizeof(na->coef_sat_q));
+    na->target_sat_q = pa->target_sat_d;
+    memset(na->coef_sat_d, 0, sizeof(na->coef_sat_d));
+    na->target_sat_d = 0;
+    {
+        const urn_adapt_upd_t *a = &pa->upd[ADAPT_UPD_LAT - 1];
+        if (a->valid && a->epoch == na->epoch) {
+            for (r = 0; r < m->readers; r++)
+                for (t = 0; t < FIR_TAPS; t++) {
+                    int64_t v, st;
+                    if (!a->coef_en[r][t])
+                        continue;
+                    st = urn_asr(a->g[r][t], pa->coef_mu) + 2 * (int64_t)(t - 8) * a->mdiff[r];
+                    st = urn_clamp(st, -((int64_t)1 << 25), ((int64_t)1 << 25) - 1);
+                    v = (int64_t)pa->acc[r][t] - st;
+                    if (v > ACC_MAX || v < ACC_MIN)
+                        na->coef_sat_d[r] = 1;
+                    na->acc[r][t] = (int32_t)urn_clamp(v, ACC_MIN, ACC_MAX);
+                }
+            for (j = 1; j < TARGET_TAPS; j++) {
+                int64_t v;
+                if (!a->tap_en[j])
+                    continue;
+                v = (int64_t)pa->tacc[j] + urn_asr(a->h[j] * 256, pa->target_mu);
+                if (v > TACC_MAX || v < TACC_MIN)
+                    na->target_sat_d = 1;
+                na->tacc[j] = (int32_t)urn_clamp(v, TACC_MIN, TACC_MAX);
+            }
+        }
+    }
+
+    /* ---- preset load, overrides any update of this edge ---- */
+    if (in->ctl.mark.sos && cfg->load_preset) {
+        for (r = 0; r < MAX_READERS; r++) {
+            for (t = 0; t < FIR_TAPS; t++)
+                na->acc[r][t] = (int32_t)m->p.regs.active_preset[r][t] * 4096;
+            na->mref[r] = moment(na->acc[r], na->first[r], na->last[r]);
+        }
+        for (j = 0; j < TARGET_TAPS; j++)
+            na->tacc[j] = j < cfg->zone.target_len ? (int32_t)cfg->zone.target[j] * 4096 : 0;
+    }
+}

@@ -1,0 +1,89 @@
+/* ============================================================================
+ * urn_m_comb.c
+ * FIR branches and sum, section 7
+ * ============================================================================
+ */
+
+#include "urn_m_int.h"
+
+void urn_m_comb_cycle(urn_model_t *m)
+{
+    const urn_comb_t *pc = &m->p.comb;
+    urn_comb_t *nc = &m->s.comb;
+    const urn_interp_out_t *in = &m->p.interp.r[LAT_INTERP - 1];
+    const urn_sector_cfg_t *cfg = &m->p.regs.active;
+    uint8_t mask = urn_m_mask(&m->p, m->readers);
+    int16_t coef[MAX_READERS][FIR_TAPS];
+    urn_comb_out_t o;
+    int r, k, t, n = in->ctl.n > LANES ? LANES : in->ctl.n;
+    uint8_t first[MAX_READERS], last[MAX_READERS];
+
+    urn_m_adapt_coef(m, coef);
+    memset(&o, 0, sizeof(o));
+    o.beat.ctl = in->ctl;
+    o.samples = pc->r[0].samples;
+
+    /* active window of the sector */
+    for (r = 0; r < MAX_READERS; r++) {
+        if (in->ctl.mark.sos) {
+            int taps = (int)urn_clamp(cfg->zone.fir_taps[r], 8, 16);
+            first[r] = (uint8_t)(8 - taps / 2);
+            last[r] = (uint8_t)(first[r] + taps - 1);
+            nc->first_q[r] = first[r];
+            nc->last_q[r] = last[r];
+        } else {
+            first[r] = pc->first_q[r];
+            last[r] = pc->last_q[r];
+        }
+    }
+
+    for (k = 0; k < n; k++) {
+        int64_t total = 0;
+        int sat = 0;
+        uint8_t er = 0;
+        for (r = 0; r < m->readers; r++) {
+            int64_t acc = 0;
+            for (t = first[r]; t <= last[r]; t++) {
+                int idx = k - t;
+                int32_t x;
+                if (idx >= 0)
+                    x = in->sample[r][idx];
+                else if (in->ctl.mark.sos)
+                    x = 0;
+                else
+                    x = pc->hist[r][-idx - 1];
+                acc += (int64_t)coef[r][t] * x;
+            }
+            o.branch[r][k] = (int16_t)urn_sat(urn_asr(acc + 256, 9), COMB_W);
+            if (((mask >> r) & 1) && !in->erase[r])
+                total += acc;
+            if ((mask >> r) & 1)
+                er |= in->erase[r];
+        }
+        {
+            int64_t c = urn_asr(total + 256, 9);
+            int64_t cs = urn_sat(c, COMB_W);
+            sat |= (cs != c);
+            o.beat.sample[k] = (int16_t)cs;
+        }
+        o.beat.erase[k] = er;
+        o.sat |= (uint8_t)sat;
+    }
+    o.samples += (uint64_t)n;
+
+    /* history: 15 newest samples, newest first */
+    for (r = 0; r < m->readers; r++) {
+        int16_t h[FIR_TAPS - 1 + LANES];
+        int j;
+        for (j = 0; j < n; j++)
+            h[j] = in->sample[r][n - 1 - j];
+        for (j = 0; j < FIR_TAPS - 1; j++)
+            h[n + j] = in->ctl.mark.sos ? 0 : pc->hist[r][j];
+        for (j = 0; j < FIR_TAPS - 1; j++)
+            nc->hist[r][j] = h[j];
+    }
+
+    nc->r[2] = pc->r[1];
+    nc->r[1] = pc->r[0];
+    nc->r[0] = o;
+}

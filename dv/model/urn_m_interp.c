@@ -1,0 +1,63 @@
+/* ============================================================================
+ * urn_m_interp.c
+ * Farrow interpolator, section 4.2
+ * ============================================================================
+ */
+
+#include "urn_m_int.h"
+
+/* sub-filter coefficients, units of 2^-10 */
+static const int32_t farrow_coef[4][4] = {
+    {  644,  -185,   84,   -32 },
+    { 1280,  -124,   33,   -10 },
+    { -537,   759, -351,   134 },
+    {-1036,   501, -133,    40 },
+};
+
+static int16_t farrow(const int16_t *w, int32_t pos, uint16_t comp)
+{
+    int32_t p = pos + comp;
+    int32_t i = (int32_t)urn_clamp(urn_asr(p, 12), -2, 8);
+    int32_t mu = p & 4095;
+    int64_t mc = mu - 2048;
+    int64_t v[4], a, b, m2, y;
+    int k, q;
+
+    for (k = 0; k < 4; k++) {
+        int64_t acc = 0;
+        for (q = 0; q < 4; q++) {
+            int32_t av = w[i + 6 + q], bv = w[i + 5 - q];
+            int32_t x = (k & 1) ? av - bv : av + bv;
+            acc += (int64_t)farrow_coef[k][q] * x;
+        }
+        v[k] = urn_asr(acc + 16, 5);
+    }
+    a  = urn_asr(v[0] * 4096 + v[1] * mc + 2048, 12);
+    b  = urn_asr(v[2] * 4096 + v[3] * mc + 2048, 12);
+    m2 = urn_asr(mc * mc + 2048, 12);
+    y  = a * 4096 + m2 * b;
+    return (int16_t)urn_clamp(urn_asr(y + 16384, 15), -512, 511);
+}
+
+void urn_m_interp_cycle(urn_model_t *m)
+{
+    const urn_interp_t *pi = &m->p.interp;
+    urn_interp_t *ni = &m->s.interp;
+    const urn_nco_beat_t *nco = &m->p.timing.nco;
+    urn_interp_out_t o;
+    int r, k;
+
+    memset(&o, 0, sizeof(o));
+    o.ctl.mark = m->p.skew_mark[LAT_SKEW - 1];
+    o.ctl.n = nco->n;
+    for (r = 0; r < m->readers; r++) {
+        const urn_win_t *w = &m->p.skew[r].r[LAT_SKEW - 1];
+        o.erase[r] = w->erase;
+        for (k = 0; k < LANES && k < nco->n; k++)
+            o.sample[r][k] = farrow(w->sample, nco->pos[k], w->comp);
+    }
+
+    ni->r[2] = pi->r[1];
+    ni->r[1] = pi->r[0];
+    ni->r[0] = o;
+}

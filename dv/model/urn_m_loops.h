@@ -1,0 +1,76 @@
+/* ============================================================================
+ * urn_m_loops.h
+ * Timing recovery and alignment state
+ * ============================================================================
+ */
+
+#ifndef URN_M_LOOPS_H
+#define URN_M_LOOPS_H
+
+/* ============================================================================
+ * Timing recovery, section 5
+ * ============================================================================
+ */
+
+#define TED_FLAG_LEN    (LAT_INTERP + LAT_COMB + LAT_PDET_FAST + 1)
+#define CAND_N          16
+
+typedef struct {
+    int64_t         phase;            /* phi, Q5.22 */
+    uint8_t         n_reg;
+    uint32_t        t_acc;            /* Q2.30 */
+    uint32_t        period;           /* T_acc >> 8, for probes */
+    int64_t         cand[CAND_N];
+    urn_nco_beat_t  nco;
+    uint64_t        instants;
+    uint8_t         tracking;
+    uint8_t         flag[TED_FLAG_LEN];
+    urn_comb_beat_t comb_dly[LAT_PDET_FAST];
+    int32_t         hist_y;
+    int32_t         hist_d;
+    uint8_t         hist_e;
+    uint8_t         hist_valid;
+    int64_t         prop;             /* p, 2^-22 sample */
+    int64_t         delta;            /* 2^-30 sample */
+    uint8_t         kp;
+    uint8_t         ki;
+    uint8_t         freeze;
+    uint32_t        gear;             /* acquisition gear count G */
+    uint8_t         req;              /* reload on the next cycle */
+    uint8_t         req_sos;
+    uint32_t        per_sos;          /* clamped zone period of the last sos */
+    int64_t         acq_phase;        /* loaded phase and period of the last load */
+    uint32_t        acq_per;
+} urn_timing_t;
+
+/* ============================================================================
+ * Alignment estimator, section 6
+ * ============================================================================
+ */
+
+#define ALIGN_LOAD      22
+
+typedef struct {
+    int32_t  ofs[MAX_READERS];        /* ofs_o, Q7.12 */
+    int32_t  ofs_next[MAX_READERS];   /* offsets formed on cycle 0 */
+    int32_t  ofs_dly[5][MAX_READERS];
+    uint8_t  ofs_dly_vld[5];
+    uint8_t  run;                     /* acquisition in progress */
+    uint32_t cyc;                     /* cycles since the sector-start beat */
+    int32_t  dint[MAX_READERS];       /* D */
+    int32_t  cfrac[MAX_READERS];      /* c */
+    uint32_t rate;
+    uint32_t per;
+    int32_t  zero_phase;
+    uint16_t corr_thr;
+    int64_t  acc_i[MAX_READERS][2];
+    int64_t  acc_q[MAX_READERS][2];
+    uint8_t  bad[MAX_READERS];        /* valid low or TA on a window beat */
+    int32_t  ofs_est[MAX_READERS];    /* offsets estimated, on ofs_o next cycle */
+    uint8_t  ofs_est_vld;
+    uint8_t  acq_load;
+    int64_t  acq_phase;
+    uint32_t acq_period;
+} urn_align_t;
+
+#endif

@@ -1,0 +1,161 @@
+/* ============================================================================
+ * urn_m_timing.c
+ * NCO, Mueller-Muller detector and loop filter, section 5
+ * ============================================================================
+ */
+
+#include "urn_m_int.h"
+
+#define T_MIN           0x410000
+#define T_MAX           0xB00000
+#define CAND_W          29
+#define TERM_W          17
+#define GEAR_BITS       256
+#define EIGHT           ((int64_t)8 << NCO_FRAC_W)
+
+void urn_m_timing_reset(urn_timing_t *t)
+{
+    int j;
+
+    /* state of a reload with phase 0 and period 2.0, loop open */
+    memset(t, 0, sizeof(*t));
+    t->phase = EIGHT;
+    t->t_acc = 0x80000000u;
+    t->period = t->t_acc >> 8;
+    for (j = 0; j < CAND_N; j++)
+        t->cand[j] = (int64_t)(2 * j - 8) << NCO_FRAC_W;
+    t->per_sos = 0x800000u;
+    t->acq_per = 0x800000u;
+}
+
+void urn_m_timing_cycle(urn_model_t *m)
+{
+    const urn_timing_t *pt = &m->p.timing;
+    urn_timing_t *nt = &m->s.timing;
+    const urn_mark_t *mk = &m->p.skew_mark[LAT_SKEW - 1];
+    const urn_sector_cfg_t *cfg = &m->p.regs.active;
+    const urn_fast_dec_t *fast = &m->p.pdet.fast[LAT_PDET_FAST - 1];
+    const urn_comb_beat_t *cb = &pt->comb_dly[LAT_PDET_FAST - 1];
+    uint8_t tracked = pt->flag[TED_FLAG_LEN - 1];
+    int64_t a_pos[CAND_N];
+    int i, k, cnt, reload;
+
+    /* ---- reload requests, acting on the next cycle ---- */
+    reload = pt->req;
+    nt->req = 0;
+    if (mk->sos) {
+        nt->kp = cfg->zone.timing_kp;
+        nt->ki = cfg->zone.timing_ki;
+        nt->freeze = cfg->glb.freeze.timing;
+        nt->per_sos = (uint32_t)urn_clamp(cfg->zone.period, T_MIN, T_MAX);
+        nt->req = 1;
+        nt->req_sos = 1;
+    } else if (m->p.align.acq_load) {
+        nt->acq_phase = m->p.align.acq_phase;
+        nt->acq_per = (uint32_t)urn_clamp(m->p.align.acq_period, T_MIN, T_MAX);
+        nt->req = 1;
+        nt->req_sos = 0;
+    }
+    if (reload)
+        tracked = 0;
+
+    /* ---- Mueller-Muller products ---- */
+    {
+        int sp = pt->kp, si = pt->ki;
+        int64_t prop = 0, delta = 0;
+        int32_t py = pt->hist_y, pd = pt->hist_d;
+        uint8_t pe = pt->hist_e, pv = pt->hist_valid;
+        uint8_t any_erase = 0;
+        int n = fast->n > LANES ? LANES : fast->n;
+
+        /* acquisition gear, one gain step faster while G is above zero */
+        if (pt->gear > 0) {
+            sp = sp > 0 ? sp - 1 : 0;
+            si = si > 0 ? si - 1 : 0;
+        }
+
+        for (k = 0; k < n; k++) {
+            int32_t y = cb->sample[k], d = fast->level[k];
+            uint8_t e = cb->erase[k];
+            any_erase |= e;
+            if (tracked && !e && !pe && (k > 0 || pv)) {
+                int64_t z = (int64_t)y * pd - (int64_t)py * d;
+                prop  += urn_sat(urn_asr(z, sp), TERM_W);
+                delta += urn_sat(urn_asr(z, si), TERM_W);
+            }
+            py = y;
+            pd = d;
+            pe = e;
+            pv = 1;
+        }
+        if (any_erase || !tracked || pt->freeze)
+            delta = 0;
+        nt->prop = tracked ? prop : 0;
+        nt->delta = delta;
+
+        if (tracked)
+            nt->gear = pt->gear > (uint32_t)n ? pt->gear - (uint32_t)n : 0;
+        if (!tracked) {
+            nt->hist_valid = 0;
+        } else if (n > 0) {
+            nt->hist_y = py;
+            nt->hist_d = pd;
+            nt->hist_e = pe;
+            nt->hist_valid = 1;
+        }
+    }
+    for (i = LAT_PDET_FAST - 1; i > 0; i--)
+        nt->comb_dly[i] = pt->comb_dly[i - 1];
+    nt->comb_dly[0] = m->p.comb.r[LAT_COMB - 1].beat;
+
+    /* ---- candidates and period accumulator ---- */
+    {
+        int64_t t = pt->t_acc >> 8;
+        for (i = 0; i < CAND_N; i++)
+            nt->cand[i] = urn_wrap(i * t + pt->prop - EIGHT, CAND_W);
+        if ((pt->delta > 0 && pt->t_acc >= ((uint32_t)T_MAX << 8) - (1u << 19)) ||
+            (pt->delta < 0 && pt->t_acc < ((uint32_t)T_MIN << 8) + (1u << 19)))
+            nt->t_acc = pt->t_acc;
+        else
+            nt->t_acc = (uint32_t)((int64_t)pt->t_acc + pt->delta);
+    }
+
+    /* ---- phase stage ---- */
+    for (i = 0; i < CAND_N; i++)
+        a_pos[i] = urn_wrap(pt->phase + pt->cand[i], CAND_W);
+    memset(&nt->nco, 0, sizeof(nt->nco));
+    cnt = 0;
+    for (k = 0; k < LANES; k++) {
+        int j = pt->n_reg + k;
+        if (a_pos[j] < EIGHT) {
+            nt->nco.pos[k] = (int32_t)urn_wrap(urn_asr(a_pos[j], NCO_FRAC_W - POS_FRAC_W), POS_W);
+            cnt++;
+        } else {
+            break;
+        }
+    }
+    nt->nco.n = (uint8_t)cnt;
+    nt->phase = urn_wrap(a_pos[pt->n_reg], PHASE_W);
+    nt->n_reg = (uint8_t)cnt;
+    nt->instants = pt->instants + (uint64_t)cnt;
+
+    /* ---- tracked flags beside the beat ---- */
+    for (i = TED_FLAG_LEN - 1; i > 0; i--)
+        nt->flag[i] = pt->flag[i - 1];
+    nt->flag[0] = pt->tracking;
+
+    /* ---- reload cycle ---- */
+    if (reload) {
+        int64_t per = pt->req_sos ? pt->per_sos : pt->acq_per;
+        int64_t ph = pt->req_sos ? 0 : pt->acq_phase;
+        nt->t_acc = (uint32_t)(per << 8);
+        for (i = 0; i < CAND_N; i++)
+            nt->cand[i] = urn_wrap(i * per - EIGHT, CAND_W);
+        nt->phase = urn_wrap(ph + EIGHT, PHASE_W);
+        nt->n_reg = 0;
+        nt->tracking = !pt->req_sos;
+        nt->gear = pt->req_sos ? 0 : GEAR_BITS;
+        memset(nt->flag, 0, sizeof(nt->flag));
+    }
+    nt->period = nt->t_acc >> 8;
+}

@@ -1,0 +1,89 @@
+/* ============================================================================
+ * urn_model.h
+ * Reference model interface for the testbench
+ * ============================================================================
+ */
+
+#ifndef URN_MODEL_H
+#define URN_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ============================================================================
+ * Calls
+ * ============================================================================
+ *
+ * The model advances one clock cycle per call of urn_model_cycle() and keeps
+ * the same register stages as the datasheet, so its AXI4-Stream beats come out
+ * on the same cycles as those of the block when both see the same inputs.
+ * Call urn_model_reset() instead of urn_model_cycle() on every cycle with
+ * rst_ni low. The two cycles after the last reset call are still reset cycles
+ * inside the model (reset synchronizer), and the model ignores their inputs.
+ */
+
+void   *urn_model_create(int num_readers);
+void    urn_model_free(void *m);
+void    urn_model_reset(void *m);
+void    urn_model_apb_write(void *m, int addr, int data, int strb);
+void    urn_model_cycle(void *m, int64_t rdr0, int64_t rdr1, int64_t rdr2,
+                        int valid_mask, int overload_mask, int rd_gate,
+                        int servo_gate, int zone, int tready);
+int     urn_model_out(void *m, int64_t *tdata, int *tkeep, int *tuser,
+                      int *tlast);
+int64_t urn_model_probe(void *m, int what);
+
+/* ============================================================================
+ * Probe codes
+ * ============================================================================
+ *
+ * Codes with a reader take the reader number in bits 9:8 of what, for example
+ * URN_PROBE_OFFSET | (2 << 8) for reader 2.
+ */
+
+enum urn_probe_e {
+    URN_PROBE_NCO_INSTANTS  = 0,  /* baud instants issued by the NCO since reset */
+    URN_PROBE_OFFSET        = 1,  /* reader offset, Q7.12 */
+    URN_PROBE_PHASE         = 2,  /* NCO phase register, Q5.22 */
+    URN_PROBE_PERIOD        = 3,  /* NCO period in use, Q2.22 */
+    URN_PROBE_SEQ_STATE     = 4,  /* sequencer state, urn_seq_state_e */
+    URN_PROBE_OUT_BEATS     = 5,  /* AXI4-Stream beats accepted since reset */
+    URN_PROBE_FIFO_LEVEL    = 6,  /* output FIFO entries */
+    URN_PROBE_SECTORS       = 7,  /* sector starts issued since reset */
+    URN_PROBE_STATUS        = 8,  /* sticky status word as the model holds it */
+    URN_PROBE_COEF          = 9,  /* live coefficient, reader in 9:8, tap in 7:4 of bits 15:12 */
+    URN_PROBE_TARGET        = 10, /* live target tap, tap number in bits 15:12 */
+    URN_PROBE_MASK          = 11, /* live reader mask */
+    URN_PROBE_DROPPED       = 12, /* beats dropped after an overflow */
+    URN_PROBE_OUT_SAMPLES   = 13, /* baud samples accepted on AXI4-Stream since reset */
+    URN_PROBE_COMB_SAMPLES  = 14, /* baud samples out of the combiner since reset */
+    URN_PROBE_PENDING       = 15, /* expected beats not yet popped */
+    URN_PROBE_CYCLES        = 16  /* cycles since reset, reset cycles excluded */
+};
+
+/* ============================================================================
+ * Figures the model cannot follow exactly
+ * ============================================================================
+ *
+ * APB reads are not passed to the model. A read of the zone table delays the
+ * zone prefetch by one cycle in the block and not in the model, so a test
+ * that checks the cycle of a sector start (ZONE_LATE, a start right after a
+ * zone change or a commit) must not read the table while a prefetch runs.
+ * The model also sees a commit only on its access cycle, so the prefetch is
+ * not held during the 16-cycle write burst before it.
+ *
+ * urn_model_apb_write() is called before urn_model_cycle() of the same cycle.
+ * Its effect is visible to the datapath from the next cycle, as in the block.
+ *
+ * The MSE, power and SNR results and the snapshot registers are kept for
+ * probes only, because the contract has no read call.
+ */
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
