@@ -90,6 +90,7 @@ random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt < /dev/zer
 draw() {
   local want=$1
   local n=0
+  [ "$want" -gt 0 ] || return 0
   while IFS= read -r hit; do
     local file=${hit%%:*}
     local rest=${hit#*:}
