@@ -356,7 +356,7 @@ int urn_gen_add_sector_ext(void *vg, int lead_bits, int preamble_bits,
     push_seg(g, URN_GEN_SEG_DATA, data_bits, 0);
     s->bit[URN_GEN_SEC_END] = plan_end(g);
 
-    /* the gate spans the data at the most delayed reader and its window */
+    /* the gate spans the data at reader 0, the largest delay and the window */
     double max_delay = 0.0;
     for (int r = 0; r < g->num_readers; r++) {
         if (g->delay[r] > max_delay) {
@@ -430,7 +430,7 @@ void urn_gen_step(void *vg)
         int overload = 0;
         for (int lane = 0; lane < URN_GEN_LANES; lane++) {
             int64_t m = g->beat * URN_GEN_LANES + lane;
-            double x = (double)m - urn_gen_delay_at(g, r, (double)m);
+            double x = (double)m + urn_gen_delay_at(g, r, (double)m);
             double v = 0.0;
             if (!dead) {
                 v = g->amp * urn_gen_reader_value(g, r, x);

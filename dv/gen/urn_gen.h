@@ -49,7 +49,8 @@ enum urn_gen_seg_e {
  *
  * Time is counted in ADC samples from sample 0 of beat 0. Bit k of the centre
  * track is written at t_k = phase + k * T, with T = 1 / ratio samples, and a
- * reader with delay d sees the medium at t - d. All draws come from one seeded
+ * reader with delay d sees the medium at t + d, so it leads reader 0 by the
+ * delay that the skew buffer adds back. All draws come from one seeded
  * generator, so a seed and a call sequence give the same samples everywhere.
  */
 

@@ -73,9 +73,9 @@ static void check_delay(void)
         }
     }
     for (int m = 200; m < 4096; m++) {
-        ok &= hist[1][m] == hist[0][m - 13];
+        ok &= hist[1][m - 13] == hist[0][m];
     }
-    check(ok, "reader with 13 samples of delay repeats reader 0 13 samples later");
+    check(ok, "reader with 13 samples of delay leads reader 0 by 13 samples");
     urn_gen_free(g);
 }
 

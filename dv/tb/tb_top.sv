@@ -161,8 +161,20 @@ module tb_top;
       paddr      <= env.apb.paddr;
       pwdata     <= env.apb.pwdata;
       pstrb      <= env.apb.pstrb;
-      rst_n      <= env.rst_n_next;
+      pprot      <= env.apb.pprot;
+      if (!env.rst_async) begin
+        rst_n <= env.rst_n_next;
+      end
       ->env.tick;
+    end
+  end
+
+  // Reset edges off the clock edge: the block resets at once, and the model
+  // follows on the next edge, on which the testbench sees rst_n low.
+  always @(posedge clk) begin
+    if (env != null && env.rst_async && env.rst_n_next !== rst_n) begin
+      #(env.rst_skew);
+      rst_n = env.rst_n_next;
     end
   end
 

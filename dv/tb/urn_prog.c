@@ -265,7 +265,21 @@ void urn_prog_zone_delay(int zone, int r, double samples)
     urn_prog_zone_field(zone, URN_PROG_ZF_DELAY, r, (int)lround(samples * 64.0));
 }
 
-/* Loop gains and thresholds are starting values for a clean channel. */
+/*
+ * The timing shifts come from runs of the model alone on the generator's
+ * default channel at 40% - 1%, 70% and 97% + 1% (dv/gen/urn_tune.c). Other
+ * loop gains and thresholds are starting values.
+ */
+static int timing_shift_p(double ratio)
+{
+    return ratio > 0.85 ? 3 : 2;
+}
+
+static int timing_shift_i(double ratio)
+{
+    return ratio > 0.85 ? 4 : 2;
+}
+
 void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
 {
     if (zone < 0 || zone >= PROG_ZONES) {
@@ -284,13 +298,13 @@ void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
     urn_prog_zone_field(zone, URN_PROG_ZF_COEF_MU, 0, 14);
     urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_MU, 0, 12);
     urn_prog_zone_field(zone, URN_PROG_ZF_ALIGN_MU, 0, 10);
-    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, 3);
-    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, 8);
+    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, timing_shift_p(ratio));
+    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, timing_shift_i(ratio));
     urn_prog_zone_field(zone, URN_PROG_ZF_DC_MU, 0, 10);
     urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_ACQ, 0, 8);
     urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_TRK, 0, 12);
     urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0, 40);
-    urn_prog_zone_field(zone, URN_PROG_ZF_TA_SUM_THR, 0, 600);
+    urn_prog_zone_field(zone, URN_PROG_ZF_TA_SUM_THR, 0, 120);
     urn_prog_zone_field(zone, URN_PROG_ZF_TA_OVL_THR, 0, 4);
     urn_prog_zone_field(zone, URN_PROG_ZF_TA_HANG, 0, 8);
     urn_prog_zone_field(zone, URN_PROG_ZF_TA_MAX, 0, 256);

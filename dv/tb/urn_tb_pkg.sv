@@ -73,6 +73,7 @@ package urn_tb_pkg;
     logic       [11:0] paddr;
     logic       [31:0] pwdata;
     logic       [ 3:0] pstrb;
+    logic       [ 2:0] pprot;
 
     function new(urn_log log);
       this.log = log;
@@ -83,6 +84,7 @@ package urn_tb_pkg;
       paddr    = '0;
       pwdata   = '0;
       pstrb    = '0;
+      pprot    = '0;
     endfunction
 
     function urn_apb_req push(int op, int addr, int data, int strb, int expect_err);
@@ -166,6 +168,8 @@ package urn_tb_pkg;
             paddr   = cur.addr;
             pwdata  = cur.op == PROG_WRITE ? cur.data : 32'(0);
             pstrb   = cur.op == PROG_WRITE ? cur.strb : 4'h0;
+            // the block ignores the protection type, so every value is used
+            pprot   = 3'($urandom_range(7));
           end else begin
             psel    = 1'b0;
             penable = 1'b0;
@@ -367,6 +371,9 @@ package urn_tb_pkg;
     bit              in_data;
     int              max_lag;
     bit              trace;
+    urn_beat_t       exp_log[$];  // every model beat, in order
+    int              exp_sector_first[$];  // index in exp_log of each sector start
+    int              exp_cycle_q[$];  // cycle on which each pending model beat appeared
 
     function new(urn_log log);
       this.log = log;
@@ -435,13 +442,32 @@ package urn_tb_pkg;
       match();
     endfunction
 
+    // every model beat popped, in order, for measurements on the model's stream
+    function int pop_model(output longint tdata, output int tkeep, output int tuser,
+                           output int tlast);
+      urn_beat_t exp;
+      if (urn_model_out(model, tdata, tkeep, tuser, tlast) == 0) begin
+        return 0;
+      end
+      exp.tdata = tdata;
+      exp.tkeep = tkeep[7:0];
+      exp.tuser = tuser[2:0];
+      exp.tlast = tlast[0];
+      exp.cycle = exp_cycle_q.size() != 0 ? exp_cycle_q.pop_front() : -1;
+      if (exp.tuser[0]) begin
+        exp_sector_first.push_back(exp_log.size());
+      end
+      exp_log.push_back(exp);
+      return 1;
+    endfunction
+
     // pairs DUT beats with the model's beats in order
     function void match();
       longint tdata;
       int tkeep, tuser, tlast;
       while (dut_q.size() != 0) begin
         urn_beat_t got;
-        if (urn_model_out(model, tdata, tkeep, tuser, tlast) == 0) begin
+        if (pop_model(tdata, tkeep, tuser, tlast) == 0) begin
           break;
         end
         got = dut_q.pop_front();
@@ -472,9 +498,7 @@ package urn_tb_pkg;
     function void flush();
       longint tdata;
       int tkeep, tuser, tlast;
-      while (urn_model_out(
-          model, tdata, tkeep, tuser, tlast
-      ) != 0) begin
+      while (pop_model(tdata, tkeep, tuser, tlast) != 0) begin
         flushed++;
       end
       dut_q.delete();
@@ -490,9 +514,7 @@ package urn_tb_pkg;
       if (dut_q.size() != 0) begin
         log.error($sformatf("%0d stream beats never expected by the model", dut_q.size()), 1'b1);
       end
-      while (urn_model_out(
-          model, tdata, tkeep, tuser, tlast
-      ) != 0) begin
+      while (pop_model(tdata, tkeep, tuser, tlast) != 0) begin
         missing++;
         if (missing == 1) begin
           log.error(
@@ -528,6 +550,8 @@ package urn_tb_pkg;
     int                   gen_cycle0;  // cycle on which generator beat 0 was driven
     logic                 rst_n;
     logic                 rst_n_next;
+    bit                   rst_async;  // reset edges placed between clock edges
+    realtime              rst_skew;  // time after the clock edge
     logic                 rst_seen;
     int                   rst_low_cycles;
 
@@ -571,6 +595,9 @@ package urn_tb_pkg;
     int                   first_out_cycle[$];
     int                   latency_max;
     bit                   drain_busy;
+    longint               nco_at[int];  // model's NCO instant count by cycle
+    longint               pending_seen;  // model beats not yet popped after the last edge
+    longint               seq_at_reset;  // model's sequencer state before its reset call
 
     function new(string test_name, int seed, int num_readers);
       log              = new();
@@ -599,9 +626,12 @@ package urn_tb_pkg;
       zone       = '0;
     endfunction
 
+    // seed 1 keeps the generator seeds that the tests name
     function void new_generator(int seed);
-      gen      = urn_gen_create(num_readers, seed);
-      head.gen = gen;
+      gen       = urn_gen_create(num_readers, seed + 7919 * (log.seed - 1));
+      head.gen  = gen;
+      // the next edge drives beat 0 of the new generator and notes its cycle
+      head.beat = -1;
     endfunction
 
     function void progress();
@@ -616,13 +646,16 @@ package urn_tb_pkg;
       cycle++;
       log.cycle = cycle;
 
-      // model
+      // model, with the sequencer state that the reset meets
       if (rst_n !== 1'b1) begin
+        seq_at_reset = urn_model_probe(model, PROBE_SEQ_STATE);
         urn_model_reset(model);
         apb.reset();
         if (rst_seen) begin
           sb.flush();
         end
+        sb.exp_cycle_q.delete();
+        pending_seen = urn_model_probe(model, PROBE_PENDING);
         rst_low_cycles++;
       end else begin
         int done_before = apb.completed;
@@ -637,6 +670,12 @@ package urn_tb_pkg;
         urn_model_cycle(model, longint'(rdr_sample[0]), longint'(rdr_sample[1]),
                         longint'(rdr_sample[2]), valid_mask, overload_mask, int'(rd_gate),
                         int'(servo_gate), int'(zone), int'(tready));
+
+        // model beats that appeared on this edge
+        count = urn_model_probe(model, PROBE_PENDING);
+        for (longint k = pending_seen; k < count; k++) begin
+          sb.exp_cycle_q.push_back(cycle);
+        end
 
         // stream handshake
         if (tvalid === 1'bx || tvalid === 1'bz) begin
@@ -661,6 +700,12 @@ package urn_tb_pkg;
         if (rd_gate === 1'b1 && rd_gate_last !== 1'b1) begin
           rise_cycle.push_back(cycle);
         end
+
+        pending_seen = urn_model_probe(model, PROBE_PENDING);
+        if (traffic) begin
+          nco_at[cycle] = urn_model_probe(model, PROBE_NCO_INSTANTS);
+        end
+
 
         // sector starts as the model issues them
         count = urn_model_probe(model, PROBE_SECTORS);
@@ -712,18 +757,29 @@ package urn_tb_pkg;
     endfunction
 
     function void cover_report();
+      if (ctl.zone_rise_hits != 0) begin
+        cover_count["zone_change_on_rise"] = ctl.zone_rise_hits;
+      end
       foreach (cover_count[name]) begin
         $display("COVER %s %0d", name, cover_count[name]);
       end
       $display("COVER fifo_level_max %0d", fifo_max);
-      $display("COVER zone_change_on_rise %0d", ctl.zone_rise_hits);
+    endfunction
+
+    // a cover point that a test is built to reach and never reached fails it
+    function void cover_require(string names[$]);
+      foreach (names[i]) begin
+        if (!cover_count.exists(names[i]) || cover_count[names[i]] == 0) begin
+          log.error($sformatf("cover point %s never reached", names[i]), 1'b1);
+        end
+      end
     endfunction
 
     // cover points seen on the ports and in the model, once per edge
     function void cover_step();
       longint level;
       if (rst_n !== 1'b1) begin
-        if (traffic && urn_model_probe(model, PROBE_SEQ_STATE) != 0) begin
+        if (traffic && seq_at_reset != 0) begin
           cover_hit("reset_in_sector");
         end
         reset_end_cycle = -1;

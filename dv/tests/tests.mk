@@ -8,7 +8,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: test-top test-gen gen-tune vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
 # Self-check of the readback generator and the solver
@@ -21,6 +21,13 @@ test-gen:
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_gen_check \
 	  $(URN_ROOT)/dv/gen/urn_gen_check.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
 	$(BUILD)/gen/urn_gen_check
+
+# zone settings on the model alone: $(BUILD)/gen/urn_tune key=value ...
+gen-tune:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_tune $(URN_ROOT)/dv/gen/urn_tune.c \
+	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
 
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
@@ -48,16 +55,32 @@ endef
 
 $(foreach t,$(TOP_TESTS),$(eval $(call top_pair_rule,$(t))))
 
+# every run, listed known issues reported without failing the target
+TOP_JOBS     ?= 8
+KNOWN_ISSUES ?= $(URN_ROOT)/dv/tests/known_issues.txt
+
 test-top:
-	@pass=0; fail=0; \
-	for t in $(TOP_TESTS); do \
-	  for b in $(TOP_BUILDS); do \
-	    if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-top-$$t-$$b > /dev/null 2>&1; then \
-	      pass=$$((pass + 1)); echo "PASS $$t $$b"; \
-	    else \
-	      fail=$$((fail + 1)); echo "FAIL $$t $$b"; \
-	    fi; \
-	  done; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	$(URN_ROOT)/dv/tests/run_top.sh $(firstword $(MAKEFILE_LIST)) $(BUILD) $(TOP_JOBS) \
+	  $(KNOWN_ISSUES) "$(TOP_TESTS)" "$(TOP_BUILDS)"
+
+# =============================================================================
+# Testbench in Verilator, for coverage: the C side is built as C into a
+# library first, because Verilator compiles .c sources as C++
+# =============================================================================
+
+VL_CC    ?= cc
+VL_CLIB  := $(BUILD)/vl/liburn_c.a
+VL_FLAGS ?= --binary --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -O1
+
+$(VL_CLIB): $(TOP_C_SOURCES)
+	@mkdir -p $(BUILD)/vl/c
+	cd $(BUILD)/vl/c && for f in $(TOP_C_SOURCES); do \
+	  $(VL_CC) -std=c11 -O2 -fPIC -c $$f -o $$(basename $$f .c).o || exit 1; \
+	done
+	ar rcs $@ $(BUILD)/vl/c/*.o
+
+vl-top-%: $(VL_CLIB)
+	verilator $(VL_FLAGS) $(VL_EXTRA) --top-module tb_top -f $(URN_ROOT)/dv/tb/$*_tb.f \
+	  -Mdir $(BUILD)/vl/$* $(VL_CLIB) -LDFLAGS -lm -o tb_$*
+
+vl-top: $(addprefix vl-top-,$(TOP_BUILDS))

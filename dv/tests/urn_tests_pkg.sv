@@ -49,7 +49,10 @@ package urn_tests_pkg;
     real          delay[MaxReaders];
     real          delay_error[MaxReaders];
     real          fe_gain;
+    int           timing_kp;  // zone timing shifts, -1 for the default
+    int           timing_ki;
 
+    string        covers[$];  // cover points the test must reach
     urn_outcome_e outcome[$];
     int           outcome_data[$];
     int           gen_sector[$];
@@ -80,7 +83,10 @@ package urn_tests_pkg;
       foreach (delay_error[r]) begin
         delay_error[r] = 0.0;
       end
-      fe_gain = 4.0;
+      fe_gain   = 4.0;
+      timing_kp = -1;
+      timing_ki = -1;
+      covers    = '{"apb_done", "apb_wait_cycles", "sync_found", "close_clean"};
     endfunction
 
     virtual task run();
@@ -182,6 +188,12 @@ package urn_tests_pkg;
       urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(
                           fe_gain * urn_gen_solve_mean_abs(env.gen) + 0.5)));
       urn_prog_preset_from_solver(env.gen, preset_set, zone, fe_gain);
+      if (timing_kp >= 0) begin
+        urn_prog_zone_field(zone, ZF_TIMING_KP, 0, timing_kp);
+      end
+      if (timing_ki >= 0) begin
+        urn_prog_zone_field(zone, ZF_TIMING_KI, 0, timing_ki);
+      end
       urn_prog_zone_write(zone);
       urn_prog_preset_write(preset_set);
       log.info($sformatf(
@@ -362,16 +374,26 @@ package urn_tests_pkg;
         return;
       end
       rec   = env.sb.sectors[i];
+      if (!rec.sync_found) begin
+        return;
+      end
       rise  = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
       first = longint'($ceil((8.0 * rise - urn_gen_instant(env.gen, 0)) * ratio()));
-      want  = int'(urn_gen_sector_bit(env.gen, gen_sector[i], SEC_DATA) - first);
+      // the presets delay every bit by the solver's decision delay
+      want  = int'(urn_gen_sector_bit(env.gen, gen_sector[i], SEC_DATA) - first) +
+          urn_gen_solve_centre(env.gen);
       if (rec.samples - rec.data_samples > want + slack ||
           rec.samples - rec.data_samples < want - slack) begin
         log.error($sformatf(
-                  "sector %0d: %0d samples before the data, the medium holds %0d",
+                  "sector %0d: %0d samples before the data, the medium holds %0d (rise beat %0d, first bit %0d, data bit %0d)",
                   i,
                   rec.samples - rec.data_samples,
-                  want
+                  want,
+                  rise,
+                  first,
+                  urn_gen_sector_bit(
+                      env.gen, gen_sector[i], SEC_DATA
+                  )
                   ));
       end
     endfunction
@@ -446,6 +468,7 @@ package urn_tests_pkg;
 
     virtual function void finish();
       env.cover_report();
+      env.cover_require(covers);
       env.sb.final_check();
       check_sectors();
       if (env.latency_report() != 0) begin
@@ -538,6 +561,9 @@ package urn_tests_pkg;
     virtual task run();
       real rates[3] = '{0.40, 0.70, 0.97};
       real offsets[3] = '{-0.01, 0.0, 0.01};
+      // the first zone is programmed by the bring-up, at the first rate
+      ratio_nominal = rates[0];
+      offset        = offsets[0];
       bring_up(21, 0);
       for (int i = 0; i < 3; i++) begin
         ratio_nominal = rates[i];
@@ -575,7 +601,9 @@ package urn_tests_pkg;
     virtual task run();
       real rates[2] = '{0.40, 0.97};
       real offsets[2] = '{-0.01, 0.01};
-      longint nco_start, comb_start, nco_count, out_count;
+      // the first zone is programmed by the bring-up, at the first rate
+      ratio_nominal = rates[0];
+      offset        = offsets[0];
       bring_up(31, 0);
       for (int i = 0; i < 2; i++) begin
         ratio_nominal = rates[i];
@@ -588,8 +616,6 @@ package urn_tests_pkg;
           apb_flush();
           wait_cycles(24);
         end
-        nco_start  = urn_model_probe(env.model, PROBE_NCO_INSTANTS);
-        comb_start = urn_model_probe(env.model, PROBE_OUT_SAMPLES);
         gen_sector.push_back(urn_gen_add_sector(
                              env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_len));
         sector_gen.push_back(env.gen);
@@ -599,19 +625,61 @@ package urn_tests_pkg;
         drain();
         check_preamble_count(i);
         if (i < env.sb.sectors.size()) begin
-          nco_count = urn_model_probe(env.model, PROBE_NCO_INSTANTS) - nco_start;
-          out_count = urn_model_probe(env.model, PROBE_OUT_SAMPLES) - comb_start;
-          notes.push_back($sformatf(
-                          "rate %.4f: %0d stream samples, %0d NCO instants, %0d model samples",
-                          ratio(),
-                          env.sb.sectors[i].samples,
-                          nco_count,
-                          out_count
-                          ));
+          no_loss(i);
         end
       end
     endtask
+
+    // The sector-start beat meets the NCO at the interpolator input eight
+    // cycles after the ports sample it (input register, front end and skew
+    // buffer), so the NCO instants of the sector's beats are counted from
+    // eight cycles after the rise to eight after the fall. A sector that
+    // completed leaves out the instants after its last data sample, which
+    // carries the medium's bit SEC_END - 1 plus the decision delay.
+    function void no_loss(int i);
+      int     rise = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
+      int     fall = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_FALL);
+      int     c0 = env.gen_cycle0 + rise + 1 + 8;
+      int     c1 = env.gen_cycle0 + fall + 1 + 8;
+      longint end_bit, tail, nco, diff;
+      int     slack = int'($ceil(8.0 * ratio()));
+      urn_sector_rec_t rec = env.sb.sectors[i];
+      // a sector without sync ends at its window and leaves the rest unsent
+      if (!rec.sync_found) begin
+        notes.push_back($sformatf("rate %.4f: no sync, no count of lost samples", ratio()));
+        return;
+      end
+      if (!env.nco_at.exists(c0) || !env.nco_at.exists(c1)) begin
+        log.error($sformatf("sector %0d: no NCO count at cycles %0d and %0d", i, c0, c1), 1'b1);
+        return;
+      end
+      nco  = env.nco_at[c1] - env.nco_at[c0];
+      tail = 0;
+      if (rec.sync_found && !rec.close_erasure) begin
+        end_bit = urn_gen_sector_bit(env.gen, gen_sector[i], SEC_END) + urn_gen_solve_centre(env.gen);
+        tail = longint'($ceil((8.0 * fall - 7.0 - urn_gen_instant(env.gen, end_bit)) * ratio()));
+      end
+      diff = nco - tail - rec.samples;
+      notes.push_back($sformatf(
+                      "rate %.4f: %0d stream samples, %0d NCO instants in the sector, %0d after the data, difference %0d",
+                      ratio(),
+                      rec.samples,
+                      nco,
+                      tail,
+                      diff
+                      ));
+      // the window is known to one beat, so one beat of instants is allowed
+      if (diff > slack || diff < -slack) begin
+        log.error($sformatf(
+                  "sector %0d: stream samples differ from the NCO instants by %0d, limit %0d",
+                  i,
+                  diff,
+                  slack
+                  ), 1'b1);
+      end
+    endfunction
   endclass
+
 
   // ===========================================================================
   // b2b: back-to-back sectors with a 12-beat gap, and a start after an abort
@@ -623,6 +691,7 @@ package urn_tests_pkg;
       ratio_nominal = 0.97;
       offset        = 0.01;
       data_len      = 2048;
+      covers.push_back("close_with_erasure");
     endfunction
 
     virtual task run();
@@ -658,6 +727,13 @@ package urn_tests_pkg;
     function new(urn_env env);
       super.new(env);
       data_len = 1024;
+      // read gate low in ACQUIRE, SYNC_SEARCH, DATA and END
+      for (int state = SEQ_ACQUIRE; state <= SEQ_END; state++) begin
+        covers.push_back($sformatf("gate_fall_in_state_%0d", state));
+      end
+      covers.push_back("servo_in_sector_cycles");
+      covers.push_back("close_with_erasure");
+      covers.push_back("close_empty_beat");
     endfunction
 
     virtual task run();
@@ -748,6 +824,8 @@ package urn_tests_pkg;
       ratio_nominal = 0.97;
       offset        = 0.01;
       data_len      = 16384;
+      covers.push_back("stall_64_beats");
+      covers.push_back("close_with_erasure");
     endfunction
 
     virtual task run();
@@ -789,6 +867,7 @@ package urn_tests_pkg;
     function new(urn_env env);
       super.new(env);
       data_len = 1024;
+      covers.push_back("zone_change_on_rise");
     endfunction
 
     virtual task run();
@@ -932,6 +1011,7 @@ package urn_tests_pkg;
     function new(urn_env env);
       super.new(env);
       data_len = 2048;
+      covers.push_back("erased_beat");
     endfunction
 
     virtual task run();
@@ -961,6 +1041,9 @@ package urn_tests_pkg;
     function new(urn_env env);
       super.new(env);
       data_len = 2048;
+      covers.push_back("reset_in_sector");
+      covers.push_back("gate_rise_after_reset");
+      covers.push_back("apb_error");
     endfunction
 
     virtual task run();
@@ -969,9 +1052,13 @@ package urn_tests_pkg;
       urn_apb_req        req;
       bring_up(111, 0);
       s = add_sector(data_len, OutAny);
-      wait_beat(bit_beat(s, SEC_DATA, 900));
+      // at the sync mark, so the sector is open whether or not it finds sync
+      wait_beat(bit_beat(s, SEC_SYNC));
 
-      // reset for five cycles with a read queued behind it
+      // reset for five cycles with a read queued behind it, both reset edges
+      // placed between clock edges
+      env.rst_async = 1'b1;
+      env.rst_skew  = 0.1ns + 0.01ns * $urandom_range(150);
       env.rst_n_next = 1'b0;
       wait_cycles(5);
       req                 = env.apb.push(PROG_READ, urn_prog_addr(REG_INFO), 0, 0, 0);
@@ -1001,8 +1088,12 @@ package urn_tests_pkg;
       end
       env.ctl.manual_gate = 1'b0;
 
-      // the zone table is kept, so enable, commit and read one sector once the
-      // generator has left the sector that reset cut
+      // Reset keeps the zone table and clears the other registers, presets
+      // and sector format included, so those are written again. Then enable,
+      // commit and read one sector once the generator has left the sector
+      // that reset cut.
+      program_format();
+      program_zone(0, 0);
       urn_prog_ctrl(1, 0, 8);
       urn_prog_commit();
       apb_flush();
@@ -1034,6 +1125,7 @@ package urn_tests_pkg;
   class urn_test_latency extends urn_test;
     int worst;
     int loop_lat;
+    int model_loop_lat;
 
     function new(urn_env env);
       super.new(env);
@@ -1045,18 +1137,28 @@ package urn_tests_pkg;
     // samples, the second time with a small bump on every reader after the
     // preamble. The bump changes the output directly for a few beats, and
     // again once the timing loop has carried it back to the NCO.
-    task loop_probe(output int lat);
+    task loop_probe(output int lat, output int model_lat);
       int run_sector[2];
-      int bump_beat, first, second, quiet;
+      int model_sector[2];
+      int bump_beat;
       int saved_window = sync_window;
+      urn_beat_t dut_run[2][$];
+      urn_beat_t model_run[2][$];
       lat         = -1;
+      model_lat   = -1;
       sync_window = 1500;
       for (int run = 0; run < 2; run++) begin
         int s;
         ratio_nominal = 0.97;
         offset        = 0.01;
-        // the front-end loops would carry the bump on, so they are held
+        // The front-end loops would carry the bump on, so they are held. A
+        // strong proportional path and a weak integrator make the first
+        // correction visible on the stream as early as possible.
+        timing_kp = 0;
+        timing_ki = 15;
         bring_up(141, 3, FREEZE_DC | FREEZE_GAIN);
+        timing_kp = -1;
+        timing_ki = -1;
         s         = add_sector(data_len, OutAny);
         bump_beat = bit_beat(s, SEC_PREAMBLE, preamble_len + 60);
         if (run == 1) begin
@@ -1064,28 +1166,44 @@ package urn_tests_pkg;
             urn_gen_add_ta(env.gen, r, bump_beat, 6.0, 0.3);
           end
         end
-        run_sector[run] = env.sb.sectors.size();
+        run_sector[run]   = env.sb.sectors.size();
+        model_sector[run] = env.sb.exp_sector_first.size();
         wait_beat(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 200);
         drain();
       end
       sync_window = saved_window;
-      if (run_sector[1] >= env.sb.sectors.size()) begin
+      if (run_sector[1] >= env.sb.sectors.size() ||
+          model_sector[1] >= env.sb.exp_sector_first.size()) begin
         log.error("timing-loop probe: a probe sector is missing from the stream", 1'b1);
         return;
       end
 
-      // first differing beat, then the first one after four equal beats
-      first  = -1;
-      second = -1;
-      quiet  = 0;
-      for (
-          int k = 0;
-          k < env.sb.sectors[run_sector[0]].beats && k < env.sb.sectors[run_sector[1]].beats;
-          k++
-      ) begin
-        urn_beat_t b0 = env.sb.beat_q[env.sb.sectors[run_sector[0]].first_beat+k];
-        urn_beat_t b1 = env.sb.beat_q[env.sb.sectors[run_sector[1]].first_beat+k];
-        bit        differ = b0.tdata !== b1.tdata;
+      // the beats of each probe sector, on the block's stream and the model's
+      for (int run = 0; run < 2; run++) begin
+        urn_sector_rec_t rec = env.sb.sectors[run_sector[run]];
+        int first = env.sb.exp_sector_first[model_sector[run]];
+        for (int k = 0; k < rec.beats; k++) begin
+          dut_run[run].push_back(env.sb.beat_q[rec.first_beat+k]);
+        end
+        for (int k = first; k < env.sb.exp_log.size(); k++) begin
+          urn_beat_t b = env.sb.exp_log[k];
+          if (k != first && b.tuser[0]) begin
+            break;
+          end
+          model_run[run].push_back(b);
+        end
+      end
+      lat       = loop_response(dut_run[0], dut_run[1], "block");
+      model_lat = loop_response(model_run[0], model_run[1], "model");
+    endtask
+
+    // cycles from the first differing beat to the first one after four equal beats
+    function int loop_response(urn_beat_t a[$], urn_beat_t b[$], string who);
+      int first = -1;
+      int second = -1;
+      int quiet = 0;
+      for (int k = 0; k < a.size() && k < b.size(); k++) begin
+        bit differ = a[k].tdata !== b[k].tdata;
         if (differ && first < 0) begin
           first = k;
         end else if (first >= 0 && second < 0) begin
@@ -1100,13 +1218,22 @@ package urn_tests_pkg;
       end
       if (first < 0 || second < 0) begin
         log.error($sformatf(
-                  "timing-loop probe: no loop response seen, first difference at beat %0d", first),
-                  1'b1);
-        return;
+                  "timing-loop probe: no loop response seen on the %s stream, first difference at beat %0d",
+                  who,
+                  first
+                  ), 1'b1);
+        return -1;
       end
-      lat = env.sb.beat_q[env.sb.sectors[run_sector[1]].first_beat + second].cycle -
-            env.sb.beat_q[env.sb.sectors[run_sector[1]].first_beat + first].cycle;
-    endtask
+      log.info($sformatf(
+               "timing-loop probe, %s: first difference on sector beat %0d (cycle %0d), loop response on beat %0d (cycle %0d)",
+               who,
+               first,
+               b[first].cycle,
+               second,
+               b[second].cycle
+               ));
+      return b[second].cycle - b[first].cycle;
+    endfunction
 
     virtual task run();
       real rates[2] = '{0.40, 0.97};
@@ -1127,12 +1254,22 @@ package urn_tests_pkg;
         check_preamble_count(i);
         measure(i);
       end
-      loop_probe(loop_lat);
-      notes.push_back($sformatf("timing loop at the ports: %0d cycles", loop_lat));
-      if (loop_lat > 15) begin
+      // The probe reads the model, whose loop has the package latencies by
+      // construction, a few cycles high, because the first corrections stay
+      // under one output LSB. The block is held to the model's reading plus
+      // one cycle of packing.
+      loop_probe(loop_lat, model_loop_lat);
+      notes.push_back($sformatf(
+                      "timing loop at the ports: %0d cycles, the model by the same probe %0d",
+                      loop_lat,
+                      model_loop_lat
+                      ));
+      if (loop_lat < 0 || model_loop_lat < 0 || loop_lat > model_loop_lat + 1) begin
         log.error($sformatf(
-                  "timing loop measured at %0d cycles, limit 14 and one for packing", loop_lat),
-                  1'b1);
+                  "timing loop measured at %0d cycles, the model at %0d, limit the model plus one",
+                  loop_lat,
+                  model_loop_lat
+                  ), 1'b1);
       end
       if (LAT_TIMING_LOOP > 14) begin
         log.error($sformatf("timing loop %0d cycles, limit 14", LAT_TIMING_LOOP));

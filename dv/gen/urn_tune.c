@@ -1,0 +1,431 @@
+/* ============================================================================
+ * urn_tune.c
+ * Zone settings run on the reference model alone
+ * ============================================================================
+ */
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "urn_gen.h"
+#include "../model/urn_model.h"
+#include "../tb/urn_prog.h"
+
+#define TUNE_READERS_MAX 3
+#define TUNE_MAX_SAMPLES 400000
+#define TUNE_MAX_OVERRIDE 32
+
+/* ============================================================================
+ * Settings of one run
+ * ============================================================================
+ */
+
+typedef struct {
+    int    readers;
+    int    seed;
+    int    sectors;
+    double ratio;
+    double offset;
+    double sigma;
+    double jitter;
+    double amp;
+    double pw50;
+    double side;
+    double delay[TUNE_READERS_MAX];
+    int    preamble_len;
+    int    sync_tol;
+    int    sync_window;
+    int    data_len;
+    int    target_len;
+    int    freeze;
+    int    verbose;
+    int    trace;
+    int    overrides;
+    int    ovr_field[TUNE_MAX_OVERRIDE];
+    int    ovr_arg[TUNE_MAX_OVERRIDE];
+    int    ovr_value[TUNE_MAX_OVERRIDE];
+} tune_cfg_t;
+
+typedef struct {
+    int    sync_found;
+    int    closed;
+    int    close_erasure;
+    int    samples;
+    int    data_samples;
+    int    first_sample;
+    int    data_first;
+    double chunk_db[16];
+    int    chunks;
+} tune_sector_t;
+
+static int8_t        stream[TUNE_MAX_SAMPLES];
+static int           stream_len;
+static tune_sector_t rec[64];
+static int           rec_count;
+static int           in_data;
+
+/* ============================================================================
+ * Model stepping
+ * ============================================================================
+ */
+
+static void cycle(void *m, void *g, int traffic)
+{
+    int64_t s[TUNE_READERS_MAX] = {0, 0, 0};
+    int valid = 0;
+    int ovl = 0;
+    int gate = 0;
+    if (traffic) {
+        int nr = TUNE_READERS_MAX;
+        urn_gen_step(g);
+        for (int r = 0; r < nr; r++) {
+            s[r] = urn_gen_sample(g, r);
+            valid |= urn_gen_valid(g, r) << r;
+            ovl |= urn_gen_overload(g, r) << r;
+        }
+        gate = urn_gen_gate(g);
+    }
+    urn_model_cycle(m, s[0], s[1], s[2], valid, ovl, gate, 0, 0, 1);
+
+    int64_t tdata;
+    int tkeep, tuser, tlast;
+    while (urn_model_out(m, &tdata, &tkeep, &tuser, &tlast)) {
+        int n = __builtin_popcount((unsigned)tkeep);
+        if (tuser & 1) {
+            memset(&rec[rec_count], 0, sizeof(rec[0]));
+            rec[rec_count].first_sample = stream_len;
+            rec_count++;
+            in_data = 0;
+        }
+        if (rec_count == 0) {
+            continue;
+        }
+        tune_sector_t *r = &rec[rec_count - 1];
+        r->samples += n;
+        if (tuser & 2) {
+            r->sync_found = 1;
+            r->data_first = stream_len;
+            in_data = 1;
+        }
+        if (in_data) {
+            r->data_samples += n;
+        }
+        if (tlast) {
+            r->closed = 1;
+            r->close_erasure = (tuser >> 2) & 1;
+            in_data = 0;
+        }
+        for (int lane = 0; lane < n && stream_len < TUNE_MAX_SAMPLES; lane++) {
+            stream[stream_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
+        }
+    }
+}
+
+/* moves the programming queue into the model, two cycles per transfer */
+static void flush_prog(void *m, void *g)
+{
+    int op, addr, data, strb, expect_err;
+    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
+        cycle(m, g, 0);
+        if (op == URN_PROG_WRITE) {
+            urn_model_apb_write(m, addr, data, strb);
+        }
+        cycle(m, g, 0);
+    }
+}
+
+/* ============================================================================
+ * Data samples against the solver's target on the true bits
+ * ============================================================================
+ */
+
+/* residual after a least-squares gain at the best lag, in dB of the main tap */
+static double fit(void *g, const int8_t *o, int n, int64_t bit0, double *gain_out)
+{
+    double taps[URN_GEN_TARGET_TAPS];
+    double tp = 0.0;
+    double best = 1.0e30;
+    for (int j = 0; j < URN_GEN_TARGET_TAPS; j++) {
+        taps[j] = urn_gen_solve_target(g, j);
+        tp += taps[j] * taps[j];
+    }
+    for (int lag = -12; lag <= 12; lag++) {
+        double oo = 0.0, oy = 0.0, yy = 0.0;
+        for (int k = 0; k < n; k++) {
+            double y = 0.0;
+            for (int j = 0; j < URN_GEN_TARGET_TAPS; j++) {
+                y += taps[j] * (urn_gen_bit(g, bit0 + k - lag - j) ? 1.0 : -1.0);
+            }
+            oo += (double)o[k] * o[k];
+            oy += (double)o[k] * y;
+            yy += y * y;
+        }
+        if (yy > 0.0 && oy > 0.0) {
+            double gn = oy / yy;
+            double sum = (oo - gn * oy) / (gn * gn * yy);
+            if (sum < best) {
+                best = sum;
+                *gain_out = gn * tp / 24.0 / tp;
+            }
+        }
+    }
+    return best < 1.0e29 ? 10.0 * log10(best * tp + 1.0e-12) : 999.0;
+}
+
+static void data_mse(void *g, int s, int gen_sector)
+{
+    tune_sector_t *r = &rec[s];
+    int64_t bit0 = urn_gen_sector_bit(g, gen_sector, URN_GEN_SEC_DATA);
+    double gn;
+    r->chunks = 0;
+    for (int c = 0; c < 16 && (c + 1) * 256 <= r->data_samples; c++) {
+        r->chunk_db[c] = fit(g, stream + r->data_first + 256 * c, 256, bit0 + 256 * c, &gn);
+        r->chunks++;
+    }
+}
+
+/* ============================================================================
+ * One run: bring-up as the testbench does it, then the sectors
+ * ============================================================================
+ */
+
+static void make_channel(void *g, const tune_cfg_t *c)
+{
+    double ratio = c->ratio * (1.0 + c->offset);
+    urn_gen_set_channel(g, ratio, c->pw50, URN_GEN_LORENTZ);
+    urn_gen_set_amplitude(g, c->amp);
+    urn_gen_set_noise(g, c->sigma, c->jitter);
+    for (int r = 0; r < c->readers; r++) {
+        double w_side = 0.06 + 0.08 * r;
+        urn_gen_set_reader(g, r, c->delay[r], 0.0, c->side * (r == 1 ? 0.04 : w_side),
+                           1.0 - 0.05 * r, c->side * (r == 1 ? w_side : 0.04));
+    }
+}
+
+static int run(const tune_cfg_t *c, double *solver_db)
+{
+    void *m = urn_model_create(c->readers);
+    void *g = urn_gen_create(c->readers, c->seed);
+    int sync_pattern = 0x000b4c73;
+    int sync_len = 20;
+    int zone = 0;
+    int gen_sec[64];
+    int found = 0;
+
+    stream_len = 0;
+    rec_count = 0;
+    in_data = 0;
+    urn_prog_clear();
+    for (int i = 0; i < 6; i++) {
+        urn_model_reset(m);
+    }
+    for (int i = 0; i < 4; i++) {
+        cycle(m, g, 0);
+    }
+
+    make_channel(g, c);
+    urn_prog_sector_fmt(c->preamble_len, sync_pattern, sync_len, c->sync_tol, c->sync_window,
+                        c->data_len);
+    urn_prog_zone_defaults(zone, c->ratio, c->readers);
+    for (int r = 0; r < c->readers; r++) {
+        urn_prog_zone_delay(zone, r, c->delay[r]);
+    }
+    urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_LEN, 0, c->target_len);
+    double mse = urn_gen_solve(g, 16, c->target_len, 6000);
+    *solver_db = 10.0 * log10(mse);
+    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
+                        (int)floor(4.0 * urn_gen_solve_mean_abs(g) + 0.5));
+    urn_prog_preset_from_solver(g, 0, zone, 4.0);
+    for (int i = 0; i < c->overrides; i++) {
+        urn_prog_zone_field(zone, c->ovr_field[i], c->ovr_arg[i], c->ovr_value[i]);
+    }
+    urn_prog_zone_write(zone);
+    urn_prog_preset_write(0);
+    urn_prog_int_enable(0x00ffffff);
+    urn_prog_ctrl(1, c->freeze, 8);
+    urn_prog_commit();
+    flush_prog(m, g);
+    for (int i = 0; i < 24; i++) {
+        cycle(m, g, 0);
+    }
+
+    for (int s = 0; s < c->sectors; s++) {
+        if (s != 0) {
+            urn_gen_add_gap(g, 300);
+        }
+        gen_sec[s] = urn_gen_add_sector(g, 16, c->preamble_len, sync_pattern, sync_len, c->data_len);
+    }
+    int fall = urn_gen_sector_beat(g, gen_sec[c->sectors - 1], URN_GEN_SEC_FALL);
+    while (urn_gen_beat(g) < fall + 400) {
+        cycle(m, g, 1);
+        if (c->trace && urn_gen_beat(g) % c->trace == 0) {
+            double truth = 4194304.0 / (c->ratio * (1.0 + c->offset));
+            printf("   beat %ld state %ld period %ld (%.1f ppm) phase %.4f ofs %.3f %.3f %.3f "
+                   "instants %ld\n",
+                   (long)urn_gen_beat(g), (long)urn_model_probe(m, URN_PROBE_SEQ_STATE),
+                   (long)urn_model_probe(m, URN_PROBE_PERIOD),
+                   1e6 * ((double)urn_model_probe(m, URN_PROBE_PERIOD) - truth) / truth,
+                   (double)urn_model_probe(m, URN_PROBE_PHASE) / 4194304.0,
+                   (double)urn_model_probe(m, URN_PROBE_OFFSET) / 4096.0,
+                   (double)urn_model_probe(m, URN_PROBE_OFFSET | (1 << 8)) / 4096.0,
+                   (double)urn_model_probe(m, URN_PROBE_OFFSET | (2 << 8)) / 4096.0,
+                   (long)urn_model_probe(m, URN_PROBE_NCO_INSTANTS));
+        }
+    }
+    for (int i = 0; i < 2000 && urn_model_probe(m, URN_PROBE_FIFO_LEVEL) != 0; i++) {
+        cycle(m, g, 0);
+    }
+
+    for (int s = 0; s < rec_count && s < c->sectors; s++) {
+        tune_sector_t *r = &rec[s];
+        if (r->sync_found) {
+            data_mse(g, s, gen_sec[s]);
+        }
+        if (r->sync_found && r->closed && !r->close_erasure && r->data_samples == c->data_len) {
+            found++;
+        }
+        if (c->verbose) {
+            printf("  sector %d: samples %d data %d sync %d tlast %d erasure %d\n", s, r->samples,
+                   r->data_samples, r->sync_found, r->closed, r->close_erasure);
+            printf("   chunks:");
+            for (int k = 0; k < r->chunks; k++) {
+                printf(" %.1f", r->chunk_db[k]);
+            }
+            printf("\n");
+        }
+    }
+    urn_model_free(m);
+    urn_gen_free(g);
+    return found;
+}
+
+/* ============================================================================
+ * Command line: key=value pairs, zone fields as zf<code>[.<arg>]=value
+ * ============================================================================
+ */
+
+int main(int argc, char **argv)
+{
+    tune_cfg_t c;
+    memset(&c, 0, sizeof(c));
+    c.readers = 3;
+    c.seed = 11;
+    c.sectors = 4;
+    c.ratio = 0.70;
+    c.sigma = 0.8;
+    c.jitter = 0.02;
+    c.amp = 18.0;
+    c.pw50 = 1.0;
+    c.side = 1.0;
+    c.delay[1] = 13.4;
+    c.delay[2] = 29.8;
+    c.preamble_len = 160;
+    c.sync_tol = 2;
+    c.sync_window = 48;
+    c.data_len = 2048;
+    c.target_len = 3;
+    c.verbose = 1;
+    int seeds = 1;
+    for (int i = 1; i < argc; i++) {
+        char key[64];
+        double v;
+        if (sscanf(argv[i], "%63[^=]=%lf", key, &v) != 2) {
+            fprintf(stderr, "bad argument %s\n", argv[i]);
+            return 2;
+        }
+        if (!strcmp(key, "readers")) c.readers = (int)v;
+        else if (!strcmp(key, "seed")) c.seed = (int)v;
+        else if (!strcmp(key, "seeds")) seeds = (int)v;
+        else if (!strcmp(key, "sectors")) c.sectors = (int)v;
+        else if (!strcmp(key, "ratio")) c.ratio = v;
+        else if (!strcmp(key, "offset")) c.offset = v;
+        else if (!strcmp(key, "sigma")) c.sigma = v;
+        else if (!strcmp(key, "jitter")) c.jitter = v;
+        else if (!strcmp(key, "amp")) c.amp = v;
+        else if (!strcmp(key, "side")) c.side = v;
+        else if (!strcmp(key, "pw50")) c.pw50 = v;
+        else if (!strcmp(key, "d1")) c.delay[1] = v;
+        else if (!strcmp(key, "d2")) c.delay[2] = v;
+        else if (!strcmp(key, "preamble")) c.preamble_len = (int)v;
+        else if (!strcmp(key, "tol")) c.sync_tol = (int)v;
+        else if (!strcmp(key, "window")) c.sync_window = (int)v;
+        else if (!strcmp(key, "data")) c.data_len = (int)v;
+        else if (!strcmp(key, "tlen")) c.target_len = (int)v;
+        else if (!strcmp(key, "freeze")) c.freeze = (int)v;
+        else if (!strcmp(key, "verbose")) c.verbose = (int)v;
+        else if (!strcmp(key, "trace")) c.trace = (int)v;
+        else if (!strncmp(key, "zf", 2) && c.overrides < TUNE_MAX_OVERRIDE) {
+            int f = 0, a = 0;
+            sscanf(key + 2, "%d.%d", &f, &a);
+            c.ovr_field[c.overrides] = f;
+            c.ovr_arg[c.overrides] = a;
+            c.ovr_value[c.overrides] = (int)v;
+            c.overrides++;
+        } else {
+            fprintf(stderr, "unknown key %s\n", key);
+            return 2;
+        }
+    }
+    int total = 0, found = 0;
+    double all_mse = 0.0, all_solver = 0.0;
+    int all_n = 0;
+    int within1 = 0, within3 = 0, ngap = 0;
+    static double gap[1024];
+    for (int s = 0; s < seeds; s++) {
+        double solver_db;
+        int seed = c.seed + s;
+        tune_cfg_t cs = c;
+        cs.seed = seed;
+        int f = run(&cs, &solver_db);
+        double sum_mse = 0.0;
+        int n_mse = 0;
+        /* second half of the data, linear mean over the blocks */
+        for (int i = 0; i < rec_count && i < cs.sectors; i++) {
+            if (rec[i].data_samples == cs.data_len) {
+                double sector_sum = 0.0;
+                int sector_n = 0;
+                for (int k = rec[i].chunks / 2; k < rec[i].chunks; k++) {
+                    sum_mse += pow(10.0, rec[i].chunk_db[k] / 10.0);
+                    n_mse++;
+                    sector_sum += pow(10.0, rec[i].chunk_db[k] / 10.0);
+                    sector_n++;
+                }
+                if (sector_n) {
+                    double db = 10.0 * log10(sector_sum / sector_n) - solver_db;
+                    within1 += db <= 1.0;
+                    within3 += db <= 3.0;
+                    if (ngap < 1024) {
+                        gap[ngap++] = db;
+                    }
+                }
+            }
+        }
+        all_mse += sum_mse;
+        all_n += n_mse;
+        all_solver += solver_db;
+        if (n_mse) {
+            sum_mse = 10.0 * log10(sum_mse / n_mse);
+        }
+        printf("RUN ratio %.4f seed %d: %d of %d sectors found sync, solver %.2f dB, "
+               "output %.2f dB\n",
+               cs.ratio * (1.0 + cs.offset), seed, f, cs.sectors, solver_db,
+               n_mse ? sum_mse : 999.0);
+        total += cs.sectors;
+        found += f;
+    }
+    for (int i = 1; i < ngap; i++) {
+        for (int j = i; j > 0 && gap[j - 1] > gap[j]; j--) {
+            double t = gap[j];
+            gap[j] = gap[j - 1];
+            gap[j - 1] = t;
+        }
+    }
+    printf("TOTAL %d of %d, solver %.2f dB, output %.2f dB, within 1 dB %d, within 3 dB %d, "
+           "median gap %.2f dB\n",
+           found, total, all_solver / seeds, all_n ? 10.0 * log10(all_mse / all_n) : 999.0,
+           within1, within3, ngap ? gap[ngap / 2] : 999.0);
+    return 0;
+}
