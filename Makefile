@@ -15,7 +15,7 @@ include $(URN_ROOT)/dv/tests/tests.mk
 all: lint elab test
 
 # the test command of the README
-ci: lint elab test
+ci: lint elab test mutants formal
 
 check-tools:
 	@for t in $(TOOLS_NEEDED); do \
@@ -82,3 +82,30 @@ synth:
 
 mutants:
 	$(URN_ROOT)/scripts/mutants_run.sh $(URN_ROOT)/dv/mutants/table.tsv $(BUILD)/mutants
+
+# =============================================================================
+# Formal proofs with SymbiYosys, and the same properties bound in simulation
+# =============================================================================
+
+.PHONY: formal formal-proofs formal-sim coverage
+
+formal: formal-proofs formal-sim
+
+formal-proofs:
+	$(URN_ROOT)/dv/formal/run_formal.sh $(BUILD)/formal
+
+formal-sim:
+	@mkdir -p $(BUILD)/formal_sim/obuf $(BUILD)/formal_sim/regs $(BUILD)/formal_sim/top
+	cd $(BUILD)/formal_sim/obuf && $(call sim_run,tb_obuf,$(URN_ROOT)/dv/unit/obuf/files.f $(URN_ROOT)/dv/formal/sim_obuf.f,,urn_obuf,$(BUILD)/formal_sim/obuf/sim.log)
+	cd $(BUILD)/formal_sim/regs && $(call sim_run,tb_regs,$(URN_ROOT)/dv/unit/regs/files.f $(URN_ROOT)/dv/formal/sim_regs.f,$(URN_ROOT)/dv/unit/regs/tb_regs.c,urn_regs,$(BUILD)/formal_sim/regs/sim.log)
+	cd $(BUILD)/formal_sim/top && $(call sim_run,tb_top,$(URN_ROOT)/dv/tb/urn_tdmr3_tb.f $(URN_ROOT)/dv/formal/sim_inreg.f $(URN_ROOT)/dv/formal/sim_regs.f,$(TOP_C_SOURCES),urn_tdmr3,$(BUILD)/formal_sim/top/sim.log)
+	@grep -hE '^(PASS|FAIL)' $(BUILD)/formal_sim/*/sim.log
+
+formal-sim: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
+
+# =============================================================================
+# Line, branch and user coverage of the unit testbenches with Verilator
+# =============================================================================
+
+coverage:
+	$(URN_ROOT)/dv/coverage/run_coverage.sh $(BUILD)/coverage

@@ -28,24 +28,29 @@ ADC and head       Reader samples, valid and overload of every beat from the
 Drive controller   Read gate from the generator's sector plan, forced drops,
                    servo gate windows and the zone index, with an optional zone
                    change on the beat of a rise
-APB4 master        Setup and access phases with PSTRB, wait states on
-                   ``pready_o``, a check of ``pslverr_o`` against the expected
-                   value, and a model write call in the cycle a write completes
+APB4 master        Setup and access phases with PSTRB and a random PPROT per
+                   transfer, wait states on ``pready_o``, a check of
+                   ``pslverr_o`` against the expected value, and a model write
+                   call in the cycle a write completes
 AXI4-Stream sink   ``m_axis_tready_i`` always high, low in isolated stalls of a
                    given length and spacing, random at a given percentage, or
                    held low
 Scoreboard         Every accepted beat (tdata, tkeep, tuser, tlast) against the
-                   model's next beat in order, and a record of every sector on
-                   the stream
+                   model's next beat in order, a record of every sector on the
+                   stream, and every model beat with the cycle it appeared on
 Watchdog           A test fails when no beat is accepted, no APB transfer
                    completes and no sector starts for 20,000 cycles
 =================  ==============================================================
 
 The model is stepped on every edge with the reader, drive-controller and
 ``m_axis_tready_i`` values that the block samples on that edge. While
-``rst_ni`` is low the model's reset call replaces the cycle call. An APB write
-is passed to the model on the edge on which ``psel_i``, ``penable_i`` and
-``pready_o`` are high and ``pslverr_o`` is low, before that edge's cycle call.
+``rst_ni`` is low the model's reset call replaces the cycle call. Reset is
+normally driven on a clock edge. The reset test moves both of its reset edges
+to a random point between two clock edges (0.1 to 1.6 ns after the edge), so
+the block enters reset at once and the model follows on the next edge, the
+first on which the testbench sees ``rst_ni`` low. An APB write is passed to
+the model on the edge on which ``psel_i``, ``penable_i`` and ``pready_o`` are
+high and ``pslverr_o`` is low, before that edge's cycle call.
 
 The model produces its beats on the same cycles as the block. The scoreboard
 still pairs beats by order only, so a beat that leaves one cycle early or late
@@ -61,8 +66,11 @@ format, a command) and the APB master takes them from the queue.
 
 The block starts every test from a random state of its flops, and all
 randomness of the testbench comes from seeded generators, so a test name and a
-seed reproduce a run exactly. The testbench also compiles in Verilator for
-coverage, so it avoids ``randomize()`` and uses ``$urandom`` with a fixed seed.
+seed reproduce a run exactly. The readback generator of a test is seeded with
+the seed that the test names plus 7,919 times (``SIM_SEED`` - 1), so seed 1
+keeps the named seeds and every other seed draws other bits and noise. The
+testbench also compiles in Verilator for coverage, so it avoids
+``randomize()`` and uses ``$urandom`` with a fixed seed.
 
 14.2 Readback generator
 =======================
@@ -73,8 +81,9 @@ adjacent tracks with independent random bits and their own write phase. Time
 is counted in ADC samples. Bit k of a track is written at
 t_k = t_0 + k T + j_k T, where T is the baud period in samples and j_k is the
 transition jitter (Gaussian, in bits). Reader r sees the medium at
-t - d_r(t), where d_r is its down-track delay, with a linear drift in samples
-per 1,000 beats. The parameters are listed below.
+t + d_r(t), so it leads reader 0 by its delay d_r, which is the delay that the
+skew buffer and interpolator add to that reader. d_r has a linear drift in
+samples per 1,000 beats. The parameters are listed below.
 
 =====================  ==============================  ==============================
 Parameter              Range used                      Meaning
@@ -113,10 +122,10 @@ the ``++--`` pattern at the baud rate, an optional decoy pattern followed by
 random bits, the sync mark (first bit is the most significant bit of the
 pattern) and random data bits. Random bits fill the track between sectors.
 Read gate rises on the beat that holds the first preamble bit at a reader with
-zero delay. It falls on the first beat after the last data bit has passed the
-most delayed reader by 24 samples, plus four beats. For each beat the
-generator also returns the true bits whose instants fall in the beat and the
-true delay of every reader.
+zero delay. It falls four beats after the first beat that lies 24 samples plus
+the largest reader delay after the last data bit at that reader. For each beat
+the generator also returns the true bits whose instants fall in the beat and
+the true delay of every reader.
 
 14.3 Solver
 ===========
@@ -140,6 +149,55 @@ the gain that a preset load sets, and the zone's gain target is four times the
 mean absolute ADC sample of the channel, so that the gain loop holds G there.
 The target taps become round(M g_i).
 
+The timing shifts of the zone follow the rate: ``timing_kp`` / ``timing_ki``
+of 2 / 2 up to 85% of the sample rate and 3 / 4 above. Every other loop gain
+and threshold is one value for all zones. The TA sum threshold is 120, below
+the low-passed beat sum of about 200 that the 28-LSB asperity of the TA test
+gives, and no other test raised a TA with it. The shifts were chosen with
+``dv/gen/urn_tune.c`` (built by ``make gen-tune``), which programs the model
+alone as the testbench does and reads sectors from the generator, without the
+simulator. Shifts of 2 to 6
+were swept for both paths. With the generator's default noise, jitter and
+interference, the reader delays of the smoke test, a 160-bit preamble, a
+20-bit sync mark with tolerance 2 in a 48-bit window and 2,048 data bits,
+eight seeds of four sectors gave the results below. The output MSE of a
+sector is taken over the second half of its data in blocks of 256 samples,
+each against the solver's target on the true bits at the best lag and after
+a least-squares gain, and the gap is that MSE minus the solver's.
+
+=============  ===========  ============  ==============  ===============
+Rate           Sync found   Solver MSE    Gap, median     Gap under 1 dB
+=============  ===========  ============  ==============  ===============
+40% - 1%       24 of 32     -18.4 dB      0.7 dB          13 of 24
+70%            18 of 32     -18.8 dB      4.0 dB          0 of 18
+97% + 1%       15 of 32     -19.4 dB      11.5 dB         0 of 15
+=============  ===========  ============  ==============  ===============
+
+The last column counts the sectors with sync. A sector with a large gap found
+sync and then slipped, because its best lag moves steadily from block to
+block, so its timing loop never locked.
+
+No setting of the timing shifts, sync tolerance or window reached sync in
+every sector. The one-shot period estimate of the alignment estimator
+(section 6.5) was recomputed in double precision on the generator's samples
+over 100 seeds, with the phase advance averaged over the three readers. Its
+error is compared below with 0.28%, the pull-in range that section 5.8 gives
+at 97% + 1% (0.44% at 40% - 1%).
+
+============  ============================  ==============  ============
+Rate          Channel                       Error, RMS      Over 0.28%
+============  ============================  ==============  ============
+40% - 1%      noise and interference        0.88%           70 of 100
+70%           noise and interference        0.39%           49 of 100
+97% + 1%      no noise, no interference     0.59%           100 of 100
+97% + 1%      noise and interference        0.65%           86 of 100
+============  ============================  ==============  ============
+
+At 97% + 1% the third harmonic of the preamble aliases to 0.27 cycles per
+sample, next to the fundamental at 0.245, and moves the phase advance between
+the two 16-sample halves even without noise. Elsewhere the random bits of the
+adjacent tracks dominate.
+
 14.4 Checks
 ===========
 
@@ -158,11 +216,13 @@ Every test applies the checks below. A test that cannot build or run fails.
 * ``m_axis_tvalid_o`` is never unknown out of reset, ``pslverr_o`` is never
   unknown on a completed transfer, and every concurrent assertion in the RTL
   holds.
+* Every cover point that the test lists in section 14.6 was reached.
 
-Several tests also compare the stream with the generator's true bits. The
-samples before the data must equal the number of bits on the medium from the
-sector-start beat to the first data bit within 2. For the output MSE, the
-samples are compared with the solver's target applied to the true bits at the
+Several tests also compare the stream with the generator's true bits. In a
+sector with sync, the samples before the data must equal the number of bits on
+the medium from the sector-start beat to the first data bit, plus the decision
+delay of the solver's presets (its centre tap), within 2. For the output MSE,
+the samples are compared with the solver's target applied to the true bits at the
 best lag from -4 to 24 and after a least-squares gain, and the residual is
 given in dB relative to the main tap.
 
@@ -223,14 +283,32 @@ of that sector is accepted, is reported for every test.
 The timing-loop latency is measured on the ports by reading one sector twice
 from reset with the same samples at 97% + 1%, the second time with a small
 baseline bump (6 LSB, decaying over about a third of a beat) on every reader
-after the preamble. The front-end loops are frozen and the sync window is
-1,500 bits, so the timing loop is the only path by which the bump can reach
-later samples. The bump first changes a few output beats directly. The loop
-changes the output again once its correction reaches the NCO. The latency is
-the number of cycles between the first differing beat and the first differing
-beat after four equal ones. Packing adds up to one cycle of uncertainty, so
-the limit applied is 15 cycles. The test also checks that the package
+after the preamble. The front-end loops are frozen, the zone's timing shifts
+are 0 (proportional) and 15 (integral) and the sync window is 1,500 bits, so
+the timing loop is the only path by which the bump can reach later samples.
+The bump first changes a few output beats directly. The loop changes the
+output again once its correction reaches the NCO. The reading is the number
+of cycles between the first differing beat and the first differing beat after
+four equal ones.
+
+The first correction often moves the output by less than one LSB, so the
+reading can exceed the loop latency by several cycles. The same reading is
+therefore taken on the model's own stream, with each model beat timed by the
+cycle on which it appeared, and the block passes when its reading is at most
+the model's plus one cycle of packing. The test also checks that the package
 latencies of the loop add up to at most 14.
+
+The no-loss count of the long test is taken from the model's count of NCO
+instants, because no port or named signal of the block carries it, so it
+stands for the block only while the stream is bit-exact. The sector-start
+beat meets the NCO at the interpolator input eight cycles after the ports
+sample it, so the instants of the sector are the difference of the count
+between eight cycles after the rise and eight cycles after the fall. For a
+completed sector the instants after its last data sample are subtracted,
+counted on the medium of reader 0 from the bit after the data plus the
+decision delay. The rest must equal the samples of the sector on the stream
+within one beat of instants (ceil(8 x baud ratio)), the uncertainty of the
+count window.
 
 The alignment error is read from the model's reader offsets on the cycle its
 sequencer enters DATA, relative to reader 0, against the generator's true
@@ -240,15 +318,16 @@ delays. It equals the block's figure only as long as the stream is bit-exact.
 =================
 
 The testbench counts the cover points below on every cycle and prints each
-count as a line beginning with COVER at the end of a test. The counts are not
-yet checked against a minimum, so a test can pass without reaching its cover
-points, and they are not collected into a covergroup.
+count as a line beginning with COVER at the end of a test. Each test lists the
+points that its scenario is built to reach, given in the last column, and a
+listed point with a count of zero fails the test. The largest FIFO level is
+printed only.
 
-===========================  ================================================  ========
+===========================  ================================================  ============
 Name                         Counted when                                      Test
-===========================  ================================================  ========
-gate_fall_in_state_S         Read gate falls, by the model's sequencer state   gate
-                             (urn_seq_state_e) 22 cycles later, when the fall
+===========================  ================================================  ============
+gate_fall_in_state_S         Read gate falls, by the model's sequencer state   gate, for
+                             (urn_seq_state_e) 22 cycles later, when the fall  S = 1 to 4
                              reaches the sequencer
 servo_in_sector_cycles       Servo gate and read gate are high together        gate
 gate_rise_after_reset        Read gate rises within 3 cycles after reset ends  reset
@@ -256,18 +335,19 @@ reset_in_sector              Reset is low while the model's sequencer is not   r
                              idle
 stall_64_beats               tready was low for 64 or more cycles with tvalid  stall
                              high
-fifo_level_max               Largest FIFO level of the model                   stall
+fifo_level_max               Largest FIFO level of the model                   none
 sync_found                   A beat with sync found is accepted                all
 close_clean                  A beat with tlast and no erasure is accepted      all
-close_with_erasure           A beat with tlast and erasure is accepted         gate, b2b
+close_with_erasure           A beat with tlast and erasure is accepted         gate, b2b,
+                                                                               stall
 close_empty_beat             A closing beat with tkeep zero is accepted        gate
-lost_sector_marker           A marker beat of a lost sector is accepted        stall
+lost_sector_marker           A marker beat of a lost sector is accepted        none
 erased_beat                  A beat with erasure and no tlast is accepted      ta
-apb_done, apb_error          An APB transfer completes without or with         reset
-                             PSLVERR
+apb_done                     An APB transfer completes without PSLVERR         all
+apb_error                    An APB transfer completes with PSLVERR            reset
 apb_wait_cycles              An access phase waits with pready low             all
 zone_change_on_rise          The zone index changes on the beat of a rise      cfg
-===========================  ================================================  ========
+===========================  ================================================  ============
 
 The table lists the cases that the tests are built to reach.
 
@@ -291,11 +371,36 @@ register and a partial zone write
 14.7 Running the tests
 ======================
 
-``make test-top-NAME`` runs test NAME on both builds, ``make
-test-top-NAME-urn_tdmr3`` on one, and ``make test-top`` runs all of them and
-ends with a count of passed and failed runs. ``SIM_SEED`` sets the seed of the
-simulator, of the block's random start state and of the testbench. Each run
-writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
+``make test-top-NAME`` runs test NAME on both builds and ``make
+test-top-NAME-urn_tdmr3`` on one. ``SIM_SEED`` sets the seed of the simulator,
+of the block's random start state, of the testbench and of the generator. Each
+run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
+
+``make test-top`` runs every test on both builds, ``TOP_JOBS`` (8) at a time,
+and judges each run against ``dv/tests/known_issues.txt``. That file holds one
+line per test and build, with the test name, the build and a one-line reason.
+The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
+and ends with a count of each. The whole set took 50 s with eight jobs on an
+eight-core machine that other runs shared, and ``make test`` includes it.
+
+===========  ===================================================================
+Verdict      Run
+===========  ===================================================================
+PASS         The log has a PASS line and the simulator exited with zero
+FAIL         The test reached a verdict of failure (a FAIL line, or a PASS line
+             with a failed assertion) and is not listed
+KNOWN ISSUE  As FAIL, and listed
+NOW PASSES   As PASS, and listed, so the line can leave the list
+NOT RUN      No verdict in the log (build error, crash, missing file), listed
+             or not
+===========  ===================================================================
+
+``make vl-top`` builds the testbench of both builds in Verilator for
+coverage (``VL_EXTRA`` adds options such as ``--coverage``). The C sources
+are first compiled as C into a library under ``vl/`` in the build folder,
+because Verilator compiles ``.c`` sources as C++. The executable is
+``vl/BUILD/tb_BUILD`` and takes the same plusargs. Verilator stops at the
+first ``$error`` unless ``+verilator+error+limit+N`` raises the limit.
 
 14.8 Generator self-check
 =========================
@@ -332,3 +437,241 @@ ports (probe of section 14.5)
 ==============================================  ==========================================
 
 The generator self-check passes.
+
+14.10 Formal proofs
+===================
+
+Three property sets are proven with SymbiYosys on the units where simulation
+is least likely to reach the failing case: the output buffer, the register
+block with its zone table, and the input registers. Each set is a property
+module bound into its unit, and the same module carries every property twice.
+The proof form is an immediate assertion on one expression, and the simulation
+form is a concurrent assertion built with the assertion macros. The
+simulation form runs in the output buffer and register unit testbenches and
+in the smoke test of the 3-reader build.
+
+Every proof is unbounded. A proof that fails, stays undecided or passes its
+time limit of 300 seconds fails the run. Each proof starts from reset with
+every input free, except for the environment rules listed with it, and resets
+may occur at any later cycle. Assertions inside the units are compiled out for
+the proofs and checked only in simulation.
+
+The proofs and their engines are listed below.
+
+=============  ==========================  ===============================  ==========
+Proof          Unit and size               Engine                           Time
+=============  ==========================  ===============================  ==========
+inreg          urn_inreg                   property-directed reachability   about 5 s
+regs           urn_regs with urn_zone,     property-directed reachability   about 20 s
+               3 readers
+obuf control   urn_obuf, FIFO depth 8      property-directed reachability   about 20 s
+obuf order     urn_obuf, FIFO depth 8      k-induction, depth 6             about 10 s
+=============  ==========================  ===============================  ==========
+
+14.10.1 Output buffer
+---------------------
+
+The output buffer is proven with a FIFO depth of 8 instead of 128, so the FIFO
+RAM wrapper takes its flop mapping. The depth is changed in a staged copy of the
+source, and nothing else differs. The sequencer's beat rules are assumed:
+n is at most 8, a data start lies below n and is in lane 0 when it comes with a
+close, a sector start never arrives inside a sector, and outside a sector only
+a sector start carries samples, a data start or a close.
+
+One admitted beat is picked at a free cycle and lane and followed to the
+stream. The count of beats ahead of it is the occupancy (output register,
+FIFO and skid queue) when it is admitted, plus the beats admitted before it in
+the same cycle, and it falls by one on every handshake. The properties are
+listed below.
+
+====================  ===========================================================================
+Property              Statement
+====================  ===========================================================================
+f_conserve            The occupancy rises by the beats admitted and falls by the handshakes
+f_no_write_full       No FIFO write when the FIFO holds 8 beats
+f_no_read_empty       No FIFO read when the FIFO is empty
+f_pointers            Write address minus read address equals the FIFO count
+f_occupancy           FIFO count plus skid count is at most the depth
+f_skid_range          The skid queue holds at most 2 beats
+f_stable              With tvalid high and tready low, the next cycle has tvalid high and the
+                      same tdata, tkeep, tuser and tlast
+f_progress            With tready held high, a picked beat waits at most depth + 5 cycles
+f_inside              A picked beat still waiting has fewer beats ahead than the occupancy
+f_held_output         A picked beat with none ahead and tvalid high is the output beat
+f_held_ram            A picked beat in the FIFO is stored at the read address plus its position
+f_held_skid           A picked beat in the skid queue is stored at its position there
+f_order               The handshake that finds no beat ahead of a picked beat carries exactly it
+====================  ===========================================================================
+
+The last five properties form the order proof. Because the picked beat is
+arbitrary, every beat leaves once, unchanged and in order. The order proof
+takes the first six properties as assumptions, which the control proof
+establishes for every reachable state, so its induction starts only from
+reachable counts.
+
+14.10.2 Register block and zone table
+-------------------------------------
+
+The register block is proven together with its zone table. The table RAM is
+replaced by a model whose read data is free, because the properties concern
+which words are read and when, never the stored values. The APB4 master rules
+are assumed: penable only with psel, an access phase on the cycle after every
+setup phase, request signals held until pready, and penable low after the
+completing cycle. The start input is assumed to come only with a ready zone
+copy and the block enabled, and sos_i to follow it by one cycle.
+
+Every commit is counted. The committed registers take the count when they
+load, one cycle after the commit, and the zone copy takes it on the cycle it
+becomes valid. The properties are listed below.
+
+=====================  ==========================================================================
+Property               Statement
+=====================  ==========================================================================
+f_no_read_in_burst     No prefetch read while a commit burst writes the table
+f_burst_writes         Every table access during a burst is a write
+f_fill_address         The k-th prefetch read after a restart reads word k of the tagged entry
+f_fill_whole           The copy becomes valid only after all 16 words of the entry were read
+f_fill_clean           The copy becomes valid only if no table write hit its entry since the
+                       prefetch restarted
+f_copy_from_fill       The copy is written only with the data of a prefetch read
+f_copy_frozen          A valid copy is never written
+f_ready_not_loading    The zone copy is never ready while the committed registers load
+f_start_one_epoch      At a decided start, the zone copy and the committed registers come from
+                       the same commit
+f_commit_after_burst   A commit never completes while its burst runs
+=====================  ==========================================================================
+
+Together they show that a sector start never sees a half-written entry and
+that a commit takes effect at once for both the registers and the copy.
+
+14.10.3 Input registers
+-----------------------
+
+The input registers are proven with all inputs free. A reference of the gate
+rules of section 1.4 is kept beside the unit: the gates of the beat each marker
+belongs to, the armed state of a pending start, and the beats since the last
+sos. The properties are listed below.
+
+===================  ============================================================================
+Property             Statement
+===================  ============================================================================
+f_spaced             Every sos comes at least PIPE_CLEAR (64) beats after the previous one
+f_sos_opens          A beat with sos is in the sector and has no eos
+f_sos_gates          A beat with sos has read gate high, servo gate low, the block enabled and
+                     the zone copy ready
+f_sos_armed          A beat with sos follows a rise of read gate that was not cancelled
+f_start_marks        start_o is high exactly one cycle before a marker with sos
+f_in_sector_gates    A beat in the sector has read gate high, servo gate low and the block enabled
+f_continuous         A sector ends only with a beat that carries eos
+f_opens_with_sos     A sector begins only with a beat that carries sos
+f_eos_closes         A beat with eos is outside the sector and follows a beat inside it
+f_eos_servo          eos_servo is set exactly on an eos beat with servo gate and read gate high
+                     and the block enabled
+f_servo              The servo bit equals servo gate of the beat
+f_zone_late          ZONE_LATE is raised only for a rise while the zone copy is not ready
+===================  ============================================================================
+
+14.10.4 Checks of the proofs
+----------------------------
+
+Each proof was checked once against a faulty copy of its unit, and each copy
+failed. The copies were a sector start spacing of 63 beats in the input
+registers, eos_servo set from servo gate alone, a prefetch read allowed during
+a burst, a commit that does not restart the prefetch, and the two skid queue
+entries swapped in the output buffer. They are not part of the regular run.
+
+14.10.5 Running the proofs
+--------------------------
+
+``make formal`` stages the sources, runs the four proofs one after the other
+and then the three simulations with the bound properties. It prints one PASS
+or FAIL line per proof and per simulation, and takes about one minute.
+``make formal-proofs`` and ``make formal-sim`` run each half alone.
+
+14.11 Coverage
+==============
+
+Line and branch coverage is collected with Verilator from the unit
+testbenches and from the smoke test of both builds. Every testbench is built
+with line and user coverage. In the Verilator release used (5.052), line
+coverage also records both outcomes of every if and every case item as branch
+points, and no separate branch option exists. The C sources of a testbench
+are compiled as C and linked in. Flops start from random values, and the
+top-level builds also take the time-zero edge of their reset, because their
+reset synchronizer would otherwise start released. The results of all runs are
+merged, and each RTL file is held against a target of 90% for lines and for
+branches. A testbench that does not build, fails or ends without a PASS line
+fails the target, even when every file meets it.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with its
+reason, and are listed again below.
+
+=======================  ===================================================================
+Excluded                 Reason
+=======================  ===================================================================
+Both packages            Types and constants only, no statements
+Static checks            Elaboration checks, never executed in a passing build
+RAM mapping checks       Time-zero check of the RAM wrappers and its error message
+Flop mapping of the      Never elaborated, because its only instance maps to the
+one-read one-write RAM   register-file macro
+Coefficient digit        Evaluated only at elaboration by a static check
+check of the
+interpolator bank
+Two function bodies of   Called on every cycle from the block comparison, but the
+the detector block       simulator records no hits inside them, so the calling lines
+                         carry the coverage
+=======================  ===================================================================
+
+The figures of the last run are listed below. The timing and alignment units
+are reached only by the smoke tests, because the timing unit testbench does not
+build in Verilator: it calls ``$abs``, which Verilator does not provide. The
+reference model self-test contains no RTL and is not part of the run. The top
+files of both builds and the one-read one-write RAM wrapper contain only
+instances and continuous assignments, which carry no coverage points.
+
+=======================  ==========  ============  =====================================
+File                     Lines       Branches      Reached by
+=======================  ==========  ============  =====================================
+urn_adapt.sv             97.6%       97.3%         adapt, smoke
+urn_adapt_grad.sv        100%        100%          adapt, smoke
+urn_align.sv             97.4%       97.1%         smoke
+urn_align_cordic.sv      100%        100%          smoke
+urn_align_corr.sv        98.6%       93.8%         smoke
+urn_comb.sv              98.2%       96.9%         comb, adapt, smoke
+urn_fe.sv                98.9%       98.1%         fe, smoke
+urn_inreg.sv             97.9%       96.5%         smoke
+urn_interp.sv            100%        100%          interp, smoke
+urn_interp_bank.sv       100%        100%          interp, smoke
+urn_interp_lane.sv       100%        100%          interp, smoke
+urn_mon.sv               100%        100%          regs, smoke
+urn_obuf.sv              100%        99.1%         obuf, smoke
+urn_obuf_pack.sv         100%        100%          obuf, smoke
+urn_pdet.sv              100%        96.1%         pdet, smoke
+urn_pdet_acs.sv          98.1%       96.6%         pdet, smoke
+urn_pdet_block.sv        100%        100%          pdet, smoke
+urn_pdet_bm.sv           100%        100%          pdet, smoke
+urn_pdet_half.sv         100%        100%          pdet, smoke
+urn_pdet_ref.sv          97.5%       95.7%         pdet, smoke
+urn_ram_1p.sv            100%        100%          regs, smoke
+urn_regs.sv              99.0%       98.8%         regs, smoke
+urn_rst_sync.sv          100%        100%          smoke
+urn_seq.sv               100%        100%          seq, smoke
+urn_skew.sv              100%        100%          interp, smoke
+urn_tdmr_core.sv         100%        100%          smoke
+urn_timing.sv            99.1%       92.6%         smoke
+urn_zone.sv              100%        100%          regs, smoke
+Total                    99.0%       98.2%
+=======================  ==========  ============  =====================================
+
+Every file meets the target. The run still fails it, because the timing unit
+testbench does not build. Of the 41 user cover points of the RTL (per instance),
+24 were hit. Those never hit include the start of thermal asperity handling
+and a dead reader in the front end, coefficient and target saturation in the
+adaptation engine, and a commit on the cycle of a sector start. The
+cover points of the test plan (section 14.6) are counted by the testbench
+itself and are not part of these figures.
+
+``make coverage`` builds and runs every testbench, merges the results and
+prints the table with a PASS or FAIL line. It takes under ten minutes. The
+merged data, an lcov file and annotated sources are written to the coverage
+folder of the build.
