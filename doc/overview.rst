@@ -131,9 +131,18 @@ event is raised for that wait.
 
 A sector ends on the first beat that has read gate low, servo gate high, or
 the block disabled. That beat carries eos and is not part of the sector. When
-servo gate closed the sector and read gate is still high, eos_servo is also
-set. A sector closed by servo gate does not restart when servo gate falls;
+servo gate closed the sector while read gate is still high and the block is
+enabled, eos_servo is also set. Disabling the block takes precedence, so a beat
+that raises servo gate and drops the enable bit together closes the sector
+without eos_servo. A sector closed by servo gate does not restart when servo gate falls;
 read gate must fall and rise again.
+
+The input stage has two outputs besides the marker and the samples, both
+toward the register block. ``start_o`` is high on the beat that is issued as
+the first of a sector, one cycle before that beat leaves the input registers
+with its sos marker, so the register block can load the active copy in time.
+``zone_late_o`` is registered like the marker and is high for one cycle on the
+cycle after the beat of the rise.
 
 The table gives the marker of a beat as a function of the state before the
 beat. RG and SG are read gate and servo gate on the beat, and EN is the enable
@@ -143,7 +152,7 @@ bit.
 Condition                  Marker and next state
 =========================  ==========================================================
 in sector, RG, not SG, EN  in_sector
-in sector, otherwise       eos, eos_servo if SG and RG, sector ends, pending clear
+in sector, otherwise       eos, eos_servo if SG, RG and EN, sector ends, pending clear
 not in sector, start ok    sos and in_sector, sector begins, pending clear
 otherwise                  no marker bit other than servo
 =========================  ==========================================================
