@@ -66,9 +66,11 @@ ASAP7 library (regular threshold, SS) with the constraints of
 of 40 % of the period. The three memory macros stay black boxes timed by their
 Liberty models. Every module is kept in the netlist so that cells can be
 counted by unit, and logic is still optimised across module borders. A flat
-build of urn_tdmr3 came within 1 % of the cells and area below and within 10 ps
-of its slack. Worst slack is the synthesis estimate of the layout, which counts
-wires, the clock tree and buffers at the ports.
+build of urn_tdmr3 from the same sources gave the same cells, area and worst
+slack. Worst slack is the synthesis estimate of the layout, which counts wires,
+the clock tree and buffers at the ports. The whole builds use the same
+libraries, cell exclusions, constraints, effort and goal as the synthesis of
+single units.
 
 The table gives the figures of both builds. Area is the sum of the Liberty
 cell areas, macros included.
@@ -76,22 +78,33 @@ cell areas, macros included.
 ==========================  ==============  ==============
 Figure                      urn_tdmr3       urn_tdmr2
 ==========================  ==============  ==============
-Cells                       558,857         419,445
-Registers                   57,947          44,449
+Cells                       543,994         407,872
+Registers                   57,678          44,412
 Memory macros               3               3
-Area (um2)                  82,068          61,646
-Worst slack (ps)            -1,059          -1,114
-Failing endpoints           19,564          15,925
-Run time, wall (s)          150             94
-Peak memory (MB)            2,425           1,781
+Area (um2)                  80,707          60,487
+Worst slack (ps)            -38             -0.1
+Failing endpoints           7,850           5,249
+Run time, wall (s)          100             73
+Peak memory (MB)            2,238           1,711
 ==========================  ==============  ==============
 
+Every unit met the clock alone, while the whole builds first missed it by
+about 1.06 ns. The cause was one path out of reach in the combiner, which
+summed its 16 products under per-tap tests. Synthesis of the whole design built
+that sum as a chain of adders, and with the clock out of reach it relaxed every
+other path to the same miss. The combiner now clears a product outside the tap
+window at its stage-1 register and sums all 16 products without tests, with
+the same result on every beat. Both builds now miss by less than the 3 % that
+layout is expected to differ from the estimate.
+
 Failing endpoints are counted by the static timing of the netlist with an
-ideal clock and wire loads by fan-out, which gives a worst slack of -1214 ps
-for urn_tdmr3 and -1333 ps for urn_tdmr2. In both builds the latest path by
-the layout estimate runs inside the combiner, from the control and tap enable
-registers of its first stage (``ctl_s1_q``, ``tap_en_s1_q``) through the
-product and sum tree to ``sum_q``. The clock is missed in both builds.
+ideal clock and wire loads by fan-out, which gives a worst slack of -416 ps
+for urn_tdmr3 and -333 ps for urn_tdmr2. By the layout estimate the latest
+path of urn_tdmr3 runs inside the alignment unit, from the summed magnitudes
+(``mag_q``) through the member selection, the mean of the phase advances and
+its product with one third to ``delta_avg_q``. The latest path of urn_tdmr2 is
+the coefficient accumulator of the adaptation engine (``coef_acc_q`` back to
+itself through the subtraction and the clamp).
 
 The next table lists the ten units with the most cells. A unit counts all its
 instances (three front ends and three skew buffers in urn_tdmr3, two of each
@@ -101,39 +114,37 @@ in urn_tdmr2).
 Unit        Cells,     Registers  Cells,     Registers
             tdmr3      tdmr3      tdmr2      tdmr2
 ==========  =========  =========  =========  =========
-urn_comb    152,792    9,683      106,475    6,499
-urn_adapt   130,227    13,808     88,725     9,568
-urn_pdet    77,577     7,121      77,039     7,121
-urn_interp  40,173     3,071      26,838     2,060
-urn_skew    37,914     3,972      25,267     2,648
-urn_align   37,348     3,509      25,726     2,467
-urn_regs    25,847     7,497      19,177     5,500
-urn_fe      18,574     2,069      12,489     1,419
-urn_timing  15,038     1,574      14,952     1,574
-urn_mon     8,540      1,980      8,543      1,980
+urn_adapt   139,690    13,711     95,992     9,552
+urn_comb    109,230    9,684      72,282     6,500
+urn_pdet    80,338     7,120      80,920     7,121
+urn_skew    47,276     3,972      30,716     2,648
+urn_align   42,359     3,470      29,801     2,467
+urn_interp  41,825     3,071      27,996     2,060
+urn_regs    25,987     7,497      19,213     5,500
+urn_fe      18,676     2,021      12,581     1,419
+urn_timing  15,428     1,542      15,339     1,552
+urn_mon     8,454      1,928      8,711      1,980
 ==========  =========  =========  =========  =========
 
 The failing paths of urn_tdmr3 are grouped below by the unit that launches
 them and the unit that captures them, with the worst slack of each group by
-the ideal-clock timing. Groups with a slack above -500 ps are left out.
+the ideal-clock timing. Groups with a slack above -150 ps are left out.
 
 ===================  =====================  =========  ========
 Launch               Capture                Endpoints  Slack ps
 ===================  =====================  =========  ========
-urn_align            urn_align              1,422      -1214
-urn_comb             urn_comb               2,294      -1208
-urn_skew             urn_skew               1,772      -952
-urn_timing           urn_timing             576        -916
-urn_inreg            urn_align              99         -903
-urn_interp           urn_timing             50         -884
-urn_adapt            urn_adapt              5,121      -826
-urn_mon              urn_mon                162        -797
-urn_fe               urn_fe                 407        -788
-APB inputs           urn_regs               2,267      -736
-urn_interp           urn_interp             683        -730
-urn_seq              urn_mon                13         -703
-urn_pdet             urn_timing             68         -675
-urn_pdet             urn_pdet               1,490      -595
+urn_fe               urn_fe                 250        -416
+urn_adapt            urn_adapt              2,071      -400
+urn_align            urn_align              534        -354
+APB inputs           urn_regs               661        -279
+urn_interp           urn_interp             418        -262
+urn_timing           urn_timing             504        -241
+urn_comb             urn_comb               708        -239
+urn_skew             urn_skew               1,183      -239
+urn_mon              urn_mon                112        -215
+urn_seq              urn_seq                25         -187
+urn_pdet             urn_pdet               373        -183
+urn_regs             urn_pdet               774        -157
 ===================  =====================  =========  ========
 
 Every figure above is that of the sources at the time ``make synth`` was run.

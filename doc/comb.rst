@@ -108,9 +108,9 @@ The three register stages are given below. Beat b enters on cycle c.
 Stage  Cycle      Work
 =====  =========  ==========================================================
 1      c          History select (nine-way), 384 products with coef_i of
-                  cycle c
-2      c+1        Tap window and empty history of an ``sos`` beat applied,
-                  16-input adder tree per branch and lane, S_r registered
+                  cycle c, products outside the tap window or before the
+                  sector start cleared as they are registered
+2      c+1        16-input adder tree per branch and lane, S_r registered
 3      c+2        Branch rounding and saturation, three-way sum, rounding,
                   saturation, erasure and saturation flags
 =====  =========  ==========================================================
@@ -121,10 +121,11 @@ On the cycle an ``sos`` beat enters, ``coef_i`` still carries the previous
 coefficients even when the sector loads its preset (section 8.3), so the
 ``sos`` beat is filtered with them and the preset acts from the next beat.
 
-The tap window and the empty history are applied in stage 2 because they
-gate products that are already formed. Applying them in front of the
-multipliers put the ``sos`` decode on the multiplier path, which missed the
-clock.
+The tap window and the empty history of an ``sos`` beat clear the products at
+the product register, after the multipliers. Applying them in front of the
+multipliers put the ``sos`` decode on the multiplier path, and applying them
+inside the stage-2 sum made the adder tree too slow in the whole design, so
+stage 2 adds all 16 products with no condition.
 
 7.7 Synthesis and verification
 ==============================
@@ -139,9 +140,9 @@ as estimated by synthesis before layout.
 ==============================  ==========================
 Measure                         Value
 ==============================  ==========================
-Cells                           123,436
+Cells                           119,825
 Registers                       9,986
-Slack at 1,739 ps               +2 ps
+Slack at 1,739 ps               +7 ps
 Worst path                      coef_i to product register
 ==============================  ==========================
 

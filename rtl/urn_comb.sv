@@ -139,32 +139,42 @@ module urn_comb
   // ===========================================================================
 
   prod_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] prod_q;
+  tap_mask_t     [NUM_READERS-1:0][LANES-1:0]               term_en_d;
   urn_baud_ctl_t                                            ctl_s1_q;
   logic          [NUM_READERS-1:0]                          contrib_s1_q;
   logic                                                     erase_s1_q;
 
-  // Products are data only and need no reset. The tap window and the empty
-  // history of a first beat are applied in stage 2, off the multiplier path.
-  always_ff @(posedge clk_i) begin
+  // tap window and empty history of a first beat
+  always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          prod_q[r][k][t] <= prod_t'(coef_i[r][t]) * prod_t'(seq[r][HIST_LEN+k-t]);
+          term_en_d[r][k][t] = tap_en[r][t] && !(ctl_i.mark.sos && (t > k));
         end
       end
     end
   end
 
-  tap_mask_t [NUM_READERS-1:0] tap_en_s1_q;
+  // Products are data only and need no reset. A product outside the window is
+  // cleared at its register, behind the multiplier, so that the sos decode
+  // stays off the multiplier path and the adder tree gets no enable fan-out.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned k = 0; k < LANES; k++) begin
+        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+          prod_q[r][k][t] <= term_en_d[r][k][t]
+                           ? prod_t'(coef_i[r][t]) * prod_t'(seq[r][HIST_LEN+k-t]) : prod_t'(0);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_en_s1_q  <= '0;
       ctl_s1_q     <= '0;
       contrib_s1_q <= '0;
       erase_s1_q   <= 1'b0;
     end else begin
-      tap_en_s1_q  <= tap_en;
       ctl_s1_q     <= ctl_i;
       contrib_s1_q <= mask_i & ~erase_i;
       erase_s1_q   <= |(mask_i & erase_i);
@@ -181,14 +191,14 @@ module urn_comb
   logic          [NUM_READERS-1:0]            contrib_s2_q;
   logic                                       erase_s2_q;
 
+  // Keep this sum free of tests. Synthesis of the whole design built a sum
+  // under tests as a chain of adders that put the clock out of reach.
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         sum_d[r][k] = sum_t'(0);
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          if (tap_en_s1_q[r][t] && !(ctl_s1_q.mark.sos && (t > k))) begin
-            sum_d[r][k] = sum_d[r][k] + sum_t'(prod_q[r][k][t]);
-          end
+          sum_d[r][k] = sum_d[r][k] + sum_t'(prod_q[r][k][t]);
         end
       end
     end
