@@ -141,7 +141,7 @@ as estimated by synthesis before layout.
 Measure                         Value
 ==============================  ==========================
 Cells                           119,825
-Registers                       9,986
+Registers                       9,975
 Slack at 1,739 ps               +7 ps
 Worst path                      coef_i to product register
 ==============================  ==========================
