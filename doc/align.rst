@@ -324,3 +324,44 @@ error of 0.055 bit RMS and 0.15 bit largest and a period error of 0.086% RMS and
 period estimate is coarser at 40% because the phase advance over a half window
 is small there. The pull-in range of timing recovery against these errors is
 given in section 5.8.
+
+6.9 Limits of the one-shot estimate
+===================================
+
+The figures of section 6.8 hold for an ADC input that is band-limited below
+the Nyquist frequency, as the continuous-time filter of the analog front end
+provides. The third harmonic of the preamble lies at 3R/4 cycles per sample.
+Above about 88% of the sample rate it aliases to 1 - 3R/4, inside the taper's
+main lobe around the fundamental at R/4, and shifts the phase advance between
+the halves by an amount that depends on the preamble phase. The window is too
+short to separate the two components.
+
+The window has 32 samples at every rate, so at 40% of the sample rate it spans
+only 12.7 bits and the period estimate is sensitive to noise and to
+adjacent-track interference.
+
+Both effects were computed in double precision by the rules of sections 6.3 to
+6.5 (mean phase advance over three equal readers) on the readback generator's
+Lorentzian channel with PW50 1.0 bit, a peak amplitude of 18 LSB and a
+160-bit preamble, with no band limit, over 100 sectors per row. The table gives
+the period error.
+
+=========  ======================================  =======  ========
+Zone       Channel                                 RMS      Largest
+=========  ======================================  =======  ========
+97% + 1%   No noise, PW50 1.0 bit                  0.59%    0.59%
+97% - 1%   No noise, PW50 1.0 bit                  0.90%    0.90%
+97% + 1%   No noise, PW50 1.5 bit                  0.29%    0.29%
+97% + 1%   No noise, PW50 2.0 bit                  0.19%    0.19%
+85%        No noise, PW50 1.0 bit                  0.001%   0.001%
+40% - 1%   Noise 0.8 LSB RMS                       0.34%    0.93%
+40% - 1%   Interference, weights 0.04 to 0.22      0.82%    2.0%
+70%        Noise 0.8 LSB RMS and interference      0.39%    1.1%
+=========  ======================================  =======  ========
+
+Where the period error exceeds the pull-in range of section 5.8, the loop can
+slip before it locks and the sync mark can be missed. The estimator therefore
+meets its pull-in budget only for an input band-limited below the Nyquist
+frequency, with noise and interference at the level of the unit test. A window
+fixed in bits instead of samples, with a later apply beat at low rates, would
+lengthen the frequency baseline there. It is not built in this release.

@@ -6,8 +6,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements gave six
 more cases (S1 to S6). The table keeps each finding with its severity, the fix
-or the reason for none, and the test or run that covers it. Status gives the
-result of that test in the landing recorded in the README.
+or the reason for none, and the test or run that covers it. The results of
+those tests are in the README, whose known-issues list names every one that
+fails.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -24,7 +25,7 @@ result of that test in the landing recorded in the README.
      - Serious
      - Each reader's correlator window is placed by its integer zone delay, so
        only the residual is converted (section 6).
-     - ``test-top-align_sweep``
+     - ``test-top-align``
    * - R2
      - The reader fraction was applied in the wrong direction, so an offset
        carrying across an integer stepped the delay by almost two samples.
@@ -38,14 +39,14 @@ result of that test in the landing recorded in the README.
      - Serious
      - Open-loop acquisition on raw samples with a CORDIC per reader, all
        estimates applied on one beat (section 6.5).
-     - ``test-top-rate_high``, ``test-top-align_sweep``
+     - ``test-top-rates``, ``test-top-align``
    * - R4
      - The timing loop counted 16 to 19 cycles against 14.
      - Serious
      - Stage-by-stage budget of 14 cycles (section 13). A slicer in the loop
        was not adopted because the requirements give the detector to every
        loop.
-     - ``test-unit-timing`` (loop latency), ``make syn-unit`` on the loop units
+     - ``test-unit-timing`` (loop latency), ``make syn-unit`` on the loop units, ``make synth``
    * - R5
      - The detector's add-compare-select did not fit one cycle.
      - Serious
@@ -58,12 +59,12 @@ result of that test in the landing recorded in the README.
      - Serious
      - Sector markers ride with the beats and every unit acts on them
        (section 1.3).
-     - ``test-top-back_to_back``
+     - ``test-top-b2b``
    * - R7
      - A multi-word configuration update could tear at a read-gate rise.
      - Serious
      - Shadow, committed and active copies with a one-cycle commit (section 2).
-     - ``test-unit-regs``, ``test-top-commit_race``
+     - ``test-unit-regs``, ``make formal`` (regs proof), ``test-top-cfg``
    * - R8
      - A TA on the reference reader during the preamble gave the NCO a random
        phase. Presets per reader subset were proposed and not adopted, so beats
@@ -71,7 +72,7 @@ result of that test in the landing recorded in the README.
      - Serious
      - Estimates from the clean reader with the largest magnitude, offsets of
        readers in TA held, coefficients held during a TA (sections 3 and 6).
-     - ``test-top-ta_preamble``, ``test-top-ta_data``
+     - ``test-unit-timing`` (reader in TA), ``test-top-ta``
    * - R9
      - A four-tap Lagrange interpolator leaves only 15 to 19 dB of error margin
        near 97%.
@@ -87,13 +88,13 @@ result of that test in the landing recorded in the README.
      - A zone-index change in the read-gate rise cycle was missed.
      - Minor
      - Tagged prefetch; a mismatch delays the start and raises ZONE_LATE.
-     - ``test-unit-regs``, ``test-top-zone_change``
+     - ``test-unit-regs``, ``test-top-cfg``
    * - R12
      - Random backpressure overflows the FIFO at 97%, contradicting the no-loss
        run.
      - Minor
      - No-loss runs use isolated stalls; heavy backpressure expects OVERFLOW.
-     - ``test-unit-obuf``, ``test-top-stall``, ``test-top-overflow``
+     - ``test-unit-obuf``, ``test-top-stall``
    * - R13
      - The front end needs six stages.
      - Minor
@@ -108,7 +109,7 @@ result of that test in the landing recorded in the README.
      - Each large unit is over the 40,000-cell layout point.
      - Minor
      - Layout runs unit by unit.
-     - Not run: the layout flow has not been set up yet.
+     - Not run: the layout flow is not set up yet (``make synth`` gives the cell counts by unit)
    * - S1
      - Correlator windows were shifted the wrong way for the readers' skew, so
        two readers' windows were 96 samples apart on the medium at 48 samples
@@ -116,7 +117,7 @@ result of that test in the landing recorded in the README.
      - Serious
      - Each window opens at the marker plus the largest integer delay of the
        zone minus the reader's own (section 6).
-     - ``test-top-align_sweep``
+     - ``test-top-align``
    * - S2
      - A reference reader in TA or below threshold moved the offsets of the
        good readers.
@@ -124,7 +125,7 @@ result of that test in the landing recorded in the README.
      - Relative phases are taken against the clean reader that supplies the
        zero phase, and a reader failing the quality check keeps its offset
        (section 6).
-     - ``test-top-ta_preamble``
+     - ``test-unit-timing`` (TA on the strongest reader)
    * - S3
      - A negative timing correction could need a ninth baud lane and lose a
        sample.
@@ -132,7 +133,7 @@ result of that test in the landing recorded in the README.
      - Signed phase, at most eight instants a beat, the remaining instant
        carried as a negative phase, bounded correction, window to -2 samples
        (sections 4 and 5).
-     - ``test-unit-interp`` (positions to -2), ``test-top-long_sector``
+     - ``test-unit-timing`` (ninth instant carried), ``test-unit-interp`` (positions to -2), ``test-top-long``
    * - S4
      - A reader stuck in TA, or a DC step above the TA threshold, erased every
        beat with no exit.
@@ -145,7 +146,7 @@ result of that test in the landing recorded in the README.
      - Serious
      - Zone entries are staged and written to the table in one burst at
        commit, with no prefetch in between (section 2).
-     - ``test-unit-regs``
+     - ``test-unit-regs``, ``make formal`` (regs proof)
    * - S6
      - After an overflow with a full FIFO, the next sector could vanish
        without a report.
@@ -153,4 +154,4 @@ result of that test in the landing recorded in the README.
      - Each sector that could not be closed is remembered, and one closing beat
        with sector start, tlast and erasure is written for it when an entry
        frees (section 11).
-     - ``test-unit-obuf``
+     - ``test-unit-obuf``, ``make formal`` (buffer proofs)

@@ -213,12 +213,14 @@ Event on cycle c      Phase of the new beat      Period
 
 If both occur on one cycle, the sector start wins. The period is clamped to
 [T_MIN, T_MAX]. The event is registered first, so the reload acts on cycle
-c + 1, the reload cycle. At the end of the reload cycle, T_acc takes the clamped
-period x 2^8, the candidates are computed with that period and with p = 0, phi
-takes the new phase plus 8, and n_reg takes zero. ``nco_o`` of cycle c + 2 is
-still the beat computed from the old state. ``nco_o`` of cycle c + 3 is the
-first beat of the new state, with lane k at the new phase plus k times the new
-period.
+c + 1, the reload cycle. The period that the candidate stage uses on the next
+cycle, the reload period or the new T, is selected and registered on every
+cycle, so the candidate stage starts from a register. At the end of the reload
+cycle, T_acc takes the clamped period x 2^8, the candidates are computed with
+that period and with p = 0, phi takes the new phase plus 8, and n_reg takes
+zero. ``nco_o`` of cycle c + 2 is still the beat computed from the old state.
+``nco_o`` of cycle c + 3 is the first beat of the new state, with lane k at the
+new phase plus k times the new period.
 
 Between a sector start and the load the NCO therefore free-runs at the zone's
 nominal period, and its first instant is at position 0 of the beat three beats
@@ -238,7 +240,7 @@ P[j], j = 0 to 15                  (2 j - 8) x 2^22, that is p = 0 and T = 2
 s_p, s_i, freeze bit               0, 0, 0
 Gear count G                       0
 Registered sos and load requests   0
-Loaded phase, loaded periods       0, 2.0, 2.0
+Loaded phase, period of the tree   0, 2.0
 Tracked state, delay-line flags    0
 Products a, b (so p, delta)        0
 History register                   y = d = 0, e = 0, valid low
@@ -302,7 +304,9 @@ this section in C.
 Run                                Checks
 =================================  ===============================================
 Random, 6,000 cycles               Random samples, levels, erasures, gains, freeze,
-                                   sector starts and loads, bit for bit
+                                   sector starts and loads, bit for bit, with
+                                   loads on a start's cycle, on the cycle before
+                                   one and on two cycles in a row
 Ninth instant                      Load at T = 1.0207, phase -0.18: eight instants,
                                    next beat at -0.014, 2,000 beats lose no instant
 Closed loop                        1 + D channel with ideal decisions, locks
@@ -347,4 +351,6 @@ Zone, shifts s_p / s_i    Without gear   With the gear    Estimator, largest
 
 The last column is the largest period error of the 160 sectors at each rate of
 the acquisition run of seeds 1 to 10. All 390 closed-loop runs of those seeds
-locked without a slip.
+locked without a slip. The input of that run is band-limited below the Nyquist
+frequency. Section 6.9 gives the estimator's period error without a band limit
+and with noise and interference, where it exceeds the pull-in range.

@@ -75,8 +75,8 @@ module urn_timing
 
   // one 3:2 compressor row
   function automatic pair_t csa(input logic [ACC_W-1:0] x,
-                                                input logic [ACC_W-1:0] y,
-                                                input logic [ACC_W-1:0] z);
+                                input logic [ACC_W-1:0] y,
+                                input logic [ACC_W-1:0] z);
     pair_t row;
     row[0] = x ^ y ^ z;
     row[1] = ((x & y) | (x & z) | (y & z)) << 1;
@@ -137,18 +137,19 @@ module urn_timing
   logic       track_q;
   logic       sos_q;
   logic       load_q;
+  logic       reload_next;
   phase_t     load_phase_q;
-  period_t    sos_period_q;
-  period_t    load_period_q;
   logic       reload;
   phase_t     reload_phase;
-  period_t    reload_period;
+  period_t    reload_period_next;
 
   // both reload requests are registered first, so no input port reaches the
   // candidate tree; a sector start outranks a load on the same cycle
-  assign reload        = sos_q || load_q;
-  assign reload_phase  = sos_q ? phase_t'(0) : load_phase_q;
-  assign reload_period = sos_q ? sos_period_q : load_period_q;
+  assign reload_next        = mark_i.sos || acq_load_i;
+  assign reload_period_next = mark_i.sos ? clamp_period(cfg_i.zone.period)
+                                         : clamp_period(acq_period_i);
+  assign reload             = sos_q || load_q;
+  assign reload_phase       = sos_q ? phase_t'(0) : load_phase_q;
 
   // ===========================================================================
   // Acquisition gear
@@ -187,8 +188,6 @@ module urn_timing
       sos_q         <= 1'b0;
       load_q        <= 1'b0;
       load_phase_q  <= '0;
-      sos_period_q  <= TReset;
-      load_period_q <= TReset;
     end else begin
       sos_q     <= mark_i.sos;
       load_q    <= acq_load_i;
@@ -200,12 +199,10 @@ module urn_timing
       ki_over_q <= over_bits(ki_use);
       gear_q    <= gear_next;
       if (mark_i.sos) begin
-        freeze_q     <= cfg_i.glb.freeze.timing;
-        sos_period_q <= clamp_period(cfg_i.zone.period);
+        freeze_q <= cfg_i.glb.freeze.timing;
       end
       if (acq_load_i) begin
-        load_phase_q  <= acq_phase_i;
-        load_period_q <= clamp_period(acq_period_i);
+        load_phase_q <= acq_phase_i;
       end
       if (sos_q) begin
         track_q <= 1'b0;
@@ -293,7 +290,10 @@ module urn_timing
       prop_d[k]  = '0;
       intg_d[k]  = '0;
       if (contrib[k]) begin
-        prop_d[k] = shift_sat(mm_diff[k], kp_act_q, kp_over_q);
+        // p of the reload cycle is zero
+        if (!reload_next) begin
+          prop_d[k] = shift_sat(mm_diff[k], kp_act_q, kp_over_q);
+        end
         if (integrate) begin
           intg_d[k] = shift_sat(mm_diff[k], ki_act_q, ki_over_q);
         end
@@ -350,19 +350,20 @@ module urn_timing
   pair_t                  i_pair;
   pair_t                  step_pair;
   acc_t                   delta;
+  acc_t                   t_acc_d;
   acc_t                   t_acc_q;
   period_t                period_now;
-  period_t                period_sel;
+  period_t                period_sel_d;
+  period_t                period_sel_q;
   cand_t [CANDS-1:0]      cand_d;
   cand_t [CANDS-1:0]      cand_q;
   logic                   hold_step;
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
-  assign period_sel = reload ? reload_period : period_now;
 
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      p_ops[k] = reload ? '0 : unsigned'(ACC_W'(prop_q[k]));
+      p_ops[k] = unsigned'(ACC_W'(prop_q[k]));
       i_ops[k] = unsigned'(ACC_W'(intg_q[k]));
     end
   end
@@ -380,7 +381,7 @@ module urn_timing
     pair_t                 row5;
     for (int unsigned j = 0; j < CANDS; j++) begin
       for (int unsigned bit_idx = 0; bit_idx < 4; bit_idx++) begin
-        t_ops[bit_idx] = j[bit_idx] ? ACC_W'(period_sel) << bit_idx : '0;
+        t_ops[bit_idx] = j[bit_idx] ? ACC_W'(period_sel_q) << bit_idx : '0;
       end
       row1      = csa(t_ops[0], t_ops[1], t_ops[2]);
       row2      = csa(row1[0], row1[1], t_ops[3]);
@@ -398,19 +399,32 @@ module urn_timing
   // the step holds where it could carry the period past a bound
   assign hold_step = delta[ACC_W-1] ? (t_acc_q < AccHoldDn) : (t_acc_q >= AccHoldUp);
 
+  // On a reload cycle the selected period is the reload period.
+  always_comb begin
+    t_acc_d = t_acc_q;
+    if (reload) begin
+      t_acc_d = {period_sel_q, 8'h00};
+    end else if (!hold_step) begin
+      t_acc_d = step_pair[0] + step_pair[1];
+    end
+  end
+
+  // period of the next cycle's candidates
+  // The reload choice is made a cycle ahead, so the candidate tree starts
+  // from a register.
+  assign period_sel_d = reload_next ? reload_period_next : t_acc_d[ACC_W-1:ACC_EXT];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      t_acc_q <= {TReset, 8'h00};
+      t_acc_q      <= {TReset, 8'h00};
+      period_sel_q <= TReset;
       for (int unsigned j = 0; j < CANDS; j++) begin
         cand_q[j] <= cand_t'(CandReset0 + (j << (NCO_FRAC_W + 1)));
       end
     end else begin
-      cand_q <= cand_d;
-      if (reload) begin
-        t_acc_q <= {reload_period, 8'h00};
-      end else if (!hold_step) begin
-        t_acc_q <= step_pair[0] + step_pair[1];
-      end
+      cand_q       <= cand_d;
+      t_acc_q      <= t_acc_d;
+      period_sel_q <= period_sel_d;
     end
   end
 
@@ -478,6 +492,7 @@ module urn_timing
   `URN_ASSERT(count_max, nco_o.n <= cnt_t'(LANES))
   `URN_ASSERT(gear_max, gear_q <= gear_t'(GEAR_BITS))
   `URN_ASSERT(period_in_range, period_now >= TMin && period_now <= TMax)
+  `URN_ASSERT_IMPLY(period_select, !reload, period_sel_q == period_now)
   `URN_ASSERT(decisions_meet_samples, fast_i.n == comb_d.ctl.n)
   `URN_ASSERT_KNOWN(nco_known, nco_o)
 

@@ -162,6 +162,10 @@ module tb_timing;
     return value - $floor(value);
   endfunction
 
+  function automatic real abs_real(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   task automatic idle_inputs();
     mark       = '0;
     acq_load   = 1'b0;
@@ -217,10 +221,20 @@ module tb_timing;
   // ===========================================================================
 
   task automatic random_run();
-    int since_sos;
-    int load_at;
+    int   since_sos;
+    int   load_at;
+    int   again_at;
+    logic sos_next;
+    int   same;
+    int   ahead;
+    int   twice;
     since_sos = 0;
     load_at   = 16;
+    again_at  = -1;
+    sos_next  = 1'b0;
+    same      = 0;
+    ahead     = 0;
+    twice     = 0;
     for (int c = 0; c < RAND_CYCLES; c++) begin
       @(posedge clk);
       #0.1;
@@ -229,16 +243,29 @@ module tb_timing;
 
       // sector starts, loads and configuration
       since_sos++;
-      if (since_sos > 70 && $urandom_range(0, 99) < 2) begin
+      if (sos_next || (since_sos > 70 && $urandom_range(0, 99) < 2)) begin
         mark.sos              = 1'b1;
         cfg.zone.period       = period_code(0.9 + 0.002 * real'($urandom_range(0, 1000)));
         cfg.zone.timing_kp    = 4'($urandom_range(0, 15));
         cfg.zone.timing_ki    = 4'($urandom_range(0, 15));
         cfg.glb.freeze.timing = ($urandom_range(0, 3) == 0);
         since_sos             = 0;
-        load_at               = 10 + $urandom_range(0, 20);
+        sos_next              = 1'b0;
+        // a load on the start's own cycle, where the start wins, or later,
+        // sometimes followed by a second load on the next cycle
+        load_at               = ($urandom_range(0, 4) == 0) ? 0 : 10 + $urandom_range(0, 20);
+        again_at              = ($urandom_range(0, 2) == 0) ? load_at + 1 : -1;
       end
-      if (since_sos == load_at) begin
+
+      // a late load on the cycle before the next start
+      if (since_sos == 70 && $urandom_range(0, 3) == 0) begin
+        load_at  = 70;
+        sos_next = 1'b1;
+      end
+      if (since_sos == load_at || since_sos == again_at) begin
+        same       += int'(mark.sos && since_sos == load_at);
+        ahead      += int'(sos_next);
+        twice      += int'(since_sos == again_at);
         acq_load   = 1'b1;
         acq_period = period_code(0.95 + 2.0 * real'($urandom_range(0, 1000)) / 1000.0);
         acq_phase  = phase_code(-0.12 + 1.1 * real'($urandom_range(0, 1000)) / 1000.0);
@@ -259,6 +286,13 @@ module tb_timing;
       comb_b = comb_a;
       fast_b = fast_a;
       model_edge();
+    end
+
+    $display("RESULT random: loads on a start's cycle %0d, on the cycle before %0d, twice in a row %0d",
+             same, ahead, twice);
+    if (same == 0 || ahead == 0 || twice == 0) begin
+      errors++;
+      $display("ERROR random: a reload collision was never driven");
     end
   endtask
 
@@ -377,7 +411,7 @@ module tb_timing;
     check_nco("ninth");
     $display("RESULT ninth instant: next beat starts at %f, expected %f, n %0d",
              real'(nco_a.pos[0]) / 4096.0, expect_pos, nco_a.n);
-    if ($abs(real'(nco_a.pos[0]) / 4096.0 - expect_pos) > 1.0 / 2048.0 || nco_a.n != 4'd8) begin
+    if (abs_real(real'(nco_a.pos[0]) / 4096.0 - expect_pos) > 1.0 / 2048.0 || nco_a.n != 4'd8) begin
       errors++;
       $display("ERROR ninth: carried instant lost");
     end
@@ -394,7 +428,7 @@ module tb_timing;
     end
     expect_pos = (16000.0 + 0.18) / (real'(period_code(period)) / 4194304.0);
     $display("RESULT instants over 2000 beats %0d, expected %f", total, expect_pos);
-    if ($abs(real'(total) - expect_pos) > 1.0) begin
+    if (abs_real(real'(total) - expect_pos) > 1.0) begin
       errors++;
       $display("ERROR instant count");
     end
@@ -523,8 +557,8 @@ module tb_timing;
     $display("RESULT   %f RMS (samples) over the last 400 beats, period %f (%f%%), %0d slips",
              $sqrt(err_sq / real'(err_cnt)), period_end, 100.0 * (period_end - t_true) / t_true,
              slips);
-    if (slips != 0 || $abs(err_sum / real'(err_cnt)) > 0.05 * t_true
-        || $abs(period_end - t_true) > 0.0005 * t_true) begin
+    if (slips != 0 || abs_real(err_sum / real'(err_cnt)) > 0.05 * t_true
+        || abs_real(period_end - t_true) > 0.0005 * t_true) begin
       errors++;
       $display("ERROR closed loop did not lock");
     end
@@ -649,12 +683,12 @@ module tb_timing;
       end
       rel   = real'(ofs[r] - ofs[e]) / 4096.0;
       truth = (tc.delay[r] + tc.residual[r]) - (tc.delay[e] + tc.residual[e]);
-      if ($abs(rel - truth) / period_true > worst) begin
-        worst = $abs(rel - truth) / period_true;
+      if (abs_real(rel - truth) / period_true > worst) begin
+        worst = abs_real(rel - truth) / period_true;
       end
       rel_sq += ((rel - truth) / period_true) ** 2;
       rel_cnt++;
-      if ($abs(rel - truth) > period_true / 16.0) begin
+      if (abs_real(rel - truth) > period_true / 16.0) begin
         errors++;
         $display("ERROR %s: reader %0d relative offset %f, true %f", tc.name, r, rel, truth);
       end
@@ -696,7 +730,7 @@ module tb_timing;
                100.0 * (got_period - period_true) / period_true);
       // a gross error of half a bit is past any timing loop's pull-in; the
       // sweep below checks the RMS
-      if ($abs(diff) > period_true / 2.0) begin
+      if (abs_real(diff) > period_true / 2.0) begin
         errors++;
         $display("ERROR %s: zero phase off by %f bit", tc.name, diff / period_true);
       end
@@ -866,8 +900,8 @@ module tb_timing;
         rate_sq_zp[slot]  += zp_bit ** 2;
         rate_sq_per[slot] += acq_period_err ** 2;
         rate_cnt[slot]++;
-        if ($abs(zp_bit) > rate_max_zp[slot]) rate_max_zp[slot] = $abs(zp_bit);
-        if ($abs(acq_period_err) > rate_max_per[slot]) rate_max_per[slot] = $abs(acq_period_err);
+        if (abs_real(zp_bit) > rate_max_zp[slot]) rate_max_zp[slot] = abs_real(zp_bit);
+        if (abs_real(acq_period_err) > rate_max_per[slot]) rate_max_per[slot] = abs_real(acq_period_err);
       end
 
       // the loop must pull in from what the estimator delivered
