@@ -35,8 +35,13 @@ The output structure ``urn_win_t`` holds ``erase``, ``comp`` (u12) and
 (section 4.2.2), each s16 with 5 fractional bits.
 
 Beats on ``fe_i`` are numbered b = 0, 1, 2 and so on, beat 0 being the beat
-sampled on the first rising clock edge after reset is released. Lane l of beat
-b is front-end sample number 8b + l. The buffer stores X[8b + l], which is the
+sampled on the first rising clock edge after reset is released. With the reset
+synchronizer of section 1.6 that is the third rising edge after ``rst_ni``
+rises, the same edge on which the input registers capture beat 0 of the
+reader ports. Beat 0 of the ports therefore reaches the skew buffer as beat
+LAT_IN + LAT_FE = 6, and beats 0 to 5 hold what the front end outputs in its
+first cycles after reset (section 3). Lane l of beat b is front-end sample
+number 8b + l. The buffer stores X[8b + l], which is the
 sample value, or zero when the beat's ``erase`` is set. Every sample number
 below zero reads as zero, so nothing written before reset is ever seen.
 
@@ -280,8 +285,10 @@ The unit test (``dv/unit/interp``) drives three skew buffers and the
 interpolator together, with the flops of the interpolator starting from a
 random state. The source of each reader is
 a sum of six tones with known amplitude, frequency and phase, rounded to
-front-end samples. Every valid lane of every beat is checked twice.
+front-end samples. Every valid lane of every beat is checked three times.
 
+* Bit for bit against an integer model of the rules of sections 4.1 and 4.2,
+  written in the C part of the testbench. One differing lane fails the test.
 * Against a double-precision Farrow interpolator on the same front-end samples,
   with the coefficients of section 4.3 and the exact fraction. The error bound
   is 0.26 LSB. The roundings of v, a, b and the output and the rounding of m2
@@ -300,8 +307,6 @@ a rounding that has turned into a floor, which the bound above cannot see.
   must stay within 0.2 x 2^-12 of zero. Rounding to nearest gives +0.007 x 2^-12,
   because squares are not uniform modulo 4096, and a floor gives -0.49 x 2^-12.
 
-Bit-exactness against every rounding rule is left to the reference model.
-
 Lanes at or above n must be zero, and the marker, n and erase flag must match
 the inputs of the beat three cycles earlier and the beats the window touches.
 The test runs every lane count 0 to 8, corner positions (-2, -2 + 2^-12, whole
@@ -316,6 +321,7 @@ The table gives the results of the test with seed 1. Seeds 2 to 8 also pass.
 Result                                         Value
 =============================================  ==============================
 Lanes checked, against the source              151,644, 142,730
+Lanes differing from the integer model         0
 Worst error against the Farrow reference       0.166 LSB (bound 0.26)
 Mean and RMS error against the reference       0.0006 LSB, 0.072 LSB
 Error against the source, tones to 0.35        -36.3 dB

@@ -37,6 +37,7 @@ typedef struct {
 
 static reader_t rdr[READERS];
 static double   coef[ORDER + 1][PAIRS];   /* in units of one */
+static long     icoef[ORDER + 1][PAIRS];  /* in units of 2^-10 */
 
 /* ============================================================================
  * Farrow impulse response at centred fraction m, taps i-3 .. i+4
@@ -62,6 +63,7 @@ static void farrow_taps(double m, double h[TAPS]) {
 
 void ref_set_coef(int k, int q, int value) {
   coef[k][q] = value / 1024.0;
+  icoef[k][q] = value;
 }
 
 void ref_reset(void) {
@@ -241,4 +243,49 @@ void ref_expect(int r, int b, int time_base, int ofs, int pos, double *farrow, d
   }
   *farrow = y;
   *ideal = ref_signal(r, time_base + 8.0 * b + pos / 4096.0 - 7.0 - d);
+}
+
+/* ============================================================================
+ * Bit-exact value of one lane, integer arithmetic of the datasheet
+ * ========================================================================== */
+
+/* arithmetic right shift, rounding toward minus infinity */
+static long asr(long x, int n) {
+  return (x >= 0) ? x / (1L << n) : -((-x + (1L << n) - 1) / (1L << n));
+}
+
+static long clamp(long x, long low, long high) {
+  return (x < low) ? low : (x > high) ? high : x;
+}
+
+int ref_exact(int r, int b, int ofs, int pos) {
+  long s = clamp(asr((long)ofs + 4095, 12), -2, 52);
+  long comp = (-(long)ofs) & 4095;
+  long p = (long)pos + comp;
+  long i = clamp(asr(p, 12), -2, 8);
+  long m = (p & 4095) - 2048;
+  long w[18];
+  long v[ORDER + 1];
+  long a;
+  long cb;
+  long m2;
+  long y;
+
+  for (int j = 0; j < 18; j++) {
+    w[j] = stored(r, 8L * b - 12 + j - s);
+  }
+  for (int k = 0; k <= ORDER; k++) {
+    long acc = 0;
+    for (int q = 0; q < PAIRS; q++) {
+      long upper = w[i + 6 + q];
+      long lower = w[i + 5 - q];
+      acc += icoef[k][q] * ((k % 2 == 0) ? upper + lower : upper - lower);
+    }
+    v[k] = asr(acc + 16, 5);
+  }
+  a = asr(v[0] * 4096 + v[1] * m + 2048, 12);
+  cb = asr(v[2] * 4096 + v[3] * m + 2048, 12);
+  m2 = asr(m * m + 2048, 12);
+  y = a * 4096 + m2 * cb;
+  return (int)clamp(asr(y + 16384, 15), -512, 511);
 }

@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_interp.sv
-// Skew buffers and interpolator against a double-precision reference
+// Skew buffers and interpolator, bit-exact and double-precision checks
 // =============================================================================
 
 module tb_interp;
@@ -36,6 +36,12 @@ module tb_interp;
     input int r,
     input int b,
     input int ofs
+  );
+  import "DPI-C" function int ref_exact(
+    input int r,
+    input int b,
+    input int ofs,
+    input int pos
   );
   import "DPI-C" function void ref_expect(
     input  int  r,
@@ -144,6 +150,7 @@ module tb_interp;
   phase_e        phase;
   int            errors;
   int            checked;
+  int            exact_errors;
   int            checked_ideal;
   int            phase_checked;
   real           quant_bound;
@@ -334,6 +341,15 @@ module tb_interp;
           real cubic_b;
           real got = real'(sample[r][k]) / 4.0;
           real err_fx;
+          int exact = ref_exact(r, b, rec_ofs[slot][r], int'(rec_nco[slot].pos[k]));
+          if (int'(sample[r][k]) != exact) begin
+            if (exact_errors < 20) begin
+              $error("beat %0d reader %0d lane %0d pos %0d ofs %0d: %0d, bit-exact %0d", b, r, k,
+                     rec_nco[slot].pos[k], rec_ofs[slot][r], sample[r][k], exact);
+            end
+            exact_errors++;
+            errors++;
+          end
           ref_expect(r, b, time_base, rec_ofs[slot][r], int'(rec_nco[slot].pos[k]), farrow, ideal,
                      cubic_b);
           err_fx = (got > farrow) ? got - farrow : farrow - got;
@@ -476,6 +492,7 @@ module tb_interp;
   initial begin
     errors             = 0;
     checked            = 0;
+    exact_errors       = 0;
     checked_ideal      = 0;
     phase_checked      = 0;
     worst_fx           = 0.0;
@@ -568,7 +585,8 @@ module tb_interp;
       errors++;
     end
 
-    $display("lanes checked %0d, against the source %0d", checked, checked_ideal);
+    $display("lanes checked %0d, against the source %0d, bit-exact mismatches %0d", checked,
+             checked_ideal, exact_errors);
     $display("fixed-point error: mean %0.5f LSB, rms %0.4f LSB", fx_sum / checked,
              $sqrt(fx_sq / checked));
     m2_bias = 4096.0 * fx_b_num / fx_b_den;
