@@ -3,6 +3,8 @@
 // Input register and sector marker test
 // =============================================================================
 
+`timescale 1ns / 1ps
+
 module tb_inreg;
 
   import urn_tdmr_pkg::*;
