@@ -31,4 +31,4 @@ SYN_UNIT     ?= $(URN_ROOT)/tools/syn_unit.sh
 SYN_TOP      ?= $(URN_ROOT)/tools/syn_top.sh
 
 # every tool the targets call, checked before a run
-TOOLS_NEEDED := poppy gatesyn verilator slang sby yosys gcc python3 shuf openssl
+TOOLS_NEEDED := poppy gatesyn verilator verilator_coverage slang sby yosys gcc python3 shuf openssl
