@@ -15,7 +15,7 @@ include $(URN_ROOT)/dv/tests/tests.mk
 all: lint elab test
 
 # the test command of the README
-ci: lint elab test mutants formal
+ci: lint elab test mutants formal coverage
 
 check-tools:
 	@for t in $(TOOLS_NEEDED); do \
