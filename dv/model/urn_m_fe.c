@@ -13,10 +13,10 @@ void urn_m_fe_reset(urn_fe_t *f)
 {
     int k;
 
-    /* the pipeline holds erased beats with valid low after reset */
+    /* output stage zero, inner stages erased beats with valid low */
     memset(f, 0, sizeof(*f));
     f->ga = GA_INIT;
-    for (k = 0; k < LAT_FE; k++)
+    for (k = 0; k < LAT_FE - 1; k++)
         f->r[k].erase = 1;
 }
 
