@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_fe.sv
-// Reader front end: DC, gain, asymmetry, TA and dead
+// Reader front end with DC, gain, asymmetry, TA and dead reader
 // =============================================================================
 
 `include "urn_assert.svh"
