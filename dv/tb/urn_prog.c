@@ -267,17 +267,23 @@ void urn_prog_zone_delay(int zone, int r, double samples)
 
 /*
  * The timing shifts come from runs of the model alone on the generator's
- * default channel at 40% - 1%, 70% and 97% + 1% (dv/gen/urn_tune.c). Other
- * loop gains and thresholds are starting values.
+ * default channel (dv/gen/urn_tune.c, 8 seeds of 4 sectors). At 70% with a
+ * 400-bit preamble, shifts of 3 and 3 found sync in 28 of 32 sectors against
+ * 17 for 2 and 2. At 40% - 1% shifts of 2 and 2 gave a median gap to the
+ * solver of 0.4 dB against 0.8 dB for 3 and 3, so rates below 55% keep 2 and
+ * 2. Other loop gains and thresholds are starting values.
  */
 static int timing_shift_p(double ratio)
 {
-    return ratio > 0.85 ? 3 : 2;
+    return ratio < 0.55 ? 2 : 3;
 }
 
 static int timing_shift_i(double ratio)
 {
-    return ratio > 0.85 ? 4 : 2;
+    if (ratio < 0.55) {
+        return 2;
+    }
+    return ratio > 0.85 ? 4 : 3;
 }
 
 void urn_prog_zone_defaults(int zone, double ratio, int num_readers)

@@ -365,35 +365,81 @@ package urn_tests_pkg;
       end
     endfunction
 
-    // the samples before the data against the generator's bits
+    // -------------------------------------------------------------------------
+    // Samples before the data
+    // -------------------------------------------------------------------------
+
+    // The sector-start beat and the two beats after it carry instants of the
+    // previous NCO state, and the zone period runs from phase 0 until the
+    // acquisition load, so the instants of beats 0 to AcqApplyBeat - 1 come
+    // from the model's NCO count. From the apply beat on, the loaded NCO
+    // follows the medium, whose first bit there lies at raw sample
+    // 8 AcqApplyBeat - SkewBase of reader 0 (delay 0). The model's count
+    // after the edge SosNcoCycles past the rise holds the sector-start beat,
+    // as the instants of a first sector after reset (period 2.0 before the
+    // reload) show.
+    localparam int AcqApplyBeat = 18;
+    localparam int SkewBase = 7;
+    localparam int SosNcoCycles = 7;
+
+    // first bit of the medium at or after a raw sample of the generator
+    function longint medium_bit_at(real sample);
+      longint k = longint'($ceil((sample - urn_gen_instant(env.gen, 0)) * ratio()));
+      while (k > 0 && urn_gen_instant(
+          env.gen, k - 1
+      ) >= sample) begin
+        k--;
+      end
+      while (urn_gen_instant(
+          env.gen, k
+      ) < sample) begin
+        k++;
+      end
+      return k;
+    endfunction
+
     function void check_preamble_count(int i, int slack = 2);
       urn_sector_rec_t rec;
-      int rise, want;
-      longint first;
+      int rise, sos_nco, want;
+      longint pre_load, loaded, data_bit;
       if (i >= env.sb.sectors.size()) begin
         return;
       end
-      rec   = env.sb.sectors[i];
+      rec = env.sb.sectors[i];
       if (!rec.sync_found) begin
         return;
       end
-      rise  = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
-      first = longint'($ceil((8.0 * rise - urn_gen_instant(env.gen, 0)) * ratio()));
+      rise    = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
+      sos_nco = env.gen_cycle0 + rise + SosNcoCycles;
+      if (!env.nco_at.exists(sos_nco - 1) || !env.nco_at.exists(sos_nco + AcqApplyBeat - 1)) begin
+        log.error($sformatf("sector %0d: no NCO count around cycle %0d", i, sos_nco), 1'b1);
+        return;
+      end
+      pre_load = env.nco_at[sos_nco+AcqApplyBeat-1] - env.nco_at[sos_nco-1];
+      loaded = medium_bit_at(8.0 * (rise + AcqApplyBeat) - SkewBase);
+      data_bit = urn_gen_sector_bit(env.gen, gen_sector[i], SEC_DATA);
       // the presets delay every bit by the solver's decision delay
-      want  = int'(urn_gen_sector_bit(env.gen, gen_sector[i], SEC_DATA) - first) +
-          urn_gen_solve_centre(env.gen);
+      want = int'(pre_load + data_bit - loaded) + urn_gen_solve_centre(env.gen);
+      notes.push_back($sformatf(
+                      "rate %.4f: %0d samples before the data, %0d instants before the load and %0d medium bits after it, decision delay %0d",
+                      ratio(),
+                      rec.samples - rec.data_samples,
+                      pre_load,
+                      data_bit - loaded,
+                      urn_gen_solve_centre(
+                          env.gen
+                      )
+                      ));
       if (rec.samples - rec.data_samples > want + slack ||
           rec.samples - rec.data_samples < want - slack) begin
         log.error($sformatf(
-                  "sector %0d: %0d samples before the data, the medium holds %0d (rise beat %0d, first bit %0d, data bit %0d)",
+                  "sector %0d: %0d samples before the data, expected %0d (%0d NCO instants before the load, medium bits %0d to %0d after it)",
                   i,
                   rec.samples - rec.data_samples,
                   want,
-                  rise,
-                  first,
-                  urn_gen_sector_bit(
-                      env.gen, gen_sector[i], SEC_DATA
-                  )
+                  pre_load,
+                  loaded,
+                  data_bit
                   ));
       end
     endfunction
@@ -630,17 +676,16 @@ package urn_tests_pkg;
       end
     endtask
 
-    // The sector-start beat meets the NCO at the interpolator input eight
-    // cycles after the ports sample it (input register, front end and skew
-    // buffer), so the NCO instants of the sector's beats are counted from
-    // eight cycles after the rise to eight after the fall. A sector that
-    // completed leaves out the instants after its last data sample, which
-    // carries the medium's bit SEC_END - 1 plus the decision delay.
+    // The NCO instants of the sector's beats, from the sector-start beat to
+    // the beat before the fall, are counted with the offset of the preamble
+    // count. A sector that completed leaves out the instants after its last
+    // data sample, which carries the medium's bit SEC_END - 1 plus the
+    // decision delay.
     function void no_loss(int i);
       int     rise = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
       int     fall = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_FALL);
-      int     c0 = env.gen_cycle0 + rise + 1 + 8;
-      int     c1 = env.gen_cycle0 + fall + 1 + 8;
+      int     c0 = env.gen_cycle0 + rise + SosNcoCycles - 1;
+      int     c1 = env.gen_cycle0 + fall + SosNcoCycles - 1;
       longint end_bit, tail, nco, diff;
       int     slack = int'($ceil(8.0 * ratio()));
       urn_sector_rec_t rec = env.sb.sectors[i];
