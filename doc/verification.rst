@@ -150,7 +150,7 @@ mean absolute ADC sample of the channel, so that the gain loop holds G there.
 The target taps become round(M g_i).
 
 The timing shifts of the zone follow the rate: ``timing_kp`` / ``timing_ki``
-of 2 / 2 up to 85% of the sample rate and 3 / 4 above. Every other loop gain
+of 2 / 2 below 55% of the sample rate, 3 / 3 up to 85% and 3 / 4 above. Every other loop gain
 and threshold is one value for all zones. The TA sum threshold is 120, below
 the low-passed beat sum of about 200 that the 28-LSB asperity of the TA test
 gives, and no other test raised a TA with it. The shifts were chosen with
@@ -219,9 +219,10 @@ Every test applies the checks below. A test that cannot build or run fails.
 * Every cover point that the test lists in section 14.6 was reached.
 
 Several tests also compare the stream with the generator's true bits. In a
-sector with sync, the samples before the data must equal the number of bits on
-the medium from the sector-start beat to the first data bit, plus the decision
-delay of the solver's presets (its centre tap), within 2. For the output MSE,
+sector with sync, the samples before the data must equal the model's NCO
+instants on sector beats 0 to 17 (before the acquisition load), plus the bits on
+the medium from the load to the first data bit, plus the decision delay of the
+solver's presets (its centre tap), within 2 (section 14.5). For the output MSE,
 the samples are compared with the solver's target applied to the true bits at the
 best lag from -4 to 24 and after a least-squares gain, and the residual is
 given in dB relative to the main tap.
@@ -480,8 +481,9 @@ section 14.5 within 2 (rates and long, both builds, at 40% - 1%, 70% and
 97% + 1%). The no-loss count of the long test differed by 0 at 40% - 1% on
 both builds.
 
-Zone defaults of rates up to 85% use timing shifts 3 / 3 instead of 2 / 2. On
-the top-level tests the change kept the eight passing runs passing, and the
+Zone defaults from 55% to 85% use timing shifts 3 / 3 instead of 2 / 2, and
+rates below 55% keep 2 / 2 because of the second table row pair below. With 3 /
+3 up to 85% the top-level tests kept the eight passing runs passing, and the
 failing runs failed in the same sectors with the following exceptions. In align
 one more 40% - 1% sector finds sync on each build. In accuracy on urn_tdmr3 one
 more 40% sector finds sync and then slips, and the 70% sectors gain 0.1 to
