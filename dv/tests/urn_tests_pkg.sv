@@ -214,6 +214,15 @@ package urn_tests_pkg;
       urn_prog_sector_fmt(preamble_len, sync_pattern, sync_len, sync_tol, sync_window, data_len);
     endfunction
 
+    // commit, select the zone on the drive-controller port and let the
+    // prefetch of its entry complete
+    task enter_zone(int zone);
+      urn_prog_commit();
+      env.ctl.zone = 5'(zone);
+      apb_flush();
+      wait_cycles(24);
+    endtask
+
     // reset, identity check, format, zone 0, enable and commit
     task bring_up(int seed, int zone = 0, int freeze = 0);
       logic [31:0] info;
@@ -228,10 +237,7 @@ package urn_tests_pkg;
       program_zone(zone, 0);
       urn_prog_int_enable(32'h00ff_ffff);
       urn_prog_ctrl(1, freeze, 8);
-      urn_prog_commit();
-      env.ctl.zone = 5'(zone);
-      apb_flush();
-      wait_cycles(24);
+      enter_zone(zone);
     endtask
 
     // -------------------------------------------------------------------------
@@ -617,16 +623,9 @@ package urn_tests_pkg;
         if (i != 0) begin
           make_channel(21 + i);
           program_zone(i, i);
-          urn_prog_commit();
-          env.ctl.zone = 5'(i);
-          apb_flush();
-          wait_cycles(24);
+          enter_zone(i);
         end
-        gen_sector.push_back(urn_gen_add_sector(
-                             env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_len));
-        sector_gen.push_back(env.gen);
-        outcome.push_back(OutDone);
-        outcome_data.push_back(-1);
+        void'(add_sector(data_len, OutDone));
         wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
         drain();
         check_preamble_count(i);
@@ -657,16 +656,9 @@ package urn_tests_pkg;
         if (i != 0) begin
           make_channel(31 + i);
           program_zone(i, i);
-          urn_prog_commit();
-          env.ctl.zone = 5'(i);
-          apb_flush();
-          wait_cycles(24);
+          enter_zone(i);
         end
-        gen_sector.push_back(urn_gen_add_sector(
-                             env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_len));
-        sector_gen.push_back(env.gen);
-        outcome.push_back(OutDone);
-        outcome_data.push_back(-1);
+        void'(add_sector(data_len, OutDone));
         wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
         drain();
         check_preamble_count(i);
@@ -1003,10 +995,7 @@ package urn_tests_pkg;
           zone = 1 + 4 * i + j;
           make_channel(91 + zone);
           program_zone(zone, zone % 4);
-          urn_prog_commit();
-          env.ctl.zone = 5'(zone);
-          apb_flush();
-          wait_cycles(24);
+          enter_zone(zone);
           void'(add_sector(data_len, OutDone));
           measure(gen_sector[$]);
           wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
@@ -1289,10 +1278,7 @@ package urn_tests_pkg;
         offset        = offsets[i];
         make_channel(121 + i);
         program_zone(i + 1, 0);
-        urn_prog_commit();
-        env.ctl.zone = 5'(i + 1);
-        apb_flush();
-        wait_cycles(24);
+        enter_zone(i + 1);
         void'(add_sector(data_len, OutDone));
         wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
         drain();
@@ -1389,10 +1375,7 @@ package urn_tests_pkg;
           make_channel(131 + zone);
           program_zone(zone, zone % 4);
           ideal = 10.0 * $log10(urn_gen_solve(env.gen, 16, 3, 6000));
-          urn_prog_commit();
-          env.ctl.zone = 5'(zone);
-          apb_flush();
-          wait_cycles(24);
+          enter_zone(zone);
           void'(add_sector(data_len, OutDone));
           wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
           drain();
