@@ -141,6 +141,9 @@ Offset  Name             Access  Shadowed  Description
 0x060   MON_MSE          RO      no        Monitor mean squared error
 0x064   MON_POWER        RO      no        Monitor mean signal power
 0x068   MON_SNR          RO      no        Monitor SNR estimate
+0x070   OFFSET0          RO      no        Reader 0 offset
+0x074   OFFSET1          RO      no        Reader 1 offset
+0x078   OFFSET2          RO      no        Reader 2 offset
 0x400   PRESET           RW      yes       Preset bank, 0x400 to 0x5FF
 0x600   COEF_SNAP        RO      no        Coefficient snapshot, 0x600 to 0x65F
 0x680   TARGET_SNAP      RO      no        Target snapshot, 0x680 to 0x68B
@@ -194,6 +197,7 @@ COMB_SAT_COUNT   31:0   COUNT            0      Saturating count of saturated sa
 MON_MSE          31:0   MSE              0      Mean of err squared, combined LSBs squared
 MON_POWER        31:0   POWER            0      Mean of sample squared, combined LSBs squared
 MON_SNR          15:0   SNR              0      Signed, Q8.8 dB
+OFFSETr          18:0   OFFSET           0      Live offset d of reader r, signed Q7.12 samples
 ===============  =====  ===============  =====  =========================================
 
 The meaning of each sector-format field (preamble, sync and data lengths, the
@@ -217,6 +221,7 @@ Bit    Name          Set by
 8      ZONE_LATE     A sector start waited for the zone copy
 9      TARGET_SAT    A target update was clamped
 10     COMB_SAT      A combined sample was saturated
+11     ZONE_INVALID  A sector start was refused because its entry was never committed
 14:12  COEF_SAT[r]   A coefficient update of branch r was clamped
 18:16  DEAD[r]       Reader r was declared dead
 22:20  TA[r]         A thermal asperity started on reader r
@@ -341,7 +346,7 @@ because a new prefetch first writes the copy at the end of the second cycle
 after its restart condition.
 
 The table lists the layout of an entry. Signed fields are two's complement.
-Reserved bits and word 15 are not stored in the copy and read as zero.
+Reserved bits are not stored in the copy and read as zero.
 
 ====  =====  ==============  ======  ==================================================
 Word  Bits   Field           Format  Description
@@ -383,6 +388,9 @@ Word  Bits   Field           Format  Description
 13    27:16  dead_beats      uint    Beats below the level before the reader is dead
 14    11:0   corr_thr        uint    Preamble correlation magnitude threshold
 14    27:16  zero_phase      Q2.10   Zero-phase offset in samples, signed
+15    3:0    coef_mu_trk     uint    FIR step size after mu_switch, right shift
+15    7:4    target_mu_trk   uint    Target step size after mu_switch, right shift
+15    23:8   mu_switch       uint    Adapted bits of a zone before the tracking steps
 ====  =====  ==============  ======  ==================================================
 
 The register block stores every field as written. The ranges and the use of

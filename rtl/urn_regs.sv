@@ -94,6 +94,7 @@ module urn_regs
   localparam int unsigned   EvZoneLate     = 8;
   localparam int unsigned   EvTargetSat    = 9;
   localparam int unsigned   EvCombSat      = 10;
+  localparam int unsigned   EvZoneInvalid  = 11;
   localparam int unsigned   EvCoefSat      = 12;
   localparam int unsigned   EvDead         = 16;
   localparam int unsigned   EvTa           = 20;
@@ -600,6 +601,7 @@ module urn_regs
     event_bits[EvZoneLate]                = events_i.zone_late;
     event_bits[EvTargetSat]               = events_i.target_sat;
     event_bits[EvCombSat]                 = events_i.comb_sat;
+    event_bits[EvZoneInvalid]             = events_i.zone_invalid;
     event_bits[EvCoefSat+:NUM_READERS]    = events_i.coef_sat[NUM_READERS-1:0];
     event_bits[EvDead+:NUM_READERS]       = events_i.dead[NUM_READERS-1:0];
     event_bits[EvTa+:NUM_READERS]         = events_i.ta_start[NUM_READERS-1:0];

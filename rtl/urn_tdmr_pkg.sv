@@ -300,6 +300,9 @@ package urn_tdmr_pkg;
     logic        [11:0]                     dead_beats;
     logic        [11:0]                     corr_thr;     // correlation magnitude
     logic signed [11:0]                     zero_phase;   // Q2.10 samples
+    logic        [3:0]                      coef_mu_trk;  // step sizes after mu_switch
+    logic        [3:0]                      target_mu_trk;
+    logic        [15:0]                     mu_switch;    // adapted bits before the switch
   } urn_zone_cfg_t;
 
   // adaptation and loop freeze bits
@@ -348,6 +351,7 @@ package urn_tdmr_pkg;
     logic                                   overflow;
     logic                                   drop;         // one beat dropped
     logic                                   zone_late;
+    logic                                   zone_invalid; // start refused, entry never committed
     logic                                   comb_sat;     // one sample saturated
     logic        [MAX_READERS-1:0]          ta_start;
     logic        [MAX_READERS-1:0]          dead;

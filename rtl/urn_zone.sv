@@ -60,6 +60,7 @@ module urn_zone
       4'd12:   mask = 32'h0FFF_0FFF;
       4'd13:   mask = 32'h0FFF_00FF;
       4'd14:   mask = 32'h0FFF_0FFF;
+      4'd15:   mask = 32'h00FF_FFFF;
       default: mask = 32'h0000_0000;
     endcase
     return mask;
@@ -296,6 +297,11 @@ module urn_zone
         4'd14: begin
           copy_o.corr_thr   <= fill_data[11:0];
           copy_o.zero_phase <= $signed(fill_data[27:16]);
+        end
+        4'd15: begin
+          copy_o.coef_mu_trk   <= fill_data[3:0];
+          copy_o.target_mu_trk <= fill_data[7:4];
+          copy_o.mu_switch     <= fill_data[23:8];
         end
         default: ;
       endcase

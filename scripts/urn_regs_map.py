@@ -63,6 +63,9 @@ REGISTERS = [
     ("MON_MSE", 0x060, "RO", [("MSE", 31, 0)]),
     ("MON_POWER", 0x064, "RO", [("POWER", 31, 0)]),
     ("MON_SNR", 0x068, "RO", [("SNR", 15, 0)]),
+    ("OFFSET0", 0x070, "RO", [("OFFSET", 18, 0)]),
+    ("OFFSET1", 0x074, "RO", [("OFFSET", 18, 0)]),
+    ("OFFSET2", 0x078, "RO", [("OFFSET", 18, 0)]),
 ]
 
 # bits shared by STICKY, INT_STATUS and INT_ENABLE; reader bits at lsb + r
@@ -78,6 +81,7 @@ EVENTS = [
     ("ZONE_LATE", 8, 8),
     ("TARGET_SAT", 9, 9),
     ("COMB_SAT", 10, 10),
+    ("ZONE_INVALID", 11, 11),
     ("COEF_SAT", 14, 12),
     ("DEAD", 18, 16),
     ("TA", 22, 20),
@@ -138,6 +142,9 @@ ZONE_FIELDS = [
     (13, "DEAD_BEATS", 27, 16, False, None),
     (14, "CORR_THR", 11, 0, False, None),
     (14, "ZERO_PHASE", 27, 16, True, None),
+    (15, "COEF_MU_TRK", 3, 0, False, None),
+    (15, "TARGET_MU_TRK", 7, 4, False, None),
+    (15, "MU_SWITCH", 23, 8, False, None),
 ]
 
 ZONE_WORDS = 16

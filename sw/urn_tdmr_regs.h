@@ -33,6 +33,9 @@
 #define URN_MON_MSE                                  0x060u  /* RO */
 #define URN_MON_POWER                                0x064u  /* RO */
 #define URN_MON_SNR                                  0x068u  /* RO */
+#define URN_OFFSET0                                  0x070u  /* RO */
+#define URN_OFFSET1                                  0x074u  /* RO */
+#define URN_OFFSET2                                  0x078u  /* RO */
 
 /* ==========================================================================
  * Ranges
@@ -143,6 +146,12 @@
 #define URN_MON_POWER_POWER_MASK                     0xFFFFFFFFu
 #define URN_MON_SNR_SNR_SHIFT                        0u
 #define URN_MON_SNR_SNR_MASK                         0x0000FFFFu
+#define URN_OFFSET0_OFFSET_SHIFT                     0u
+#define URN_OFFSET0_OFFSET_MASK                      0x0007FFFFu
+#define URN_OFFSET1_OFFSET_SHIFT                     0u
+#define URN_OFFSET1_OFFSET_MASK                      0x0007FFFFu
+#define URN_OFFSET2_OFFSET_SHIFT                     0u
+#define URN_OFFSET2_OFFSET_MASK                      0x0007FFFFu
 
 /* ==========================================================================
  * Status and interrupt bits (STICKY, INT_STATUS, INT_ENABLE)
@@ -169,6 +178,8 @@
 #define URN_EV_TARGET_SAT_MASK                       0x00000200u
 #define URN_EV_COMB_SAT_SHIFT                        10u
 #define URN_EV_COMB_SAT_MASK                         0x00000400u
+#define URN_EV_ZONE_INVALID_SHIFT                    11u
+#define URN_EV_ZONE_INVALID_MASK                     0x00000800u
 #define URN_EV_COEF_SAT_SHIFT                        12u
 #define URN_EV_COEF_SAT_MASK                         0x00007000u
 #define URN_EV_DEAD_SHIFT                            16u
@@ -303,6 +314,15 @@
 #define URN_ZW_ZERO_PHASE_WORD                       14u  /* signed */
 #define URN_ZW_ZERO_PHASE_SHIFT                      16u
 #define URN_ZW_ZERO_PHASE_MASK                       0x0FFF0000u
+#define URN_ZW_COEF_MU_TRK_WORD                      15u
+#define URN_ZW_COEF_MU_TRK_SHIFT                     0u
+#define URN_ZW_COEF_MU_TRK_MASK                      0x0000000Fu
+#define URN_ZW_TARGET_MU_TRK_WORD                    15u
+#define URN_ZW_TARGET_MU_TRK_SHIFT                   4u
+#define URN_ZW_TARGET_MU_TRK_MASK                    0x000000F0u
+#define URN_ZW_MU_SWITCH_WORD                        15u
+#define URN_ZW_MU_SWITCH_SHIFT                       8u
+#define URN_ZW_MU_SWITCH_MASK                        0x00FFFF00u
 
 /* ==========================================================================
  * Stored bits of each zone word, by build
@@ -322,7 +342,7 @@
 #define URN_ZW12_STORED_R3                           0x0FFF0FFFu
 #define URN_ZW13_STORED_R3                           0x0FFF00FFu
 #define URN_ZW14_STORED_R3                           0x0FFF0FFFu
-#define URN_ZW15_STORED_R3                           0x00000000u
+#define URN_ZW15_STORED_R3                           0x00FFFFFFu
 #define URN_ZW0_STORED_R2                            0x00FFFFFFu
 #define URN_ZW1_STORED_R2                            0x00FFFFFFu
 #define URN_ZW2_STORED_R2                            0x0FFF0FFFu
@@ -338,6 +358,6 @@
 #define URN_ZW12_STORED_R2                           0x0FFF0FFFu
 #define URN_ZW13_STORED_R2                           0x0FFF00FFu
 #define URN_ZW14_STORED_R2                           0x0FFF0FFFu
-#define URN_ZW15_STORED_R2                           0x00000000u
+#define URN_ZW15_STORED_R2                           0x00FFFFFFu
 
 #endif

@@ -173,6 +173,9 @@ typedef struct {
     uint16_t dead_beats;
     uint16_t corr_thr;
     int16_t  zero_phase;           /* Q2.10 */
+    uint8_t  coef_mu_trk;          /* step sizes after mu_switch */
+    uint8_t  target_mu_trk;
+    uint16_t mu_switch;            /* adapted bits before the switch */
 } urn_zone_cfg_t;
 
 typedef struct {
@@ -214,6 +217,7 @@ typedef struct {
     uint8_t overflow;
     uint8_t drop;
     uint8_t zone_late;
+    uint8_t zone_invalid;
     uint8_t comb_sat;
     uint8_t ta_start[MAX_READERS];
     uint8_t dead[MAX_READERS];

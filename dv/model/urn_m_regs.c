@@ -36,6 +36,7 @@
 #define ST_ZONE_LATE    (1u << 8)
 #define ST_TARGET_SAT   (1u << 9)
 #define ST_COMB_SAT     (1u << 10)
+#define ST_ZONE_INVALID (1u << 11)
 #define ST_COEF_SAT(r)  (1u << (12 + (r)))
 #define ST_DEAD(r)      (1u << (16 + (r)))
 #define ST_TA(r)        (1u << (20 + (r)))
@@ -104,6 +105,9 @@ static void zone_decode(urn_zone_cfg_t *z, const uint32_t *w, int readers)
     z->dead_beats   = (uint16_t)urn_bits(w[13], 16, 12);
     z->corr_thr     = (uint16_t)urn_bits(w[14], 0, 12);
     z->zero_phase   = (int16_t)urn_sbits(w[14], 16, 12);
+    z->coef_mu_trk  = (uint8_t)urn_bits(w[15], 0, 4);
+    z->target_mu_trk = (uint8_t)urn_bits(w[15], 4, 4);
+    z->mu_switch    = (uint16_t)urn_bits(w[15], 8, 16);
 
     /* fields of an absent reader are zero */
     for (r = readers; r < MAX_READERS; r++) {
@@ -318,6 +322,7 @@ void urn_m_regs_cycle(urn_model_t *m)
     if (ev->zone_late)  ev_bits |= ST_ZONE_LATE;
     if (ev->target_sat) ev_bits |= ST_TARGET_SAT;
     if (ev->comb_sat)   ev_bits |= ST_COMB_SAT;
+    if (ev->zone_invalid) ev_bits |= ST_ZONE_INVALID;
     if (ev->sector_start) ev_bits |= 1u << 0;
     if (ev->sync_found)   ev_bits |= 1u << 1;
     if (ev->sector_done)  ev_bits |= 1u << 2;

@@ -67,6 +67,9 @@ package urn_prog_dpi_pkg;
   localparam int ZF_DEAD_BEATS  = 24;
   localparam int ZF_CORR_THR    = 25;
   localparam int ZF_ZERO_PHASE  = 26;
+  localparam int ZF_COEF_MU_TRK = 27;
+  localparam int ZF_TARGET_MU_TRK = 28;
+  localparam int ZF_MU_SWITCH   = 29;
 
   // freeze bits of urn_prog_ctrl, in CTRL order from bit 8
   localparam int FREEZE_DC     = 1 << 0;

@@ -407,6 +407,9 @@ module tb_regs;
     cfg.dead_beats  = 12'(zone_field(entry, "DEAD_BEATS"));
     cfg.corr_thr    = 12'(zone_field(entry, "CORR_THR"));
     cfg.zero_phase  = 12'(zone_field(entry, "ZERO_PHASE"));
+    cfg.coef_mu_trk   = 4'(zone_field(entry, "COEF_MU_TRK"));
+    cfg.target_mu_trk = 4'(zone_field(entry, "TARGET_MU_TRK"));
+    cfg.mu_switch     = 16'(zone_field(entry, "MU_SWITCH"));
     return cfg;
   endfunction
 
