@@ -22,6 +22,13 @@ extern "C" {
 #define URN_GEN_FIR_TAPS     16
 #define URN_GEN_TARGET_TAPS  5
 
+/* analog low-pass ahead of every ADC: Butterworth order, -3 dB cutoff as a
+ * fraction of the baud rate, and its largest value as a fraction of the
+ * sample rate */
+#define URN_GEN_CTF_ORDER    8
+#define URN_GEN_CTF_CUTOFF   0.5
+#define URN_GEN_CTF_CAP      0.37
+
 /* pulse shapes */
 enum urn_gen_shape_e {
     URN_GEN_LORENTZ = 0,  /* transition response 1 / (1 + (2t / PW50)^2) */
@@ -60,7 +67,14 @@ void    urn_gen_free(void *g);
 /* channel: ratio in baud per sample, PW50 in bits */
 void    urn_gen_set_channel(void *g, double ratio, double pw50, int shape);
 void    urn_gen_set_amplitude(void *g, double peak_lsb);
+/* sigma is the RMS of the white noise per sample before the filter */
 void    urn_gen_set_noise(void *g, double sigma_lsb, double jitter_bits);
+/* analog low-pass: even order up to 10, order 0 for none */
+void    urn_gen_set_filter(void *g, int order, double cutoff_baud, double cap_sample);
+double  urn_gen_filter_cutoff(void *g);
+double  urn_gen_filter_db(void *g, double cycles_per_sample);
+double  urn_gen_filter_advance(void *g);
+double  urn_gen_filter_noise_rms(void *g);
 /* reader r: delay in samples, drift in samples per 1000 beats, track weights */
 void    urn_gen_set_reader(void *g, int r, double delay, double drift,
                            double w_left, double w_centre, double w_right);
@@ -95,6 +109,16 @@ int     urn_gen_bits_in_beat(void *g, int64_t *first);
 int     urn_gen_bit(void *g, int64_t k);
 double  urn_gen_instant(void *g, int64_t k);
 
+/* every ADC sample from beat 0 on is kept: sample m of reader r, the sample
+ * position at which reader r sees bit k, the noiseless filtered readback there
+ * before quantization, and a long windowed-sinc interpolation of the ADC
+ * samples */
+int     urn_gen_adc(void *g, int r, int64_t m);
+int64_t urn_gen_adc_len(void *g);
+double  urn_gen_reader_instant(void *g, int r, int64_t k);
+double  urn_gen_clean(void *g, int r, double m);
+double  urn_gen_ideal(void *g, int r, double m);
+
 /* what codes of urn_gen_sector_bit and urn_gen_sector_beat */
 enum urn_gen_sector_e {
     URN_GEN_SEC_LEAD     = 0,  /* first lead-in preamble bit */
@@ -110,14 +134,22 @@ enum urn_gen_sector_e {
  * Solver
  * ============================================================================
  *
- * Ideal combiner with a monic target on ideally timed samples: each reader is
- * sampled at the baud instants shifted by its own true delay, with the same
- * noise, jitter and interference as the generator and the ADC's quantization
- * noise added. Coefficients are in units of the target's main tap per ADC
- * LSB, and the MSE is relative to a main tap of 1.
+ * Ideal combiner with a monic target, regressed on the quantized ADC samples
+ * interpolated in double precision at the true bit instants and reader delays.
+ * urn_gen_solve draws a private stream of the same channel; urn_gen_solve_sector
+ * takes the second half of the data of a sector already generated, and
+ * urn_gen_solve_bits any span of bits. Coefficients are in units of the
+ * target's main tap per ADC LSB, and the MSE is relative to a main tap of 1.
+ * A span whose samples are not all generated returns 0.
  */
 
 double  urn_gen_solve(void *g, int taps, int target_len, int nbits);
+double  urn_gen_solve_sector(void *g, int sector, int taps, int target_len);
+double  urn_gen_solve_bits(void *g, int64_t first_bit, int nbits, int taps, int target_len);
+/* the same regression on samples from another interpolator */
+typedef double (*urn_gen_sample_fn)(void *ctx, int r, double m);
+double  urn_gen_solve_custom(void *g, int64_t first_bit, int nbits, int taps, int target_len,
+                             urn_gen_sample_fn sample, void *ctx);
 double  urn_gen_solve_coef(void *g, int r, int tap);
 double  urn_gen_solve_target(void *g, int tap);
 int     urn_gen_solve_centre(void *g);

@@ -7,8 +7,10 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "urn_gen.h"
+#include "urn_gen_int.h"
 
 static int failures;
 
@@ -147,6 +149,429 @@ static void check_solver(void)
     urn_gen_free(g);
 }
 
+/* ============================================================================
+ * Analog low-pass
+ * ============================================================================
+ */
+
+#define OVER     16
+#define FFT_LEN  65536
+
+static void fft(double *re, double *im, int n)
+{
+    for (int i = 1, j = 0; i < n; i++) {
+        int bit = n >> 1;
+        for (; j & bit; bit >>= 1) {
+            j ^= bit;
+        }
+        j ^= bit;
+        if (i < j) {
+            double t = re[i];
+            re[i] = re[j];
+            re[j] = t;
+            t = im[i];
+            im[i] = im[j];
+            im[j] = t;
+        }
+    }
+    for (int len = 2; len <= n; len <<= 1) {
+        double ang = -6.283185307179586 / len;
+        for (int i = 0; i < n; i += len) {
+            for (int k = 0; k < len / 2; k++) {
+                double wr = cos(ang * k), wi = sin(ang * k);
+                double *ar = re + i + k, *ai = im + i + k;
+                double *br = re + i + k + len / 2, *bi = im + i + k + len / 2;
+                double tr = *br * wr - *bi * wi;
+                double ti = *br * wi + *bi * wr;
+                *br = *ar - tr;
+                *bi = *ai - ti;
+                *ar += tr;
+                *ai += ti;
+            }
+        }
+    }
+}
+
+/* power spectrum of reader 0's noiseless readback, OVER points a sample */
+static void clean_spectrum(void *g, double *pw)
+{
+    double *re = (double *)malloc(sizeof(double) * FFT_LEN);
+    double *im = (double *)calloc(FFT_LEN, sizeof(double));
+    for (int i = 0; i < FFT_LEN; i++) {
+        double x = 2.0 * 3.141592653589793 * i / FFT_LEN;
+        double win = 0.35875 - 0.48829 * cos(x) + 0.14128 * cos(2 * x) - 0.01168 * cos(3 * x);
+        re[i] = win * urn_gen_clean(g, 0, 600.0 + (double)i / OVER);
+    }
+    fft(re, im, FFT_LEN);
+    for (int i = 0; i <= FFT_LEN / 2; i++) {
+        pw[i] = re[i] * re[i] + im[i] * im[i];
+    }
+    free(re);
+    free(im);
+}
+
+/* mean power over a band, bins of 1 / (FFT_LEN / OVER) cycles per sample */
+static double band(const double *pw, double f0, double f1)
+{
+    int i0 = (int)(f0 * FFT_LEN / OVER), i1 = (int)(f1 * FFT_LEN / OVER);
+    double sum = 0.0;
+    for (int i = i0; i <= i1 && i <= FFT_LEN / 2; i++) {
+        sum += pw[i];
+    }
+    return sum / (i1 - i0 + 1);
+}
+
+static void check_filter(void)
+{
+    const double rates[3] = {0.396, 0.70, 0.9797};
+    const double probe[5] = {0.05, 0.15, 0.30, 0.37, 0.50};
+    double *on = (double *)malloc(sizeof(double) * (FFT_LEN / 2 + 1));
+    double *off = (double *)malloc(sizeof(double) * (FFT_LEN / 2 + 1));
+    char what[160];
+    for (int i = 0; i < 3; i++) {
+        void *g = urn_gen_create(1, 21);
+        void *h = urn_gen_create(1, 21);
+        urn_gen_set_channel(g, rates[i], 1.0, URN_GEN_LORENTZ);
+        urn_gen_set_channel(h, rates[i], 1.0, URN_GEN_LORENTZ);
+        urn_gen_set_filter(h, 0, 0.0, 0.0);
+        clean_spectrum(g, on);
+        clean_spectrum(h, off);
+        double fc = urn_gen_filter_cutoff(g);
+
+        /* measured gain against the Butterworth magnitude */
+        double worst = 0.0;
+        for (int k = 0; k < 5; k++) {
+            double f = probe[k] * fc / 0.37;
+            double got = 10.0 * log10(band(on, f - 0.002, f + 0.002) / band(off, f - 0.002, f + 0.002));
+            double want = urn_gen_filter_db(g, f);
+            worst = fmax(worst, fabs(got - want) * (want > -3.5 ? 1.0 : 0.2));
+        }
+        snprintf(what, sizeof(what),
+                 "filter at %.4f: cutoff %.3f, gain of an 8th-order Butterworth within 0.1 dB to "
+                 "the cutoff and 0.5 dB beyond (worst %.3f of the limit)", rates[i], fc, worst / 0.1);
+        check(worst < 0.1, what);
+
+        /* power above half the sample rate against the power below */
+        double lo = band(on, 0.001, 0.5) * (0.5 - 0.001);
+        double hi = band(on, 0.5, OVER / 2.0 - 0.01) * (OVER / 2.0 - 0.51);
+        double nyq = urn_gen_filter_db(g, 0.5);
+        snprintf(what, sizeof(what),
+                 "filter at %.4f: content above half the sample rate %.1f dB, gain there %.1f dB",
+                 rates[i], 10.0 * log10(hi / lo), nyq);
+        check(10.0 * log10(hi / lo) < -30.0, what);
+        snprintf(what, sizeof(what), "filter at %.4f: passband to a quarter of the baud rate flat "
+                 "within 0.01 dB (%.4f dB)", rates[i], urn_gen_filter_db(g, 0.25 * rates[i]));
+        check(urn_gen_filter_db(g, 0.25 * rates[i]) > -0.01, what);
+        urn_gen_free(g);
+        urn_gen_free(h);
+    }
+    free(on);
+    free(off);
+}
+
+/* the filtered asperity keeps its slow decay and rounds off its rise */
+static void check_filter_ta(void)
+{
+    void *g = urn_gen_create(1, 33);
+    void *h = urn_gen_create(1, 33);
+    urn_gen_set_channel(g, 0.70, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_channel(h, 0.70, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_filter(h, 0, 0.0, 0.0);
+    urn_gen_add_ta(g, 0, 10, 28.0, 6.0);
+    urn_gen_add_ta(h, 0, 10, 28.0, 6.0);
+    urn_gen_ctf_update((urn_gen_t *)g);
+    urn_gen_ctf_update((urn_gen_t *)h);
+    double tail = 0.0, peak_f = 0.0, peak_u = 0.0, before = 0.0;
+    for (int m = 0; m < 400; m++) {
+        double f = urn_gen_ta_value((urn_gen_t *)g, 0, m);
+        double u = urn_gen_ta_value((urn_gen_t *)h, 0, m);
+        if (m >= 120) {
+            tail = fmax(tail, fabs(f - u) / u);
+        }
+        if (m < 75) {
+            before = fmax(before, fabs(f));
+        }
+        peak_f = fmax(peak_f, f);
+        peak_u = fmax(peak_u, u);
+    }
+    char what[160];
+    snprintf(what, sizeof(what), "filtered asperity: decay within %.4f%% of the unfiltered one "
+             "after 40 samples, peak %.2f against %.2f LSB", 100.0 * tail, peak_f, peak_u);
+    check(tail < 0.001 && before < 1e-9 && peak_f < peak_u && peak_f > 0.9 * peak_u, what);
+    urn_gen_free(g);
+    urn_gen_free(h);
+}
+
+/* white noise of unit density comes out with the filter's noise bandwidth */
+static void check_filter_noise(void)
+{
+    void *g = urn_gen_create(1, 31);
+    urn_gen_set_channel(g, 0.70, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_amplitude(g, 0.0);
+    urn_gen_set_noise(g, 8.0, 0.0);
+    double acc[3] = {0.0, 0.0, 0.0};
+    int n = 0;
+    int prev[2] = {0, 0};
+    for (int beat = 0; beat < 20000; beat++) {
+        urn_gen_step(g);
+        for (int l = 0; l < 8; l++) {
+            int v = lane(urn_gen_sample(g, 0), l);
+            acc[0] += (double)v * v;
+            acc[1] += (double)v * prev[0];
+            acc[2] += (double)v * prev[1];
+            prev[1] = prev[0];
+            prev[0] = v;
+            n++;
+        }
+    }
+    double var = acc[0] / n - 1.0 / 12.0;
+    double want = 64.0 * urn_gen_filter_noise_rms(g) * urn_gen_filter_noise_rms(g);
+    double rho1 = acc[1] / acc[0];
+    double fc = urn_gen_filter_cutoff(g), num = 0.0, den = 0.0;
+    for (double f = 0.00005; f < 20.0 * fc; f += 0.0001) {
+        double h2 = 1.0 / (1.0 + pow(f / fc, 16.0));
+        num += h2 * cos(6.283185307179586 * f);
+        den += h2;
+    }
+    double rho_want = (num * want / den) / (var + 1.0 / 12.0);
+    char what[160];
+    snprintf(what, sizeof(what), "filtered noise variance %.2f LSB^2 against %.2f, lag-1 "
+             "correlation %.3f against %.3f", var, want, rho1, rho_want);
+    check(fabs(var / want - 1.0) < 0.03 && fabs(rho1 - rho_want) < 0.02, what);
+    urn_gen_free(g);
+}
+
+/* reference windowed sinc, written out apart from the generator's */
+static double ref_kernel(double u)
+{
+    double x = u / (URN_GEN_SINC_TAPS / 2);
+    double z = URN_GEN_SINC_BETA * sqrt(fmax(0.0, 1.0 - x * x));
+    double t = 1.0, s = 1.0, t0 = 1.0, s0 = 1.0;
+    for (int k = 1; k < 60; k++) {
+        t *= (z / (2.0 * k)) * (z / (2.0 * k));
+        s += t;
+        t0 *= (URN_GEN_SINC_BETA / (2.0 * k)) * (URN_GEN_SINC_BETA / (2.0 * k));
+        s0 += t0;
+    }
+    double sinc = u == 0.0 ? 1.0 : sin(3.141592653589793 * u) / (3.141592653589793 * u);
+    return sinc * s / s0;
+}
+
+static double ref_interp(const double *x, double m)
+{
+    int64_t j0 = (int64_t)floor(m);
+    double acc = 0.0;
+    for (int j = -URN_GEN_SINC_TAPS / 2 + 1; j <= URN_GEN_SINC_TAPS / 2; j++) {
+        acc += x[j0 + j] * ref_kernel(m - (double)(j0 + j));
+    }
+    return acc;
+}
+
+static double tones(double m)
+{
+    const double freq[6] = {0.05, 0.13, 0.21, 0.29, 0.37, 0.45};
+    double v = 0.0;
+    for (int k = 0; k < 6; k++) {
+        v += 16.0 * cos(6.283185307179586 * freq[k] * m + k);
+    }
+    return v;
+}
+
+/* the windowed sinc on tones up to 0.45 cycles per sample, then on the
+ * filtered readback, whose residue above half the sample rate folds back */
+static void check_ideal_interp(void)
+{
+    void *g = urn_gen_create(1, 41);
+    urn_gen_t *gi = (urn_gen_t *)g;
+    urn_gen_set_channel(g, 0.9797, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_noise(g, 0.0, 0.0);
+    for (int beat = 0; beat < 800; beat++) {
+        urn_gen_step(g);
+    }
+    double *tone = (double *)malloc(sizeof(double) * (size_t)gi->adc_len);
+    double *keep = (double *)malloc(sizeof(double) * (size_t)gi->adc_len);
+    double *adc = (double *)malloc(sizeof(double) * (size_t)gi->adc_len);
+    for (int64_t m = 0; m < gi->adc_len; m++) {
+        tone[m] = tones((double)m);
+        keep[m] = urn_gen_clean(g, 0, (double)m);
+        adc[m] = gi->adc[0][m];
+    }
+    double et = 0.0, st = 0.0, er = 0.0, sr = 0.0, diff = 0.0;
+    for (int i = 0; i < 4000; i++) {
+        double m = 200.0 + i * 1.37;
+        double e = ref_interp(tone, m) - tones(m);
+        et += e * e;
+        st += tones(m) * tones(m);
+        e = ref_interp(keep, m) - urn_gen_clean(g, 0, m);
+        er += e * e;
+        sr += keep[(int64_t)m] * keep[(int64_t)m];
+        diff = fmax(diff, fabs(ref_interp(adc, m) - urn_gen_ideal(g, 0, m)));
+    }
+    char what[160];
+    snprintf(what, sizeof(what), "64-tap Kaiser sinc on tones to 0.45 cycles per sample: error "
+             "%.1f dB", 10.0 * log10(et / st));
+    check(10.0 * log10(et / st) < -55.0, what);
+    snprintf(what, sizeof(what), "readback at 0.9797 rebuilt from its samples: error %.1f dB, "
+             "the folded residue above half the sample rate", 10.0 * log10(er / sr));
+    check(10.0 * log10(er / sr) < -30.0, what);
+    snprintf(what, sizeof(what), "solver's interpolation equals the reference sinc on the ADC "
+             "record within %.1e LSB", diff);
+    check(diff < 1e-6, what);
+    free(tone);
+    free(keep);
+    free(adc);
+    urn_gen_free(g);
+}
+
+/* ============================================================================
+ * Solver on a known channel, and its MSE reached on fresh data
+ * ============================================================================
+ */
+
+/* Three readers each see a[k] * A + n_r at integer instants, so the MMSE is
+ * s / (R A^2 + s) with s the noise and quantization variance. */
+static void check_solver_known(void)
+{
+    const int nr = 3, nbits = 40000;
+    const double A = 8.0, sigma = 2.0;
+    void *g = urn_gen_create(nr, 51);
+    urn_gen_t *gi = (urn_gen_t *)g;
+    uint64_t rng = 77;
+    urn_gen_set_channel(g, 1.0, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_filter(g, 0, 0.0, 0.0);
+    urn_gen_materialize(gi, nbits + 400);
+    int64_t m0 = (int64_t)gi->phase;
+    gi->adc_len = m0 + nbits + 400;
+    for (int r = 0; r < nr; r++) {
+        gi->adc[r] = (int8_t *)calloc((size_t)gi->adc_len, 1);
+        for (int64_t k = -m0; k < nbits + 400; k++) {
+            double v = A * (gi->track[1].bit[k] ? 1.0 : -1.0) + sigma * urn_gen_gauss(&rng);
+            gi->adc[r][m0 + k] = (int8_t)lround(fmax(-32.0, fmin(31.0, v)));
+        }
+    }
+    double s = sigma * sigma + 1.0 / 12.0;
+    double want = s / (nr * A * A + s);
+    double got = urn_gen_solve_bits(g, 200, nbits, 16, 3);
+    char what[160];
+    snprintf(what, sizeof(what), "solver on a known channel: %.3f dB against %.3f dB",
+             10.0 * log10(got), 10.0 * log10(want));
+    check(fabs(10.0 * log10(got / want)) < 0.1, what);
+    check(urn_gen_solve_centre(g) >= 4 && fabs(urn_gen_solve_target(g, 1)) < 0.02,
+          "known channel: no target tail, main tap on one sample");
+    urn_gen_free(g);
+}
+
+/* residual of the solver's combiner and target on another span of bits */
+static double apply_solution(void *g, int64_t first, int nbits)
+{
+    urn_gen_t *gi = (urn_gen_t *)g;
+    const urn_gen_solution_t *s = &gi->solution;
+    double err = 0.0;
+    for (int64_t k = first; k < first + nbits; k++) {
+        double y = 0.0;
+        for (int r = 0; r < gi->num_readers; r++) {
+            for (int j = 0; j < s->taps; j++) {
+                int64_t kk = k + s->centre - j;
+                y += s->coef[r][j] * urn_gen_ideal(g, r, urn_gen_reader_instant(g, r, kk));
+            }
+        }
+        for (int t = 0; t < s->target_len; t++) {
+            y -= s->target[t] * (urn_gen_bit(g, k - t) ? 1.0 : -1.0);
+        }
+        err += y * y;
+    }
+    return err / nbits;
+}
+
+static void check_solver_reach(void)
+{
+    const double rates[3] = {0.40, 0.70, 0.9797};
+    for (int i = 0; i < 3; i++) {
+        void *g = urn_gen_create(3, 61 + i);
+        urn_gen_set_channel(g, rates[i], 1.0, URN_GEN_LORENTZ);
+        urn_gen_set_amplitude(g, 18.0);
+        urn_gen_set_noise(g, 0.8, 0.02);
+        urn_gen_set_reader(g, 1, 18.4, 0.0, 0.04, 0.95, 0.14);
+        urn_gen_set_reader(g, 2, 35.1, 0.0, 0.22, 0.90, 0.04);
+        int s = urn_gen_add_sector(g, 16, 160, 0x5a5a5, 20, 60000);
+        int fall = urn_gen_sector_beat(g, s, URN_GEN_SEC_FALL);
+        while (urn_gen_beat(g) < fall + 40) {
+            urn_gen_step(g);
+        }
+        int64_t data = urn_gen_sector_bit(g, s, URN_GEN_SEC_DATA);
+        double fit = urn_gen_solve_bits(g, data + 100, 30000, 16, 3);
+        double fresh = apply_solution(g, data + 30200, 29000);
+        char what[160];
+        snprintf(what, sizeof(what), "solver at %.4f: %.2f dB fitted, %.2f dB with its taps on "
+                 "fresh bits", rates[i], 10.0 * log10(fit), 10.0 * log10(fresh));
+        check(10.0 * log10(fresh / fit) < 0.1, what);
+        double sec = urn_gen_solve_sector(g, s, 16, 3);
+        snprintf(what, sizeof(what), "solver at %.4f: second half of the sector %.2f dB",
+                 rates[i], 10.0 * log10(sec));
+        check(sec > 0.0 && fabs(10.0 * log10(sec / fit)) < 0.3, what);
+        urn_gen_free(g);
+    }
+}
+
+/* ============================================================================
+ * Drifting skew
+ * ============================================================================
+ */
+
+/* fractional lag of reader 1 behind reader 0 over a span, by a search in
+ * steps of 0.05 then 0.01 sample on the squared difference of reader 1 and
+ * interpolated reader 0 */
+static double lag_at(void *g, int64_t m0, int len, double guess)
+{
+    double best = 0.0;
+    double centre = floor(guess * 20.0 + 0.5) / 20.0;
+    for (int pass = 0; pass < 2; pass++) {
+        double step = pass ? 0.01 : 0.05;
+        double lo = 1e30;
+        for (int k = -10; k <= 10; k++) {
+            double d = centre + k * step, c = 0.0;
+            for (int64_t m = m0; m < m0 + len; m++) {
+                double e = urn_gen_adc(g, 1, m) - urn_gen_ideal(g, 0, (double)m + d);
+                c += e * e;
+            }
+            if (c < lo) {
+                lo = c;
+                best = d;
+            }
+        }
+        centre = best;
+    }
+    return best;
+}
+
+static void check_drift(void)
+{
+    void *g = urn_gen_create(2, 71);
+    const double drift = 0.25;
+    urn_gen_set_channel(g, 0.9797, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_noise(g, 0.0, 0.0);
+    urn_gen_set_amplitude(g, 24.0);
+    urn_gen_set_reader(g, 0, 0.0, 0.0, 0.0, 1.0, 0.0);
+    urn_gen_set_reader(g, 1, 7.6, drift, 0.0, 1.0, 0.0);
+    int s = urn_gen_add_sector(g, 16, 160, 0x5a5a5, 20, 65536);
+    int fall = urn_gen_sector_beat(g, s, URN_GEN_SEC_FALL);
+    while (urn_gen_beat(g) < fall) {
+        urn_gen_step(g);
+    }
+    int rise = urn_gen_sector_beat(g, s, URN_GEN_SEC_RISE);
+    double first = lag_at(g, 8 * (int64_t)rise + 400, 2000, 7.6 + drift * rise / 1000.0);
+    double last = lag_at(g, 8 * (int64_t)fall - 2400, 2000, 7.6 + drift * (fall - 300) / 1000.0);
+    double want = drift * ((8.0 * fall - 1400.0) - (8.0 * rise + 1400.0)) / 8000.0;
+    char what[160];
+    snprintf(what, sizeof(what), "drift %.2f samples per 1000 beats: lag moves %.3f over the "
+             "64 kbit sector at 0.9797, expected %.3f, from %.2f to %.2f", drift, last - first,
+             want, first, last);
+    check(fabs(last - first - want) < 0.03 && floor(first) != floor(last), what);
+    check(fabs(urn_gen_delay(g, 1) - (7.6 + drift * urn_gen_beat(g) / 1000.0)) < 1e-9,
+          "reported delay follows the drift");
+    urn_gen_free(g);
+}
+
 int main(void)
 {
     check_determinism();
@@ -154,6 +579,13 @@ int main(void)
     check_preamble();
     check_clip();
     check_solver();
+    check_filter();
+    check_filter_noise();
+    check_filter_ta();
+    check_ideal_interp();
+    check_solver_known();
+    check_solver_reach();
+    check_drift();
     printf("%s urn_gen_check: %d failures\n", failures ? "FAIL" : "PASS", failures);
     return failures ? 1 : 0;
 }

@@ -11,6 +11,11 @@
 
 #include "urn_gen.h"
 
+#define URN_GEN_CTF_MAX   10
+#define URN_GEN_CTF_STEP  32
+#define URN_GEN_SINC_TAPS 64
+#define URN_GEN_SINC_BETA 7.0
+
 typedef struct {
     uint64_t  rng;
     double    offset;  /* write phase against the centre track, bits */
@@ -39,6 +44,40 @@ typedef struct {
     int       beat_rise;
     int       beat_fall;
 } urn_gen_sector_t;
+
+typedef struct {
+    double    re;
+    double    im;
+} urn_gen_cplx_t;
+
+/* continuous-time low-pass ahead of every ADC, in modal form: the upper
+ * half-plane poles of an even-order Butterworth response and their residues */
+typedef struct {
+    int             order;        /* 0: no filter */
+    double          cutoff;       /* -3 dB point, fraction of the baud rate */
+    double          cap;          /* largest cutoff, fraction of the sample rate */
+    double          fc;           /* cutoff in use, cycles per sample */
+    int             dirty;
+    int             pairs;
+    urn_gen_cplx_t  pole[URN_GEN_CTF_MAX / 2];
+    urn_gen_cplx_t  resid[URN_GEN_CTF_MAX / 2];
+    urn_gen_cplx_t  decay[URN_GEN_CTF_MAX / 2];
+    double          advance;      /* group delay at DC, samples */
+    double          ring;         /* impulse response length kept, samples */
+    int             window;       /* transitions summed either side, bits */
+
+    /* transition response through the filter, URN_GEN_CTF_STEP points a sample */
+    double         *table;
+    int             table_len;
+    double          table_t0;
+
+    /* filtered noise: state per reader, exact sampled covariance */
+    double          noise_rms;    /* filtered RMS of a unit white density */
+    double          noise_chol[URN_GEN_CTF_MAX][URN_GEN_CTF_MAX];
+    double          start_chol[URN_GEN_CTF_MAX][URN_GEN_CTF_MAX];
+    urn_gen_cplx_t  noise_z[URN_GEN_READERS][URN_GEN_CTF_MAX / 2];
+    int             noise_live[URN_GEN_READERS];
+} urn_gen_ctf_t;
 
 typedef struct {
     int       taps;
@@ -71,6 +110,12 @@ typedef struct {
     int               dead_mode[URN_GEN_READERS];
     int               ta_count;
     urn_gen_ta_t      ta[URN_GEN_MAX_TA];
+    urn_gen_ctf_t     ctf;
+
+    /* every ADC sample since beat 0, per reader */
+    int8_t           *adc[URN_GEN_READERS];
+    int64_t           adc_len;
+    int64_t           adc_cap;
 
     /* bits: left, centre and right track */
     urn_gen_track_t   track[3];
@@ -100,5 +145,9 @@ void     urn_gen_materialize(urn_gen_t *g, int64_t k);
 double   urn_gen_track_value(urn_gen_t *g, int trk, double x);
 double   urn_gen_reader_value(urn_gen_t *g, int r, double x);
 double   urn_gen_delay_at(const urn_gen_t *g, int r, double m);
+void     urn_gen_ctf_update(urn_gen_t *g);
+void     urn_gen_copy_channel(urn_gen_t *dst, const urn_gen_t *src);
+double   urn_gen_sinc_interp(const urn_gen_t *g, int r, double m);
+double   urn_gen_ta_value(const urn_gen_t *g, int r, double m);
 
 #endif

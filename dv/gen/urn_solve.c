@@ -63,71 +63,20 @@ static int cholesky_solve(double *a, double *b, double *w, int n)
  *
  * The regression predicts a[k] from the readers' samples x_r[k + centre - j]
  * and the older bits, so that sum f x - sum_{i>0} g_i a[k-i] = a[k] with
- * g_0 = 1. The decision delay (centre) is swept over the middle taps.
+ * g_0 = 1. x_r[k] is the ADC stream of reader r interpolated at the instant
+ * where that reader sees bit k. The decision delay (centre) is swept over the
+ * middle taps.
  */
 
-double urn_gen_solve(void *vg, int taps, int target_len, int nbits)
+static double regress(const double *x, const double *a, int nr, int64_t total, int margin,
+                      int nbits, int taps, int target_len, urn_gen_solution_t *sol)
 {
-    urn_gen_t *src = (urn_gen_t *)vg;
-    urn_gen_t *g = (urn_gen_t *)malloc(sizeof(*g));
-    int nr = src->num_readers;
-
-    /* a private copy of the channel with its own bits and noise */
-    urn_gen_init(g, nr, (int)(src->seed ^ 0x5a5a1234u));
-    g->ratio = src->ratio;
-    g->pw50 = src->pw50;
-    g->shape = src->shape;
-    g->amp = src->amp;
-    g->sigma = src->sigma;
-    g->jitter = src->jitter;
-    memcpy(g->delay, src->delay, sizeof(g->delay));
-    memcpy(g->weight, src->weight, sizeof(g->weight));
-    for (int r = 0; r < nr; r++) {
-        if (src->dead_mode[r] != URN_GEN_ALIVE) {
-            g->weight[r][0] = g->weight[r][1] = g->weight[r][2] = 0.0;
-        }
-    }
-
-    /* ideally timed samples with noise and quantization noise */
-    int margin = taps + 8;
-    int64_t total = nbits + 2 * margin;
-    int64_t k0 = 64;
-    double *x = (double *)malloc(sizeof(double) * (size_t)(nr * total));
-    double *a = (double *)malloc(sizeof(double) * (size_t)total);
-    double qsigma = sqrt(1.0 / 12.0);
-    double abs_sum = 0.0;
-    for (int64_t i = 0; i < total; i++) {
-        int64_t k = k0 + i;
-        double t = g->phase + (double)k / g->ratio;
-        urn_gen_materialize(g, k + 64);
-        a[i] = g->track[1].bit[k] ? 1.0 : -1.0;
-        for (int r = 0; r < nr; r++) {
-            double v = g->amp * urn_gen_reader_value(g, r, t);
-            v += g->sigma * urn_gen_gauss(&g->rng_noise);
-            v += qsigma * urn_gen_gauss(&g->rng_noise);
-            x[r * total + i] = v;
-        }
-    }
-
-    /* mean absolute ADC sample on the sample grid, which the gain loop sees */
-    int64_t grid = (int64_t)((double)total / g->ratio);
-    double t_first = g->phase + (double)k0 / g->ratio;
-    for (int64_t m = 0; m < grid; m++) {
-        for (int r = 0; r < nr; r++) {
-            double v = g->amp * urn_gen_reader_value(g, r, t_first + (double)m);
-            v += g->sigma * urn_gen_gauss(&g->rng_noise);
-            abs_sum += fabs(v);
-        }
-    }
-
     int n = nr * taps + (target_len - 1);
     double *am = (double *)malloc(sizeof(double) * (size_t)(n * n));
     double *bv = (double *)malloc(sizeof(double) * (size_t)n);
     double *w = (double *)malloc(sizeof(double) * (size_t)n);
     double phi[MAX_UNKNOWNS];
     double best = INFINITY;
-    urn_gen_solution_t sol;
-    memset(&sol, 0, sizeof(sol));
 
     for (int centre = taps / 4; centre <= (3 * taps) / 4; centre++) {
         memset(am, 0, sizeof(double) * (size_t)(n * n));
@@ -170,30 +119,127 @@ double urn_gen_solve(void *vg, int taps, int target_len, int nbits)
         double mse = (aa - wb) / nbits;
         if (mse < best) {
             best = mse;
-            sol.taps = taps;
-            sol.target_len = target_len;
-            sol.centre = centre;
-            sol.mse = mse;
+            sol->taps = taps;
+            sol->target_len = target_len;
+            sol->centre = centre;
+            sol->mse = mse;
             int p = 0;
             for (int r = 0; r < nr; r++) {
                 for (int j = 0; j < taps; j++) {
-                    sol.coef[r][j] = w[p++];
+                    sol->coef[r][j] = w[p++];
                 }
             }
-            sol.target[0] = 1.0;
+            sol->target[0] = 1.0;
             for (int tap = 1; tap < target_len; tap++) {
-                sol.target[tap] = w[p++];
+                sol->target[tap] = w[p++];
             }
         }
     }
-    sol.mean_abs = grid > 0 ? abs_sum / (double)(nr * grid) : 0.0;
-    src->solution = sol;
-
     free(am);
     free(bv);
     free(w);
+    return best;
+}
+
+static double sinc_sample(void *ctx, int r, double m)
+{
+    return urn_gen_sinc_interp((const urn_gen_t *)ctx, r, m);
+}
+
+double urn_gen_solve_bits(void *vg, int64_t first_bit, int nbits, int taps, int target_len)
+{
+    return urn_gen_solve_custom(vg, first_bit, nbits, taps, target_len, sinc_sample, vg);
+}
+
+double urn_gen_solve_custom(void *vg, int64_t first_bit, int nbits, int taps, int target_len,
+                            urn_gen_sample_fn sample, void *ctx)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    int nr = g->num_readers;
+    int margin = taps + 8;
+    int64_t total = nbits + 2 * margin;
+    urn_gen_solution_t sol;
+    memset(&sol, 0, sizeof(sol));
+    if (nbits <= 0 || taps > URN_GEN_FIR_TAPS || target_len > URN_GEN_TARGET_TAPS ||
+        first_bit - margin < 0) {
+        return 0.0;
+    }
+
+    /* interpolated samples at the true instants, and the true bits */
+    double *x = (double *)malloc(sizeof(double) * (size_t)(nr * total));
+    double *a = (double *)malloc(sizeof(double) * (size_t)total);
+    int complete = 1;
+    urn_gen_materialize(g, first_bit + nbits + margin);
+    for (int64_t i = 0; i < total && complete; i++) {
+        int64_t k = first_bit - margin + i;
+        a[i] = g->track[1].bit[k] ? 1.0 : -1.0;
+        for (int r = 0; r < nr; r++) {
+            double v = sample(ctx, r, urn_gen_reader_instant(g, r, k));
+            complete &= !isnan(v);
+            x[r * total + i] = v;
+        }
+    }
+
+    double best = 0.0;
+    if (complete) {
+        best = regress(x, a, nr, total, margin, nbits, taps, target_len, &sol);
+
+        /* mean absolute ADC sample over the span, which the gain loop sees */
+        int64_t m0 = (int64_t)ceil(urn_gen_instant(g, first_bit));
+        int64_t m1 = (int64_t)floor(urn_gen_instant(g, first_bit + nbits));
+        double abs_sum = 0.0;
+        for (int64_t m = m0; m < m1; m++) {
+            for (int r = 0; r < nr; r++) {
+                abs_sum += fabs((double)g->adc[r][m]);
+            }
+        }
+        sol.mean_abs = m1 > m0 ? abs_sum / (double)(nr * (m1 - m0)) : 0.0;
+        g->solution = sol;
+    }
     free(x);
     free(a);
+    return best;
+}
+
+double urn_gen_solve_sector(void *vg, int sector, int taps, int target_len)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    if (sector < 0 || sector >= g->sector_count) {
+        return 0.0;
+    }
+    int64_t data = g->sector[sector].bit[URN_GEN_SEC_DATA];
+    int64_t end = g->sector[sector].bit[URN_GEN_SEC_END];
+    int64_t first = data + (end - data) / 2;
+    return urn_gen_solve_bits(g, first, (int)(end - first), taps, target_len);
+}
+
+/* a private stream of the same channel, with its own bits and noise */
+double urn_gen_solve(void *vg, int taps, int target_len, int nbits)
+{
+    urn_gen_t *src = (urn_gen_t *)vg;
+    urn_gen_t *g = (urn_gen_t *)malloc(sizeof(*g));
+    int nr = src->num_readers;
+    int margin = taps + 8;
+
+    urn_gen_init(g, nr, (int)(src->seed ^ 0x5a5a1234u));
+    urn_gen_copy_channel(g, src);
+    for (int r = 0; r < nr; r++) {
+        if (src->dead_mode[r] != URN_GEN_ALIVE) {
+            g->weight[r][0] = g->weight[r][1] = g->weight[r][2] = 0.0;
+        }
+    }
+    int s = urn_gen_add_sector(g, 0, 0, 0, 0, nbits + 2 * margin + 64);
+    int64_t first = urn_gen_sector_bit(g, s, URN_GEN_SEC_DATA) + margin + 32;
+    double need = 0.0;
+    for (int r = 0; r < nr; r++) {
+        double m = urn_gen_reader_instant(g, r, first + nbits + margin);
+        need = m > need ? m : need;
+    }
+    while ((double)(urn_gen_beat(g) * URN_GEN_LANES) < need + URN_GEN_SINC_TAPS + 16) {
+        urn_gen_step(g);
+    }
+    double best = urn_gen_solve_bits(g, first, nbits, taps, target_len);
+    src->solution = g->solution;
     urn_gen_free(g);
     return best;
 }

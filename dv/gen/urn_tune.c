@@ -59,6 +59,7 @@ typedef struct {
     int    data_first;
     double chunk_db[16];
     int    chunks;
+    double solver_db;  /* solver on the second half of this sector's data */
 } tune_sector_t;
 
 static int8_t        stream[TUNE_MAX_SAMPLES];
@@ -175,11 +176,12 @@ static double fit(void *g, const int8_t *o, int n, int64_t bit0, double *gain_ou
     return best < 1.0e29 ? 10.0 * log10(best * tp + 1.0e-12) : 999.0;
 }
 
-static void data_mse(void *g, int s, int gen_sector)
+static void data_mse(void *g, int s, int gen_sector, int target_len)
 {
     tune_sector_t *r = &rec[s];
     int64_t bit0 = urn_gen_sector_bit(g, gen_sector, URN_GEN_SEC_DATA);
     double gn;
+    r->solver_db = 10.0 * log10(urn_gen_solve_sector(g, gen_sector, 16, target_len));
     r->chunks = 0;
     for (int c = 0; c < 16 && (c + 1) * 256 <= r->data_samples; c++) {
         r->chunk_db[c] = fit(g, stream + r->data_first + 256 * c, 256, bit0 + 256 * c, &gn);
@@ -282,14 +284,15 @@ static int run(const tune_cfg_t *c, double *solver_db)
     for (int s = 0; s < rec_count && s < c->sectors; s++) {
         tune_sector_t *r = &rec[s];
         if (r->sync_found) {
-            data_mse(g, s, gen_sec[s]);
+            data_mse(g, s, gen_sec[s], c->target_len);
         }
         if (r->sync_found && r->closed && !r->close_erasure && r->data_samples == c->data_len) {
             found++;
         }
         if (c->verbose) {
-            printf("  sector %d: samples %d data %d sync %d tlast %d erasure %d\n", s, r->samples,
-                   r->data_samples, r->sync_found, r->closed, r->close_erasure);
+            printf("  sector %d: samples %d data %d sync %d tlast %d erasure %d solver %.2f dB\n",
+                   s, r->samples, r->data_samples, r->sync_found, r->closed, r->close_erasure,
+                   r->sync_found ? r->solver_db : 999.0);
             printf("   chunks:");
             for (int k = 0; k < r->chunks; k++) {
                 printf(" %.1f", r->chunk_db[k]);
@@ -381,6 +384,7 @@ int main(int argc, char **argv)
         cs.seed = seed;
         int f = run(&cs, &solver_db);
         double sum_mse = 0.0;
+        double sum_solver = 0.0;
         int n_mse = 0;
         /* second half of the data, linear mean over the blocks */
         for (int i = 0; i < rec_count && i < cs.sectors; i++) {
@@ -394,7 +398,8 @@ int main(int argc, char **argv)
                     sector_n++;
                 }
                 if (sector_n) {
-                    double db = 10.0 * log10(sector_sum / sector_n) - solver_db;
+                    double db = 10.0 * log10(sector_sum / sector_n) - rec[i].solver_db;
+                    sum_solver += pow(10.0, rec[i].solver_db / 10.0) * sector_n;
                     within1 += db <= 1.0;
                     within3 += db <= 3.0;
                     if (ngap < 1024) {
@@ -405,14 +410,15 @@ int main(int argc, char **argv)
         }
         all_mse += sum_mse;
         all_n += n_mse;
-        all_solver += solver_db;
+        all_solver += sum_solver;
         if (n_mse) {
             sum_mse = 10.0 * log10(sum_mse / n_mse);
+            sum_solver = 10.0 * log10(sum_solver / n_mse);
         }
-        printf("RUN ratio %.4f seed %d: %d of %d sectors found sync, solver %.2f dB, "
-               "output %.2f dB\n",
+        printf("RUN ratio %.4f seed %d: %d of %d sectors found sync, solver %.2f dB before the "
+               "run and %.2f dB on the scored bits, output %.2f dB\n",
                cs.ratio * (1.0 + cs.offset), seed, f, cs.sectors, solver_db,
-               n_mse ? sum_mse : 999.0);
+               n_mse ? sum_solver : 999.0, n_mse ? sum_mse : 999.0);
         total += cs.sectors;
         found += f;
     }
@@ -425,7 +431,8 @@ int main(int argc, char **argv)
     }
     printf("TOTAL %d of %d, solver %.2f dB, output %.2f dB, within 1 dB %d, within 3 dB %d, "
            "median gap %.2f dB\n",
-           found, total, all_solver / seeds, all_n ? 10.0 * log10(all_mse / all_n) : 999.0,
+           found, total, all_n ? 10.0 * log10(all_solver / all_n) : 999.0,
+           all_n ? 10.0 * log10(all_mse / all_n) : 999.0,
            within1, within3, ngap ? gap[ngap / 2] : 999.0);
     return 0;
 }

@@ -24,6 +24,14 @@ package urn_gen_dpi_pkg;
   localparam int SEC_RISE     = 5;
   localparam int SEC_FALL     = 6;
 
+  // analog low-pass of the generator's default channel
+  localparam int  GEN_CTF_ORDER  = 8;
+  localparam real GEN_CTF_CUTOFF = 0.5;
+  localparam real GEN_CTF_CAP    = 0.37;
+
+  // skew drift of a long sector, samples per 1,000 beats
+  localparam real GEN_SKEW_DRIFT = 0.25;
+
   // ===========================================================================
   // Generator
   // ===========================================================================
@@ -57,6 +65,13 @@ package urn_gen_dpi_pkg;
     input real    w_centre,
     input real    w_right
   );
+  import "DPI-C" function void urn_gen_set_filter(
+    input chandle g,
+    input int     order,
+    input real    cutoff_baud,
+    input real    cap_sample
+  );
+  import "DPI-C" function real urn_gen_filter_cutoff(input chandle g);
   import "DPI-C" function void urn_gen_add_ta(
     input chandle g,
     input int     r,
@@ -154,6 +169,19 @@ package urn_gen_dpi_pkg;
     input int     taps,
     input int     target_len,
     input int     nbits
+  );
+  import "DPI-C" function real urn_gen_solve_sector(
+    input chandle g,
+    input int     sector,
+    input int     taps,
+    input int     target_len
+  );
+  import "DPI-C" function real urn_gen_solve_bits(
+    input chandle g,
+    input longint first_bit,
+    input int     nbits,
+    input int     taps,
+    input int     target_len
   );
   import "DPI-C" function real urn_gen_solve_coef(
     input chandle g,
