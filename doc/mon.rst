@@ -7,8 +7,9 @@ mean signal power over a programmable window of baud samples, and forms an SNR
 estimate in dB from the two. It reads the error beat of the adaptation engine
 (``urn_err_beat_t``), which carries for each lane the combined sample and its
 error against the target applied to the deep decisions. The results are read
-from the registers MON_MSE, MON_POWER and MON_SNR (section 2.4). The capture
-buffer is later work and is not part of this release.
+from the registers MON_MSE, MON_POWER and MON_SNR (section 2.4). The monitor
+also holds the capture buffer, which records 2,048 beats of the input or of the
+output side for software (sections 12.4 to 12.7).
 
 12.1 Window
 ===========
@@ -75,3 +76,177 @@ Cycle  Work
 9      Product by 3083, shift, results registered
 10     ``result_o`` valid
 =====  ==============================================================
+
+12.4 Capture buffer
+===================
+
+The capture buffer is a single-port RAM of 2,048 words of 156 bits, built from
+four fakeram7_2048x39 macros side by side behind the RAM wrapper in both
+builds. It records one beat per cycle from one of two sources, chosen by
+``CAP_CTRL.SOURCE``.
+
+* Input side (SOURCE 0). The input beat of every reader with read gate and
+  servo gate, as the beat leaves the input registers, so that the beats can
+  later be replayed through the input stage from a sector start.
+* Output side (SOURCE 1). The error beat as it leaves the adaptation engine
+  (section 8), with the combined samples, their count n, the deep decisions of
+  the same beat, the error, the erasure flags and the marker.
+
+Software arms a capture with ``CMD.CAP_ARM``. The capture then waits for its
+start event, stores beats at consecutive addresses from address 0, and stops
+after 2,048 beats or, with ``CAP_CTRL.WRAP`` set, keeps overwriting the oldest
+beats until a stop event, so that it holds the beats before the stop. Software
+reads the stored beats over APB once the capture has stopped. The registers
+are given in section 2.4 and the outcome of requests that meet in section 2.9.
+
+The beat of cycle t is the record formed from the capture point of the chosen
+source on cycle t. An event occurs on cycle t when it sets its STICKY or
+INT_STATUS bit at the end of cycle t. The beat of cycle t is written to the RAM
+on cycle t + 1.
+
+12.5 Records
+============
+
+The table gives the record of the input side. Reader r takes 50 bits in the
+order of ``urn_adc_beat_t``, and lane k of its samples is in bits
+50r + 6k + 5 to 50r + 6k. The record of cycle t holds the reader samples,
+valid and overload bits that leave the input registers on cycle t, and read
+gate and servo gate as they were sampled with that beat (on the ports on cycle
+t - 1). In ``urn_tdmr2`` the bits of reader 2 are zero.
+
+========  ================  =================================================
+Bits      Field             Description
+========  ================  =================================================
+47:0      SAMPLE0           Reader 0 samples, 6-bit two's complement per lane
+48        OVERLOAD0         Reader 0 ADC overload
+49        VALID0            Reader 0 samples valid
+99:50     READER1           Reader 1, as reader 0
+149:100   READER2           Reader 2, as reader 0 (zero in ``urn_tdmr2``)
+150       RD_GATE           Read gate
+151       SERVO_GATE        Servo gate
+155:152   none              Zero
+========  ================  =================================================
+
+The output record holds the error beat that the adaptation engine shows on
+``err_o`` on cycle t, and the deep decisions of the same beat, which were on
+``deep_i`` on cycle t - 1. The full beat does not fit 156 bits, so each
+combined sample keeps its ten upper bits and each error is shifted and
+saturated to six bits. The sample field of lane k is S = s >> 2 (bits 11:2 of
+the 12-bit sample s). The error field is E = e >> ERR_SHIFT, arithmetic, then
+saturated to the range -32 to 31, with e the 13-bit error and ERR_SHIFT from
+``CAP_CTRL``. Every lane field of a lane at or above the beat's count n is
+zero, decisions included. Bits 152:144 hold ``urn_baud_ctl_t`` of the beat.
+
+========  ================  =================================================
+Bits      Field             Description
+========  ================  =================================================
+79:0      SAMPLE            S of lane k in bits 10k + 9 to 10k, signed
+127:80    ERROR             E of lane k in bits 80 + 6k + 5 to 80 + 6k, signed
+135:128   DECISION          Deep decision of lane k in bit 128 + k, 1 is +1
+143:136   ERASE             Erasure flag of lane k in bit 136 + k
+147:144   N                 Baud samples in the beat, 0 to 8
+148       SERVO             Marker, servo gate high
+149       EOS_SERVO         Marker, sector closed by servo gate
+150       EOS               Marker, first beat after a sector
+151       SOS               Marker, first beat of a sector
+152       IN_SECTOR         Marker, beat belongs to a sector
+155:153   none              Zero
+========  ================  =================================================
+
+Software reads a record as five words, CAP_DATA0 holding bits 31:0 and
+CAP_DATA4 bits 155:128 in its bits 27:0.
+
+12.6 Start and stop
+===================
+
+A write of ``CMD.CAP_ARM`` that completes on cycle c takes ``CAP_CTRL`` as it
+is on cycle c, sets COUNT and WRAPPED to zero and the write address to 0, and
+moves the capture to ARMED at the end of cycle c. Writes of ``CAP_CTRL`` after
+that act at the next arm.
+
+The start condition of a cycle holds when ``CAP_CTRL.START_EN`` is clear, or
+when the event at bit position ``START_SEL`` of STICKY and INT_STATUS
+(section 2.4) occurs on that cycle. Positions that hold no event never start a
+capture. The first beat stored is the beat of the first cycle t, from c on, on
+which the start condition holds, so a capture with START_EN clear stores the
+beats of cycles c, c + 1 and so on. The state is RUNNING from the end of cycle
+t + 1.
+
+Each following cycle stores its beat at the next address. The stop condition
+of a beat holds when ``CAP_CTRL.STOP_EN`` is set and the event at bit position
+``STOP_SEL`` occurs on the beat's cycle. It is checked on every stored beat
+after the first, so a stop event on the start beat is not taken, and a capture
+with the same start and stop event holds one sector start to the next. The
+capture ends with the first beat for which one of the following holds.
+
+* The stop condition holds on the beat, and the beat is stored.
+* WRAP is clear and the beat is the 2,048th stored.
+* A write of ``CMD.CAP_STOP`` completes on the cycle after the beat's cycle.
+  A stop completing on cycle c' therefore stores the beats up to cycle c' - 1.
+
+After the last beat the state is STOPPED. With WRAP set, the write address
+wraps from 2,047 to 0 and each further beat overwrites the oldest one, so the
+buffer then holds the 2,048 beats up to and including the last.
+
+A stop command that completes on cycle c' while the capture is ARMED moves it
+to STOPPED with no beat stored, also when the start condition holds on cycle
+c' - 1. A stop command in IDLE
+or STOPPED does nothing. An arm in any state restarts the capture as above and
+discards the capture in progress. When one write of CMD sets both CAP_ARM and
+CAP_STOP, the arm is taken and the stop ignored.
+
+12.7 Status and readback
+========================
+
+``CAP_STATUS`` gives the state of the capture, whether it wrapped, the address
+of the oldest stored beat and the number of stored beats. The fields are
+updated at the end of the cycle on which a beat is written, so a read sees the
+beats written before its setup cycle.
+
+=======  ==================================================================
+Field    Value
+=======  ==================================================================
+STATE    0 IDLE, 1 ARMED, 2 RUNNING, 3 STOPPED (``urn_cap_state_e``)
+WRAPPED  Set when a beat has overwritten an older beat of the same capture
+OLDEST   Address of the oldest stored beat: 0 until WRAPPED, then the
+         address that the next beat would be written to
+COUNT    Beats stored since the arm, 0 to 2,048
+=======  ==================================================================
+
+The stored beats, oldest first, are at addresses OLDEST + i modulo 2,048 for i
+from 0 to COUNT - 1. Software writes the address of a beat to ``CAP_ADDR`` and
+reads ``CAP_DATA0`` to ``CAP_DATA4``. Each data read reads the RAM at
+CAP_ADDR and returns its word of the record, with one wait state as a read of
+the zone table. A data read is served in IDLE and STOPPED. In ARMED and
+RUNNING the capture has the RAM, and a data read completes without a wait
+state with ``pslverr_o`` set and returns zero, so the capture is never
+disturbed. The state is taken on the setup cycle of the read.
+
+Reset returns the capture to IDLE with COUNT, WRAPPED and OLDEST zero and does
+not clear the RAM. Beats written before a reset keep their values and can be
+read in IDLE, but their order is no longer given by the status. After
+power-up the RAM contents are undefined.
+
+The capture is controlled by ``urn_mon_cap``. The RAM is read only by APB
+and written only by the capture, one word per cycle, and no logic searches it.
+
+12.8 Unit tests
+===============
+
+The capture testbench (``dv/unit/mon_cap``) drives ``urn_mon_cap`` of both
+builds with random reader beats, error beats, decisions and events, and with
+arms, stops and reads, and compares the status on every cycle and every read
+word with a model written from sections 12.4 to 12.7. It covers full and
+wrapped captures of both sources, every error shift, a stop while armed with
+the start event on the cycle before, an arm together with a stop, a re-arm
+while running, the same start and stop event, an event position that holds no
+event, and a reset in mid-capture followed by reads of the kept beats. With
+seed 1, ``make test-unit-mon_cap`` checks 643,187 values, reads back 4,690
+beats and runs 84 captures, and Verilator measures 100% of the lines and
+branches of ``urn_mon_cap.sv``.
+
+The register testbench (``dv/unit/regs``) reaches the capture through APB.
+It checks the cycle of the first and last stored beat for an arm and a stop
+command and for start and stop events, the output record at three error
+shifts, a wrapped capture read around OLDEST, the refused data reads in ARMED
+and RUNNING and the beats kept through a reset.

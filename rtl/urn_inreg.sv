@@ -17,10 +17,12 @@ module urn_inreg
   input  logic                            servo_gate_i,
   input  logic                            enable_i,
   input  logic                            zone_ready_i,
+  input  logic                            zone_valid_i,
   output urn_adc_beat_t [NUM_READERS-1:0] adc_o,
   output urn_mark_t                       mark_o,
   output logic                            start_o,
-  output logic                            zone_late_o
+  output logic                            zone_late_o,
+  output logic                            zone_invalid_o
 );
 
   localparam int unsigned ClearW = $clog2(PIPE_CLEAR);
@@ -40,11 +42,15 @@ module urn_inreg
   logic                rise;
   logic                start_ok;
   logic                zone_late_d;
+  logic                refuse;
 
   // a rise counts only while enabled, so a gate already high at enable waits
   assign rise     = enable_i && rd_gate_i && !rd_gate_q;
   assign start_ok = rd_gate_i && !servo_gate_i && enable_i && zone_ready_i
                     && (clear_cnt_q == '0);
+
+  // an entry never committed since reset refuses the start
+  assign refuse   = !in_sector_q && (pending_q || rise) && start_ok && !zone_valid_i;
 
   always_comb begin
     mark_d       = '0;
@@ -72,7 +78,9 @@ module urn_inreg
         pending_d = 1'b0;
       end
 
-      if ((pending_q || rise) && start_ok) begin
+      if (refuse) begin
+        pending_d = 1'b0;
+      end else if ((pending_q || rise) && start_ok) begin
         mark_d.sos       = 1'b1;
         mark_d.in_sector = 1'b1;
         in_sector_d      = 1'b1;
@@ -102,6 +110,15 @@ module urn_inreg
     end
   end
 
+  // refused start, registered like the late event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_invalid_o <= 1'b0;
+    end else begin
+      zone_invalid_o <= refuse;
+    end
+  end
+
   // decided start, one cycle ahead of its sos marker
   assign start_o = mark_d.sos;
 
@@ -127,6 +144,7 @@ module urn_inreg
   `URN_ASSERT(servo_close_flag, mark_o.eos_servo |-> mark_o.eos)
   `URN_ASSERT(starts_spaced, mark_o.sos |=> !mark_o.sos [* (PIPE_CLEAR - 1)])
   `URN_ASSERT(sector_continuous, $past(mark_o.in_sector) && !mark_o.in_sector |-> mark_o.eos)
+  `URN_ASSERT(refused_without_sos, refuse |-> !start_o && !pending_d)
   `URN_ASSERT_KNOWN(mark_known, mark_o)
 
 endmodule

@@ -7,12 +7,23 @@
 
 module urn_mon
   import urn_tdmr_pkg::*;
-(
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  urn_sector_cfg_t cfg_i,
-  input  urn_err_beat_t   err_i,
-  output urn_mon_result_t result_o
+#(
+  parameter int unsigned NUM_READERS = 3
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  urn_sector_cfg_t                 cfg_i,
+  input  urn_err_beat_t                   err_i,
+  output urn_mon_result_t                 result_o,
+
+  // capture buffer
+  input  urn_adc_beat_t [NUM_READERS-1:0] adc_i,
+  input  logic                            rd_gate_i,
+  input  logic                            servo_gate_i,
+  input  urn_deep_dec_t                   deep_i,
+  input  urn_cap_ctl_t                    cap_ctl_i,
+  output urn_cap_status_t                 cap_status_o,
+  output logic           [CAP_W-1:0]      cap_rdata_o
 );
 
   localparam int unsigned SqW      = 2 * ERR_W - 1;       // err^2 fits 25 bits
@@ -291,6 +302,25 @@ module urn_mon
       end
     end
   end
+
+  // ===========================================================================
+  // Capture buffer
+  // ===========================================================================
+
+  urn_mon_cap #(
+    .NUM_READERS (NUM_READERS)
+  ) u_cap (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .adc_i        (adc_i),
+    .rd_gate_i    (rd_gate_i),
+    .servo_gate_i (servo_gate_i),
+    .err_i        (err_i),
+    .deep_i       (deep_i),
+    .ctl_i        (cap_ctl_i),
+    .status_o     (cap_status_o),
+    .rdata_o      (cap_rdata_o)
+  );
 
   // ===========================================================================
   // Assertions

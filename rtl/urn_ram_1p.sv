@@ -47,10 +47,10 @@ module urn_ram_1p #(
 
     assign rdata_o = bank_rd[bank_sel_q];
 
-  end else if (DEPTH == 2048 && WIDTH == 78) begin : g_capture
+  end else if (DEPTH == 2048 && WIDTH == 156) begin : g_capture
 
-    // two fakeram7_2048x39 side by side
-    for (genvar b = 0; b < 2; b++) begin : g_half
+    // four fakeram7_2048x39 side by side
+    for (genvar b = 0; b < 4; b++) begin : g_part
       fakeram7_2048x39 u_macro (
         .clk    (clk_i),
         .ce_in  (req_i),

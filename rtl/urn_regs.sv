@@ -31,9 +31,14 @@ module urn_regs
   input  urn_mon_result_t                               mon_i,
   input  coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
   input  tap_t           [TARGET_TAPS-1:0]              target_i,
+  input  ofs_t           [NUM_READERS-1:0]              ofs_i,
+  input  urn_cap_status_t                               cap_status_i,
+  input  logic           [CAP_W-1:0]                    cap_rdata_i,
+  output urn_cap_ctl_t                                  cap_ctl_o,
   output urn_sector_cfg_t                               sector_cfg_o,
   output logic                                          enable_o,
   output logic                                          zone_ready_o,
+  output logic                                          zone_valid_o,
   output logic           [NUM_READERS-1:0]              reader_mask_o,
   output coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_o,
   output logic                                          irq_o
@@ -67,6 +72,11 @@ module urn_regs
   localparam logic [AW-1:0] AddrMonMse     = 10'h018;
   localparam logic [AW-1:0] AddrMonPower   = 10'h019;
   localparam logic [AW-1:0] AddrMonSnr     = 10'h01A;
+  localparam logic [AW-1:0] AddrOffset0    = 10'h01C;
+  localparam logic [AW-1:0] AddrCapCtrl    = 10'h020;
+  localparam logic [AW-1:0] AddrCapStatus  = 10'h021;
+  localparam logic [AW-1:0] AddrCapAddr    = 10'h022;
+  localparam logic [AW-1:0] AddrCapData0   = 10'h023;
   localparam logic [AW-1:0] AddrTargetSnap = 10'h1A0;
 
   // range bases on the upper address bits
@@ -81,6 +91,8 @@ module urn_regs
   localparam int unsigned   CmdPresetReq   = 2;
   localparam int unsigned   CmdClear       = 3;
   localparam int unsigned   CmdDiscard     = 4;
+  localparam int unsigned   CmdCapArm      = 5;
+  localparam int unsigned   CmdCapStop     = 6;
 
   // status bit positions shared by STICKY and INT_STATUS
   localparam int unsigned   EvStart        = 0;
@@ -103,11 +115,12 @@ module urn_regs
   localparam logic [NUM_READERS-1:0] AllReaders = '1;
   localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
   localparam logic [EvW-1:0] IntMask    = (ReaderBits << EvTa) | (ReaderBits << EvDead)
-                                          | (ReaderBits << EvCoefSat) | EvW'(12'h7FF);
+                                          | (ReaderBits << EvCoefSat) | EvW'(12'hFFF);
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned   TaCountW       = 16;
   localparam int unsigned   CountW         = 32;
+  localparam int unsigned   CapWords       = 5;
 
   // ===========================================================================
   // APB state
@@ -171,6 +184,14 @@ module urn_regs
   logic [ZONE_W-1:0]     copy_zone;
   logic                  copy_valid;
 
+  // capture buffer
+  urn_cap_cfg_t          cap_cfg_q;
+  logic [CAP_ADDR_W-1:0] cap_addr_q;
+  logic [EvW-1:0]        cap_events_q;
+  logic                  cap_busy;
+  logic                  cap_arm;
+  logic                  cap_stop;
+
   // ===========================================================================
   // Address decode
   // ===========================================================================
@@ -183,6 +204,8 @@ module urn_regs
   logic addr_preset;
   logic addr_snap;
   logic addr_target_snap;
+  logic addr_cap_data;
+  logic addr_q_cap_data;
   logic addr_writable;
   logic addr_mapped;
   logic addr_q_preset;
@@ -192,19 +215,22 @@ module urn_regs
   assign addr_snap        = (addr[AW-1:5] == SnapBase) && (addr[4:3] != 2'd3);
   assign addr_target_snap = (addr >= AddrTargetSnap) && (addr <= AddrTargetSnap + 10'd2);
   assign addr_q_preset    = (addr_q[AW-1:7] == PresetBase) && (addr_q[4:3] != 2'd3);
+  assign addr_cap_data    = (addr >= AddrCapData0) && (addr < AddrCapData0 + AW'(CapWords));
+  assign addr_q_cap_data  = (addr_q >= AddrCapData0) && (addr_q < AddrCapData0 + AW'(CapWords));
 
   // read-write and write-only registers, then read-only ones
   always_comb begin
     case (addr)
       AddrCtrl, AddrCmd, AddrSticky, AddrIntStatus, AddrIntEnable, AddrSectorFmt,
-      AddrSyncPat, AddrSyncWindow, AddrDataLen: addr_writable = 1'b1;
+      AddrSyncPat, AddrSyncWindow, AddrDataLen, AddrCapCtrl, AddrCapAddr: addr_writable = 1'b1;
       default: addr_writable = addr_preset || addr_zone;
     endcase
     case (addr)
       AddrInfo, AddrStatus, AddrStage, AddrTaCount0, AddrTaCount0 + 10'd1,
       AddrTaCount0 + 10'd2, AddrDropCount, AddrSatCount, AddrMonMse, AddrMonPower,
-      AddrMonSnr: addr_mapped = 1'b1;
-      default: addr_mapped = addr_writable || addr_snap || addr_target_snap;
+      AddrMonSnr, AddrOffset0, AddrOffset0 + 10'd1, AddrOffset0 + 10'd2,
+      AddrCapStatus: addr_mapped = 1'b1;
+      default: addr_mapped = addr_writable || addr_snap || addr_target_snap || addr_cap_data;
     endcase
   end
 
@@ -215,6 +241,9 @@ module urn_regs
   logic [31:0] ctrl_image;
   logic [31:0] fmt_image;
   logic [31:0] status_image;
+  logic [31:0] cap_ctrl_image;
+  logic [31:0] cap_status_image;
+  logic [31:0] cap_word;
   logic [31:0] read_data;
 
   assign ctrl_image = {12'd0, shadow_q.mon_window, 2'd0, shadow_q.freeze, 7'd0, shadow_q.enable};
@@ -223,6 +252,24 @@ module urn_regs
 
   assign status_image = {7'd0, preset_pending_q, 3'd0, active_q.zone_idx, 3'd0, copy_zone,
                          glb_q.enable, rd_gate_i, copy_valid, zone_ready_o, 1'b0, seq_state_i};
+
+  assign cap_ctrl_image   = {8'd0, cap_cfg_q.stop_en, 2'd0, cap_cfg_q.stop_sel, cap_cfg_q.start_en,
+                             2'd0, cap_cfg_q.start_sel, 1'b0, cap_cfg_q.err_shift, 2'd0,
+                             cap_cfg_q.wrap, cap_cfg_q.source};
+  assign cap_status_image = {4'd0, cap_status_i.count, 1'b0, cap_status_i.oldest,
+                             cap_status_i.wrapped, 1'b0, cap_status_i.state};
+
+  // word of the record read from the capture RAM, the last one padded
+  always_comb begin
+    logic [CapWords*32-1:0] record;
+    record   = (CapWords * 32)'(cap_rdata_i);
+    cap_word = '0;
+    for (int unsigned w = 0; w < CapWords; w++) begin
+      if (addr_q == AddrCapData0 + AW'(w)) begin
+        cap_word = record[w*32+:32];
+      end
+    end
+  end
 
   // preset and snapshot words hold an even tap in the low half
   function automatic logic [31:0] coef_pair(input coef_t even, input coef_t odd);
@@ -270,10 +317,16 @@ module urn_regs
         AddrTargetSnap: read_data = {6'd0, snap_target_q[1], 6'd0, snap_target_q[0]};
         AddrTargetSnap + 10'd1: read_data = {6'd0, snap_target_q[3], 6'd0, snap_target_q[2]};
         AddrTargetSnap + 10'd2: read_data = {22'd0, snap_target_q[4]};
+        AddrCapCtrl:    read_data = cap_ctrl_image;
+        AddrCapStatus:  read_data = cap_status_image;
+        AddrCapAddr:    read_data = 32'(cap_addr_q);
         default: begin
           for (int unsigned r = 0; r < NUM_READERS; r++) begin
             if (addr == AddrTaCount0 + AW'(r)) begin
               read_data = 32'(ta_count_q[r]);
+            end
+            if (addr == AddrOffset0 + AW'(r)) begin
+              read_data = 32'($unsigned(ofs_i[r]));
             end
           end
         end
@@ -295,10 +348,14 @@ module urn_regs
 
   logic start_err;
   logic start_zone_rd;
+  logic start_cap_rd;
   logic start_burst;
 
+  // the capture has its RAM while armed or running
+  assign cap_busy = (cap_status_i.state == CAP_ARMED) || (cap_status_i.state == CAP_RUNNING);
+
   always_comb begin
-    start_err = !addr_mapped;
+    start_err = !addr_mapped || (addr_cap_data && cap_busy);
     if (pwrite_i) begin
       start_err = !addr_writable
                   || (addr_zone && (pstrb_i != 4'hF))
@@ -307,6 +364,7 @@ module urn_regs
   end
 
   assign start_zone_rd = start && !pwrite_i && addr_zone;
+  assign start_cap_rd  = start && !pwrite_i && addr_cap_data && !cap_busy;
   assign start_burst   = start && pwrite_i && (addr == AddrCmd) && pstrb_i[0]
                          && pwdata_i[CmdCommit] && !pwdata_i[CmdDiscard] && (stage_mask != '0);
 
@@ -322,7 +380,7 @@ module urn_regs
         APB_IDLE: begin
           if (start) begin
             addr_q <= addr;
-            if (start_zone_rd) begin
+            if (start_zone_rd || start_cap_rd) begin
               apb_state_q <= APB_ZREAD;
             end else if (start_burst) begin
               apb_state_q <= APB_BURST;
@@ -337,7 +395,7 @@ module urn_regs
         APB_ZREAD: begin
           apb_state_q <= APB_RESP;
           pready_q    <= 1'b1;
-          prdata_q    <= zone_rd_data;
+          prdata_q    <= addr_q_cap_data ? cap_word : zone_rd_data;
         end
         APB_BURST: begin
           if (burst_last) begin
@@ -382,6 +440,8 @@ module urn_regs
   assign preset_req_fire = cmd_bits[CmdPresetReq];
   assign clear_fire      = cmd_bits[CmdClear];
   assign discard         = cmd_bits[CmdDiscard];
+  assign cap_arm         = cmd_bits[CmdCapArm];
+  assign cap_stop        = cmd_bits[CmdCapStop];
   assign sticky_clear    = (wr_fire && (addr_q == AddrSticky)) ? write_image[EvW-1:0] : '0;
   assign int_clear       = (wr_fire && (addr_q == AddrIntStatus)) ? write_image[EvW-1:0] : '0;
 
@@ -402,6 +462,8 @@ module urn_regs
   logic [31:0] length_write;
   logic [31:0] enable_write;
   logic [31:0] preset_write;
+  logic [31:0] cap_ctrl_write;
+  logic [31:0] cap_addr_write;
 
   assign ctrl_write    = merge(ctrl_image, pwdata_i, byte_mask);
   assign fmt_write     = merge(fmt_image, pwdata_i, byte_mask);
@@ -409,6 +471,8 @@ module urn_regs
   assign window_write  = merge(32'(shadow_q.sync_window), pwdata_i, byte_mask);
   assign length_write  = merge(32'(shadow_q.data_len), pwdata_i, byte_mask);
   assign enable_write  = merge(32'(int_enable_q), pwdata_i, byte_mask);
+  assign cap_ctrl_write = merge(cap_ctrl_image, pwdata_i, byte_mask);
+  assign cap_addr_write = merge(32'(cap_addr_q), pwdata_i, byte_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,6 +496,27 @@ module urn_regs
         AddrIntEnable:  int_enable_q <= enable_write[EvW-1:0] & IntMask;
         default: ;
       endcase
+    end
+  end
+
+  // capture registers act at once, CAP_CTRL is taken by the next arm
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_cfg_q  <= '0;
+      cap_addr_q <= '0;
+    end else if (wr_fire) begin
+      if (addr_q == AddrCapCtrl) begin
+        cap_cfg_q.source    <= cap_ctrl_write[0];
+        cap_cfg_q.wrap      <= cap_ctrl_write[1];
+        cap_cfg_q.err_shift <= cap_ctrl_write[6:4];
+        cap_cfg_q.start_sel <= cap_ctrl_write[12:8];
+        cap_cfg_q.start_en  <= cap_ctrl_write[15];
+        cap_cfg_q.stop_sel  <= cap_ctrl_write[20:16];
+        cap_cfg_q.stop_en   <= cap_ctrl_write[23];
+      end
+      if (addr_q == AddrCapAddr) begin
+        cap_addr_q <= cap_addr_write[CAP_ADDR_W-1:0];
+      end
     end
   end
 
@@ -493,28 +578,29 @@ module urn_regs
   urn_zone #(
     .NUM_READERS (NUM_READERS)
   ) u_zone (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .zone_i        (zone_i),
-    .stage_we_i    (stage_we),
-    .stage_zone_i  (addr_q[AW-2:WordW]),
-    .stage_word_i  (addr_q[WordW-1:0]),
-    .stage_data_i  (pwdata_i),
-    .discard_i     (discard),
-    .burst_start_i (burst_start),
-    .commit_i      (commit),
-    .apb_rd_i      (zone_rd),
-    .apb_rd_zone_i (addr[AW-2:WordW]),
-    .apb_rd_word_i (addr[WordW-1:0]),
-    .apb_rd_data_o (zone_rd_data),
-    .burst_busy_o  (burst_busy),
-    .burst_last_o  (burst_last),
-    .stage_zone_o  (stage_zone),
-    .stage_mask_o  (stage_mask),
-    .copy_o        (copy),
-    .copy_zone_o   (copy_zone),
-    .copy_valid_o  (copy_valid),
-    .zone_ready_o  (zone_ready_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .zone_i           (zone_i),
+    .stage_we_i       (stage_we),
+    .stage_zone_i     (addr_q[AW-2:WordW]),
+    .stage_word_i     (addr_q[WordW-1:0]),
+    .stage_data_i     (pwdata_i),
+    .discard_i        (discard),
+    .burst_start_i    (burst_start),
+    .commit_i         (commit),
+    .apb_rd_i         (zone_rd),
+    .apb_rd_zone_i    (addr[AW-2:WordW]),
+    .apb_rd_word_i    (addr[WordW-1:0]),
+    .apb_rd_data_o    (zone_rd_data),
+    .burst_busy_o     (burst_busy),
+    .burst_last_o     (burst_last),
+    .stage_zone_o     (stage_zone),
+    .stage_mask_o     (stage_mask),
+    .copy_o           (copy),
+    .copy_zone_o      (copy_zone),
+    .copy_valid_o     (copy_valid),
+    .copy_committed_o (zone_valid_o),
+    .zone_ready_o     (zone_ready_o)
   );
 
   // ===========================================================================
@@ -622,6 +708,29 @@ module urn_regs
 
   assign irq_o = irq_q;
 
+  // ===========================================================================
+  // Capture control
+  // ===========================================================================
+
+  // Events reach the capture a cycle late, together with the beat of their cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_events_q <= '0;
+    end else begin
+      cap_events_q <= event_bits;
+    end
+  end
+
+  always_comb begin
+    cap_ctl_o         = '0;
+    cap_ctl_o.cfg     = cap_cfg_q;
+    cap_ctl_o.arm     = cap_arm;
+    cap_ctl_o.stop    = cap_stop;
+    cap_ctl_o.events  = cap_events_q;
+    cap_ctl_o.rd      = start_cap_rd;
+    cap_ctl_o.rd_addr = cap_addr_q;
+  end
+
   // saturating counters, an event in the cycle of a clear counts one
   function automatic logic [CountW-1:0] count_up(input logic [CountW-1:0] count,
                                                  input logic              clear,
@@ -655,7 +764,9 @@ module urn_regs
   assign unused_inputs = ^{pprot_i, burst_busy, ctrl_write[31:20], ctrl_write[15:14],
                           ctrl_write[7:1], fmt_write[31:29], fmt_write[23:22], fmt_write[15:12],
                           window_write[31:12], length_write[31:20], enable_write[31:EvW],
-                          preset_write[31:28], preset_write[15:12], write_image[31:5]};
+                          preset_write[31:28], preset_write[15:12], write_image[31:7],
+                          cap_ctrl_write[31:24], cap_ctrl_write[22:21], cap_ctrl_write[14:13],
+                          cap_ctrl_write[7], cap_ctrl_write[3:2], cap_addr_write[31:CAP_ADDR_W]};
 
   // ===========================================================================
   // Assertions
@@ -667,7 +778,9 @@ module urn_regs
   `URN_ASSERT_STABLE(write_held, psel_i && penable_i, pready_o, pwrite_i)
   `URN_ASSERT_IMPLY(burst_in_burst_state, burst_busy, apb_state_q == APB_BURST)
   `URN_ASSERT(commit_after_burst, commit_fire |-> !burst_busy)
-  `URN_ASSERT(start_with_copy, start_i |-> zone_ready_o && glb_q.enable)
+  `URN_ASSERT(start_with_copy, start_i |-> zone_ready_o && zone_valid_o && glb_q.enable)
+  `URN_ASSERT(cap_read_when_free, cap_ctl_o.rd |-> !cap_busy && !cap_arm)
+  `URN_STATIC_ASSERT(event_width, EvW == EVENT_W)
   `URN_ASSERT(start_then_sos, start_i |=> sos_i)
   `URN_ASSERT(sos_after_start, sos_i |-> $past(start_i))
   `URN_ASSERT(start_copy_stable, start_i |=> $stable(copy) && $stable(copy_zone) && $stable(glb_q))

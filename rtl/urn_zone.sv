@@ -32,6 +32,7 @@ module urn_zone
   output urn_zone_cfg_t         copy_o,
   output logic [ZONE_W-1:0]     copy_zone_o,
   output logic                  copy_valid_o,
+  output logic                  copy_committed_o,
   output logic                  zone_ready_o
 );
 
@@ -60,7 +61,7 @@ module urn_zone
       4'd12:   mask = 32'h0FFF_0FFF;
       4'd13:   mask = 32'h0FFF_00FF;
       4'd14:   mask = 32'h0FFF_0FFF;
-      4'd15:   mask = 32'h00FF_FFFF;
+      4'd15:   mask = 32'hFFFF_1F1F;
       default: mask = 32'h0000_0000;
     endcase
     return mask;
@@ -119,6 +120,21 @@ module urn_zone
   assign burst_last_o = burst_q && (burst_word_q == WORD_W'(ZONE_WORDS - 1));
 
   // ===========================================================================
+  // Entries committed since reset
+  // ===========================================================================
+
+  // The RAM keeps its contents through a reset, the flags do not.
+  logic [ZONES-1:0] committed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+    end else if (commit_i && !discard_i && (stage_mask_q != '0)) begin
+      committed_q[stage_zone_q] <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Prefetch control
   // ===========================================================================
 
@@ -127,6 +143,7 @@ module urn_zone
   logic              fill_pend_q;
   logic [WORD_W-1:0] fill_word_q;
   logic              copy_valid_q;
+  logic              copy_committed_q;
   logic [ZONE_W-1:0] tag_q;
   logic              restart;
   logic              fill_rd;
@@ -141,12 +158,13 @@ module urn_zone
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_busy_q  <= 1'b0;
-      req_word_q   <= '0;
-      fill_pend_q  <= 1'b0;
-      fill_word_q  <= '0;
-      copy_valid_q <= 1'b0;
-      tag_q        <= '0;
+      fill_busy_q      <= 1'b0;
+      req_word_q       <= '0;
+      fill_pend_q      <= 1'b0;
+      fill_word_q      <= '0;
+      copy_valid_q     <= 1'b0;
+      copy_committed_q <= 1'b0;
+      tag_q            <= '0;
     end else if (restart) begin
       fill_busy_q  <= 1'b1;
       req_word_q   <= '0;
@@ -160,15 +178,17 @@ module urn_zone
         fill_word_q <= req_word_q[WORD_W-1:0];
       end
       if (fill_last) begin
-        fill_busy_q  <= 1'b0;
-        copy_valid_q <= 1'b1;
+        fill_busy_q      <= 1'b0;
+        copy_valid_q     <= 1'b1;
+        copy_committed_q <= committed_q[tag_q];
       end
     end
   end
 
-  assign copy_zone_o  = tag_q;
-  assign copy_valid_o = copy_valid_q;
-  assign zone_ready_o = copy_valid_q && (tag_q == zone_i);
+  assign copy_zone_o      = tag_q;
+  assign copy_valid_o     = copy_valid_q;
+  assign copy_committed_o = copy_committed_q;
+  assign zone_ready_o     = copy_valid_q && (tag_q == zone_i);
 
   // ===========================================================================
   // Table RAM
@@ -299,9 +319,9 @@ module urn_zone
           copy_o.zero_phase <= $signed(fill_data[27:16]);
         end
         4'd15: begin
-          copy_o.coef_mu_trk   <= fill_data[3:0];
-          copy_o.target_mu_trk <= fill_data[7:4];
-          copy_o.mu_switch     <= fill_data[23:8];
+          copy_o.coef_mu_trk   <= fill_data[4:0];
+          copy_o.target_mu_trk <= fill_data[12:8];
+          copy_o.mu_switch     <= fill_data[31:16];
         end
         default: ;
       endcase
@@ -317,6 +337,7 @@ module urn_zone
   `URN_ASSERT(valid_not_busy, copy_valid_q |-> !fill_busy_q)
   `URN_ASSERT(one_read, !(apb_pend_q && fill_pend_q))
   `URN_ASSERT(ready_holds_copy, zone_ready_o |=> $stable(copy_o))
+  `URN_ASSERT(copy_flag_current, copy_valid_q |-> copy_committed_q == committed_q[tag_q])
   `URN_ASSERT_KNOWN(ready_known, zone_ready_o)
   `URN_COVER(fill_waits_for_apb, fill_busy_q && !req_word_q[WORD_W] && apb_rd_i)
 

@@ -3,15 +3,17 @@
 # mutants_draw.sh
 # Draw mutant lines once and write the mutant table
 # =============================================================================
-# usage: scripts/mutants_draw.sh COUNT SEED FIRST_ID >> dv/mutants/table.tsv
+# usage: scripts/mutants_draw.sh COUNT SEED FIRST_ID [FILES] >> dv/mutants/table.tsv
 # Half the lines come from control logic (conditions, states, flags), half from
 # datapath arithmetic. Each line takes the first operator of the fixed list
-# below that it contains. Rows are only ever appended.
+# below that it contains. FILES, a regular expression on the file path, limits
+# the draw to the files of a new unit. Rows are only ever appended.
 set -euo pipefail
 
 count=${1:-30}
 seed=${2:-1}
 next_id=${3:-1}
+files=${4:-.}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 
@@ -38,7 +40,8 @@ candidates() {
   grep -nE '(assign |<=|=)' rtl/urn_*.sv \
     | grep -vE 'urn_tdmr_pkg|urn_tdmr[23]\.sv|urn_tdmr_core|_coef_pkg|urn_ram_|urn_rst_sync' \
     | grep -vE ':\s*(//|`|localparam|parameter|input|output|logic|typedef)' \
-    | grep -vE 'URN_(ASSERT|COVER)|\$error|\$display|\bfor \('
+    | grep -vE 'URN_(ASSERT|COVER)|\$error|\$display|\bfor \(' \
+    | grep -E "^[^:]*($files)"
 }
 
 pick_op() {
@@ -78,6 +81,7 @@ unit_test() {
     urn_adapt*)              echo test-unit-adapt ;;
     urn_seq*)                echo test-unit-seq ;;
     urn_obuf*)               echo test-unit-obuf ;;
+    urn_mon_cap*)            echo test-unit-mon_cap ;;
     urn_regs*|urn_zone*|urn_mon*) echo test-unit-regs ;;
     *)                       echo test-top-smoke-urn_tdmr3 ;;
   esac

@@ -29,6 +29,8 @@ REGISTERS = [
         ("PRESET_REQ", 2, 2),
         ("CLEAR_COUNTERS", 3, 3),
         ("DISCARD", 4, 4),
+        ("CAP_ARM", 5, 5),
+        ("CAP_STOP", 6, 6),
     ]),
     ("STATUS", 0x00C, "RO", [
         ("SEQ_STATE", 2, 0),
@@ -66,6 +68,27 @@ REGISTERS = [
     ("OFFSET0", 0x070, "RO", [("OFFSET", 18, 0)]),
     ("OFFSET1", 0x074, "RO", [("OFFSET", 18, 0)]),
     ("OFFSET2", 0x078, "RO", [("OFFSET", 18, 0)]),
+    ("CAP_CTRL", 0x080, "RW", [
+        ("SOURCE", 0, 0),
+        ("WRAP", 1, 1),
+        ("ERR_SHIFT", 6, 4),
+        ("START_SEL", 12, 8),
+        ("START_EN", 15, 15),
+        ("STOP_SEL", 20, 16),
+        ("STOP_EN", 23, 23),
+    ]),
+    ("CAP_STATUS", 0x084, "RO", [
+        ("STATE", 1, 0),
+        ("WRAPPED", 3, 3),
+        ("OLDEST", 14, 4),
+        ("COUNT", 27, 16),
+    ]),
+    ("CAP_ADDR", 0x088, "RW", [("ADDR", 10, 0)]),
+    ("CAP_DATA0", 0x08C, "RO", [("DATA", 31, 0)]),
+    ("CAP_DATA1", 0x090, "RO", [("DATA", 31, 0)]),
+    ("CAP_DATA2", 0x094, "RO", [("DATA", 31, 0)]),
+    ("CAP_DATA3", 0x098, "RO", [("DATA", 31, 0)]),
+    ("CAP_DATA4", 0x09C, "RO", [("DATA", 27, 0)]),
 ]
 
 # bits shared by STICKY, INT_STATUS and INT_ENABLE; reader bits at lsb + r
@@ -142,9 +165,9 @@ ZONE_FIELDS = [
     (13, "DEAD_BEATS", 27, 16, False, None),
     (14, "CORR_THR", 11, 0, False, None),
     (14, "ZERO_PHASE", 27, 16, True, None),
-    (15, "COEF_MU_TRK", 3, 0, False, None),
-    (15, "TARGET_MU_TRK", 7, 4, False, None),
-    (15, "MU_SWITCH", 23, 8, False, None),
+    (15, "COEF_MU_TRK", 4, 0, False, None),
+    (15, "TARGET_MU_TRK", 12, 8, False, None),
+    (15, "MU_SWITCH", 31, 16, False, None),
 ]
 
 ZONE_WORDS = 16

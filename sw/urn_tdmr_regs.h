@@ -36,6 +36,14 @@
 #define URN_OFFSET0                                  0x070u  /* RO */
 #define URN_OFFSET1                                  0x074u  /* RO */
 #define URN_OFFSET2                                  0x078u  /* RO */
+#define URN_CAP_CTRL                                 0x080u  /* RW */
+#define URN_CAP_STATUS                               0x084u  /* RO */
+#define URN_CAP_ADDR                                 0x088u  /* RW */
+#define URN_CAP_DATA0                                0x08Cu  /* RO */
+#define URN_CAP_DATA1                                0x090u  /* RO */
+#define URN_CAP_DATA2                                0x094u  /* RO */
+#define URN_CAP_DATA3                                0x098u  /* RO */
+#define URN_CAP_DATA4                                0x09Cu  /* RO */
 
 /* ==========================================================================
  * Ranges
@@ -98,6 +106,10 @@
 #define URN_CMD_CLEAR_COUNTERS_MASK                  0x00000008u
 #define URN_CMD_DISCARD_SHIFT                        4u
 #define URN_CMD_DISCARD_MASK                         0x00000010u
+#define URN_CMD_CAP_ARM_SHIFT                        5u
+#define URN_CMD_CAP_ARM_MASK                         0x00000020u
+#define URN_CMD_CAP_STOP_SHIFT                       6u
+#define URN_CMD_CAP_STOP_MASK                        0x00000040u
 #define URN_STATUS_SEQ_STATE_SHIFT                   0u
 #define URN_STATUS_SEQ_STATE_MASK                    0x00000007u
 #define URN_STATUS_ZONE_READY_SHIFT                  4u
@@ -152,6 +164,40 @@
 #define URN_OFFSET1_OFFSET_MASK                      0x0007FFFFu
 #define URN_OFFSET2_OFFSET_SHIFT                     0u
 #define URN_OFFSET2_OFFSET_MASK                      0x0007FFFFu
+#define URN_CAP_CTRL_SOURCE_SHIFT                    0u
+#define URN_CAP_CTRL_SOURCE_MASK                     0x00000001u
+#define URN_CAP_CTRL_WRAP_SHIFT                      1u
+#define URN_CAP_CTRL_WRAP_MASK                       0x00000002u
+#define URN_CAP_CTRL_ERR_SHIFT_SHIFT                 4u
+#define URN_CAP_CTRL_ERR_SHIFT_MASK                  0x00000070u
+#define URN_CAP_CTRL_START_SEL_SHIFT                 8u
+#define URN_CAP_CTRL_START_SEL_MASK                  0x00001F00u
+#define URN_CAP_CTRL_START_EN_SHIFT                  15u
+#define URN_CAP_CTRL_START_EN_MASK                   0x00008000u
+#define URN_CAP_CTRL_STOP_SEL_SHIFT                  16u
+#define URN_CAP_CTRL_STOP_SEL_MASK                   0x001F0000u
+#define URN_CAP_CTRL_STOP_EN_SHIFT                   23u
+#define URN_CAP_CTRL_STOP_EN_MASK                    0x00800000u
+#define URN_CAP_STATUS_STATE_SHIFT                   0u
+#define URN_CAP_STATUS_STATE_MASK                    0x00000003u
+#define URN_CAP_STATUS_WRAPPED_SHIFT                 3u
+#define URN_CAP_STATUS_WRAPPED_MASK                  0x00000008u
+#define URN_CAP_STATUS_OLDEST_SHIFT                  4u
+#define URN_CAP_STATUS_OLDEST_MASK                   0x00007FF0u
+#define URN_CAP_STATUS_COUNT_SHIFT                   16u
+#define URN_CAP_STATUS_COUNT_MASK                    0x0FFF0000u
+#define URN_CAP_ADDR_ADDR_SHIFT                      0u
+#define URN_CAP_ADDR_ADDR_MASK                       0x000007FFu
+#define URN_CAP_DATA0_DATA_SHIFT                     0u
+#define URN_CAP_DATA0_DATA_MASK                      0xFFFFFFFFu
+#define URN_CAP_DATA1_DATA_SHIFT                     0u
+#define URN_CAP_DATA1_DATA_MASK                      0xFFFFFFFFu
+#define URN_CAP_DATA2_DATA_SHIFT                     0u
+#define URN_CAP_DATA2_DATA_MASK                      0xFFFFFFFFu
+#define URN_CAP_DATA3_DATA_SHIFT                     0u
+#define URN_CAP_DATA3_DATA_MASK                      0xFFFFFFFFu
+#define URN_CAP_DATA4_DATA_SHIFT                     0u
+#define URN_CAP_DATA4_DATA_MASK                      0x0FFFFFFFu
 
 /* ==========================================================================
  * Status and interrupt bits (STICKY, INT_STATUS, INT_ENABLE)
@@ -316,13 +362,13 @@
 #define URN_ZW_ZERO_PHASE_MASK                       0x0FFF0000u
 #define URN_ZW_COEF_MU_TRK_WORD                      15u
 #define URN_ZW_COEF_MU_TRK_SHIFT                     0u
-#define URN_ZW_COEF_MU_TRK_MASK                      0x0000000Fu
+#define URN_ZW_COEF_MU_TRK_MASK                      0x0000001Fu
 #define URN_ZW_TARGET_MU_TRK_WORD                    15u
-#define URN_ZW_TARGET_MU_TRK_SHIFT                   4u
-#define URN_ZW_TARGET_MU_TRK_MASK                    0x000000F0u
+#define URN_ZW_TARGET_MU_TRK_SHIFT                   8u
+#define URN_ZW_TARGET_MU_TRK_MASK                    0x00001F00u
 #define URN_ZW_MU_SWITCH_WORD                        15u
-#define URN_ZW_MU_SWITCH_SHIFT                       8u
-#define URN_ZW_MU_SWITCH_MASK                        0x00FFFF00u
+#define URN_ZW_MU_SWITCH_SHIFT                       16u
+#define URN_ZW_MU_SWITCH_MASK                        0xFFFF0000u
 
 /* ==========================================================================
  * Stored bits of each zone word, by build
@@ -342,7 +388,7 @@
 #define URN_ZW12_STORED_R3                           0x0FFF0FFFu
 #define URN_ZW13_STORED_R3                           0x0FFF00FFu
 #define URN_ZW14_STORED_R3                           0x0FFF0FFFu
-#define URN_ZW15_STORED_R3                           0x00FFFFFFu
+#define URN_ZW15_STORED_R3                           0xFFFF1F1Fu
 #define URN_ZW0_STORED_R2                            0x00FFFFFFu
 #define URN_ZW1_STORED_R2                            0x00FFFFFFu
 #define URN_ZW2_STORED_R2                            0x0FFF0FFFu
@@ -358,6 +404,6 @@
 #define URN_ZW12_STORED_R2                           0x0FFF0FFFu
 #define URN_ZW13_STORED_R2                           0x0FFF00FFu
 #define URN_ZW14_STORED_R2                           0x0FFF0FFFu
-#define URN_ZW15_STORED_R2                           0x00FFFFFFu
+#define URN_ZW15_STORED_R2                           0xFFFF1F1Fu
 
 #endif

@@ -24,17 +24,19 @@ bind urn_regs urn_regs_props u_props (
 );
 
 bind urn_zone urn_zone_props u_props (
-  .clk_i       (clk_i),
-  .rst_ni      (rst_ni),
-  .burst_q     (burst_q),
-  .restart     (restart),
-  .fill_rd     (fill_rd),
-  .fill_last   (fill_last),
-  .fill_busy_q (fill_busy_q),
-  .fill_pend_q (fill_pend_q),
-  .copy_valid_q(copy_valid_q),
-  .tag_q       (tag_q),
-  .ram_req     (ram_req),
-  .ram_we      (ram_we),
-  .ram_addr    (ram_addr)
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .burst_q         (burst_q),
+  .restart         (restart),
+  .fill_rd         (fill_rd),
+  .fill_last       (fill_last),
+  .fill_busy_q     (fill_busy_q),
+  .fill_pend_q     (fill_pend_q),
+  .copy_valid_q    (copy_valid_q),
+  .copy_committed_q(copy_committed_q),
+  .committed_q     (committed_q),
+  .tag_q           (tag_q),
+  .ram_req         (ram_req),
+  .ram_we          (ram_we),
+  .ram_addr        (ram_addr)
 );

@@ -18,6 +18,8 @@ module urn_zone_props
   input logic              fill_busy_q,
   input logic              fill_pend_q,
   input logic              copy_valid_q,
+  input logic              copy_committed_q,
+  input logic [ZONES-1:0]  committed_q,
   input logic [ZONE_W-1:0] tag_q,
   input logic              ram_req,
   input logic              ram_we,
@@ -59,6 +61,17 @@ module urn_zone_props
     end
   end
 
+  // entries written by a commit burst since reset
+  logic [ZONES-1:0] written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (ram_req && ram_we) begin
+      written_q[ram_addr[ADDR_W-1:WORD_W]] <= 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -70,6 +83,8 @@ module urn_zone_props
   logic p_fill_clean;
   logic p_copy_from_fill;
   logic p_copy_frozen;
+  logic p_flag_current;
+  logic p_flag_written;
 
   assign p_no_read_in_burst = !(fill_rd && burst_q);
   assign p_burst_writes = !burst_q || !ram_req || ram_we;
@@ -80,6 +95,8 @@ module urn_zone_props
   assign p_fill_clean = !(fill_last && !restart) || !dirty_q;
   assign p_copy_from_fill = fill_pend_q == fill_rd_q;
   assign p_copy_frozen = !copy_valid_q || !fill_pend_q;
+  assign p_flag_current = !copy_valid_q || (copy_committed_q == committed_q[tag_q]);
+  assign p_flag_written = (committed_q & ~written_q) == '0;
 
 `ifdef FORMAL
   always_comb begin
@@ -91,6 +108,8 @@ module urn_zone_props
       f_fill_clean : assert (p_fill_clean);
       f_copy_from_fill : assert (p_copy_from_fill);
       f_copy_frozen : assert (p_copy_frozen);
+      f_flag_current : assert (p_flag_current);
+      f_flag_written : assert (p_flag_written);
     end
   end
 `else
@@ -103,6 +122,8 @@ module urn_zone_props
   `URN_ASSERT_IMPLY(s_fill_clean, fill_last && !restart, !dirty_q)
   `URN_ASSERT(s_copy_from_fill, fill_pend_q == fill_rd_q)
   `URN_ASSERT_IMPLY(s_copy_frozen, copy_valid_q, !fill_pend_q)
+  `URN_ASSERT_IMPLY(s_flag_current, copy_valid_q, copy_committed_q == committed_q[tag_q])
+  `URN_ASSERT(s_flag_written, (committed_q & ~written_q) == '0)
 `endif
 
 endmodule

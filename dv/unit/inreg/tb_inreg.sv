@@ -26,14 +26,17 @@ module tb_inreg;
   logic                             servo_gate;
   logic                             enable;
   logic                             zone_ready;
+  logic                             zone_valid;
   urn_adc_beat_t [     Readers-1:0] adc_q;
   urn_mark_t                        mark;
   logic                             start;
   logic                             zone_late;
+  logic                             zone_invalid;
   urn_adc_beat_t [SmallReaders-1:0] small_adc_q;
   urn_mark_t                        small_mark;
   logic                             small_start;
   logic                             small_zone_late;
+  logic                             small_zone_invalid;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -41,33 +44,37 @@ module tb_inreg;
   urn_inreg #(
     .NUM_READERS(Readers)
   ) dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .adc_i       (adc),
-    .rd_gate_i   (rd_gate),
-    .servo_gate_i(servo_gate),
-    .enable_i    (enable),
-    .zone_ready_i(zone_ready),
-    .adc_o       (adc_q),
-    .mark_o      (mark),
-    .start_o     (start),
-    .zone_late_o (zone_late)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .adc_i         (adc),
+    .rd_gate_i     (rd_gate),
+    .servo_gate_i  (servo_gate),
+    .enable_i      (enable),
+    .zone_ready_i  (zone_ready),
+    .zone_valid_i  (zone_valid),
+    .adc_o         (adc_q),
+    .mark_o        (mark),
+    .start_o       (start),
+    .zone_late_o   (zone_late),
+    .zone_invalid_o(zone_invalid)
   );
 
   urn_inreg #(
     .NUM_READERS(SmallReaders)
   ) dut_small (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .adc_i       (adc[SmallReaders-1:0]),
-    .rd_gate_i   (rd_gate),
-    .servo_gate_i(servo_gate),
-    .enable_i    (enable),
-    .zone_ready_i(zone_ready),
-    .adc_o       (small_adc_q),
-    .mark_o      (small_mark),
-    .start_o     (small_start),
-    .zone_late_o (small_zone_late)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .adc_i         (adc[SmallReaders-1:0]),
+    .rd_gate_i     (rd_gate),
+    .servo_gate_i  (servo_gate),
+    .enable_i      (enable),
+    .zone_ready_i  (zone_ready),
+    .zone_valid_i  (zone_valid),
+    .adc_o         (small_adc_q),
+    .mark_o        (small_mark),
+    .start_o       (small_start),
+    .zone_late_o   (small_zone_late),
+    .zone_invalid_o(small_zone_invalid)
   );
 
   // ===========================================================================
@@ -108,6 +115,7 @@ module tb_inreg;
   urn_mark_t                   m_mark_q;
   urn_adc_beat_t [Readers-1:0] m_adc_q;
   logic                        m_late_q;
+  logic                        m_invalid_q;
   logic                        start_seen_q;
   logic                        checking = 1'b0;
 
@@ -130,6 +138,10 @@ module tb_inreg;
   int unsigned                 cov_sos_after_wait;
   int unsigned                 cov_reset_in_sector;
   int unsigned                 cov_reset_checks;
+  int unsigned                 cov_refused;
+  int unsigned                 cov_refused_late;
+  int unsigned                 cov_refused_held;
+  bit                          late_seen;
 
   logic                        m_servo_closed;
 
@@ -141,6 +153,7 @@ module tb_inreg;
     m_mark_q       = '0;
     m_adc_q        = '0;
     m_late_q       = 1'b0;
+    m_invalid_q    = 1'b0;
     start_seen_q   = 1'b0;
     m_servo_closed = 1'b0;
   endfunction
@@ -149,6 +162,10 @@ module tb_inreg;
     if (start !== exp_start) fail($sformatf("start_o %b, expected %b", start, exp_start));
     if (zone_late !== m_late_q) begin
       fail($sformatf("zone_late_o %b, expected %b", zone_late, m_late_q));
+    end
+    if (zone_invalid !== m_invalid_q || small_zone_invalid !== m_invalid_q) begin
+      fail($sformatf("zone_invalid_o %b %b, expected %b", zone_invalid, small_zone_invalid,
+                     m_invalid_q));
     end
     if (mark !== m_mark_q) fail($sformatf("mark_o %b, expected %b", mark, m_mark_q));
     for (int r = 0; r < Readers; r++) begin
@@ -183,12 +200,16 @@ module tb_inreg;
     end else if (checking) begin
       logic      rise;
       logic      start_ok;
+      logic      refused;
       logic      exp_late;
       urn_mark_t next_mark;
 
+      // a start due on a beat whose copy comes from an invalid entry is refused
       rise = rd_gate && !m_rd_prev && enable;
       start_ok = !m_in_sector && (m_pending || rise) && enable && rd_gate && !servo_gate &&
                  zone_ready && (m_since >= PIPE_CLEAR);
+      refused  = start_ok && !zone_valid;
+      start_ok = start_ok && zone_valid;
       exp_late = rise && !zone_ready;
 
       check_outputs(start_ok);
@@ -216,6 +237,11 @@ module tb_inreg;
       if (m_servo_closed && rd_gate && !servo_gate && enable && !m_in_sector) begin
         cov_servo_no_restart++;
       end
+      if (refused) cov_refused++;
+      if (refused && !rise) cov_refused_held++;
+      if (refused && late_seen) cov_refused_late++;
+      if (exp_late) late_seen = 1'b1;
+      if (start_ok || refused) late_seen = 1'b0;
       if (start_ok && rise) cov_sos_on_rise++;
       if (start_ok && !rise) cov_sos_after_wait++;
 
@@ -243,6 +269,8 @@ module tb_inreg;
         m_pending           = 1'b0;
         m_servo_closed      = 1'b0;
         cov_sos++;
+      end else if (refused) begin
+        m_pending = 1'b0;
       end else begin
         m_pending = (m_pending || rise) && rd_gate && enable;
       end
@@ -253,6 +281,7 @@ module tb_inreg;
       m_mark_q  = next_mark;
       m_adc_q   = adc;
       m_late_q  = exp_late;
+      m_invalid_q = refused;
     end
   end
 
@@ -265,6 +294,7 @@ module tb_inreg;
     if (small_adc_q !== '0) fail("two-reader adc_o not zero in reset");
     if (start !== 1'b0 || small_start !== 1'b0) fail("start_o high in reset");
     if (zone_late !== 1'b0 || small_zone_late !== 1'b0) fail("zone_late_o high in reset");
+    if (zone_invalid !== 1'b0 || small_zone_invalid !== 1'b0) fail("zone_invalid_o high in reset");
   endtask
 
   always @(posedge clk) begin
@@ -410,6 +440,32 @@ module tb_inreg;
     beats(4, 1'b1, 1'b0, 1'b1, 1'b1);
     idle();
 
+    phase = "entry never committed";
+    zone_valid = 1'b0;
+    beats(3, 1'b0, 1'b0, 1'b1, 1'b1);
+    beats(10, 1'b1, 1'b0, 1'b1, 1'b1);
+    zone_valid = 1'b1;
+    beats(20, 1'b1, 1'b0, 1'b1, 1'b1);
+    beats(2, 1'b0, 1'b0, 1'b1, 1'b1);
+    beats(10, 1'b1, 1'b0, 1'b1, 1'b1);
+    idle();
+
+    phase = "late copy of an invalid entry";
+    zone_valid = 1'b0;
+    beats(6, 1'b1, 1'b0, 1'b1, 1'b0);
+    beats(10, 1'b1, 1'b0, 1'b1, 1'b1);
+    zone_valid = 1'b1;
+    beats(10, 1'b1, 1'b0, 1'b1, 1'b1);
+    idle();
+
+    phase = "invalid entry while PIPE_CLEAR holds";
+    beats(10, 1'b1, 1'b0, 1'b1, 1'b1);
+    beats(3, 1'b0, 1'b0, 1'b1, 1'b1);
+    zone_valid = 1'b0;
+    beats(80, 1'b1, 1'b0, 1'b1, 1'b1);
+    zone_valid = 1'b1;
+    idle();
+
     phase = "reset in a sector";
     beats(20, 1'b1, 1'b0, 1'b1, 1'b1);
     pulse_reset(3, 1'b1, 1'b1);
@@ -437,6 +493,7 @@ module tb_inreg;
     int unsigned sg_left;
     int unsigned en_left;
     int unsigned zr_left;
+    int unsigned zv_left;
     logic        rg;
     logic        sg;
     logic        en;
@@ -452,6 +509,7 @@ module tb_inreg;
     sg_left = 0;
     en_left = 0;
     zr_left = 0;
+    zv_left = 0;
     style   = 0;
     for (int unsigned i = 0; i < count; i++) begin
       if (i % 2000 == 0) style = below(4);
@@ -471,7 +529,12 @@ module tb_inreg;
         zr      = !zr || below(4) == 0 ? !zr : zr;
         zr_left = zr ? 1 + below(200) : 1 + below(style == 3 ? 60 : 15);
       end
+      if (zv_left == 0) begin
+        zone_valid = !zone_valid || below(5) == 0 ? !zone_valid : zone_valid;
+        zv_left    = zone_valid ? 1 + below(800) : 1 + below(100);
+      end
       beat(rg, sg, en, zr);
+      zv_left--;
       rg_left--;
       sg_left--;
       en_left--;
@@ -494,6 +557,7 @@ module tb_inreg;
     servo_gate = 1'b0;
     enable     = 1'b0;
     zone_ready = 1'b0;
+    zone_valid = 1'b1;
 
     // reset the random initial state before the first edge
     checking   = 1'b1;
@@ -510,6 +574,7 @@ module tb_inreg;
       phase = $sformatf("random seed %h", Seeds[s]);
       pulse_reset(2, 1'b0, 1'b1);
       random_run(Seeds[s], RandomBeats);
+      zone_valid = 1'b1;
     end
 
     phase = "coverage";
@@ -530,6 +595,8 @@ module tb_inreg;
     if (cov_sos_on_rise == 0) fail("no start on the rise beat");
     if (cov_sos_after_wait == 0) fail("no start after a wait");
     if (cov_reset_in_sector == 0) fail("no reset in a sector");
+    if (cov_refused_held == 0) fail("no refused start that had waited");
+    if (cov_refused_late == 0) fail("no refused start after a late copy");
 
     $display("tb_inreg: %0d cycles, sos %0d, eos %0d (servo %0d, disable %0d), zone_late %0d,",
              cycles, cov_sos, cov_eos, cov_eos_servo, cov_eos_disable, cov_zone_late);

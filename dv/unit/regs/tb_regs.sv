@@ -44,6 +44,11 @@ module tb_regs;
   coef_t           [NumReaders-1:0][FIR_TAPS-1:0] preset_coef;
   logic                                          irq;
   logic                                          target_two;
+  ofs_t            [NumReaders-1:0]              ofs;
+  logic                                          zone_valid;
+  urn_cap_ctl_t                                  cap_ctl;
+  urn_cap_status_t                               cap_status;
+  logic            [CAP_W-1:0]                   cap_rdata;
 
   urn_regs #(
     .NUM_READERS (NumReaders)
@@ -69,9 +74,14 @@ module tb_regs;
     .mon_i         (mon_result),
     .coef_i        (coef),
     .target_i      (target),
+    .ofs_i         (ofs),
+    .cap_status_i  (cap_status),
+    .cap_rdata_i   (cap_rdata),
+    .cap_ctl_o     (cap_ctl),
     .sector_cfg_o  (sector_cfg),
     .enable_o      (enable),
     .zone_ready_o  (zone_ready),
+    .zone_valid_o  (zone_valid),
     .reader_mask_o (reader_mask),
     .preset_coef_o (preset_coef),
     .irq_o         (irq)
@@ -88,6 +98,8 @@ module tb_regs;
   logic            [1:0]                  reader_mask_two;
   coef_t           [1:0][FIR_TAPS-1:0]    preset_coef_two;
   logic                                   irq_two;
+  logic                                   zone_valid_two;
+  urn_cap_ctl_t                           cap_ctl_two;
   logic            [31:0]                 bus_rdata;
   logic                                   bus_ready;
   logic                                   bus_err;
@@ -121,9 +133,14 @@ module tb_regs;
     .mon_i         (mon),
     .coef_i        (coef[1:0]),
     .target_i      (target),
+    .ofs_i         (ofs[1:0]),
+    .cap_status_i  ('0),
+    .cap_rdata_i   ('0),
+    .cap_ctl_o     (cap_ctl_two),
     .sector_cfg_o  (sector_cfg_two),
     .enable_o      (enable_two),
     .zone_ready_o  (zone_ready_two),
+    .zone_valid_o  (zone_valid_two),
     .reader_mask_o (reader_mask_two),
     .preset_coef_o (preset_coef_two),
     .irq_o         (irq_two)
@@ -132,17 +149,41 @@ module tb_regs;
   initial clk = 1'b0;
   always #0.87 clk = !clk;
 
-  // the monitor is checked in the same bench
-  urn_sector_cfg_t mon_cfg;
-  urn_err_beat_t   mon_beat;
-  urn_mon_result_t mon_result;
+  // The monitor is checked in the same bench. Its error beat follows the
+  // deep decisions of the same beat by one cycle, as in the core.
+  urn_sector_cfg_t                mon_cfg;
+  urn_err_beat_t                  mon_beat;
+  urn_err_beat_t                  mon_err_q;
+  urn_mon_result_t                mon_result;
+  urn_deep_dec_t                  cap_deep;
+  urn_adc_beat_t [NumReaders-1:0] cap_adc;
+  logic                           servo_gate;
 
-  urn_mon u_mon (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .cfg_i    (mon_cfg),
-    .err_i    (mon_beat),
-    .result_o (mon_result)
+  always_ff @(posedge clk) begin
+    mon_err_q <= mon_beat;
+  end
+
+  always_comb begin
+    cap_deep      = '0;
+    cap_deep.ctl  = mon_beat.ctl;
+    cap_deep.bits = deep_bits;
+  end
+
+  urn_mon #(
+    .NUM_READERS (NumReaders)
+  ) u_mon (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (mon_cfg),
+    .err_i        (mon_err_q),
+    .result_o     (mon_result),
+    .adc_i        (cap_adc),
+    .rd_gate_i    (rd_gate),
+    .servo_gate_i (servo_gate),
+    .deep_i       (cap_deep),
+    .cap_ctl_i    (cap_ctl),
+    .cap_status_o (cap_status),
+    .cap_rdata_o  (cap_rdata)
   );
 
   // ===========================================================================
@@ -170,8 +211,9 @@ module tb_regs;
   // ===========================================================================
 
   // coefficients change every cycle so the snapshot cycle is visible
-  logic [11:0] coef_count = '0;
-  urn_event_t  event_drive;
+  logic [11:0]      coef_count = '0;
+  urn_event_t       event_drive;
+  logic [LANES-1:0] deep_bits;
 
   always_ff @(posedge clk) begin
     coef_count <= coef_count + 12'd1;
@@ -301,7 +343,9 @@ module tb_regs;
     model_bits[hdr("SYNC_PATTERN")] = 32'hFFFF_FFFF;
     model_bits[hdr("SYNC_WINDOW")]  = 32'h0000_0FFF;
     model_bits[hdr("DATA_LEN")]     = 32'h000F_FFFF;
-    model_bits[hdr("INT_ENABLE")]   = 32'h0077_77FF;
+    model_bits[hdr("INT_ENABLE")]   = 32'h0077_7FFF;
+    model_bits[hdr("CAP_CTRL")]     = 32'h009F_9F73;
+    model_bits[hdr("CAP_ADDR")]     = 32'h0000_07FF;
     foreach (model_bits[a]) begin
       model_image[a]     = '0;
       model_committed[a] = '0;
@@ -407,8 +451,8 @@ module tb_regs;
     cfg.dead_beats  = 12'(zone_field(entry, "DEAD_BEATS"));
     cfg.corr_thr    = 12'(zone_field(entry, "CORR_THR"));
     cfg.zero_phase  = 12'(zone_field(entry, "ZERO_PHASE"));
-    cfg.coef_mu_trk   = 4'(zone_field(entry, "COEF_MU_TRK"));
-    cfg.target_mu_trk = 4'(zone_field(entry, "TARGET_MU_TRK"));
+    cfg.coef_mu_trk   = 5'(zone_field(entry, "COEF_MU_TRK"));
+    cfg.target_mu_trk = 5'(zone_field(entry, "TARGET_MU_TRK"));
     cfg.mu_switch     = 16'(zone_field(entry, "MU_SWITCH"));
     return cfg;
   endfunction
@@ -554,7 +598,9 @@ module tb_regs;
     logic [31:0] data;
     logic [3:0]  strobe;
     for (int i = 0; i < 200; i++) begin
-      unique case ($urandom_range(0, 6))
+      unique case ($urandom_range(0, 8))
+        7: addr = hdr("CAP_CTRL");
+        8: addr = hdr("CAP_ADDR");
         0: addr = hdr("CTRL");
         1: addr = hdr("SECTOR_FMT");
         2: addr = hdr("SYNC_PATTERN");
@@ -1024,6 +1070,294 @@ module tb_regs;
 
 
   // ===========================================================================
+  // Zone entries committed since reset
+  // ===========================================================================
+
+  task automatic wait_copy(input logic [ZONE_W-1:0] entry);
+    @(negedge clk);
+    zone = entry;
+    repeat (2) @(posedge clk);
+    wait_ready();
+  endtask
+
+  // no entry is valid after the first reset
+  task automatic test_zone_invalid_at_start();
+    for (int e = 0; e < 4; e++) begin
+      wait_copy(ZONE_W'(e * 9));
+      check(!zone_valid, $sformatf("entry %0d invalid before any commit", e * 9));
+    end
+    wait_copy(5'd0);
+  endtask
+
+  // the refusal event of the input stage sets its status bits
+  task automatic test_zone_invalid_event();
+    urn_event_t  ev;
+    logic [31:0] bit11;
+    bit11           = 32'h1 << urn_hdr("EV_ZONE_INVALID_SHIFT");
+    ev              = '0;
+    ev.zone_invalid = 1'b1;
+    @(negedge clk);
+    event_drive = ev;
+    @(negedge clk);
+    event_drive = '0;
+    rd_check(hdr("STICKY"), bit11, "ZONE_INVALID sticky");
+    rd_check(hdr("INT_STATUS"), bit11, "ZONE_INVALID interrupt status");
+    wr(hdr("STICKY"), bit11);
+    wr(hdr("INT_STATUS"), bit11);
+    rd_check(hdr("STICKY"), 32'h0, "ZONE_INVALID cleared");
+  endtask
+
+  // after a later reset the table keeps its words and every flag is clear
+  task automatic test_zone_invalid_after_reset();
+    wait_copy(5'd3);
+    check(!zone_valid, "entry 3 invalid after reset");
+    for (int w = 0; w < ZONE_WORDS; w++) begin
+      mread(hdr("ZONE_BASE") + 12'(3 * 64 + w * 4));
+    end
+
+    // a commit with discard, or with nothing staged, makes nothing valid
+    mwrite(hdr("ZONE_BASE") + 12'(3 * 64 + 8), $urandom);
+    commit(1'b1);
+    commit();
+    wait_copy(5'd3);
+    check(!zone_valid, "discarded words leave entry 3 invalid");
+
+    // one committed word makes the entry valid, and only that entry
+    mwrite(hdr("ZONE_BASE") + 12'(3 * 64 + 4), $urandom);
+    commit();
+    wait_copy(5'd3);
+    check(zone_valid, "entry 3 valid after one committed word");
+    wait_copy(5'd4);
+    check(!zone_valid, "entry 4 still invalid");
+    wait_copy(5'd3);
+    check(zone_valid, "entry 3 valid again after a zone change");
+  endtask
+
+  // ===========================================================================
+  // Reader offsets
+  // ===========================================================================
+
+  task automatic test_offsets();
+    for (int i = 0; i < 20; i++) begin
+      for (int r = 0; r < NumReaders; r++) begin
+        ofs[r] = ofs_t'($urandom);
+      end
+      for (int r = 0; r < NumReaders; r++) begin
+        rd_check(hdr("OFFSET0") + 12'(4 * r), {13'd0, ofs[r]}, $sformatf("OFFSET%0d", r));
+      end
+    end
+    target_two = 1'b1;
+    rd_check(hdr("OFFSET1"), {13'd0, ofs[1]}, "OFFSET1 of the two-reader build");
+    rd_check(hdr("OFFSET2"), 32'h0, "OFFSET2 of the two-reader build reads zero");
+    target_two = 1'b0;
+    expect_error(1'b1, hdr("OFFSET0"), 32'h1, 4'hF, "write to OFFSET0");
+    expect_error(1'b0, 12'h07C, 0, 0, "unmapped read 0x07C");
+  endtask
+
+  // ===========================================================================
+  // Capture buffer through the registers, written from the monitor section
+  // ===========================================================================
+
+  logic [CAP_W-1:0] cap_in_at  [int];
+  urn_err_beat_t    cap_err_at [int];
+  logic [LANES-1:0] cap_dec_at [int];
+  logic             gate_prev;
+  logic             servo_prev;
+  logic [LANES-1:0] dec_prev;
+  bit               cap_drive;
+
+  // beats of every cycle at the capture points, indexed by cycle
+  always @(posedge clk) begin
+    if (rst_n && cap_drive) begin
+      logic [CAP_W-1:0] rec;
+      rec = '0;
+      for (int r = 0; r < NumReaders; r++) begin
+        rec[50 * r +: 50] = cap_adc[r];
+      end
+      rec[150] = gate_prev;
+      rec[151] = servo_prev;
+      cap_in_at[cycle]  = rec;
+      cap_err_at[cycle] = mon_err_q;
+      cap_dec_at[cycle] = dec_prev;
+    end
+    gate_prev  = rd_gate;
+    servo_prev = servo_gate;
+    dec_prev   = deep_bits;
+  end
+
+  always @(negedge clk) begin
+    if (cap_drive) begin
+      for (int r = 0; r < NumReaders; r++) begin
+        cap_adc[r] = urn_adc_beat_t'($bits(urn_adc_beat_t)'({$urandom, $urandom}));
+      end
+      servo_gate = 1'($urandom);
+      deep_bits  = LANES'($urandom);
+    end
+  end
+
+  function automatic logic [CAP_W-1:0] out_record(input int at, input int shift);
+    logic [CAP_W-1:0] rec;
+    urn_err_beat_t    beat;
+    int               e;
+    rec  = '0;
+    beat = cap_err_at[at];
+    for (int k = 0; k < int'(beat.ctl.n); k++) begin
+      e = int'(beat.err[k]) >>> shift;
+      e = (e > 31) ? 31 : ((e < -32) ? -32 : e);
+      rec[10 * k +: 10]    = 10'(int'(beat.sample[k]) >>> 2);
+      rec[80 + 6 * k +: 6] = 6'(e);
+      rec[128 + k]         = cap_dec_at[at][k];
+      rec[136 + k]         = beat.erase[k];
+    end
+    rec[152:144] = beat.ctl;
+    return rec;
+  endfunction
+
+  function automatic logic [31:0] cap_ctrl(input bit source, input bit wrap, input int shift,
+                                           input bit start_en, input int start_sel,
+                                           input bit stop_en, input int stop_sel);
+    return (32'(source) << urn_hdr("CAP_CTRL_SOURCE_SHIFT"))
+           | (32'(wrap) << urn_hdr("CAP_CTRL_WRAP_SHIFT"))
+           | (32'(shift) << urn_hdr("CAP_CTRL_ERR_SHIFT_SHIFT"))
+           | (32'(start_en) << urn_hdr("CAP_CTRL_START_EN_SHIFT"))
+           | (32'(start_sel) << urn_hdr("CAP_CTRL_START_SEL_SHIFT"))
+           | (32'(stop_en) << urn_hdr("CAP_CTRL_STOP_EN_SHIFT"))
+           | (32'(stop_sel) << urn_hdr("CAP_CTRL_STOP_SEL_SHIFT"));
+  endfunction
+
+  function automatic logic [31:0] cap_status_word(input int state, input bit wrapped,
+                                                  input int oldest, input int count);
+    return (32'(state) << urn_hdr("CAP_STATUS_STATE_SHIFT"))
+           | (32'(wrapped) << urn_hdr("CAP_STATUS_WRAPPED_SHIFT"))
+           | (32'(oldest) << urn_hdr("CAP_STATUS_OLDEST_SHIFT"))
+           | (32'(count) << urn_hdr("CAP_STATUS_COUNT_SHIFT"));
+  endfunction
+
+  // one stored beat through CAP_ADDR and the five data words
+  task automatic cap_read_beat(input int addr, input logic [CAP_W-1:0] exp, input string what);
+    logic [159:0] padded;
+    padded = 160'(exp);
+    wr(hdr("CAP_ADDR"), 32'(addr));
+    for (int w = 0; w < 5; w++) begin
+      rd_check(hdr("CAP_DATA0") + 12'(4 * w), padded[32 * w +: 32],
+               $sformatf("%s, address %0d word %0d", what, addr, w));
+      check(last_waits == 1, "capture data read has one wait state");
+    end
+  endtask
+
+  task automatic cap_command(input string name, output int done);
+    apb(1'b1, hdr("CMD"), hdr32({"CMD_", name, "_MASK"}), 4'hF);
+    check(!last_err, {name, " accepted"});
+    done = done_cycle;
+  endtask
+
+  task automatic test_capture();
+    int arm_cycle;
+    int stop_cycle;
+    int count;
+    int first;
+    int last;
+    int oldest;
+
+    cap_drive = 1'b1;
+    rd_check(hdr("CAP_STATUS"), 32'h0, "capture idle");
+
+    // input side from the arm to a stop command
+    wr(hdr("CAP_CTRL"), cap_ctrl(0, 0, 0, 0, 0, 0, 0));
+    void'(model_write(hdr("CAP_CTRL"), cap_ctrl(0, 0, 0, 0, 0, 0, 0), 4'hF));
+    cap_command("CAP_ARM", arm_cycle);
+    repeat (30) @(posedge clk);
+    expect_error(1'b0, hdr("CAP_DATA2"), 0, 0, "capture data read while running");
+    check(last_waits == 0, "refused data read has no wait state");
+    cap_command("CAP_STOP", stop_cycle);
+    count = stop_cycle - arm_cycle;
+    rd_check(hdr("CAP_STATUS"), cap_status_word(3, 0, 0, count), "stopped after the command");
+    for (int i = 0; i < count; i += (i < 3 || i > count - 4) ? 1 : 7) begin
+      cap_read_beat(i, cap_in_at[arm_cycle + i], "input beat");
+    end
+
+    // output side between a start and a stop event
+    for (int shift = 0; shift < 8; shift += 3) begin
+      wr(hdr("CAP_CTRL"), cap_ctrl(1, 0, shift, 1, urn_hdr("EV_SECTOR_START_SHIFT"), 1,
+                                   urn_hdr("EV_ABORT_SHIFT")));
+      cap_command("CAP_ARM", arm_cycle);
+      first = 0;
+      last  = 0;
+      for (int b = 0; b < 60; b++) begin
+        urn_event_t ev;
+        @(negedge clk);
+        mon_beat = '0;
+        mon_beat.ctl.n = cnt_t'($urandom_range(0, 8));
+        mon_beat.ctl.mark.sos = 1'($urandom);
+        mon_beat.ctl.mark.eos = 1'($urandom);
+        mon_beat.erase = LANES'($urandom);
+        for (int k = 0; k < LANES; k++) begin
+          mon_beat.err[k]    = err_sample_t'($urandom);
+          mon_beat.sample[k] = comb_sample_t'($urandom);
+        end
+        ev = '0;
+        if (b == 10) begin
+          ev.sector_start = 1'b1;
+          first = cycle;
+        end
+        if (b == 12) begin
+          ev.sector_start = 1'b1;
+        end
+        if (b == 45) begin
+          ev.aborted = 1'b1;
+          last = cycle;
+        end
+        event_drive = ev;
+      end
+      @(negedge clk);
+      mon_beat    = '0;
+      event_drive = '0;
+      count = last - first + 1;
+      rd_check(hdr("CAP_STATUS"), cap_status_word(3, 0, 0, count),
+               $sformatf("output capture, shift %0d", shift));
+      for (int i = 0; i < count; i += 5) begin
+        cap_read_beat(i, out_record(first + i, shift), "output beat");
+      end
+    end
+
+    // wrap until a stop command, then read around the oldest beat
+    wr(hdr("CAP_CTRL"), cap_ctrl(0, 1, 0, 0, 0, 0, 0));
+    cap_command("CAP_ARM", arm_cycle);
+    repeat (2100) @(posedge clk);
+    cap_command("CAP_STOP", stop_cycle);
+    count  = stop_cycle - arm_cycle;
+    oldest = count % 2048;
+    rd_check(hdr("CAP_STATUS"), cap_status_word(3, 1, oldest, 2048), "wrapped capture");
+    for (int i = 0; i < 2048; i += (i < 2 || i > 2045) ? 1 : 301) begin
+      cap_read_beat((oldest + i) % 2048, cap_in_at[stop_cycle - 2048 + i], "wrapped beat");
+    end
+
+    // armed on an event that never comes, then stopped
+    wr(hdr("CAP_CTRL"), cap_ctrl(0, 0, 0, 1, 13, 0, 0));
+    cap_command("CAP_ARM", arm_cycle);
+    rd_check(hdr("CAP_STATUS"), cap_status_word(1, 0, 0, 0), "armed");
+    expect_error(1'b0, hdr("CAP_DATA0"), 0, 0, "capture data read while armed");
+    cap_command("CAP_STOP", stop_cycle);
+    rd_check(hdr("CAP_STATUS"), cap_status_word(3, 0, 0, 0), "stopped with nothing stored");
+
+    // read-only and unmapped neighbours
+    expect_error(1'b1, hdr("CAP_STATUS"), 32'h1, 4'hF, "write to CAP_STATUS");
+    expect_error(1'b1, hdr("CAP_DATA4"), 32'h1, 4'hF, "write to CAP_DATA4");
+    expect_error(1'b0, 12'h0A0, 0, 0, "unmapped read 0x0A0");
+
+    // a capture abandoned by reset keeps what it wrote
+    wr(hdr("CAP_CTRL"), cap_ctrl(0, 0, 0, 0, 0, 0, 0));
+    cap_command("CAP_ARM", arm_cycle);
+    repeat (40) @(posedge clk);
+    apply_reset(3);
+    rd_check(hdr("CAP_STATUS"), 32'h0, "capture idle after reset");
+    rd_check(hdr("CAP_CTRL"), 32'h0, "CAP_CTRL reset");
+    cap_read_beat(0, cap_in_at[arm_cycle], "beat kept through reset");
+    cap_read_beat(7, cap_in_at[arm_cycle + 7], "beat kept through reset");
+    cap_drive = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Monitor model, written from the monitor section
   // ===========================================================================
 
@@ -1146,7 +1480,7 @@ module tb_regs;
               exp.mse   = err_sum >> window;
               exp.power = power_sum >> window;
               exp.snr   = snr_q8(err_sum, power_sum);
-              exp.cycle = cycle + 10;
+              exp.cycle = cycle + 11;
               mon_queue.push_back(exp);
               count     = 0;
               err_sum   = 0;
@@ -1196,7 +1530,7 @@ module tb_regs;
     event_drive = '0;
     rd_check(hdr("STICKY"), 32'h3 << urn_hdr("EV_DEAD_SHIFT"), "DEAD of readers 0 and 1 only");
     wr(hdr("INT_ENABLE"), 32'hFFFF_FFFF);
-    rd_check(hdr("INT_ENABLE"), 32'h0033_37FF, "interrupt enables of two readers");
+    rd_check(hdr("INT_ENABLE"), 32'h0033_3FFF, "interrupt enables of two readers");
     target_two = 1'b0;
   endtask
 
@@ -1225,9 +1559,16 @@ module tb_regs;
     mon_cfg      = '0;
     target_two   = 1'b0;
     mon_beat     = '0;
+    ofs          = '0;
+    cap_adc      = '0;
+    servo_gate   = 1'b0;
+    deep_bits    = '0;
+    cap_drive    = 1'b0;
 
     apply_reset(4);
     test_reset_values();
+    test_zone_invalid_at_start();
+    test_zone_invalid_event();
     test_strobes();
     test_errors();
     test_zone_table();
@@ -1241,6 +1582,9 @@ module tb_regs;
     test_counters();
     test_presets();
     test_reset_in_traffic();
+    test_zone_invalid_after_reset();
+    test_offsets();
+    test_capture();
     test_monitor();
     test_two_reader_build();
 
