@@ -70,11 +70,22 @@ is dropped. The APB slave decodes a transfer whose select is high on the first
 cycle after reset ends, in the setup or in the access phase, so a master that
 holds its transfer through reset is served.
 
-Reset does not clear the zone table RAM. Its contents are undefined after
-power-up and are kept through a reset, and software must write and commit every
-entry that a zone index can select before it enables the block. All other
-registers take the reset values given in section 2.4. After reset the block is
-disabled until software sets ``CTRL.ENABLE`` and commits.
+Reset does not clear the zone table RAM, but it marks every entry invalid
+(section 2.6). The RAM contents are undefined after power-up and are kept
+through a reset. An entry becomes valid when a commit writes staged words to
+it, and a sector whose zone index selects an invalid entry is refused. After
+power-up software must therefore write all 16 words of every entry that a zone
+index can select and commit them. After a later reset it can keep the stored
+contents and make an entry valid again by writing and committing any one of its
+words. All other registers take the reset values given in section 2.4. After
+reset the block is disabled until software sets ``CTRL.ENABLE`` and commits.
+
+Reset also returns the capture buffer to IDLE and keeps its RAM contents
+(section 12.7). A capture that is armed or running when reset asserts is
+abandoned. An access in the first cycle after reset is decoded as any other,
+so ``CAP_STATUS`` reads IDLE with a count of zero and a read of ``CAP_DATA0``
+to ``CAP_DATA4`` returns the RAM word at address 0, the reset value of
+``CAP_ADDR``.
 
 2.3 APB4 slave
 ==============
@@ -84,9 +95,9 @@ The slave decodes ``paddr_i[11:2]`` as a word address and ignores bits 1:0.
 complete without wait states, so a transfer takes a setup cycle and one access
 cycle. The slave decodes the transfer and takes its read data in the setup
 cycle, so a read returns the register as it was in that cycle. A read of the
-zone table adds one wait state. A write to ``CMD`` that
-commits staged zone words adds 16 wait states while the words are written to
-the table. No other access waits.
+zone table and a read of ``CAP_DATA0`` to ``CAP_DATA4`` that is served each add
+one wait state. A write to ``CMD`` that commits staged zone words adds 16 wait
+states while the words are written to the table. No other access waits.
 
 A write acts only on the byte lanes whose ``pstrb_i`` bit is set. This holds for
 read-write fields, for the write-one-to-clear bits of ``STICKY`` and
@@ -104,6 +115,8 @@ the cases below. A read that errors returns zero.
 * A write to the zone table with a strobe other than ``4'b1111``.
 * A write to the zone table for an entry other than the staged entry while
   staged words are pending (section 2.6).
+* A read of ``CAP_DATA0`` to ``CAP_DATA4`` while the capture is ARMED or
+  RUNNING on the setup cycle (section 12.7).
 
 Reads of ``CMD`` return zero without error. Fields of reader 2 in the build
 ``urn_tdmr2`` are mapped. They read as zero and writes to them are ignored
@@ -144,6 +157,14 @@ Offset  Name             Access  Shadowed  Description
 0x070   OFFSET0          RO      no        Reader 0 offset
 0x074   OFFSET1          RO      no        Reader 1 offset
 0x078   OFFSET2          RO      no        Reader 2 offset
+0x080   CAP_CTRL         RW      no        Capture source, start and stop events
+0x084   CAP_STATUS       RO      no        Capture state, count and oldest beat
+0x088   CAP_ADDR         RW      no        Capture beat to read
+0x08C   CAP_DATA0        RO      no        Capture record bits 31:0
+0x090   CAP_DATA1        RO      no        Capture record bits 63:32
+0x094   CAP_DATA2        RO      no        Capture record bits 95:64
+0x098   CAP_DATA3        RO      no        Capture record bits 127:96
+0x09C   CAP_DATA4        RO      no        Capture record bits 155:128
 0x400   PRESET           RW      yes       Preset bank, 0x400 to 0x5FF
 0x600   COEF_SNAP        RO      no        Coefficient snapshot, 0x600 to 0x65F
 0x680   TARGET_SNAP      RO      no        Target snapshot, 0x680 to 0x68B
@@ -175,6 +196,8 @@ CMD              1      SNAPSHOT         0      Latch live coefficients and targ
 CMD              2      PRESET_REQ       0      Load presets at the next sector start
 CMD              3      CLEAR_COUNTERS   0      Clear the five counters
 CMD              4      DISCARD          0      Drop the staged zone words
+CMD              5      CAP_ARM          0      Arm the capture buffer (section 12.6)
+CMD              6      CAP_STOP         0      Stop the capture buffer
 STATUS           2:0    SEQ_STATE        0      Sequencer state, urn_seq_state_e
 STATUS           4      ZONE_READY       0      Prefetched copy ready for zone_i
 STATUS           5      COPY_VALID       0      Prefetch of the copy complete
@@ -198,11 +221,27 @@ MON_MSE          31:0   MSE              0      Mean of err squared, combined LS
 MON_POWER        31:0   POWER            0      Mean of sample squared, combined LSBs squared
 MON_SNR          15:0   SNR              0      Signed, Q8.8 dB
 OFFSETr          18:0   OFFSET           0      Live offset d of reader r, signed Q7.12 samples
+CAP_CTRL         0      SOURCE           0      Record source, 0 input side, 1 output side
+CAP_CTRL         1      WRAP             0      Wrap until a stop instead of 2,048 beats
+CAP_CTRL         6:4    ERR_SHIFT        0      Right shift of the error in output records
+CAP_CTRL         12:8   START_SEL        0      Start event, bit position in STICKY
+CAP_CTRL         15     START_EN         0      Start on START_SEL, else at the arm
+CAP_CTRL         20:16  STOP_SEL         0      Stop event, bit position in STICKY
+CAP_CTRL         23     STOP_EN          0      Stop on STOP_SEL
+CAP_STATUS       1:0    STATE            0      0 idle, 1 armed, 2 running, 3 stopped
+CAP_STATUS       3      WRAPPED          0      An older beat was overwritten
+CAP_STATUS       14:4   OLDEST           0      Address of the oldest stored beat
+CAP_STATUS       27:16  COUNT            0      Beats stored, 0 to 2,048
+CAP_ADDR         10:0   ADDR             0      Address of the beat that CAP_DATAw reads
+CAP_DATAw        31:0   DATA             none   Word w of the record at ADDR (w = 4: 27:0)
 ===============  =====  ===============  =====  =========================================
 
 The meaning of each sector-format field (preamble, sync and data lengths, the
 window and the pattern bit order) is given in section 10, and of each freeze
-bit in the section of the loop it holds.
+bit in the section of the loop it holds. The capture registers are described in
+sections 12.4 to 12.7. OFFSETr reads the offset that the alignment estimator
+drives to the skew buffer of reader r on the setup cycle of the read, and the
+OFFSET2 field reads zero in ``urn_tdmr2``.
 
 STICKY and INT_STATUS share the bit positions below. Bits 3:0 exist only in
 INT_STATUS and read as zero in STICKY. Every bit resets to zero.
@@ -303,6 +342,21 @@ A read of the table returns the committed word from the RAM, with reserved bits
 and the fields of an absent reader read as zero. A staged word is not visible
 to reads until it is committed.
 
+Every entry has a valid flag in flops. Reset clears all 32 flags and keeps the
+RAM. A commit that writes at least one staged word to entry e sets the flag of
+e at the end of its completion cycle, and a commit with nothing staged or with
+``CMD.DISCARD`` sets none. The prefetch takes the flag of its entry with the
+last word of the copy, so a ready copy always carries the flag of its entry.
+
+A sector start is refused when its entry is invalid. On a beat that meets every
+condition of section 1.4 for issuing a pending start, with the ready copy from
+an invalid entry, no sos is issued, the pending start is cancelled and
+ZONE_INVALID is raised. The input stage drives the event one cycle after that
+beat, as it does ZONE_LATE, so the STICKY bit is set at the end of that cycle.
+Read gate must then fall and rise again before a sector can start, and a
+rise on which the copy is late raises ZONE_LATE first and ZONE_INVALID once
+the copy is ready.
+
 The table is read by APB and by the prefetch and written only by the commit.
 The prefetch copies the entry that ``zone_i`` selects into the next-sector copy,
 one word per cycle, and tags the copy with its zone number. It restarts from
@@ -388,9 +442,9 @@ Word  Bits   Field           Format  Description
 13    27:16  dead_beats      uint    Beats below the level before the reader is dead
 14    11:0   corr_thr        uint    Preamble correlation magnitude threshold
 14    27:16  zero_phase      Q2.10   Zero-phase offset in samples, signed
-15    3:0    coef_mu_trk     uint    FIR step size after mu_switch, right shift
-15    7:4    target_mu_trk   uint    Target step size after mu_switch, right shift
-15    23:8   mu_switch       uint    Adapted bits of a zone before the tracking steps
+15    4:0    coef_mu_trk     uint    FIR step size after mu_switch, right shift
+15    12:8   target_mu_trk   uint    Target step size after mu_switch, right shift
+15    31:16  mu_switch       uint    Adapted bits of a zone before the tracking steps
 ====  =====  ==============  ======  ==================================================
 
 The register block stores every field as written. The ranges and the use of
@@ -460,8 +514,19 @@ Event and a W1C clear of its bit                The bit stays set
 Event and CLEAR_COUNTERS                        The counter becomes one
 Preset request and a sector start               The request is kept for the next start
 Dead event and a clear of DEAD[r]               DEAD[r] stays set, the reader stays masked
-APB read of the capture buffer during capture   Not applicable, the capture buffer is
-                                                later work
+Commit of an entry and a start decided on its   The start takes the valid flag of the ready
+completion cycle                                copy, as it takes its fields (section 2.5)
+APB read of the capture buffer and a capture    The capture has the RAM. A CAP_DATAw read
+write                                           in ARMED or RUNNING ends with ``pslverr_o``
+                                                and reads zero, so the two never meet
+CAP_ARM while a capture is armed or running     The capture restarts from address 0 with
+                                                the current CAP_CTRL, the old one is dropped
+CAP_ARM and CAP_STOP in one write               The arm is taken
+CAP_STOP in ARMED and a start event on the      STOPPED with no beat stored
+cycle before the stop completes
+Start and stop event on one beat                The beat starts the capture, the stop is
+                                                not taken
+Reset while a capture is armed or running       IDLE, beats already written stay in the RAM
 ==============================================  ==============================================
 
 2.10 Error events
@@ -489,5 +554,6 @@ Thermal asperity on a reader                   Erasure on affected beats, loops 
 Reader dead                                    Reader masked, reference handover. With no       DEAD[r],
                                                reader left the sector ends as ABORT             ABORT
 Zone copy stale or late at read-gate rise      Sector start waits for the prefetch              ZONE_LATE
+Entry never committed since reset              Sector start refused until the next rise         ZONE_INVALID
 APB unmapped address or read-only write        ``pslverr_o``, no state change                   none
 =============================================  ===============================================  ==============
