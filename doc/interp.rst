@@ -4,7 +4,7 @@
 
 Each reader's delay d (in samples) is applied in two parts. The skew buffer
 (``urn_skew``, one per reader) delays the reader's front-end samples by the
-integer s = ceil(d), reads a window of 18 samples around the beat and forms the
+integer s = ceil(d), reads a window of 30 samples around the beat and forms the
 Farrow sub-filter outputs of that window at every base position. The
 interpolator (``urn_interp``) adds the complement c = s - d, which lies in
 [0, 1), to the common timing phase of every baud instant, selects the
@@ -54,26 +54,29 @@ The read shift and the complement are
 The complement is formed from the unclamped offset. The valid offset range is
 -3 < d <= 52, inside which the clamp never acts.
 
-Window sample j (0 to 17) of beat b holds
+Window sample j (0 to 29) of beat b holds
 
-   w[j] = X[8b - 12 + j - s]
+   w[j] = X[8b - 24 + j - s]
 
-Window sample j sits at position P = j - 5 relative to the beat (WIN_FIRST = -5),
-so the window holds X[8b + P - 7 - s] at position P. The skew buffer therefore
-adds a base delay of 7 samples to every reader on top of its offset. The base
-delay lets the newest window sample come from beat b itself at s = -2 and so
-gives the look-ahead of 5 samples beyond the beat that the interpolator needs.
+Window sample j sits at position P = j - 11 relative to the beat
+(WIN_FIRST = -11, WIN_LEN = 30), so the window holds X[8b + P - 13 - s] at
+position P. The skew buffer therefore adds a base delay of SKEW_BASE = 13
+samples to every reader on top of its offset. The base delay lets the newest
+window sample come from beat b itself at s = -2 and so gives the look-ahead of
+11 samples beyond the beat that the interpolator needs. It equals
+WIN_FIRST + WIN_LEN - 8 + 2, the window's last position less the beat's last
+lane less the smallest shift.
 
 The window's erase flag is the OR of the ``erase`` flags of every beat that
-holds at least one of the 18 sample numbers 8b - 12 - s to 8b + 5 - s. Beats
-before beat 0 count as not erased. Depending on s, the window touches two or
-three beats.
+holds at least one of the 30 sample numbers 8b - 24 - s to 8b + 5 - s. Beats
+before beat 0 count as not erased. Depending on s, the window touches four or
+five beats.
 
 The sub-filter outputs of the window of beat b, with the complement and erase
-flag formed from ``ofs_i`` and the beats up to b, leave ``win_o`` LAT_SKEW = 2
-cycles after beat b is on ``fe_i``. The buffer holds 9 beats (72 samples) in
-flops, which is exactly the span from the oldest sample of a window at s = 52
-to the newest at s = -2.
+flag formed from ``ofs_i`` and the beats up to b, leave ``win_o`` LAT_SKEW = 3
+cycles after beat b is on ``fe_i``. The buffer holds 11 beats (88 samples) in
+flops, which are exactly the beats from the oldest sample of a window at
+s = 52 (8b - 76) to the newest at s = -2 (8b + 7).
 
 The table gives the pipeline of the skew buffer.
 
@@ -82,10 +85,14 @@ Cycle  Action
 =====  ==========================================================================
 0      Beat b written to the buffer. s, comp and the buffer rows are chosen from
        ``ofs_i`` and registered.
-1      Four consecutive beats are read and shifted by (s + 12) mod 8 to form the
-       window. The sub-filter outputs of the window, comp and the erase flag
-       are registered on ``win_o``.
+1      Five consecutive beats are read and shifted by (s + 24) mod 8 to form the
+       window. The window, comp and the erase flag are registered.
+2      The sub-filter outputs of the window are formed and registered on
+       ``win_o`` with comp and the erase flag.
 =====  ==========================================================================
+
+The twenty-tap sub-filters need a cycle of their own, so the window is
+registered between the read and the sub-filters.
 
 4.2 Interpolator
 ================
@@ -130,12 +137,12 @@ mu / 4096 samples, that is, i + 1/2 + m / 4096.
 4.2.2 Sub-filters
 -----------------
 
-Each sub-filter has eight taps, the samples at positions i - 3 to i + 4. They
-are used in four pairs q = 0 to 3, the sample at position i + 1 + q and its
-mirror at i - q. In window samples (position P is window sample P + 5):
+Each sub-filter has twenty taps, the samples at positions i - 9 to i + 10.
+They are used in ten pairs q = 0 to 9, the sample at position i + 1 + q and its
+mirror at i - q. In window samples (position P is window sample P + 11):
 
-* A_q = w[i + 6 + q],
-* B_q = w[i + 5 - q],
+* A_q = w[i + 12 + q],
+* B_q = w[i + 11 - q],
 * sum_q = A_q + B_q and diff_q = A_q - B_q, both s9.
 
 Sub-filters 0 and 2 are symmetric and use the sums. Sub-filters 1 and 3 are
@@ -149,8 +156,8 @@ section 4.3 (s12, 10 fractional bits):
 The skew buffer forms the sub-filter outputs for every base position -2 to 8,
 independent of the NCO, and in the first stage of the interpolator each lane
 selects the four outputs of its base position i. The worst-case magnitudes
-(236, 362, 445 and 428 input LSB for v_0 to v_3) fit s16, so no value
-saturates.
+(321, 388, 798 and 535 input LSB for v_0 to v_3) fit s16, and acc_k stays
+within s22, so no value saturates.
 
 4.2.3 Cubic in Estrin form
 --------------------------
@@ -182,70 +189,81 @@ front-end LSB.
 
 The table gives C[k][q] in units of 2^-10. Coefficients are s12. Every constant
 product is built from the canonical signed digits of its coefficient, at most
-four digits each and 46 in all.
+five digits each and 120 in all.
 
-=====  ======  ======  ======  ======
-k      q = 0   q = 1   q = 2   q = 3
-=====  ======  ======  ======  ======
-0      644     -185    84      -32
-1      1280    -124    33      -10
-2      -537    759     -351    134
-3      -1036   501     -133    40
-=====  ======  ======  ======  ======
+=====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+k      q = 0  q = 1  q = 2  q = 3  q = 4  q = 5  q = 6  q = 7  q = 8  q = 9
+=====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+0      652    -211   126    -85    65     -48    37     -28    17     -13
+1      1298   -140   49     -25    14     -10    6      -4     2      -2
+2      -571   867    -526   355    -271   201    -155   118    -73    55
+3      -1107  570    -202   102    -59    39     -25    18     -9     7
+=====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+
+The coefficients of sub-filter 0 sum to 512, so the response at DC is exactly
+one, and those of sub-filter 2 sum to zero.
 
 The coefficients are the least-squares solution over the centred fraction
-m / 4096 in [-1/2, 1/2) and the band 0 to 0.4898 cycle per sample (half the baud
-rate at 97% plus 1%). The weight is the sum of the spectra of a random NRZ
-sequence through a Lorentzian transition response with PW50 of 0.8 and 1.0
-bit, multiplied by the power response of (1 + D) at that baud rate, plus a
-floor of 10^-3 of the peak, and the response at DC is held at one by a heavily
-weighted point. The (1 + D) factor makes the error count as it does after an
-equalizer to a partial-response target with a null at half the baud rate. They
-are produced by ``scripts/farrow_design.py``, which writes the constant package
-``urn_farrow_coef_pkg``.
+m / 4096 in [-1/2, 1/2) and the band from 0 to half the sample rate, at the
+highest rate (97% plus 1% of the sample rate). The error at each frequency is
+weighted as it counts after the equalizer. The readback is random NRZ through
+a Lorentzian transition response with PW50 of 0.8, 1.0 and 1.2 bit and the
+eighth-order Butterworth low-pass ahead of the ADC (-3 dB at 0.37 of the sample
+rate), folded about the sample rate. The equalizer is the MMSE filter of three
+readers to the best monic three-tap target, with the electronic noise of the
+accuracy tests (0.8 LSB RMS ahead of the low-pass, on an 18 LSB transition) and
+the ADC rounding. The weight is the target's power response times
+(SNR / (1 + SNR))^2, so the band edge, where the low-pass leaves little signal
+above the noise, counts little. A floor of 10^-4 of the peak is added, and the
+response at DC is held at one by a heavily weighted point. The coefficients
+are produced by ``scripts/farrow_design.py``, which writes the constant
+package ``urn_farrow_coef_pkg``.
+
+Twenty taps is the shortest length that meets the accuracy of section 4.4 at
+every reader skew. Designed with the same weight and measured as in
+section 4.4, eighteen taps leave the error 19.4 to 20.8 dB below the MMSE
+error and sixteen taps 17.9 to 19.3 dB. Ten or eleven coefficient fraction
+bits give the same error, so the coefficients keep ten.
 
 4.4 Accuracy
 ============
 
-The table gives the interpolation error of the quantized coefficients at 97%
-plus 1% of the sample rate, in dB below signal power. The signal is random NRZ
-through a Lorentzian transition response, band-limited to half the baud rate by
-an ideal low-pass filter, and the fraction is uniform. The second column weights
-signal and error by (1 + D), which shows the part of the error left after an
-equalizer to a target with a null at half the baud rate. These figures are
-computed in the frequency domain by the generator and exclude the fixed-point
-rounding of section 4.2, which adds noise about 55 dB below the signal.
+The interpolation error is measured by ``make test-gen-interp`` on the
+accuracy tests' channel at 97% plus 1% of the sample rate (PW50 of 1.0 bit,
+the analog filter of the readback generator, three readers at five sets of
+skews). The bit-exact interpolator of sections 4.1 to 4.3 and a
+double-precision interpolation of the same front-end samples are taken at
+every reader's bit instants, and their difference is passed through the ideal
+combiner that the generator solves on the ideal samples. The table gives the
+error of the noiseless input against the signal and, through the combiner,
+against the MMSE error of -15.35 dB, which must be at least 20 dB larger, and
+the rise of the MMSE error when the combiner is solved on the interpolated
+samples instead, which must stay below 0.043 dB.
 
-===========  =================  ======================
-PW50         Error at output    Error after (1 + D)
-===========  =================  ======================
-0.8 bit      -16.7 dB           -31.4 dB
-1.0 bit      -17.8 dB           -32.4 dB
-===========  =================  ======================
+=================  ===============  ====================  ==============
+Skews (samples)    Below signal     Below MMSE error      MMSE rise
+=================  ===============  ====================  ==============
+0, 0, 0            39.6 dB          20.7 dB               0.018 dB
+0, 6.3, 12.7       39.6 dB          21.4 dB               -0.003 dB
+0, 18.4, 35.1      39.5 dB          21.6 dB               0.000 dB
+0, 31.6, 9.2       39.6 dB          22.0 dB               -0.011 dB
+0, 47.5, 24.8      39.6 dB          22.1 dB               0.003 dB
+=================  ===============  ====================  ==============
 
-Almost all of the error at the output lies between 0.4 and 0.49 cycle per
-sample. The next table gives the largest error on a single tone over the
-fraction.
+The next table gives the largest error on a single tone over the fraction,
+computed by ``scripts/farrow_design.py`` for the quantized coefficients.
 
 =====================  ========
 Tone (cycle/sample)    Error
 =====================  ========
-0 (DC)                 -54 dB
-0.1                    -34 dB
-0.245 (preamble)       -35 dB
-0.3                    -33 dB
-0.35                   -29 dB
-0.4                    -20 dB
-0.45                   -7 dB
+0 (DC)                 none
+0.1                    -38 dB
+0.245 (preamble)       -42 dB
+0.3                    -37 dB
+0.35                   -36 dB
+0.4                    -30 dB
+0.45                   -25 dB
 =====================  ========
-
-Against a weight by the readback spectrum alone, the (1 + D) factor costs
-about 1.3 dB of output error and gains 5 to 6 dB after (1 + D) and a much
-smaller error below 0.35 cycle per sample. No eight-tap interpolator does well between 0.45 and 0.49 cycle
-per sample. With the readback weight alone, six taps give 1.7 dB more output
-error and sixteen taps 5 dB less, so the sub-filter length is not what limits
-the accuracy near 97%. Whether the error is 10 dB below the MMSE error of the
-accuracy tests is to be judged with the accuracy test at the 97% zone.
 
 4.5 Negative positions
 ======================
@@ -254,8 +272,8 @@ A beat can carry at most eight baud lanes. When a ninth instant of a beat would
 still fall below position 8, timing recovery leaves it for the next beat as a
 negative phase (section 5), so lane 0 of the next beat can sit at a position
 down to -2. The lowest base position is therefore -2, whose taps reach window
-position -5 (WIN_FIRST), and the highest lane position with the largest
-complement is just under 9, whose taps reach window position 12. The 18-sample
+position -11 (WIN_FIRST), and the highest lane position with the largest
+complement is just under 9, whose taps reach window position 18. The 30-sample
 window covers both ends, no instant is lost, and the unit test drives positions
 from -2 to 8 - 2^-12 with complements of 0 and 4095.
 
@@ -269,14 +287,17 @@ which give every input 40% of the period.
 ==============  ===========  ==========  =============  ==============================
 Module          Instances    Cells       Slack          Latest path
 ==============  ===========  ==========  =============  ==============================
-urn_skew        per reader   14,821      +6 ps          row select to sub-filter output
+urn_skew        per reader   28,453      +18 ps         window register to sub-filter output
 urn_interp      1 (3 rdr)    41,244      +39 ps         m register to b register
 ==============  ===========  ==========  =============  ==============================
 
-Synthesis trades spare time for area, so the small slack figures do not mean
-that the paths are at their limit. Its estimate for a build for speed is about
-500 ps to spare in both modules. The three-reader build holds three skew
-buffers, about 44,500 cells, and one interpolator.
+The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and
+``UNIT=urn_interp``). Synthesis trades spare time for area, so the small slack
+figures do not mean that the paths are at their limit. Its estimate for a
+build for speed is about 510 ps to spare in the skew buffer and 560 ps in the
+interpolator. The three-reader build holds three skew buffers, about 85,400
+cells, and one interpolator. The sub-filters of the twenty-tap table take
+most of the skew buffer.
 
 4.7 Verification
 ================
@@ -290,7 +311,9 @@ front-end samples. Every valid lane of every beat is checked three times.
 * Bit for bit against an integer model of the rules of sections 4.1 and 4.2,
   written in the C part of the testbench. One differing lane fails the test.
 * Against a double-precision Farrow interpolator on the same front-end samples,
-  with the coefficients of section 4.3 and the exact fraction. The error bound
+  with the coefficients of section 4.3 and the exact fraction. The C part holds
+  its own copy of the table of section 4.3, and the test fails when the
+  design's table differs from it. The error bound
   is 0.26 LSB. The roundings of v, a, b and the output and the rounding of m2
   times the largest b add up to 0.254 LSB.
 * Against the source itself at the instant the lane stands for, when the
@@ -320,12 +343,12 @@ The table gives the results of the test with seed 1. Seeds 2 to 8 also pass.
 =============================================  ==============================
 Result                                         Value
 =============================================  ==============================
-Lanes checked, against the source              151,644, 142,730
+Lanes checked, against the source              151,644, 140,910
 Lanes differing from the integer model         0
-Worst error against the Farrow reference       0.166 LSB (bound 0.26)
-Mean and RMS error against the reference       0.0006 LSB, 0.072 LSB
-Error against the source, tones to 0.35        -36.3 dB
-Error against the source, tones to 0.45        -27.4 dB
-Integer crossings of the ramping offsets       77, worst error near one 1.78 LSB
-Smallest margin to the source bound            0.51 LSB
+Worst error against the Farrow reference       0.160 LSB (bound 0.26)
+Mean and RMS error against the reference       0.0009 LSB, 0.072 LSB
+Error against the source, tones to 0.35        -37.6 dB
+Error against the source, tones to 0.45        -35.8 dB
+Integer crossings of the ramping offsets       77, worst error near one 1.41 LSB
+Smallest margin to the source bound            0.88 LSB
 =============================================  ==============================

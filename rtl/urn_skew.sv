@@ -21,9 +21,9 @@ module urn_skew
 
   localparam int SHIFT_MIN = -2;
   localparam int SHIFT_MAX = 52;
-  localparam int unsigned SLOTS = 9;
+  localparam int unsigned SLOTS = 11;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int ROWS = 4;
+  localparam int ROWS = 5;
   localparam int unsigned INT_W = OFS_W - OFS_FRAC_W;
   localparam int unsigned SHIFT_W = INT_W + 1;
   localparam int unsigned LOOK_W = 7;
@@ -33,10 +33,10 @@ module urn_skew
   localparam int NWIN = int'(WIN_LEN);
   localparam int OFS_ONE = 1 << OFS_FRAC_W;
 
-  // base delay of 7 samples keeps a window at s = -2 inside the newest beat
-  localparam int BASE_DELAY = WIN_FIRST + NWIN - NLANES - SHIFT_MIN;
+  // the base delay keeps a window at s = -2 inside the newest beat
+  localparam int BASE_DELAY = int'(SKEW_BASE);
 
-  // window sample j reads sample 8b - 12 + j - s, so the look-back is s + 12
+  // window sample j reads sample 8b - 24 + j - s, so the look-back is s + 24
   localparam int LOOK_OFFSET = BASE_DELAY - WIN_FIRST;
   localparam int NEWEST = WIN_FIRST + NWIN - 1 - BASE_DELAY;
 
@@ -95,7 +95,7 @@ module urn_skew
 
     comp       = frac_t'(-ofs_i[OFS_FRAC_W-1:0]);
 
-    // row 0 is the beat of age floor(look / 8) + 1, rows 1 to 3 follow it
+    // row 0 is the beat of age floor(look / 8) + 1, the other rows follow it
     look       = LOOK_W'($unsigned(shift + shift_t'(LOOK_OFFSET)));
     oldest_age = slot_t'(look[LOOK_W-1:LANE_SEL_W]) + 1'b1;
     oldest_sum = {1'b0, wr_slot_q} + (SLOT_W + 1)'(SLOTS) - {1'b0, oldest_age};
@@ -139,8 +139,9 @@ module urn_skew
 
   fe_sample_t [ROWS*NLANES-1:0] rows;
   logic       [       ROWS-1:0] row_erase;
+  logic       [       ROWS-1:0] row_used;
   fe_sample_t [    WIN_LEN-1:0] window;
-  urn_win_t                     win_d;
+  logic                         window_erase;
 
   always_comb begin
     rows      = '0;
@@ -157,6 +158,34 @@ module urn_skew
     for (int j = 0; j < NWIN; j++) begin
       window[j] = rows[j+NLANES-int'(lane_shift_q)];
     end
+
+    // Only rows that hold window samples count. Under a large lane shift the
+    // last row points one beat past the newest, at the slot of the oldest.
+    for (int row = 0; row < ROWS; row++) begin
+      row_used[row] = (row * NLANES + NLANES - 1 >= NLANES - int'(lane_shift_q))
+                    && (row * NLANES <= NWIN + NLANES - 1 - int'(lane_shift_q));
+    end
+    window_erase = |(row_erase & row_used);
+  end
+
+  // ===========================================================================
+  // Stage 2 registers
+  // ===========================================================================
+
+  fe_sample_t [WIN_LEN-1:0] window_q;
+  logic                     window_erase_q;
+  frac_t                    comp2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q       <= '0;
+      window_erase_q <= 1'b0;
+      comp2_q        <= '0;
+    end else begin
+      window_q       <= window;
+      window_erase_q <= window_erase;
+      comp2_q        <= comp_q;
+    end
   end
 
   // ===========================================================================
@@ -164,22 +193,18 @@ module urn_skew
   // ===========================================================================
 
   farrow_v_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v;
+  urn_win_t                                            win_d;
 
   urn_interp_bank u_bank (
-    .win_i(window),
+    .win_i(window_q),
     .v_o  (v)
   );
 
   always_comb begin
-    win_d = '0;
-    win_d.comp = comp_q;
-    win_d.v = v;
-
-    // rows 1 and 2 are always read, row 0 only with a lane shift, row 3 only
-    // with a lane shift of at most one
-    win_d.erase = row_erase[1] | row_erase[2]
-                | (row_erase[0] & (lane_shift_q != '0))
-                | (row_erase[3] & (lane_shift_q <= LANE_SEL_W'(1'b1)));
+    win_d       = '0;
+    win_d.comp  = comp2_q;
+    win_d.v     = v;
+    win_d.erase = window_erase_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,7 +221,8 @@ module urn_skew
 
   `URN_STATIC_ASSERT(win_fits_rows, NWIN + NLANES - 1 <= ROWS * NLANES)
   `URN_STATIC_ASSERT(slots_hold_span, int'(SLOTS) * NLANES >= SHIFT_MAX - SHIFT_MIN + NWIN)
-  `URN_STATIC_ASSERT(latency_matches, LAT_SKEW == 2)
+  `URN_STATIC_ASSERT(latency_matches, LAT_SKEW == 3)
+  `URN_STATIC_ASSERT(base_delay_matches, BASE_DELAY == WIN_FIRST + NWIN - NLANES - SHIFT_MIN)
 
   // offset inside the range the buffer covers, -3 < d <= 52
   `URN_ASSERT(ofs_in_range,

@@ -5,15 +5,17 @@
 # =============================================================================
 """Designs the cubic Farrow sub-filters of the interpolator.
 
-The sub-filters have eight taps and the polynomial runs in the centred fraction
-m = mu - 1/2, so sub-filters 0 and 2 are symmetric and 1 and 3 antisymmetric
-about the centre of the base interval. The coefficients minimize the squared
-error over the fraction and over the band, weighted by the spectrum of a random
-NRZ sequence through a Lorentzian pulse at the highest baud rate, shaped by
-(1 + D) so that the error counts as it does after an equalizer to a target with
-a null at half the baud rate. The response at DC is held at one.
+The polynomial runs in the centred fraction m = mu - 1/2, so sub-filters 0 and 2
+are symmetric and 1 and 3 antisymmetric about the centre of the base interval.
+The coefficients minimize the squared error over the fraction and over the
+band, weighted as the error counts after the equalizer. The readback is random
+NRZ through a Lorentzian transition response at the highest baud rate and the
+eighth-order Butterworth low-pass ahead of the ADC, folded about the sample
+rate. The equalizer is the infinite-length MMSE filter to the best monic
+three-tap target, so the error at frequency f is weighted by |T(f)|^2 times
+(SNR / (1 + SNR))^2. The response at DC is held at one.
 
-Usage: farrow_design.py [--out rtl/urn_farrow_coef_pkg.sv]
+Usage: farrow_design.py [--pairs N] [--out rtl/urn_farrow_coef_pkg.sv]
 """
 
 import argparse
@@ -26,36 +28,87 @@ import numpy as np
 # =============================================================================
 
 ORDER = 3                    # cubic in the fraction
-PAIRS = 4                    # eight taps, x[i-q] and x[i+1+q] for q = 0..3
+PAIRS = 10                   # 20 taps, x[i-q] and x[i+1+q] for q = 0..9
 COEF_FRAC = 10               # coefficient fraction bits
 COEF_W = 12                  # coefficient word length, signed
 BAUD_PER_SAMPLE = 0.97 * 1.01
-BAND_EDGE = 0.5 * BAUD_PER_SAMPLE   # cycles per sample
-PW50_BITS = (0.8, 1.0)
-WEIGHT_FLOOR = 1e-3
-DC_WEIGHT = 100.0
+PW50_BITS = (0.8, 1.0, 1.2)
 
-TAP_CENTRES = np.arange(PAIRS) + 0.5
+# analog filter ahead of the ADC
+FILTER_ORDER = 8
+FILTER_CUTOFF = min(0.5 * BAUD_PER_SAMPLE, 0.37)   # cycles per sample
+
+# channel of the accuracy tests, in ADC LSBs
+AMPLITUDE = 18.0
+NOISE_RMS = 0.8
+READERS = 3
+TARGET_TAPS = 3
+
+WEIGHT_FLOOR = 1e-4
+DC_WEIGHT = 100.0
+ALIASES = 3
 
 
 # =============================================================================
 # Signal model
 # =============================================================================
 
-def nrz_psd(freq, pw50_bits, band_edge=BAND_EDGE):
-    """Readback spectrum of random NRZ, Lorentzian transition, ideal low-pass."""
+def filter_power(freq):
+    return 1.0 / (1.0 + (np.abs(freq) / FILTER_CUTOFF) ** (2 * FILTER_ORDER))
+
+
+def readback_psd(freq, pw50_bits):
+    """Sampled readback of random NRZ, folded into [0, 1/2), ADC LSB^2."""
     bit = 1.0 / BAUD_PER_SAMPLE
     pw50 = pw50_bits * bit
-    dibit = 4.0 * np.sin(np.pi * freq * bit) ** 2
-    pulse = np.exp(-2.0 * np.pi * pw50 * np.abs(freq))
-    return np.where(np.abs(freq) <= band_edge, dibit * pulse, 0.0)
+    total = np.zeros(np.shape(freq))
+    for alias in range(-ALIASES, ALIASES + 1):
+        f = freq + alias
+        transition = 0.5 * np.pi * pw50 * np.exp(-np.pi * pw50 * np.abs(f))
+        total += (AMPLITUDE ** 2 * BAUD_PER_SAMPLE * np.sin(np.pi * f * bit) ** 2
+                  * transition ** 2 * filter_power(f))
+    return total
+
+
+def noise_psd(freq):
+    """Electronic noise through the filter, folded, plus ADC rounding."""
+    total = np.full(np.shape(freq), 1.0 / 12.0)
+    for alias in range(-ALIASES, ALIASES + 1):
+        total += NOISE_RMS ** 2 * filter_power(freq + alias)
+    return total
+
+
+def equalized_weight(freq, pw50_bits):
+    """Power of the interpolation error after the MMSE equalizer, per unit error.
+
+    Returns the weight and the MMSE error density, both per unit bit power.
+    """
+    snr = READERS * readback_psd(freq, pw50_bits) / noise_psd(freq)
+    loss = 1.0 / (1.0 + snr)
+    lags = np.arange(TARGET_TAPS)
+    corr = np.array([np.mean(loss * np.cos(2 * np.pi * freq * k / BAUD_PER_SAMPLE))
+                     for k in lags])
+    toeplitz = np.array([[corr[abs(i - j)] for j in range(1, TARGET_TAPS)]
+                         for i in range(1, TARGET_TAPS)])
+    taps = np.concatenate(([1.0], np.linalg.solve(toeplitz, -corr[1:])))
+    target = np.abs(np.exp(-2j * np.pi * np.outer(freq, lags) / BAUD_PER_SAMPLE) @ taps) ** 2
+    return target * (snr / (1.0 + snr)) ** 2, target * loss
+
+
+# =============================================================================
+# Farrow response
+# =============================================================================
+
+def tap_centres(pairs):
+    return np.arange(pairs) + 0.5
 
 
 def response(coef, freq, m):
     """Farrow response at frequencies freq for centred fraction m."""
+    centres = tap_centres(coef.shape[1])
     resp = np.zeros(np.shape(freq), dtype=complex)
+    arg = 2.0 * np.pi * np.multiply.outer(freq, centres)
     for k in range(ORDER + 1):
-        arg = 2.0 * np.pi * np.multiply.outer(freq, TAP_CENTRES)
         if k % 2 == 0:
             resp += m ** k * (2.0 * coef[k] * np.cos(arg)).sum(-1)
         else:
@@ -67,46 +120,51 @@ def response(coef, freq, m):
 # Least-squares design
 # =============================================================================
 
-def nyquist_null(freq):
-    """Power response of (1 + D) at the highest baud rate, one at DC."""
-    return np.cos(np.pi * freq / BAUD_PER_SAMPLE) ** 2
-
-
-def design(num_frac=32, num_freq=200):
-    fracs = (np.arange(num_frac) + 0.5) / num_frac - 0.5
-    freqs = np.concatenate(([0.0], (np.arange(num_freq) + 0.5) / num_freq * BAND_EDGE))
-    weight = sum(nrz_psd(freqs, p) for p in PW50_BITS) * nyquist_null(freqs)
+def design_weight(freqs):
+    weight = sum(equalized_weight(freqs, p)[0] for p in PW50_BITS)
     weight = weight / weight.max() + WEIGHT_FLOOR
     weight[0] = DC_WEIGHT
+    return weight
+
+
+def design(pairs, num_frac=32, num_freq=400):
+    centres = tap_centres(pairs)
+    fracs = (np.arange(num_frac) + 0.5) / num_frac - 0.5
+    freqs = np.concatenate(([0.0], (np.arange(num_freq) + 0.5) / num_freq * 0.5))
+    root = np.sqrt(design_weight(freqs))
+    cos_part = 2.0 * np.cos(2 * np.pi * np.outer(freqs, centres)) * root[:, None]
+    sin_part = 2.0 * np.sin(2 * np.pi * np.outer(freqs, centres)) * root[:, None]
     rows = []
     rhs = []
     for m in fracs:
-        for f, w in zip(freqs, weight):
-            root = np.sqrt(w)
-            re_row = np.zeros((ORDER + 1) * PAIRS)
-            im_row = np.zeros((ORDER + 1) * PAIRS)
-            for k in range(ORDER + 1):
-                cols = slice(k * PAIRS, (k + 1) * PAIRS)
-                if k % 2 == 0:
-                    re_row[cols] = 2.0 * np.cos(2 * np.pi * f * TAP_CENTRES) * m ** k
-                else:
-                    im_row[cols] = 2.0 * np.sin(2 * np.pi * f * TAP_CENTRES) * m ** k
-            rows += [re_row * root, im_row * root]
-            rhs += [np.cos(2 * np.pi * f * m) * root, np.sin(2 * np.pi * f * m) * root]
-    sol, *_ = np.linalg.lstsq(np.array(rows), np.array(rhs), rcond=None)
-    return sol.reshape(ORDER + 1, PAIRS)
+        re_row = np.zeros((len(freqs), (ORDER + 1) * pairs))
+        im_row = np.zeros((len(freqs), (ORDER + 1) * pairs))
+        for k in range(ORDER + 1):
+            cols = slice(k * pairs, (k + 1) * pairs)
+            if k % 2 == 0:
+                re_row[:, cols] = cos_part * m ** k
+            else:
+                im_row[:, cols] = sin_part * m ** k
+        rows += [re_row, im_row]
+        rhs += [np.cos(2 * np.pi * freqs * m) * root, np.sin(2 * np.pi * freqs * m) * root]
+    sol, *_ = np.linalg.lstsq(np.vstack(rows), np.concatenate(rhs), rcond=None)
+    return sol.reshape(ORDER + 1, pairs)
 
 
-def error_db(coef, pw50_bits, shaping=None, num_frac=128, num_freq=2000):
-    """Interpolation error power below signal power, uniform fraction."""
-    freqs = (np.arange(num_freq) + 0.5) / num_freq * BAND_EDGE
-    psd = nrz_psd(freqs, pw50_bits)
-    if shaping is not None:
-        psd = psd * shaping(freqs)
-    err = 0.0
+def error_db(coef, pw50_bits, num_frac=64, num_freq=2000):
+    """Interpolation error after the equalizer, below the MMSE error, and
+    before it, below the signal. Uniform fraction."""
+    freqs = (np.arange(num_freq) + 0.5) / num_freq * 0.5
+    weight, mmse = equalized_weight(freqs, pw50_bits)
+    psd = readback_psd(freqs, pw50_bits)
+    err_eq = 0.0
+    err_sig = 0.0
     for m in (np.arange(num_frac) + 0.5) / num_frac - 0.5:
-        err += np.sum(psd * np.abs(response(coef, freqs, m) - np.exp(2j * np.pi * freqs * m)) ** 2)
-    return 10.0 * np.log10(err / num_frac / psd.sum())
+        miss = np.abs(response(coef, freqs, m) - np.exp(2j * np.pi * freqs * m)) ** 2
+        err_eq += np.sum(weight * miss)
+        err_sig += np.sum(psd * miss)
+    return (10.0 * np.log10(err_eq / num_frac / mmse.sum()),
+            10.0 * np.log10(err_sig / num_frac / psd.sum()))
 
 
 # =============================================================================
@@ -128,6 +186,8 @@ def csd(value):
 
 
 def package_text(coef_int, digits, max_digits):
+    pairs = len(coef_int[0])
+
     def table(rows, width):
         inner = []
         for row in rows:
@@ -139,7 +199,7 @@ def package_text(coef_int, digits, max_digits):
     for k in range(ORDER + 1):
         shift_row = []
         sign_row = []
-        for q in range(PAIRS):
+        for q in range(pairs):
             d = digits[k][q] + [(0, 0)] * (max_digits - len(digits[k][q]))
             shift_row.append([s for s, _ in d])
             sign_row.append([g for _, g in d])
@@ -162,7 +222,7 @@ def package_text(coef_int, digits, max_digits):
 package urn_farrow_coef_pkg;
 
   localparam int unsigned FARROW_ORDER     = {ORDER};
-  localparam int unsigned FARROW_PAIRS     = {PAIRS};
+  localparam int unsigned FARROW_PAIRS     = {pairs};
   localparam int unsigned FARROW_COEF_W    = {COEF_W};
   localparam int unsigned FARROW_COEF_FRAC = {COEF_FRAC};
   localparam int unsigned FARROW_DIGITS    = {max_digits};
@@ -185,11 +245,23 @@ endpackage
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--pairs", type=int, default=PAIRS)
     parser.add_argument("--out", default=str(pathlib.Path(__file__).resolve().parents[1]
                                              / "rtl" / "urn_farrow_coef_pkg.sv"))
+    parser.add_argument("--sweep", action="store_true",
+                        help="print the error of every length from 4 to 12 pairs and stop")
     args = parser.parse_args()
 
-    coef = design()
+    if args.sweep:
+        for pairs in range(4, 13):
+            coef = design(pairs)
+            coef_q = np.round(coef * 2 ** COEF_FRAC) / 2 ** COEF_FRAC
+            text = ", ".join(f"PW50 {pw:.1f}: {error_db(coef, pw)[0]:6.2f} "
+                             f"({error_db(coef_q, pw)[0]:6.2f} quantized)" for pw in PW50_BITS)
+            print(f"{2 * pairs:2d} taps, error below the MMSE in dB, {text}")
+        return
+
+    coef = design(args.pairs)
     coef_int = np.round(coef * 2 ** COEF_FRAC).astype(int)
     limit = 2 ** (COEF_W - 1)
     assert np.all(np.abs(coef_int) < limit), "coefficient out of range"
@@ -200,15 +272,16 @@ def main():
 
     pathlib.Path(args.out).write_text(package_text(coef_int.tolist(), digits, max_digits))
 
-    print(f"coefficients (2^-{COEF_FRAC}), rows k = 0..{ORDER}, columns q = 0..{PAIRS - 1}")
+    print(f"coefficients (2^-{COEF_FRAC}), rows k = 0..{ORDER}, columns q = 0..{args.pairs - 1}")
     for k in range(ORDER + 1):
         print(f"  v{k}: " + " ".join(f"{c:6d}" for c in coef_int[k])
-              + f"   sum |c| over 8 taps {2 * np.abs(coef_q[k]).sum():.3f}")
+              + f"   sum |c| over {2 * args.pairs} taps {2 * np.abs(coef_q[k]).sum():.3f}")
     print(f"CSD digits: max {max_digits}, total {sum(len(d) for row in digits for d in row)}")
     for pw in PW50_BITS:
-        print(f"PW50 {pw:.1f} bit: error {error_db(coef, pw):6.2f} dB (double), "
-              f"{error_db(coef_q, pw):6.2f} dB (quantized), "
-              f"{error_db(coef_q, pw, nyquist_null):6.2f} dB after (1 + D)")
+        eq_d, sig_d = error_db(coef, pw)
+        eq_q, sig_q = error_db(coef_q, pw)
+        print(f"PW50 {pw:.1f} bit: {eq_d:6.2f} dB below the MMSE error after the equalizer "
+              f"(double), {eq_q:6.2f} dB (quantized), {sig_q:6.2f} dB below the signal")
     print("largest error on one tone over the fraction, dB below the tone")
     for freq in (0.0, 0.1, 0.2, 0.245, 0.3, 0.35, 0.4, 0.45):
         worst = max(abs(response(coef_q, np.array([freq]), m)[0] - np.exp(2j * np.pi * freq * m))

@@ -20,7 +20,7 @@
 #define BITS         20000
 #define FE_GAIN      4
 #define OUT_PER_ADC  (4.0 * FE_GAIN)
-#define WIN_BASE     5
+#define WIN_BASE     (-WIN_FIRST)
 #define LIMIT_DB     20.0
 #define MAX_LEN      24
 

@@ -18,8 +18,11 @@
 #define TONES     6
 #define MAX_BEATS 200000
 #define ORDER     3
-#define PAIRS     4
-#define TAPS      8
+#define PAIRS     10
+#define TAPS      (2 * PAIRS)
+#define WIN_LEN   30
+#define WIN_FIRST (-11)
+#define BASE      13    /* skew base delay in samples */
 
 /* ============================================================================
  * State
@@ -37,10 +40,17 @@ typedef struct {
 
 static reader_t rdr[READERS];
 static double   coef[ORDER + 1][PAIRS];   /* in units of one */
-static long     icoef[ORDER + 1][PAIRS];  /* in units of 2^-10 */
+
+/* coefficients of the datasheet's table, in units of 2^-10 */
+static const long icoef[ORDER + 1][PAIRS] = {
+  {  652, -211,  126,  -85,   65,  -48,   37,  -28,   17,  -13},
+  { 1298, -140,   49,  -25,   14,  -10,    6,   -4,    2,   -2},
+  { -571,  867, -526,  355, -271,  201, -155,  118,  -73,   55},
+  {-1107,  570, -202,  102,  -59,   39,  -25,   18,   -9,    7},
+};
 
 /* ============================================================================
- * Farrow impulse response at centred fraction m, taps i-3 .. i+4
+ * Farrow impulse response at centred fraction m, taps i-9 .. i+10
  * ========================================================================== */
 
 static void farrow_taps(double m, double h[TAPS]) {
@@ -50,9 +60,9 @@ static void farrow_taps(double m, double h[TAPS]) {
   for (int k = 0; k <= ORDER; k++) {
     double mk = pow(m, k);
     for (int q = 0; q < PAIRS; q++) {
-      /* pair q: tap i+1+q (index 4+q) and its mirror i-q (index 3-q) */
-      h[4 + q] += coef[k][q] * mk;
-      h[3 - q] += ((k % 2 == 0) ? 1.0 : -1.0) * coef[k][q] * mk;
+      /* pair q: tap i+1+q (index PAIRS+q) and its mirror i-q (index PAIRS-1-q) */
+      h[PAIRS + q] += coef[k][q] * mk;
+      h[PAIRS - 1 - q] += ((k % 2 == 0) ? 1.0 : -1.0) * coef[k][q] * mk;
     }
   }
 }
@@ -61,9 +71,21 @@ static void farrow_taps(double m, double h[TAPS]) {
  * Set-up
  * ========================================================================== */
 
-void ref_set_coef(int k, int q, int value) {
-  coef[k][q] = value / 1024.0;
-  icoef[k][q] = value;
+/* the design's coefficient, checked against the table; returns 0 on a mismatch */
+int ref_check_coef(int k, int q, int value) {
+  return k <= ORDER && q < PAIRS && value == icoef[k][q];
+}
+
+void ref_init(void) {
+  for (int k = 0; k <= ORDER; k++) {
+    for (int q = 0; q < PAIRS; q++) {
+      coef[k][q] = icoef[k][q] / 1024.0;
+    }
+  }
+}
+
+int ref_pairs(void) {
+  return PAIRS;
 }
 
 void ref_reset(void) {
@@ -84,7 +106,7 @@ static double tone_bound(const reader_t *rd) {
       double im = 0.0;
       farrow_taps(m, h);
       for (int t = 0; t < TAPS; t++) {
-        double arg = 2.0 * M_PI * rd->freq[q] * (t - 3);
+        double arg = 2.0 * M_PI * rd->freq[q] * (t - (PAIRS - 1));
         re += h[t] * cos(arg);
         im += h[t] * sin(arg);
       }
@@ -192,11 +214,11 @@ static long read_shift(long ofs) {
   return s;
 }
 
-/* window erase flag of beat b: any beat holding one of its 18 samples */
+/* window erase flag of beat b: any beat holding one of its samples */
 int ref_window_erase(int r, int b, int ofs) {
   long s = read_shift(ofs);
-  long first = 8L * b - 12 - s;
-  long last = 8L * b + 5 - s;
+  long first = 8L * b + WIN_FIRST - BASE - s;
+  long last = first + WIN_LEN - 1;
   int erase = 0;
   for (long beat = floor_div8(first); beat <= floor_div8(last); beat++) {
     if (beat >= 0 && beat < rdr[r].beats && rdr[r].erase[beat]) {
@@ -225,15 +247,16 @@ void ref_expect(int r, int b, int time_base, int ofs, int pos, double *farrow, d
   double x[TAPS];
   farrow_taps(m, h);
   for (int t = 0; t < TAPS; t++) {
-    /* position P relative to the beat holds sample 8b + P - 7 - s */
-    long n = 8L * b + (long)base + (t - 3) - 7 - s;
+    /* position P relative to the beat holds sample 8b + P - BASE - s */
+    long n = 8L * b + (long)base + (t - (PAIRS - 1)) - BASE - s;
     x[t] = stored(r, n);
     y += h[t] * x[t];
   }
   /* second half of the Estrin form, v2 + v3 m */
   *cubic_b = 0.0;
   for (int q = 0; q < PAIRS; q++) {
-    *cubic_b += coef[2][q] * (x[4 + q] + x[3 - q]) + coef[3][q] * (x[4 + q] - x[3 - q]) * m;
+    *cubic_b += coef[2][q] * (x[PAIRS + q] + x[PAIRS - 1 - q])
+              + coef[3][q] * (x[PAIRS + q] - x[PAIRS - 1 - q]) * m;
   }
   if (y > 127.75) {
     y = 127.75;
@@ -242,7 +265,7 @@ void ref_expect(int r, int b, int time_base, int ofs, int pos, double *farrow, d
     y = -128.0;
   }
   *farrow = y;
-  *ideal = ref_signal(r, time_base + 8.0 * b + pos / 4096.0 - 7.0 - d);
+  *ideal = ref_signal(r, time_base + 8.0 * b + pos / 4096.0 - BASE - d);
 }
 
 /* ============================================================================
@@ -264,21 +287,21 @@ int ref_exact(int r, int b, int ofs, int pos) {
   long p = (long)pos + comp;
   long i = clamp(asr(p, 12), -2, 8);
   long m = (p & 4095) - 2048;
-  long w[18];
+  long w[WIN_LEN];
   long v[ORDER + 1];
   long a;
   long cb;
   long m2;
   long y;
 
-  for (int j = 0; j < 18; j++) {
-    w[j] = stored(r, 8L * b - 12 + j - s);
+  for (int j = 0; j < WIN_LEN; j++) {
+    w[j] = stored(r, 8L * b + WIN_FIRST - BASE + j - s);
   }
   for (int k = 0; k <= ORDER; k++) {
     long acc = 0;
     for (int q = 0; q < PAIRS; q++) {
-      long upper = w[i + 6 + q];
-      long lower = w[i + 5 - q];
+      long upper = w[i + 1 + q - WIN_FIRST];
+      long lower = w[i - q - WIN_FIRST];
       acc += icoef[k][q] * ((k % 2 == 0) ? upper + lower : upper - lower);
     }
     v[k] = asr(acc + 16, 5);

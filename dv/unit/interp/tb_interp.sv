@@ -11,11 +11,13 @@ module tb_interp;
   // Reference model in C
   // ===========================================================================
 
-  import "DPI-C" function void ref_set_coef(
+  import "DPI-C" function int ref_check_coef(
     input int k,
     input int q,
     input int value
   );
+  import "DPI-C" function void ref_init();
+  import "DPI-C" function int ref_pairs();
   import "DPI-C" function void ref_reset();
   import "DPI-C" function void ref_set_tone(
     input int  r,
@@ -64,7 +66,7 @@ module tb_interp;
   localparam int TONES = 6;
   localparam int HIST = 16;
   localparam int PIPE = int'(LAT_SKEW + LAT_INTERP);
-  localparam int WARMUP = 10;  // beats whose windows can reach before reset
+  localparam int WARMUP = 14;  // beats whose windows can reach before reset
 
   // Rounding of v, a, b and the output, and the rounding of m2 times the
   // largest b, bound the fixed-point error at 0.254 input LSB.
@@ -516,9 +518,18 @@ module tb_interp;
     nco                = '0;
     mark               = '0;
 
+    // the design's table must be the datasheet's
+    ref_init();
+    if (ref_pairs() != int'(FARROW_PAIRS)) begin
+      $error("sub-filter pairs %0d, datasheet %0d", FARROW_PAIRS, ref_pairs());
+      errors++;
+    end
     for (int k = 0; k <= int'(FARROW_ORDER); k++) begin
       for (int q = 0; q < int'(FARROW_PAIRS); q++) begin
-        ref_set_coef(k, q, FARROW_COEF[k][q]);
+        if (ref_check_coef(k, q, FARROW_COEF[k][q]) == 0) begin
+          $error("coefficient %0d of sub-filter %0d differs from the datasheet", q, k);
+          errors++;
+        end
       end
     end
     quant_bound = ref_quant_bound();
