@@ -6,9 +6,10 @@ The adaptation engine (``urn_adapt``) owns the live FIR coefficients of every
 branch and the live target. It forms the error of every baud sample against
 the target applied to the detector's deep decisions, and adapts coefficients
 and target jointly by LMS under the monic constraint: the main tap of the
-target never adapts. Step sizes are powers of two. The engine delays the
-combined samples and the FIR input samples internally so that they meet their
-decisions.
+target never adapts. Step sizes are powers of two and change from an
+acquisition to a tracking pair after a programmed number of adapted bits. The
+engine delays the combined samples and the FIR input samples internally so
+that they meet their decisions.
 
 8.1 Ports
 =========
@@ -21,6 +22,7 @@ Port            Dir   Type                                Meaning
 cfg_i           in    urn_sector_cfg_t                    Active configuration
 preset_coef_i   in    coef_t [reader][tap]                Preset coefficients of the zone
 mask_i          in    logic [reader]                      Reader enabled and not dead (live)
+win_mark_i      in    urn_mark_t                          Marker at the interpolator input
 interp_ctl_i    in    urn_baud_ctl_t                      Marker and n at the combiner input
 interp_i        in    interp_sample_t [reader][lane]      FIR input samples
 interp_erase_i  in    logic [reader]                      Reader erasure at the combiner input
@@ -44,32 +46,39 @@ of ``deep_i`` holds the decision for lane k of that beat's combined samples.
 The engine delays ``comb_i`` by LAT_PDET_DEEP cycles and ``interp_i`` by
 LAT_COMB + LAT_PDET_DEEP cycles, so all three meet on cycle D.
 
+``win_mark_i`` carries the marker of a beat LAT_INTERP cycles before
+``interp_ctl_i`` carries it (section 4). The engine delays it by LAT_INTERP - 1
+cycles, so it knows on cycle I - 1 that the beat of cycle I is an ``sos`` beat.
+
 8.3 Sector start and presets
 ============================
 
-The engine acts on a sector start when the ``sos`` beat is on
-``interp_ctl_i`` (cycle I of that beat). On that cycle it registers the fields
-``fir_taps``, ``target_len``, ``coef_mu``, ``target_mu`` and the freeze bits
-``coef`` and ``target``. When ``load_preset`` is also set it loads the state
-below. Without ``load_preset`` coefficients and target carry over.
+The engine acts on a sector start on cycle S = I - 1, one cycle before the
+``sos`` beat is on ``interp_ctl_i``. On cycle S it registers the fields
+``fir_taps``, ``target_len``, ``coef_mu``, ``target_mu``, ``coef_mu_trk``,
+``target_mu_trk``, ``mu_switch`` and the freeze bits ``coef`` and ``target``
+from ``cfg_i``. Sector starts are at least PIPE_CLEAR beats apart, so
+``cfg_i`` already holds the new sector's configuration on cycle S. When
+``load_preset`` is also set it loads the state below. Without ``load_preset``
+coefficients, target and the adapted-bit count of section 8.6 carry over.
 
 * Every coefficient accumulator takes ``preset_coef_i`` in its upper 12 bits,
-  with zero below. ``coef_o`` shows the preset values from cycle I + 1. The
-  ``sos`` beat itself is therefore still filtered with the previous
-  coefficients, and the beats after it with the preset. A bypass that let the
-  ``sos`` beat use the preset put the sector-start decode and a 576-bit select
-  in front of the combiner's multipliers, which did not meet the clock.
+  with zero below. ``coef_o`` shows the preset values from cycle I, so the
+  ``sos`` beat and every later beat of the sector are filtered with the
+  preset.
 * Target tap j takes the zone's ``target[j]`` in its upper 10 bits when j is
-  below ``target_len``, and zero otherwise. ``target_o`` shows it from cycle
-  I + 1.
+  below ``target_len``, and zero otherwise. ``target_o`` shows it from cycle I.
+* The adapted-bit count B of section 8.6 is cleared.
 
 A sector start also discards every coefficient and target update of a beat
-that entered the combiner before it and that is not written by the end of the
-cycle before the start. The tail of one sector therefore never modifies the
-next sector's state, with or without ``load_preset``.
+that entered the combiner before the ``sos`` beat and that would be written on
+cycle S or later. Such a beat adds nothing to B. The tail of one sector
+therefore never modifies the next sector's state, with or without
+``load_preset``.
 
-After reset every accumulator is zero, both freeze bits read as set, and no
-tap is active, so nothing adapts before the first sector start.
+After reset every accumulator and B are zero, every registered field is zero,
+both freeze bits read as set, and no tap is active, so nothing adapts before
+the first sector start.
 
 8.4 Error
 =========
@@ -87,10 +96,9 @@ beat. The ``sos`` beat on ``deep_i`` starts from four decisions of bit 0
 where ``target_o`` is read on cycle D. The port itself shows zero for every
 tap j at or above the registered ``target_len`` of section 8.3, whatever its
 accumulator holds, so the detector and the error see the same taps. The
-registered value changes on the cycle after an ``sos`` beat is on
-``interp_ctl_i``, so beats of the previous sector still between the combiner
-and cycle D are compared with the new sector's ``target_len``. Lanes at or
-above n have e = 0.
+registered value changes at the end of cycle S (section 8.3), so beats of the
+previous sector still between the combiner and cycle D are compared with the
+new sector's ``target_len``. Lanes at or above n have e = 0.
 
 The erasure of each reader is taken from the combined beat, whose erasure is
 the OR over the active readers, so ``interp_erase_i`` is not used.
@@ -144,18 +152,47 @@ on cycle D:
 
    h[j]    = sum over contributing lanes k of e[k] x a[k - j]        (s16)
 
-   s[r][t] = (g[r][t] >>> coef_mu) + 2 x (t - 8) x (M_r(D) - R_r)     (section 8.8)
+   s[r][t] = (g[r][t] >>> mu_c) + 2 x (t - 8) x (M_r(D) - R_r)       (section 8.8)
 
    A = A - s[r][t]
 
-   T = T + ((h x 256) >>> target_mu)
+   T = T + ((h x 256) >>> mu_t)
 
-Both results are clamped to their accumulator range. The step s is limited to
--2^25 to 2^25 - 1 before the subtraction, which never changes the result,
-because any larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any
-tap of branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped
-value first shows on the outputs (cycle D + 6). A coefficient that does not update this beat
-(section 8.5) receives no centroid correction either.
+where mu_c and mu_t are the step sizes of the schedule below (right shifts of
+0 to 15 in acquisition and of 0 to 31 in tracking). Both results are clamped
+to their accumulator range. The step s is limited to -2^25 to
+2^25 - 1 before the subtraction, which never changes the result, because any
+larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
+branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
+first shows on the outputs (cycle D + 6). The register block keeps them as the
+sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never goes unreported.
+A coefficient that does not update this beat (section 8.5) receives no
+centroid correction either.
+
+Step sizes follow a schedule over the adapted bits of a zone. A 16-bit count B
+holds the number of bits that have adapted since the last preset load. The
+beat whose decisions arrive on cycle D carries L, the number of its
+contributing lanes (section 8.5, 0 to 8) when at least one of the registered
+freeze bits (section 8.3) is clear on cycle D, and L = 0 when both are set.
+When the beat reaches stage 4 on cycle D + 4 and is not discarded by a sector
+start (section 8.3), B becomes min(B + L, 65535) at the end of that cycle, so
+B saturates and never wraps. B is cleared by a preset load on cycle S and by
+reset, and it carries over across sectors without ``load_preset``, so the
+later sectors of a zone keep the tracking steps.
+
+Stage 3 of the update on cycle D + 3 uses
+
+* mu_c = ``coef_mu`` and mu_t = ``target_mu`` when B < ``mu_switch``, and
+* mu_c = ``coef_mu_trk`` and mu_t = ``target_mu_trk`` when B >= ``mu_switch``,
+
+where B is the count at the start of cycle D + 3, after every update written
+up to the end of cycle D + 2, and the fields are those registered at the last
+sector start. A beat's own bits therefore count only for updates whose stage 3
+runs after its own stage 4. With ``mu_switch`` = 0 the tracking steps apply
+from the start. A beat with a TA or an erasure on any active reader, a beat
+outside the data phase and a beat with no contributing lane add nothing to B.
+Freezing only the coefficients or only the target still counts the bits, since
+the other part adapts on them.
 
 8.7 Pipeline and update latency
 ===============================
@@ -165,12 +202,14 @@ The update is pipelined over five stages, given below.
 =====  ========  ==========================================================
 Stage  Cycle     Work
 =====  ========  ==========================================================
-E      D         Reference level, error, lane conditions, input window
+E      D         Reference level, error, lane conditions, input window,
+                 operand registers of the multipliers
 1      D + 1     384 gradient products, summed in lane pairs, and the
                  lane-pair sums of h
 2      D + 2     Sums of the four lane pairs, g and h
-3      D + 3     Step-size shifts, centroid correction, step limit
-4      D + 4     Accumulate and clamp
+3      D + 3     Step-size shifts by the schedule, centroid correction,
+                 step limit
+4      D + 4     Accumulate and clamp, count B
 =====  ========  ==========================================================
 
 The new values of coefficients and target are on ``coef_o`` and ``target_o``
@@ -193,8 +232,8 @@ first moment of each branch about the centre tap near a reference:
 The reference R_r is M_r of the preset over the new window. It is taken from
 the moment pipeline below two cycles after a preset load (section 8.3), when
 that pipeline holds the loaded coefficients, and no update can land in
-between. It is zero after reset and carries over with the coefficients. Every update subtracts 2 x (t - 8) x (M_r - R_r) from the
-accumulator of tap t (section 8.6), which moves M_r back toward R_r by about
+between. It is zero after reset and carries over with the coefficients.
+Every update subtracts 2 x (t - 8) x (M_r - R_r) from the accumulator of tap t (section 8.6), which moves M_r back toward R_r by about
 2 x Q x (M_r - R_r) / 4096 coefficient LSB per update, where Q is the sum of
 (t - 8)^2 over the active window (44 for 8 taps, 344 for 16). The gain stays
 below the stability limit of the five-cycle loop for every window.
@@ -209,44 +248,84 @@ offset from R_r that is proportional to the rate at which the error pushes the
 centroid. An exact projection of every update onto constant moment would need
 a divide by Q per branch in the update path and is not built.
 
+Neither the centroid nor the reader offset may drift while a zone carries
+over. The centroid of branch r in taps is P_r = M_r / C_r, where C_r is the sum
+of the active coefficients of the branch. The delay of reader r in bits is
+d_r / T, where d_r is its offset (OFFSETr, section 6) and T the zone's nominal
+period in samples. One tap is one bit, so both are in taps. A multi-sector
+test of one zone, with a preset load on the first sector only and at least ten
+further sectors of at least 2,000 data bits each, reads both at the end of
+every sector. It checks every reader whose C_r is at least 128 (0.25) at the
+end of every sector. The test passes when, for every such reader, P_r and
+d_r / T each move by less than 0.02 tap per sector on average (the change from
+the end of the first sector to the end of the last, divided by the number of
+sectors in between) and never by more than 0.25 tap from their values at the
+end of the first sector.
+
 8.9 Synthesis and verification
 ==============================
 
 The unit was synthesized alone with three readers at the slow corner for the
-1,739 ps clock. The table gives the result as estimated by synthesis before
-layout. The products of a lane pair are summed in the multiplier stage because
-a single eight-input lane sum in stage 2 missed the clock by 23 ps, and the
-clamp flags leave a cycle after the clamp because the sixteen-input OR behind
-the accumulator add missed it by 2 ps.
+1,739 ps clock (``make syn-unit UNIT=urn_adapt``). The table gives the result
+as estimated by synthesis before layout.
 
-==============================  ==================================
+==============================  =======================================
 Measure                         Value
-==============================  ==================================
-Cells                           139,717
-Registers                       14,299
-Slack at 1,739 ps               +11 ps
-Worst path                      error register to gradient product
-==============================  ==================================
+==============================  =======================================
+Cells                           160,515
+Registers                       17,833
+Slack at 1,739 ps               +3 ps
+Worst path                      step-size shift register to step
+==============================  =======================================
 
 Synthesis spends spare time on smaller cells, so the slack above stays small
-whatever the logic depth. With the clock shortened by 50 ps (1,689 ps) the
-unit missed by 27 ps at the normal effort, on a ripple-carry accumulator
-chosen for area, and met it with 20 ps to spare at high effort. A build
-weighted toward speed reached a period of 1,178 ps, limited by the gradient
-products. The gradient products and lane sums are in ``urn_adapt_grad``.
+whatever the logic depth. Built for a clock shortened by 50 ps (1,689 ps) the
+unit missed by 13 ps on the ripple-carry accumulator of stage 4, so the margin
+at 1,739 ps is about 37 ps.
+
+Three choices in the update path come from timing. The products of a lane pair
+are summed in the multiplier stage, because a single eight-input lane sum in
+stage 2 missed the clock by 23 ps. Every multiplier pair takes its two samples
+from its own register, and every branch takes the error from its own register,
+written in stage E. With one shared window register the sample fanned out to
+eight products, and the path from it was the longest of the unit before
+buffer repair (-288 ps against -120 ps with the copies, at the cost of about
+3,500 registers). The clamp flags leave a cycle after the clamp because the
+sixteen-input OR behind the accumulator add missed by 2 ps. The gradient
+products and lane sums are in ``urn_adapt_grad``.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
 noise, and replaces the detector with the true bits delayed by LAT_PDET_DEEP.
-A C model written from this section runs cycle by cycle on the same inputs,
-and ``coef_o``, ``target_o``, ``err_o`` and both clamp flags are compared on
-every cycle. The run covers twelve sectors with preset loads and carry-over,
-random tap windows, target lengths 3 to 5, lane counts 0 to 8, erased beats,
-mask changes, both freeze bits, and a sector with zero step-size shifts that
-drives coefficients and taps into their clamps. It also checks that the
-error power falls by more than 13 dB between the start of the first sector and
-the end of the fourth, and that the first moment of every branch stays within
-200 coefficient LSB x taps of the zero reference (measured 139 to 141 on three
-seeds, against 477 with the correction removed). A reset in the middle of the
-seventh sector checks that every output is zero in reset, and the model
-restarts with the unit. The two-reader configuration is not simulated.
+The beats are generated LAT_INTERP cycles ahead of the combiner input, so that
+``win_mark_i`` leads ``interp_ctl_i`` as in the core. A C model written from
+this section runs cycle by cycle on the same inputs, and ``coef_o``,
+``target_o``, ``err_o``, both clamp flags, the count B and the two shifts of
+the schedule are compared on every cycle.
+
+The run starts with twelve sectors of 1,200 beats in one zone, a preset load
+on the first only, whose count saturates at 65,535 with ``mu_switch`` at
+65,535, so the switch to the tracking steps happens at saturation. Eight
+single sectors follow: a new zone with only the coefficients frozen, a
+carry-over sector with only the target frozen, a reset in mid-sector, a zone
+whose tracking shift is 17 and which switches within the sector, a carry-over
+sector with zero shifts that drives coefficients and taps into their clamps, a
+zone with ``mu_switch`` = 0, a carry-over sector with both freeze bits set, in
+which B must hold, and a zone whose load restarts the count from the tracking
+steps. Tap windows, target lengths 3 to 5, lane counts 0 to 8, erased beats and
+mask changes are random. Besides the comparisons, the run fails unless it sees
+at least three switches to the tracking steps, one restart by a preset load,
+two carry-over sector starts that keep the tracking steps and a saturated
+count.
+
+The run also checks that the error power falls by more than 13 dB between the
+start of the first sector and the end of the twelfth, that the first moment of
+every branch stays within 200 coefficient LSB x taps of the zero reference
+(112 to 141 on three seeds), and the drift rule of section 8.8 on the centroid
+over the twelve sectors (0.003 to 0.014 tap per sector and at most 0.15 tap on
+four seeds). The main target tap is checked against the zone's value on every
+cycle after the first load, and assertions in the unit check that every clamp
+raises its flag two cycles later and that the main tap changes only on a load.
+A reset in the middle of a sector checks that every output is zero in reset,
+and the model restarts with the unit. The two-reader configuration is not
+simulated, and the reader offset of section 8.8 is not part of this unit.

@@ -117,9 +117,9 @@ Stage  Cycle      Work
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
-On the cycle an ``sos`` beat enters, ``coef_i`` still carries the previous
-coefficients even when the sector loads its preset (section 8.3), so the
-``sos`` beat is filtered with them and the preset acts from the next beat.
+When a sector loads its preset, the engine loads it one cycle before the
+``sos`` beat enters (section 8.3), so ``coef_i`` already carries the preset
+for the ``sos`` beat.
 
 The tap window and the empty history of an ``sos`` beat clear the products at
 the product register, after the multipliers. Applying them in front of the

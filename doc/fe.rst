@@ -96,9 +96,9 @@ Stage  Work
 =====  =====================================================================
 1      u of every lane from the DC state (section 3.4)
 2      p = u x G. Beat sums for the DC loop, TA and dead detection
-3      w_g. DC state update. TA and dead state machines
-4      q = w_g^2. Gain error and gain step
-5      m and w. Gain state update. Erased lanes forced to zero
+3      w_g and q = w_g^2. DC state update. TA and dead state machines
+4      m = asym[READER] x q. Gain error and gain step
+5      w. Gain state update. Erased lanes forced to zero
 =====  =====================================================================
 
 3.4 DC loop
@@ -249,21 +249,27 @@ TA and dead state   end of c+2    b+1
 3.11 Synthesis and verification
 ===============================
 
-The unit was synthesized alone at the slow corner for the 1,739 ps clock. The
-table gives the result as estimated by synthesis before layout.
+The unit was synthesized alone at the slow corner for the 1,739 ps clock
+(``make syn-unit UNIT=urn_fe``). The table gives the result as estimated by
+synthesis before layout.
 
-==============================  =================================
+==============================  ===================================
 Measure                         Value
-==============================  =================================
-Cells                           6,564
-Registers                       773
-Slack at 1,739 ps               +4 ps
-Worst path                      gain state to gain product
-==============================  =================================
+==============================  ===================================
+Cells                           6,673
+Registers                       861
+Slack at 1,739 ps               +9 ps
+Worst path                      asymmetry coefficient to product m
+==============================  ===================================
 
 Synthesis spends spare time on smaller cells, so the slack it reports stays
-small whatever the logic depth. It also estimates that a build for speed
-would leave about 700 ps, and a run with the clock shortened by 50 ps met it.
+small whatever the logic depth. The same unit built for a clock shortened by
+100 ps (1,639 ps) met it with the same area, so the margin at 1,739 ps is at
+least 100 ps. The square moved into stage 3 and the asymmetry product into
+stage 4 for this reason: with the product, the rounding and the saturation in
+stage 5, the asymmetry path was the longest of the whole design before buffer
+repair, because the coefficient register drives the multipliers of all eight
+lanes.
 
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,

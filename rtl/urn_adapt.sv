@@ -17,6 +17,7 @@ module urn_adapt
   // verilator lint_on UNUSEDSIGNAL
   input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_i,
   input  logic            [NUM_READERS-1:0]               mask_i,
+  input  urn_mark_t                                       win_mark_i,
   input  urn_baud_ctl_t                                   interp_ctl_i,
   input  interp_sample_t  [NUM_READERS-1:0][   LANES-1:0] interp_i,
   // verilator lint_off UNUSEDSIGNAL
@@ -54,6 +55,10 @@ module urn_adapt
   localparam int unsigned RAWSTEP_W  = GRAD_W + 1;
   localparam int unsigned ACC_FRAC_W = COEF_ACC_W - COEF_W;
   localparam int unsigned TAP_FRAC_W = TAP_ACC_W - TAP_W;
+  localparam int unsigned AHEAD      = LAT_INTERP - 1;
+  localparam int unsigned BITS_W     = 16;
+  localparam int unsigned SHIFT_W    = 5;
+  localparam int unsigned LCOUNT_W   = $clog2(LANES + 1);
 
   typedef logic signed [GRAD_W-1:0]     grad_t;
   typedef logic signed [TSUM_W-1:0]     tsum_t;
@@ -68,6 +73,9 @@ module urn_adapt
   typedef logic signed [STEP_W:0]       coef_sum_t;
   typedef logic signed [TSTEP_W:0]      tap_sum_t;
   typedef logic        [FIR_TAPS-1:0]   tap_mask_t;
+  typedef logic        [BITS_W-1:0]     bits_t;
+  typedef logic        [SHIFT_W-1:0]    shift_t;
+  typedef logic        [LCOUNT_W-1:0]   lcount_t;
 
   localparam rawstep_t  StepMax    = rawstep_t'((1 << (STEP_W - 1)) - 1);
   localparam rawstep_t  StepMin    = rawstep_t'(-(1 << (STEP_W - 1)));
@@ -80,42 +88,87 @@ module urn_adapt
   // verilog_format: on
 
   // ===========================================================================
-  // Sector start at the combiner input
+  // Sector start, one cycle ahead of the combiner input
   // ===========================================================================
 
-  logic                        sector_start;
-  logic                        load;
-  logic                        gen_q;
-  logic                        gen_d;
-  tap_mask_t [NUM_READERS-1:0] tap_en_q;
-  logic      [            2:0] target_len_q;
-  logic      [            3:0] coef_mu_q;
-  logic      [            3:0] target_mu_q;
-  logic                        freeze_coef_q;
-  logic                        freeze_target_q;
+  // The marker at the interpolator input is delayed to the cycle before its
+  // beat reaches the combiner, so a preset is live for the sos beat itself.
+  // The load is decided a cycle earlier still, from the same delay line,
+  // which keeps the configuration port off the accumulator path. cfg_i is
+  // stable for PIPE_CLEAR beats around a start.
+  urn_mark_t [AHEAD-1:0] mark_ahead_q;
+  urn_mark_t             mark_check_q;
+  logic                  sector_start;
+  logic                  load_q;
+  logic                  load;
+  logic                  gen_q;
+  logic                  gen_d;
 
-  assign sector_start = interp_ctl_i.mark.sos;
-  assign load         = sector_start && cfg_i.load_preset;
+  assign sector_start = mark_ahead_q[AHEAD-1].sos;
+  assign load         = load_q;
   assign gen_d        = sector_start ? !gen_q : gen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q           <= 1'b0;
+      mark_ahead_q <= '0;
+      mark_check_q <= '0;
+      load_q       <= 1'b0;
+      gen_q        <= 1'b0;
+    end else begin
+      mark_ahead_q[0] <= win_mark_i;
+      for (int unsigned s = 1; s < AHEAD; s++) begin
+        mark_ahead_q[s] <= mark_ahead_q[s-1];
+      end
+      mark_check_q <= mark_ahead_q[AHEAD-1];
+      load_q       <= mark_ahead_q[AHEAD-2].sos && cfg_i.load_preset;
+      gen_q        <= gen_d;
+    end
+  end
+
+  // sector fields, registered on the start cycle
+  tap_mask_t [NUM_READERS-1:0] tap_en_q;
+  logic      [            2:0] target_len_q;
+  shift_t                      coef_mu_q;
+  shift_t                      target_mu_q;
+  shift_t                      coef_mu_trk_q;
+  shift_t                      target_mu_trk_q;
+  bits_t                       mu_switch_q;
+  logic                        freeze_coef_q;
+  logic                        freeze_target_q;
+  shift_t                      coef_mu_d;
+  shift_t                      target_mu_d;
+  shift_t                      coef_mu_trk_d;
+  shift_t                      target_mu_trk_d;
+  bits_t                       mu_switch_d;
+
+  assign coef_mu_d       = sector_start ? shift_t'(cfg_i.zone.coef_mu) : coef_mu_q;
+  assign target_mu_d     = sector_start ? shift_t'(cfg_i.zone.target_mu) : target_mu_q;
+  assign coef_mu_trk_d   = sector_start ? cfg_i.zone.coef_mu_trk : coef_mu_trk_q;
+  assign target_mu_trk_d = sector_start ? cfg_i.zone.target_mu_trk : target_mu_trk_q;
+  assign mu_switch_d     = sector_start ? cfg_i.zone.mu_switch : mu_switch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       tap_en_q        <= '0;
       target_len_q    <= '0;
       coef_mu_q       <= '0;
       target_mu_q     <= '0;
+      coef_mu_trk_q   <= '0;
+      target_mu_trk_q <= '0;
+      mu_switch_q     <= '0;
       freeze_coef_q   <= 1'b1;
       freeze_target_q <= 1'b1;
     end else begin
-      gen_q <= gen_d;
+      coef_mu_q       <= coef_mu_d;
+      target_mu_q     <= target_mu_d;
+      coef_mu_trk_q   <= coef_mu_trk_d;
+      target_mu_trk_q <= target_mu_trk_d;
+      mu_switch_q     <= mu_switch_d;
       if (sector_start) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           tap_en_q[r] <= fir_window(cfg_i.zone.fir_taps[r]);
         end
         target_len_q    <= cfg_i.zone.target_len;
-        coef_mu_q       <= cfg_i.zone.coef_mu;
-        target_mu_q     <= cfg_i.zone.target_mu;
         freeze_coef_q   <= cfg_i.glb.freeze.coef;
         freeze_target_q <= cfg_i.glb.freeze.target;
       end
@@ -145,7 +198,7 @@ module urn_adapt
       comb_pipe_q <= '0;
     end else begin
       xctl_pipe_q[0] <= interp_ctl_i;
-      gen_pipe_q[0]  <= gen_d;
+      gen_pipe_q[0]  <= gen_q;
       comb_pipe_q[0] <= comb_i;
       for (int unsigned s = 1; s < DELAY_X; s++) begin
         xctl_pipe_q[s] <= xctl_pipe_q[s-1];
@@ -232,6 +285,7 @@ module urn_adapt
   logic        [LANES-1:0] lane_erase;
   logic        [LANES-1:0] lane_upd;
   logic                    data_phase;
+  lcount_t                 lane_count;
 
   assign data_phase = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA);
 
@@ -258,6 +312,10 @@ module urn_adapt
       lane_erase[k] = (cnt_t'(k) < deep_i.ctl.n) && (deep_i.erase[k] || comb_d.erase[k]);
       lane_upd[k]   = (cnt_t'(k) < deep_i.ctl.n) && !lane_erase[k] && data_phase;
     end
+    lane_count = '0;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      lane_count = lane_count + lcount_t'(lane_upd[k]);
+    end
   end
 
   // error toward the monitor
@@ -277,27 +335,33 @@ module urn_adapt
     end
   end
 
-  // error, window and conditions toward the update pipeline
-  err_sample_t    [      LANES-1:0]              e_upd_q;
-  interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0] xseq_q;
-  logic           [    DEC_LEN-1:0]              dseq_q;
-  logic           [NUM_READERS-1:0]              branch_en_e_q;
-  logic                                          gen_e_q;
+  // error and conditions toward the update pipeline
+  err_sample_t [      LANES-1:0] e_upd;
+  err_sample_t [      LANES-1:0] e_upd_q;
+  logic        [    DEC_LEN-1:0] dseq_q;
+  logic        [NUM_READERS-1:0] branch_en_e_q;
+  lcount_t                       lanes_e_q;
+  logic                          gen_e_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      e_upd[k] = lane_upd[k] ? err[k] : err_sample_t'(0);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < LANES; k++) begin
-      e_upd_q[k] <= lane_upd[k] ? err[k] : err_sample_t'(0);
-    end
-    xseq_q <= xseq;
-    dseq_q <= dseq;
+    e_upd_q <= e_upd;
+    dseq_q  <= dseq;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       branch_en_e_q <= '0;
+      lanes_e_q     <= '0;
       gen_e_q       <= 1'b0;
     end else begin
       branch_en_e_q <= (|lane_upd && !freeze_coef_q) ? mask_i : '0;
+      lanes_e_q     <= (freeze_coef_q && freeze_target_q) ? lcount_t'(0) : lane_count;
       gen_e_q       <= gen_e;
     end
   end
@@ -314,8 +378,8 @@ module urn_adapt
     .GRAD_W     (GRAD_W)
   ) u_grad (
     .clk_i (clk_i),
-    .err_i (e_upd_q),
-    .xseq_i(xseq_q),
+    .xseq_i(xseq),
+    .err_i (e_upd),
     .grad_o(grad_q)
   );
 
@@ -326,6 +390,8 @@ module urn_adapt
   tsum_t [TARGET_TAPS-1:1]            tsum_s2_q;
   logic  [NUM_READERS-1:0]            branch_en_s1_q;
   logic  [NUM_READERS-1:0]            branch_en_s2_q;
+  lcount_t                            lanes_s1_q;
+  lcount_t                            lanes_s2_q;
   logic                               gen_s1_q;
   logic                               gen_s2_q;
 
@@ -357,11 +423,15 @@ module urn_adapt
     if (!rst_ni) begin
       branch_en_s1_q <= '0;
       branch_en_s2_q <= '0;
+      lanes_s1_q     <= '0;
+      lanes_s2_q     <= '0;
       gen_s1_q       <= 1'b0;
       gen_s2_q       <= 1'b0;
     end else begin
       branch_en_s1_q <= branch_en_e_q;
       branch_en_s2_q <= branch_en_s1_q;
+      lanes_s1_q     <= lanes_e_q;
+      lanes_s2_q     <= lanes_s1_q;
       gen_s1_q       <= gen_e_q;
       gen_s2_q       <= gen_s1_q;
     end
@@ -433,17 +503,22 @@ module urn_adapt
   // Stage 3: step-size shifts and centroid correction
   // ===========================================================================
 
-  step_t  [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
-  tstep_t [TARGET_TAPS-1:1]               tap_step_q;
-  logic   [NUM_READERS-1:0]               branch_en_s3_q;
-  logic   [TARGET_TAPS-1:1]               tap_en_s3_q;
-  logic                                   gen_s3_q;
+  // shifts of the schedule, chosen from the adapted-bit count of stage 4
+  shift_t coef_shift_q;
+  shift_t target_shift_q;
+
+  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t  [TARGET_TAPS-1:1]               tap_step_q;
+  logic    [NUM_READERS-1:0]               branch_en_s3_q;
+  logic    [TARGET_TAPS-1:1]               tap_en_s3_q;
+  lcount_t                                 lanes_s3_q;
+  logic                                    gen_s3_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
-        raw = (rawstep_t'(grad_q[r][t]) >>> coef_mu_q) + rawstep_t'(corr_q[r][t]);
+        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q) + rawstep_t'(corr_q[r][t]);
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -456,7 +531,7 @@ module urn_adapt
       end
     end
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-      tap_step_q[j] <= (tstep_t'(tsum_s2_q[j]) <<< 8) >>> target_mu_q;
+      tap_step_q[j] <= (tstep_t'(tsum_s2_q[j]) <<< 8) >>> target_shift_q;
     end
   end
 
@@ -464,9 +539,11 @@ module urn_adapt
     if (!rst_ni) begin
       branch_en_s3_q <= '0;
       tap_en_s3_q    <= '0;
+      lanes_s3_q     <= '0;
       gen_s3_q       <= 1'b0;
     end else begin
       branch_en_s3_q <= branch_en_s2_q;
+      lanes_s3_q     <= lanes_s2_q;
       for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
         tap_en_s3_q[j] <= !freeze_target_q && (3'(j) < target_len_q);
       end
@@ -487,6 +564,40 @@ module urn_adapt
 
   // a sector start discards the updates of earlier beats
   assign upd_ok = (gen_s3_q == gen_d);
+
+  // adapted bits of the zone, saturating, and the shifts they select
+  bits_t            bits_q;
+  bits_t            bits_d;
+  logic  [BITS_W:0] bits_sum;
+
+  assign bits_sum = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s3_q);
+
+  always_comb begin
+    if (load) begin
+      bits_d = '0;
+    end else if (upd_ok) begin
+      bits_d = bits_sum[BITS_W] ? '1 : bits_sum[BITS_W-1:0];
+    end else begin
+      bits_d = bits_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bits_q         <= '0;
+      coef_shift_q   <= '0;
+      target_shift_q <= '0;
+    end else begin
+      bits_q <= bits_d;
+      if (bits_d >= mu_switch_d) begin
+        coef_shift_q   <= coef_mu_trk_d;
+        target_shift_q <= target_mu_trk_d;
+      end else begin
+        coef_shift_q   <= coef_mu_d;
+        target_shift_q <= target_mu_d;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -578,13 +689,48 @@ module urn_adapt
   // Assertions
   // ===========================================================================
 
+`ifndef URN_NO_ASSERT
+  // updates whose exact result leaves the accumulator range
+  logic [NUM_READERS-1:0] coef_overflow;
+  logic                   tap_overflow;
+
+  always_comb begin
+    coef_overflow = '0;
+    tap_overflow  = 1'b0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        coef_sum_t exact;
+        exact = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
+        if (!load && upd_ok && branch_en_s3_q[r] && tap_en_q[r][t]
+            && (exact != coef_sum_t'(coef_acc_t'(exact)))) begin
+          coef_overflow[r] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+      tap_sum_t exact;
+      exact = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
+      if (!load && upd_ok && tap_en_s3_q[j] && (exact != tap_sum_t'(tap_acc_t'(exact)))) begin
+        tap_overflow = 1'b1;
+      end
+    end
+  end
+`endif
+
   `URN_ASSERT(deep_meets_comb_a, deep_i.ctl == comb_d.ctl)
   `URN_ASSERT(deep_meets_input_a, deep_i.ctl == x_ctl)
+  `URN_ASSERT(mark_ahead_a, mark_check_q == interp_ctl_i.mark)
   `URN_ASSERT(main_tap_fixed_a, !$past(load) |-> $stable(tap_acc_q[0]))
+  `URN_ASSERT(coef_clamp_flagged_a, coef_sat_o == $past(coef_overflow, 2))
+  `URN_ASSERT(target_clamp_flagged_a, target_sat_o == $past(tap_overflow, 2))
+  `URN_ASSERT(bits_only_grow_a, $past(load) || (bits_q >= $past(bits_q)))
   `URN_ASSERT_KNOWN(coef_known_a, coef_o)
   `URN_ASSERT_KNOWN(target_known_a, target_o)
   `URN_COVER(coef_sat_c, |coef_sat_o)
   `URN_COVER(target_sat_c, target_sat_o)
+  `URN_COVER(bits_saturated_c, bits_q == '1)
+  `URN_COVER(tracking_c, (bits_q >= mu_switch_q) && (mu_switch_q != '0))
   `URN_STATIC_ASSERT(delay_depth_a, (DELAY_X >= 1) && (DELAY_C >= 1))
+  `URN_STATIC_ASSERT(mark_ahead_depth_a, AHEAD >= 2)
 
 endmodule

@@ -13,8 +13,8 @@ module urn_adapt_grad
   parameter int unsigned GRAD_W      = ERR_W + INTERP_W + 3
 ) (
   input  logic                                                       clk_i,
-  input  err_sample_t    [      LANES-1:0]                           err_i,
   input  interp_sample_t [NUM_READERS-1:0][ SEQ_LEN-1:0]             xseq_i,
+  input  err_sample_t    [      LANES-1:0]                           err_i,
   output logic signed    [NUM_READERS-1:0][FIR_TAPS-1:0][GRAD_W-1:0] grad_o
 );
 
@@ -32,6 +32,30 @@ module urn_adapt_grad
   // verilog_format: on
 
   // ===========================================================================
+  // Stage E: operands of every multiplier pair
+  // ===========================================================================
+
+  // Every pair of multipliers gets its own copy of its two samples, and every
+  // branch its own copy of the error. A shared window register fans out to
+  // eight products and the recoders behind them, which was the longest path
+  // of the unit before the buffers. The keep attribute stops synthesis from
+  // merging the equal copies back into one register.
+  (* keep *) interp_sample_t [NUM_READERS-1:0][FIR_TAPS-1:0][PAIRS-1:0][1:0] xop_q;
+  (* keep *) err_sample_t    [NUM_READERS-1:0][   LANES-1:0]                err_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      err_q[r] <= err_i;
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        for (int unsigned m = 0; m < PAIRS; m++) begin
+          xop_q[r][t][m][0] <= xseq_i[r][HIST_LEN+2*m-t];
+          xop_q[r][t][m][1] <= xseq_i[r][HIST_LEN+2*m+1-t];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stage 1: products summed in lane pairs
   // ===========================================================================
 
@@ -43,9 +67,8 @@ module urn_adapt_grad
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         for (int unsigned m = 0; m < PAIRS; m++) begin
-          gprod_q[r][t][m] <=
-              gprod_t'(err_i[2*m]) * gprod_t'(xseq_i[r][HIST_LEN+2*m-t]) +
-              gprod_t'(err_i[2*m+1]) * gprod_t'(xseq_i[r][HIST_LEN+2*m+1-t]);
+          gprod_q[r][t][m] <= gprod_t'(err_q[r][2*m]) * gprod_t'(xop_q[r][t][m][0])
+                            + gprod_t'(err_q[r][2*m+1]) * gprod_t'(xop_q[r][t][m][1]);
         end
       end
     end

@@ -288,10 +288,13 @@ module urn_fe
   // ===========================================================================
 
   fe_sample_t [LANES-1:0] wg_d;
+  sq_t        [LANES-1:0] sq_d;
 
+  // the square is taken here so that stage 4 holds only the asymmetry product
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
       wg_d[i] = sat8(12'((p_s2_q[i] + p_t'(512)) >>> 10));
+      sq_d[i] = sq_t'(wg_d[i]) * sq_t'(wg_d[i]);
     end
   end
 
@@ -415,6 +418,7 @@ module urn_fe
   end
 
   fe_sample_t [LANES-1:0] wg_s3_q;
+  sq_t        [LANES-1:0] sq_s3_q;
   urn_mark_t              mark_s3_q;
   logic                   erase_s3_q;
   logic                   ta_start_s3_q;
@@ -424,6 +428,7 @@ module urn_fe
 
   always_ff @(posedge clk_i) begin
     wg_s3_q <= wg_d;
+    sq_s3_q <= sq_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -445,41 +450,44 @@ module urn_fe
   end
 
   // stage 4 fields
-  logic [7:0] gain_target_q;
-  logic [3:0] gain_mu_acq_q;
-  logic [3:0] gain_mu_trk_q;
+  logic        [7:0] gain_target_q;
+  logic        [3:0] gain_mu_acq_q;
+  logic        [3:0] gain_mu_trk_q;
+  logic signed [7:0] asym_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_target_q <= '0;
       gain_mu_acq_q <= '0;
       gain_mu_trk_q <= '0;
+      asym_q        <= '0;
     end else if (mark_s2_q.sos) begin
       gain_target_q <= cfg_i.zone.gain_target;
       gain_mu_acq_q <= cfg_i.zone.gain_mu_acq;
       gain_mu_trk_q <= cfg_i.zone.gain_mu_trk;
+      asym_q        <= $signed(cfg_i.zone.asym[READER]);
     end
   end
 
   // ===========================================================================
-  // Stage 4: square and gain step
+  // Stage 4: asymmetry product and gain step
   // ===========================================================================
 
-  sq_t    [LANES-1:0] sq_d;
+  m_t     [LANES-1:0] m_d;
   usum_t              gain_err;
   gstep_t             gain_step_d;
 
   always_comb begin
     gain_err = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      sq_d[i] = sq_t'(wg_s3_q[i]) * sq_t'(wg_s3_q[i]);
+      m_d[i]   = m_t'(asym_q) * m_t'(sq_s3_q[i]);
       gain_err = gain_err + usum_t'({1'b0, gain_target_q})
                  - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
     end
     gain_step_d = (gstep_t'(gain_err) <<< 8) >>> (acq_s3_q ? gain_mu_acq_q : gain_mu_trk_q);
   end
 
-  sq_t        [LANES-1:0] sq_s4_q;
+  m_t         [LANES-1:0] m_s4_q;
   fe_sample_t [LANES-1:0] wg_s4_q;
   gstep_t                 gain_step_q;
   urn_mark_t              mark_s4_q;
@@ -489,7 +497,7 @@ module urn_fe
   logic                   gain_en_s4_q;
 
   always_ff @(posedge clk_i) begin
-    sq_s4_q     <= sq_d;
+    m_s4_q      <= m_d;
     wg_s4_q     <= wg_s3_q;
     gain_step_q <= gain_step_d;
   end
@@ -510,28 +518,16 @@ module urn_fe
     end
   end
 
-  // stage 5 field
-  logic signed [7:0] asym_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      asym_q <= '0;
-    end else if (mark_s3_q.sos) begin
-      asym_q <= $signed(cfg_i.zone.asym[READER]);
-    end
-  end
-
   // ===========================================================================
   // Stage 5: asymmetry correction and gain update
   // ===========================================================================
 
   fe_sample_t [LANES-1:0] w_d;
 
+  // wg - ((m + 4096) >>> 13) is wg - m[22:13] - m[12], one short subtract
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
-      m_t m;
-      m      = m_t'(asym_q) * m_t'(sq_s4_q[i]);
-      w_d[i] = sat8(12'(wg_s4_q[i]) - 12'((m + m_t'(4096)) >>> 13));
+      w_d[i] = sat8(12'(wg_s4_q[i]) - 12'(m_s4_q[i] >>> 13) - 12'(m_s4_q[i][12]));
     end
   end
 

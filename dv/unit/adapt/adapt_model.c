@@ -19,6 +19,7 @@
 #define TAP_MIN   (-(1 << 21))
 #define ERR_MAX   4095
 #define ERR_MIN   (-4096)
+#define BITS_MAX  65535
 
 typedef struct {
     int x[READERS][LANES];
@@ -34,9 +35,12 @@ typedef struct {
 typedef struct {
     int valid;
     int gen;
+    int lanes;
     int branch_en[READERS];
+    int64_t grad[READERS][TAPS];
     int64_t coef_step[READERS][TAPS];
     int tap_en[TTAPS];
+    int64_t tap_sum[TTAPS];
     int64_t tap_step[TTAPS];
 } update_t;
 
@@ -53,6 +57,8 @@ static int64_t acc[READERS][TAPS];
 static int64_t tacc[TTAPS];
 static int tap_en[READERS][TAPS];
 static int target_len, coef_mu, target_mu, freeze_coef, freeze_target;
+static int coef_mu_trk, target_mu_trk, mu_switch;
+static int bits;
 static int gen;
 static xbeat_t xpipe[DELAY_X];
 static cbeat_t cpipe[DELAY_C];
@@ -83,6 +89,8 @@ void adapt_model_reset(void)
     memset(tacc, 0, sizeof(tacc));
     memset(tap_en, 0, sizeof(tap_en));
     target_len = coef_mu = target_mu = 0;
+    coef_mu_trk = target_mu_trk = mu_switch = 0;
+    bits = 0;
     freeze_coef = freeze_target = 1;
     gen = 0;
     memset(xpipe, 0, sizeof(xpipe));
@@ -136,11 +144,15 @@ static int target_out(int j)
 }
 
 /* one clock edge with the inputs of the cycle */
-void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in_sector,
-                       int data_phase, int mask, int load_preset, int len, int cmu, int tmu,
-                       int fcoef, int ftarget)
+void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep_n,
+                       int deep_in_sector, int data_phase, int mask, int load_preset, int len,
+                       int cmu, int tmu, int cmu_trk, int tmu_trk, int switch_bits, int fcoef,
+                       int ftarget)
 {
-    int gen_d = x_sos ? !gen : gen;
+    /* the sector start acts one cycle before the sos beat enters */
+    int start = ahead_sos;
+    int load = start && load_preset;
+    int gen_d = start ? !gen : gen;
     update_t upd;
     memset(&upd, 0, sizeof(upd));
 
@@ -180,6 +192,11 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
     }
     upd.valid = 1;
     upd.gen = xb.gen;
+    if (!(freeze_coef && freeze_target)) {
+        for (int k = 0; k < LANES; k++) {
+            upd.lanes += upd_lane[k];
+        }
+    }
     for (int r = 0; r < READERS; r++) {
         upd.branch_en[r] = any && !freeze_coef && ((mask >> r) & 1);
         for (int t = 0; t < TAPS; t++) {
@@ -189,7 +206,7 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
                     g += (int64_t)e[k] * seq[r][15 + k - t];
                 }
             }
-            upd.coef_step[r][t] = asr(g, coef_mu);
+            upd.grad[r][t] = g;
         }
     }
     for (int j = 1; j < TTAPS; j++) {
@@ -199,7 +216,7 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
                 h += dseq[4 + k - j] ? e[k] : -e[k];
             }
         }
-        upd.tap_step[j] = asr(h * 256, target_mu);
+        upd.tap_sum[j] = h;
         upd.tap_en[j] = !freeze_target && j < target_len;
     }
 
@@ -223,11 +240,18 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
         pipe[s] = pipe[s - 1];
     }
     pipe[0] = upd;
-    /* stage 3 adds the centroid correction registered a cycle earlier */
+    /* stage 3: shifts of the schedule by the count so far, and the centroid
+       correction registered a cycle earlier */
+    int tracking = bits >= mu_switch;
+    int mu_c = tracking ? coef_mu_trk : coef_mu;
+    int mu_t = tracking ? target_mu_trk : target_mu;
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
-            pipe[STAGES - 1].coef_step[r][t] += corr[r][t];
+            pipe[STAGES - 1].coef_step[r][t] = asr(pipe[STAGES - 1].grad[r][t], mu_c) + corr[r][t];
         }
+    }
+    for (int j = 1; j < TTAPS; j++) {
+        pipe[STAGES - 1].tap_step[j] = asr(pipe[STAGES - 1].tap_sum[j] * 256, mu_t);
     }
 
     /* centroid registers, from the coefficients before this edge */
@@ -238,7 +262,7 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
         moment_reg[r] = moment_part[r];
         moment_part[r] = moment_of(r, tap_en[r], 0);
     }
-    if (x_sos && load_preset) {
+    if (load) {
         for (int r = 0; r < READERS; r++) {
             int cnt = in_taps[r] < 8 ? 8 : (in_taps[r] > 16 ? 16 : in_taps[r]);
             int first = 8 - cnt / 2, win[TAPS];
@@ -254,8 +278,8 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
     out_target_sat = tap_clamp;
     memset(clamp, 0, sizeof(clamp));
     tap_clamp = 0;
-    int load = x_sos && load_preset;
     if (load) {
+        bits = 0;
         for (int r = 0; r < READERS; r++) {
             for (int t = 0; t < TAPS; t++) {
                 acc[r][t] = (int64_t)in_preset[r][t] * 4096;
@@ -265,6 +289,10 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
             tacc[j] = j < len ? (int64_t)in_target[j] * 4096 : 0;
         }
     } else if (land.valid && land.gen == gen_d) {
+        bits += land.lanes;
+        if (bits > BITS_MAX) {
+            bits = BITS_MAX;
+        }
         for (int r = 0; r < READERS; r++) {
             for (int t = 0; t < TAPS; t++) {
                 if (land.branch_en[r] && tap_en[r][t]) {
@@ -295,8 +323,8 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
         }
     }
 
-    /* sector start at the combiner input */
-    if (x_sos) {
+    /* sector fields */
+    if (start) {
         for (int r = 0; r < READERS; r++) {
             int cnt = in_taps[r] < 8 ? 8 : (in_taps[r] > 16 ? 16 : in_taps[r]);
             int first = 8 - cnt / 2;
@@ -307,11 +335,12 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
         target_len = len;
         coef_mu = cmu;
         target_mu = tmu;
+        coef_mu_trk = cmu_trk;
+        target_mu_trk = tmu_trk;
+        mu_switch = switch_bits;
         freeze_coef = fcoef;
         freeze_target = ftarget;
     }
-    gen = gen_d;
-
     /* delay lines */
     for (int s = DELAY_X - 1; s > 0; s--) {
         xpipe[s] = xpipe[s - 1];
@@ -319,12 +348,13 @@ void adapt_model_cycle(int x_sos, int x_n, int deep_sos, int deep_n, int deep_in
     memcpy(xpipe[0].x, in_x, sizeof(in_x));
     xpipe[0].sos = x_sos;
     xpipe[0].n = x_n;
-    xpipe[0].gen = gen_d;
+    xpipe[0].gen = gen;
     for (int s = DELAY_C - 1; s > 0; s--) {
         cpipe[s] = cpipe[s - 1];
     }
     memcpy(cpipe[0].sample, in_comb, sizeof(in_comb));
     memcpy(cpipe[0].erase, in_comb_erase, sizeof(in_comb_erase));
+    gen = gen_d;
 }
 
 int adapt_model_coef(int reader, int tap) { return (int)asr(acc[reader][tap], 12); }
@@ -334,3 +364,7 @@ int adapt_model_sample(int lane) { return out_sample[lane]; }
 int adapt_model_erase(int lane) { return out_erase[lane]; }
 int adapt_model_coef_sat(int reader) { return out_coef_sat[reader]; }
 int adapt_model_target_sat(void) { return out_target_sat; }
+int adapt_model_bits(void) { return bits; }
+int adapt_model_tracking(void) { return bits >= mu_switch; }
+int adapt_model_shift_c(void) { return bits >= mu_switch ? coef_mu_trk : coef_mu; }
+int adapt_model_shift_t(void) { return bits >= mu_switch ? target_mu_trk : target_mu; }

@@ -42,6 +42,7 @@ module tb_adapt;
     input int value
   );
   import "DPI-C" function void adapt_model_cycle(
+    input int ahead_sos,
     input int x_sos,
     input int x_n,
     input int deep_sos,
@@ -53,6 +54,9 @@ module tb_adapt;
     input int len,
     input int cmu,
     input int tmu,
+    input int cmu_trk,
+    input int tmu_trk,
+    input int switch_bits,
     input int fcoef,
     input int ftarget
   );
@@ -66,12 +70,21 @@ module tb_adapt;
   import "DPI-C" function int adapt_model_erase(input int lane);
   import "DPI-C" function int adapt_model_coef_sat(input int reader);
   import "DPI-C" function int adapt_model_target_sat();
+  import "DPI-C" function int adapt_model_bits();
+  import "DPI-C" function int adapt_model_tracking();
+  import "DPI-C" function int adapt_model_shift_c();
+  import "DPI-C" function int adapt_model_shift_t();
 
   localparam int unsigned Readers = 3;
-  localparam int unsigned Sectors = 12;
+  localparam int unsigned Group = 12;  // carry-over sectors of one zone at the start
+  localparam int unsigned Sectors = Group + 8;
   localparam int unsigned DataAt = 40;  // beats of a sector before SEQ_DATA
   localparam int unsigned BitDelay = 10;  // decision delay against the channel, samples
   localparam int MaxDrift = 200;  // allowed first moment, coefficient LSB x taps
+  localparam int unsigned Ahead = LAT_INTERP;  // beats generated ahead of the combiner input
+  localparam real DriftPerSector = 0.02;  // centroid drift, taps per sector
+  localparam real DriftMax = 0.25;  // centroid excursion from the first sector, taps
+  localparam int unsigned LongSector = 1200;  // beats of each sector of the group
 
   // ===========================================================================
   // DUT: combiner and adaptation engine, detector replaced by the true bits
@@ -83,6 +96,7 @@ module tb_adapt;
   coef_t           [    Readers-1:0][FIR_TAPS-1:0] preset;
   logic            [    Readers-1:0]               mask;
   logic            [    Readers-1:0]               mask_next;
+  urn_mark_t                                       win_mark;
   urn_baud_ctl_t                                   interp_ctl;
   interp_sample_t  [    Readers-1:0][   LANES-1:0] interp;
   logic            [    Readers-1:0]               interp_erase;
@@ -122,6 +136,7 @@ module tb_adapt;
     .cfg_i         (cfg),
     .preset_coef_i (preset),
     .mask_i        (mask),
+    .win_mark_i    (win_mark),
     .interp_ctl_i  (interp_ctl),
     .interp_i      (interp),
     .interp_erase_i(interp_erase),
@@ -186,6 +201,27 @@ module tb_adapt;
   };
 
   int                               data_bits   [$];
+
+  // beats from generation (0) to the combiner input (Ahead)
+  urn_baud_ctl_t  [Ahead:0]                               ctl_ahead;
+  interp_sample_t [Ahead:0][Readers-1:0][LANES-1:0]       x_ahead;
+  logic           [Ahead:0][Readers-1:0]                  erase_ahead;
+  logic           [Ahead:0][LANES-1:0]                    bits_ahead;
+
+  // schedule and centroid bookkeeping
+  int                               switches;
+  int                               restarts;
+  int                               carried_tracking;
+  int                               saturated;
+  int                               last_tracking;
+  int                               zone_target0;
+  logic [4:0]                       zone_mu;
+  logic [4:0]                       zone_trk;
+  logic [15:0]                      zone_switch;
+  real                              centroid      [Group][Readers];
+  logic [Readers-1:0]               centroid_used;
+  real                              centroid_rate;
+  real                              centroid_max;
   logic [Readers-1:0][TAPCNT_W-1:0] zone_taps;
   logic [        2:0]               zone_len;
   int                               cur_sector;
@@ -242,6 +278,22 @@ module tb_adapt;
       if (errors < 10) $display("%0t target_sat %b", $time, target_sat);
     end
     if (target_sat) target_sats++;
+    if (int'(u_dut.bits_q) != adapt_model_bits()
+        || int'(u_dut.coef_shift_q) != adapt_model_shift_c()
+        || int'(u_dut.target_shift_q) != adapt_model_shift_t()) begin
+      errors++;
+      if (errors < 10) begin
+        $display("%0t count %0d shifts %0d %0d, expected %0d %0d %0d", $time, u_dut.bits_q,
+                 u_dut.coef_shift_q, u_dut.target_shift_q, adapt_model_bits(),
+                 adapt_model_shift_c(), adapt_model_shift_t());
+      end
+    end
+    if (u_dut.bits_q == '1) saturated++;
+    // the main tap holds the zone's value from the first preset load on
+    if (zone_target0 >= 0 && int'(target[0]) != zone_target0) begin
+      errors++;
+      if (errors < 10) $display("%0t main tap %0d, expected %0d", $time, target[0], zone_target0);
+    end
     for (int k = 0; k < LANES; k++) begin
       if (int'(err.err[k]) != adapt_model_err(
               k
@@ -279,11 +331,13 @@ module tb_adapt;
     for (int j = 0; j < TARGET_TAPS; j++) begin
       adapt_model_set_target(j, int'(cfg.zone.target[j]));
     end
-    adapt_model_cycle(int'(interp_ctl.mark.sos), int'(interp_ctl.n), int'(deep.ctl.mark.sos),
-                      int'(deep.ctl.n), int'(deep.ctl.mark.in_sector), int'(seq_state == SEQ_DATA),
-                      int'(mask), int'(cfg.load_preset), int'(cfg.zone.target_len),
-                      int'(cfg.zone.coef_mu), int'(cfg.zone.target_mu), int'(cfg.glb.freeze.coef),
-                      int'(cfg.glb.freeze.target));
+    adapt_model_cycle(int'(ctl_ahead[Ahead-1].mark.sos), int'(interp_ctl.mark.sos),
+                      int'(interp_ctl.n), int'(deep.ctl.mark.sos), int'(deep.ctl.n),
+                      int'(deep.ctl.mark.in_sector), int'(seq_state == SEQ_DATA), int'(mask),
+                      int'(cfg.load_preset), int'(cfg.zone.target_len), int'(cfg.zone.coef_mu),
+                      int'(cfg.zone.target_mu), int'(cfg.zone.coef_mu_trk),
+                      int'(cfg.zone.target_mu_trk), int'(cfg.zone.mu_switch),
+                      int'(cfg.glb.freeze.coef), int'(cfg.glb.freeze.target));
   endtask
 
   // one cycle: check what the last edge produced, then drive the next beat
@@ -293,7 +347,7 @@ module tb_adapt;
 
     // centroid drift of every branch against the zero preset of the first sector
     cur_beat++;
-    if (cur_sector < 4 && cur_beat > 200) begin
+    if (cur_sector < int'(Group) && cur_beat > 200) begin
       for (int r = 0; r < Readers; r++) begin
         int moment;
         moment = 0;
@@ -311,22 +365,34 @@ module tb_adapt;
         // early window of the first sector against the end of the fourth
         if (!err.erase[k] && ((cur_sector == 0 && deep_beats >= DataAt + 20
                                && deep_beats < DataAt + 220)
-                              || (cur_sector == 3 && deep_beats >= 2000))) begin
+                              || (cur_sector == int'(Group) - 1 && deep_beats >= 600))) begin
           mse_acc += real'(err.err[k]) * real'(err.err[k]);
           mse_count++;
         end
       end
     end
 
-    mask                      = mask_next;
-    interp_ctl                = '0;
-    interp_ctl.mark.sos       = sos;
-    interp_ctl.mark.in_sector = in_sector;
-    interp_ctl.mark.eos       = !in_sector;
-    interp_ctl.n              = cnt_t'(n);
-    interp_erase              = erase_beat ? 3'($urandom_range(1, 7)) : '0;
-    interp_bits               = '0;
-    interp                    = '0;
+    // schedule events seen by the model after the last edge
+    if (adapt_model_tracking() == 1 && last_tracking == 0 && cur_beat > 2) switches++;
+    if (adapt_model_tracking() == 0 && last_tracking == 1) restarts++;
+    if (cur_beat == 4 && !cfg.load_preset && adapt_model_tracking() == 1) carried_tracking++;
+    last_tracking = adapt_model_tracking();
+
+    mask = mask_next;
+    for (int a = Ahead; a > 0; a--) begin
+      ctl_ahead[a]   = ctl_ahead[a-1];
+      x_ahead[a]     = x_ahead[a-1];
+      erase_ahead[a] = erase_ahead[a-1];
+      bits_ahead[a]  = bits_ahead[a-1];
+    end
+    ctl_ahead[0]                = '0;
+    ctl_ahead[0].mark.sos       = sos;
+    ctl_ahead[0].mark.in_sector = in_sector;
+    ctl_ahead[0].mark.eos       = !in_sector;
+    ctl_ahead[0].n              = cnt_t'(n);
+    erase_ahead[0]              = erase_beat ? 3'($urandom_range(1, 7)) : '0;
+    bits_ahead[0]               = '0;
+    x_ahead[0]                  = '0;
     for (int k = 0; k < n; k++) begin
       int index;
       data_bits.push_back(($urandom_range(0, 1) == 1) ? 1 : -1);
@@ -337,10 +403,15 @@ module tb_adapt;
         for (int j = 0; j < 5; j++) begin
           if (index - j >= 0) value += Pulse[r][j] * data_bits[index-j];
         end
-        interp[r][k] = interp_sample_t'(value);
+        x_ahead[0][r][k] = interp_sample_t'(value);
       end
-      if (index >= int'(BitDelay)) interp_bits[k] = (data_bits[index-BitDelay] == 1);
+      if (index >= int'(BitDelay)) bits_ahead[0][k] = (data_bits[index-BitDelay] == 1);
     end
+    win_mark     = ctl_ahead[0].mark;
+    interp_ctl   = ctl_ahead[Ahead];
+    interp       = x_ahead[Ahead];
+    interp_erase = erase_ahead[Ahead];
+    interp_bits  = bits_ahead[Ahead];
     model_cycle();
   endtask
 
@@ -349,10 +420,17 @@ module tb_adapt;
     @(negedge clk);
     rst_n = 1'b0;
     adapt_model_reset();
+    ctl_ahead    = '0;
+    x_ahead      = '0;
+    erase_ahead  = '0;
+    bits_ahead   = '0;
+    win_mark     = '0;
     interp_ctl   = '0;
     interp       = '0;
     interp_bits  = '0;
     interp_erase = '0;
+    last_tracking = adapt_model_tracking();
+    zone_target0  = -1;
     @(negedge clk);
     if (coef !== '0 || target !== '0 || err !== '0 || coef_sat !== '0 || target_sat !== 1'b0) begin
       errors++;
@@ -380,6 +458,19 @@ module tb_adapt;
     cur_beat     = 0;
     max_drift    = 0;
     mse_count    = 0;
+    switches         = 0;
+    restarts         = 0;
+    carried_tracking = 0;
+    saturated        = 0;
+    last_tracking    = 0;
+    zone_target0     = -1;
+    centroid_rate    = 0.0;
+    centroid_max     = 0.0;
+    ctl_ahead        = '0;
+    x_ahead          = '0;
+    erase_ahead      = '0;
+    bits_ahead       = '0;
+    win_mark         = '0;
     cfg          = '0;
     mask         = '1;
     mask_next    = '1;
@@ -394,47 +485,108 @@ module tb_adapt;
     rst_n = 1'b1;
 
     for (int s = 0; s < Sectors; s++) begin
+      int p;
+      // p names the sector's role: 0 loads the group's zone, 1 carries it
+      // over, and 4 to 11 are the single sectors after the group
+      p = (s == 0) ? 0 : ((s < int'(Group)) ? 1 : s - int'(Group) + 4);
       cur_sector      = s;
       cur_beat        = 0;
       // zone configuration
-      // Window and target length change with the zone, so only with a preset
-      // load. The first sector after the reset in sector 6 loads, as the
-      // register block does on the first sector after enable.
-      cfg.load_preset = (s == 0) || (s == 7) || (s == 9) || (s == 11);
+      // Window, target length and step schedule change with the zone, so
+      // only with a preset load. The first sector after the reset in sector 6
+      // loads, as the register block does on the first sector after enable.
+      cfg.load_preset = (p == 0) || (p == 4) || (p == 7) || (p == 9) || (p == 11);
       if (cfg.load_preset) begin
         zone_taps[0] = 5'(rand_range(10, 16));
         zone_taps[1] = 5'(rand_range(8, 16));
         zone_taps[2] = 5'(rand_range(6, 18));
         zone_len     = 3'(rand_range(3, 5));
+        // sectors 0 to 3 saturate the count, which reaches the switch there
+        case (p)
+          0:       zone_switch = 16'hffff;
+          4:       zone_switch = 16'(rand_range(1500, 3000));
+          7:       zone_switch = 16'(rand_range(300, 700));
+          9:       zone_switch = 16'(0);
+          default: zone_switch = 16'(rand_range(200, 600));
+        endcase
+        zone_mu  = (p == 0) ? 5'd4 : 5'(rand_range(2, 4));
+        // one zone takes a tracking shift beyond the acquisition field's range
+        zone_trk = (p == 7) ? 5'd17 : zone_mu + 5'd2;
       end
-      cfg.zone.fir_taps     = zone_taps;
-      cfg.zone.target_len   = zone_len;
-      cfg.zone.target       = '{tap_t'(0), tap_t'(0), tap_t'(40), tap_t'(120), tap_t'(400)};
-      cfg.zone.coef_mu      = 4'(4);
-      cfg.zone.target_mu    = 4'(6);
-      cfg.glb.freeze.coef   = (s == 4);
-      cfg.glb.freeze.target = (s == 5);
+      cfg.zone.fir_taps      = zone_taps;
+      cfg.zone.target_len    = zone_len;
+      cfg.zone.target        = '{tap_t'(0), tap_t'(0), tap_t'(40), tap_t'(120), tap_t'(400)};
+      cfg.zone.coef_mu       = zone_mu[3:0];
+      cfg.zone.target_mu     = 4'(zone_mu + 5'd2);
+      cfg.zone.coef_mu_trk   = zone_trk;
+      cfg.zone.target_mu_trk = zone_trk + 5'd2;
+      cfg.zone.mu_switch     = zone_switch;
+      cfg.glb.freeze.coef    = (p == 4) || (p == 10);
+      cfg.glb.freeze.target  = (p == 5) || (p == 10);
       for (int r = 0; r < Readers; r++) begin
         for (int t = 0; t < FIR_TAPS; t++) begin
-          preset[r][t] = (s == 0) ? coef_t'(0) : coef_t'(rand_range(-100, 100));
+          preset[r][t] = (p == 0) ? coef_t'(0) : coef_t'(rand_range(-100, 100));
         end
       end
       // a sector with large steps drives the clamps
-      if (s == 8) begin
-        cfg.zone.coef_mu   = 4'(0);
-        cfg.zone.target_mu = 4'(0);
+      if (p == 8) begin
+        cfg.zone.coef_mu       = '0;
+        cfg.zone.target_mu     = '0;
+        cfg.zone.coef_mu_trk   = '0;
+        cfg.zone.target_mu_trk = '0;
       end
-      length = (s < 4) ? 2500 : rand_range(200, 700);
+      length = (p < 4) ? LongSector : rand_range(200, 700);
 
       for (int b = 0; b < length; b++) begin
-        if (s >= 4 && $urandom_range(0, 299) == 0) mask_next = 3'($urandom_range(1, 7));
-        if (b == 0 && s > 5) mask_next = '1;
+        if (p >= 4 && $urandom_range(0, 299) == 0) mask_next = 3'($urandom_range(1, 7));
+        if (b == 0 && p > 5) mask_next = '1;
         n = ($urandom_range(0, 7) == 0) ? rand_range(0, 3) : rand_range(4, 8);
         cycle(b == 0, 1'b1, n, ($urandom_range(0, 49) == 0));
-        if (s == 6 && b == 100) reset_pulse();
+        if (p == 6 && b == 100) reset_pulse();
+        // the preset is live from the cycle the sos beat enters
+        if (b == int'(Ahead) + 1 && cfg.load_preset) zone_target0 = 400;
         // the configuration may change once the start has passed every stage
         if (b == 20) cfg.zone.fir_taps = '0;
       end
+
+      // centroid of every branch at the end of each sector of the group, in
+      // taps, for branches whose gain stays at 128 or more
+      if (s < int'(Group)) begin
+        for (int r = 0; r < Readers; r++) begin
+          int moment;
+          int gain;
+          moment = 0;
+          gain   = 0;
+          for (int t = 0; t < FIR_TAPS; t++) begin
+            if (u_dut.tap_en_q[r][t]) begin
+              moment += int'(coef[r][t]) * (t - 8);
+              gain += int'(coef[r][t]);
+            end
+          end
+          if (s == 0) centroid_used[r] = 1'b1;
+          if (gain < 128) centroid_used[r] = 1'b0;
+          centroid[s][r] = (gain == 0) ? 0.0 : real'(moment) / real'(gain);
+        end
+      end
+      if (s == int'(Group) - 1) begin
+        for (int r = 0; r < Readers; r++) begin
+          if (centroid_used[r]) begin
+            real rate;
+            rate = (centroid[Group-1][r] - centroid[0][r]) / real'(Group - 1);
+            if (rate < 0.0) rate = -rate;
+            if (rate > centroid_rate) centroid_rate = rate;
+            for (int g = 1; g < int'(Group); g++) begin
+              real excursion;
+              excursion = centroid[g][r] - centroid[0][r];
+              if (excursion < 0.0) excursion = -excursion;
+              if (excursion > centroid_max) centroid_max = excursion;
+            end
+          end
+          $display("tb_adapt: branch %0d centroid %0.4f to %0.4f tap%s", r, centroid[0][r],
+                   centroid[Group-1][r], centroid_used[r] ? "" : ", gain below 128");
+        end
+      end
+
       // gap with the end marker, then a few idle beats
       for (int g = 0; g < rand_range(1, 12); g++) begin
         cycle(1'b0, 1'b0, rand_range(0, 8), 1'b0);
@@ -442,7 +594,7 @@ module tb_adapt;
       if (s == 0) begin
         mse_first = mse_acc / mse_count;
       end
-      if (s == 3) begin
+      if (s == int'(Group) - 1) begin
         mse_last = mse_acc / mse_count;
       end
       mse_acc   = 0.0;
@@ -451,8 +603,13 @@ module tb_adapt;
 
     repeat (20) cycle(1'b0, 1'b0, 0, 1'b0);
 
+    $display("tb_adapt: %0d switches, %0d restarts, %0d carried, %0d saturated cycles",
+             switches, restarts, carried_tracking, saturated);
+    $display("tb_adapt: centroid drift %0.4f tap per sector, excursion %0.4f tap", centroid_rate,
+             centroid_max);
     if (errors == 0 && coef_sats > 0 && target_sats > 0 && mse_last * 20.0 < mse_first
-        && max_drift <= MaxDrift) begin
+        && max_drift <= MaxDrift && switches >= 3 && restarts >= 1 && carried_tracking >= 2
+        && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
           "PASS tb_adapt: %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
           checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
