@@ -3,18 +3,20 @@
 =========================
 
 The alignment estimator (``urn_align``) owns the reader offsets and acquires
-the preamble. Each reader has a quadrature correlator on its raw ADC samples
-against a reference at the preamble frequency and a pipelined CORDIC that turns
-the correlation into magnitude and phase. On a fixed cycle after the windows
-close, the estimator writes new offsets for the readers and hands timing
-recovery (section 5) a zero phase and a period, and all of them act on the same
-beat. The schedule is fixed in beats from the sector start and is set by the
-fastest zone (97% of the sample rate plus 1%, section 6.7).
+the preamble. Each reader has one quadrature correlator on its raw ADC samples
+against a reference at the preamble frequency. The correlator is read out over
+three consecutive sub-windows whose placement is counted in bits of the zone's
+nominal rate, so the acquisition covers the same stretch of preamble in bits at
+every rate. The products of each sub-window with the conjugate of the one
+before, summed over sub-windows and readers, give the frequency through one
+CORDIC. The sum of a reader's three sub-windows gives its phase for the
+offsets, and its last sub-window the phase for the zero phase, each through a
+CORDIC of the reader's own. On a fixed cycle after the last window beat the
+estimator writes new offsets for the readers and hands timing recovery
+(section 5) a zero phase and a period, and all of them act on the same beat.
 
-Offsets hold their acquired values through the data phase of the sector. The
-decision-directed tracking of each fractional delay is not built in this
-release. Its inputs (``branch_i``, ``err_i``, ``deep_i``) are present at the
-ports and unused.
+Between that beat and the next sector start the offsets move by the steps of
+the offset tracking (section 6.10), which arrive on ``step_i``.
 
 6.1 Ports
 =========
@@ -29,9 +31,7 @@ mark_i          in    urn_mark_t                  Marker of that beat (input reg
 cfg_i           in    urn_sector_cfg_t            Active configuration
 ta_i            in    logic [reader]              Reader in TA, aligned with the front-end output
 mask_i          in    logic [reader]              Reader enabled and not dead
-branch_i        in    comb_sample_t [reader][8]   Branch outputs (unused)
-err_i           in    urn_err_beat_t              Equalizer error (unused)
-deep_i          in    urn_deep_dec_t              Deep decisions (unused)
+step_i          in    ofs_t [reader]              Offset step from tracking, 2^-12 sample
 ofs_o           out   ofs_t [reader]              Reader offset d to the skew buffers, Q7.12
 acq_load_o      out   logic                       One-cycle pulse, estimates valid
 acq_phase_o     out   phase_t                     Zero phase for timing recovery, Q5.22
@@ -41,16 +41,19 @@ acq_period_o    out   period_t                    Period estimate, Q2.22
 Cycles in this section are counted from the cycle in which the sector-start
 beat is on ``adc_i`` (cycle 0). Beat b of the sector is on ``adc_i`` in cycle b,
 and its lane l holds raw sample i = 8b + l of each reader. The unit takes the
-configuration from ``cfg_i`` on cycle 0.
+configuration from ``cfg_i`` on cycle 0. Products are exact unless a shift is
+written, ``>>`` and ``>>>`` are floor shifts of unsigned and signed values, and
+"mod 2^16" keeps the low 16 bits, read as s16 where the text says signed.
 
-6.2 Offsets and sector start
-============================
+6.2 Offsets, sector start and steps
+===================================
 
 On cycle 0 the new offset of every reader is formed. With ``cfg_i.load_preset``
 it is the zone delay, d = ``delay[r]`` << 6 (Q6.6 to Q7.12). Otherwise it is the
-offset the reader has now, the value on ``ofs_o`` on cycle 0. The new offsets reach ``ofs_o`` on cycle LAT_FE = 5,
-which is the cycle the sector-start beat reaches the skew buffers, so the tail of
-the previous sector keeps its own offsets.
+offset the reader has now, the value on ``ofs_o`` on cycle 0. The new offsets
+reach ``ofs_o`` on cycle LAT_FE = 5, which is the cycle the sector-start beat
+reaches the skew buffers, so the tail of the previous sector keeps its own
+offsets.
 
 For each reader the integer window shift and its complement are
 
@@ -58,74 +61,126 @@ For each reader the integer window shift and its complement are
 * c = clamp(D x 4096 - d, 0, 4095), in units of 2^-12 sample.
 
 Neither clamp acts for offsets from -1 to 52 samples, and c is then the
-complement that the skew buffer uses.
+complement that the skew buffer uses. D and c of the sector are those of the
+offsets formed on cycle 0.
 
-6.3 Correlators
-===============
+Every offset is clamped to [-2 x 4096, 52 x 4096] wherever it is written. On
+every cycle from cycle L + 14 (section 6.7), the first cycle on which the
+acquired offsets are on ``ofs_o``, up to and including the cycle before the
+next sector start, each offset takes d = clamp(d + ``step_i[r]``), so the step
+on ``step_i`` in cycle t is on ``ofs_o`` in cycle t + 1. No step is added from
+the sector-start cycle until cycle L + 14 of that sector, and none after reset
+until the first sector reaches its cycle L + 14. A sector whose estimator finds
+no clean reader still starts the steps on that cycle.
 
-The reference phase of raw sample i is theta(i) = i R / 4 cycles, with R the
-zone's ``rate`` field (Q0.24 baud per sample), because the preamble pattern
-++-- has a period of four bits. The unit keeps theta in units of 2^-24 cycle,
-modulo 1. The phase of beat b is 2 b R, and lane l adds l R / 4 (floor, 24 bits).
+6.3 Schedule in bits
+====================
 
-The reference values come from a 256-entry table indexed by the top eight bits
-of the phase, k = theta[23:16]:
+Each sample has a bit position counted from sample 0 of the sector-start beat
+with the zone's nominal rate R (``rate``, Q0.24 baud per sample). For lane l of
+beat b (i = 8b + l) it is
+
+* beta(i) = 8b x R + ((l x (R >> 12)) << 12), in units of 2^-24 bit (exact,
+  with no wrap).
+
+The lane term uses the upper 12 bits of R, which moves a lane by less than
+0.002 bit and keeps the sector-start beat, whose rate arrives on that beat,
+to a short product.
+
+Sample i is in sub-window k = floor(beta(i) / (27 x 2^24)) for k = 0, 1 and 2,
+and samples with beta(i) >= 81 x 2^24 are in no window. The window therefore
+spans nominal bits 0 to 81 in three sub-windows of 27 bits, at the same raw
+samples for every reader. A reader with delay d sees the medium d samples
+ahead of the reader with zero delay, so its preamble starts before the sector
+start and ends d samples earlier. Every reader with a delay of up to 52
+samples has preamble on all window samples when the preamble is at least 81
+bits plus 52 samples long. Placing a reader's sub-windows by its delay instead
+would cut its own span by its delay, because samples before the sector-start
+beat are not kept.
+
+The last window beat L is the beat that holds the last sample with
+beta(i) < 81 x 2^24. All results follow from L on fixed cycles (section 6.7),
+and the apply beat is A = L + 9. The table gives the schedule at the ends of
+the rate range and at 70%. The first sync bit assumes that the first preamble
+bit reaches the reader with zero delay at sample 0 of the sector-start beat,
+which is the earliest it can come, and a preamble of 160 bits.
+
+==========================  ========  ========  ========  =========  ============
+Zone                        Last      L         A         Apply      Apply to
+                            sample                        sample     first sync
+==========================  ========  ========  ========  =========  ============
+97% + 1%, T = 1.0207        83        10        19        139        23.8 bits
+97% - 1%, T = 1.0413        83        10        19        139        26.5 bits
+70%, T = 1.4286             115       14        23        171        40.3 bits
+40% + 1%, T = 2.4752        202       25        34        259        55.4 bits
+40% - 1%, T = 2.5253        202       25        34        259        57.4 bits
+==========================  ========  ========  ========  =========  ============
+
+The apply sample is the raw sample of the reader with zero delay at the first
+position of the apply beat, 8A - SKEW_BASE (section 6.7), with the skew base
+delay SKEW_BASE = 13 of section 4. The last column counts true bits from there
+to the first sync bit. A shorter skew base delay moves the apply sample later
+and shrinks that margin by as many samples. The 16-tap FIR span, the target memory
+and the detector's survivor depth, about 20 bits together, therefore lie
+between the apply beat and the first sync bit at every rate.
+
+6.4 Correlators and sub-windows
+===============================
+
+The reference phase of raw sample i is theta(i) = beta(i) / 4 cycles, because
+the preamble pattern ++-- has a period of four bits. The reference values come
+from a 256-entry table indexed by k(i) = (beta(i) >> 18) mod 256:
 
    C(k) = round(63 cos(2 pi (k + 0.5) / 256)),
 
-rounded to nearest in double precision (no value falls on a half). The in-phase
-reference is C(k), the quadrature reference is C((k + 64) mod 256), which is -63
-sin of the bin centre. The table is held as one quarter wave of 64 entries. A
-64-entry table moves the frequency estimate by 0.13% RMS at 97% of the sample
-rate through its phase steps alone, so the finer table is used.
+rounded to nearest in double precision (no value falls on a half). The
+in-phase reference is C(k), the quadrature reference is C((k + 64) mod 256),
+which is -63 sin of the bin centre. The table is held as one quarter wave of 64
+entries.
 
-Each reader's window holds 32 raw samples, from s = 56 - D to s + 31, in two
-halves of 16 samples. A reader with a larger delay leads on the medium, so its
-window opens earlier on its own raw samples. Every window therefore covers the
-same stretch of medium, 56 to 87 samples after sector start in the frame of a
-reader with zero delay, and the measured phase holds only the residual delay
-d minus D.
+Each sub-window is tapered to keep the image of the preamble at minus its
+frequency out of the phase. The weight of sample i in sub-window k is w[j]
+with j(i) = floor(64 (beta(i) - 27 k x 2^24) / (27 x 2^24)), its position
+within the sub-window in 64 steps, and w[j] = round(15 sin^2(pi (j + 0.5) /
+64)). The weights are listed below for j = 0 to 31, and w[63 - j] = w[j].
 
-Each half is tapered to keep the image of the preamble at minus its frequency
-out of the phase. Without the taper that image moves the frequency estimate by up
-to 0.9% of the period at 40% of the sample rate. Sample j (0 to 15) of a half has
-the weight w[j] = round(15 sin^2(pi (j + 0.5) / 16)), listed below.
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+j      0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
+w[j]   0   0   0   0   1   1   1   2   2   3   4   4   5   6   6   7
+j      16  17  18  19  20  21  22  23  24  25  26  27  28  29  30  31
+w[j]   8   9   9   10  11  11  12  13  13  14  14  14  15  15  15  15
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
 
-=====  ==  ==  ==  ==  ==  ==  ==  ==
-j      0   1   2   3   4   5   6   7
-w[j]   0   1   3   6   9   12  14  15
-=====  ==  ==  ==  ==  ==  ==  ==  ==
+For reader r and sub-window k, with x the 6-bit sample of reader r, the sums
+run over the samples i of the sector with k(i) in that sub-window:
 
-The second eight weights mirror the first (w[15 - j] = w[j]). For sample j of a
-half, with x the 6-bit sample and k its table index:
+* I[r][k] = sum of x C(k(i)) w[j(i)],
+* Q[r][k] = sum of x C((k(i) + 64) mod 256) w[j(i)],
 
-* I_h = sum of x C(k) w[j],
-* Q_h = sum of x C((k + 64) mod 256) w[j],
+both s22 (each product is at most 32 x 63 x 15 in magnitude, and a
+sub-window holds at most 69 samples for rates down to 39%). A beat whose
+``adc_i.valid`` is low adds its samples like any other. The whole-window sums
+are I[r] = I[r][0] + I[r][1] + I[r][2] and Q[r] likewise, s24.
 
-both s20 (each product is at most 32 x 63 x 15 in magnitude). The products of a
-beat are registered on cycle b + 1, and the products of each half are added to
-that half's accumulators on cycle b + 2, so an accumulator holds beat b from
-cycle b + 3. Accumulators are cleared on cycle 0.
+6.5 CORDIC and normalization
+============================
 
-6.4 CORDIC
-==========
-
-Each reader has one CORDIC in five register stages of two iterations each. A
-half enters on the cycle its accumulators are complete, (s + 15) >> 3 + 3 for
-the first and (s + 31) >> 3 + 3 for the second, and leaves five cycles later. The
-input is x = I, y = Q, sign-extended to 22 bits. The angle z is in units of
-2^-16 cycle, modulo 1.
+Each reader has a CORDIC for its whole-window sum and one for its last
+sub-window, and one more CORDIC takes the frequency sum of section 6.6. All of
+them make the same ten iterations with the rules below. The input x = I,
+y = Q is sign-extended by two bits, and the angle z is in units of 2^-16 cycle,
+modulo 1.
 
 * Prerotation: if x < 0, then x = ~x, y = ~y (one's complement) and z = 32768,
   otherwise z = 0.
-* Iteration k = 0 to 9: if y >= 0, then x = x + (y >>> k), y = y - (x >>> k),
-  z = z + a[k], otherwise x = x - (y >>> k), y = y + (x >>> k), z = z - a[k],
+* Iteration n = 0 to 9: if y >= 0, then x = x + (y >>> n), y = y - (x >>> n),
+  z = z + a[n], otherwise x = x - (y >>> n), y = y + (x >>> n), z = z - a[n],
   both new values formed from the old x and y.
 
-The angle constants a[k] = round(2^16 atan(2^-k) / (2 pi)) are given below.
+The angle constants a[n] = round(2^16 atan(2^-n) / (2 pi)) are given below.
 
 ===  =====  ===  =====
-k    a[k]   k    a[k]
+n    a[n]   n    a[n]
 ===  =====  ===  =====
 0    8192   5    326
 1    4836   6    163
@@ -134,234 +189,226 @@ k    a[k]   k    a[k]
 4    651    9    20
 ===  =====  ===  =====
 
-The outputs of a half are the phase psi = z (u16) and the magnitude m = x (u22,
-about 1.647 times the correlation magnitude). With the correlator signs of
-section 6.3, a sample stream x(i) = A cos(2 pi (theta(i) + psi)) gives phase
-psi.
+The outputs are the phase z (u16) and the magnitude x (about 1.647 times the
+input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s24, 26-bit x
+and y) and gives psi[r] and mag[r] (u26). The last sub-window's CORDIC takes
+I[r][2] and Q[r][2] (s22, 24-bit x and y) and gives psi2[r], whose magnitude is
+not used. The reader CORDICs make two iterations in each of five register
+stages. The frequency CORDIC makes three in each of its first two stages and
+two in the other two, so its result leaves a cycle earlier. With the
+correlator signs of section 6.4, a sample stream
+x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
 
-6.5 Estimates
+The frequency sum S (s29, section 6.6) is normalized before its CORDIC, so that
+the precision of the angle does not depend on the signal level. Each part v is
+folded to a = v for v >= 0 and a = -v - 1 (its one's complement) for v < 0.
+With M = max(a_re, a_im) and n the bit length of M (the smallest n with
+M < 2^n, zero for M = 0), the shift is s = max(0, n - 14), and the inputs are
+x = S_re >>> s and y = S_im >>> s, both in [-2^14, 2^14). The fold keeps a
+negation off the path and still bounds both inputs. This CORDIC has 16-bit x
+and y inputs (18 bits inside), and its angle read as s16 is e, the phase
+advance per sub-window in units of 2^-16 cycle.
+
+6.6 Estimates
 =============
 
-From the two halves of reader r (phases psi1, psi2, magnitudes m1, m2), with
-16-bit arithmetic modulo 2^16 for phases:
+Per reader the constants below are formed from the sector's configuration on
+cycles 1 and 2. R is the rate code, P the period code (``period``, Q2.22) and Z
+the signed ``zero_phase`` code (Q2.10).
 
-* Delta = psi2 - psi1, read as s16, the phase advance over 16 samples,
-* q = psi1 + (Delta >>> 1), the phase at the window centre,
-* adj = q + g, the phase relative to the window's own start,
-* mag = m1 + m2, u23.
-
-The per-reader constants below are formed from the sector's configuration on
-cycles 1 and 2. R is the rate code, P the period code, Z the signed
-``zero_phase`` code (Q2.10), and the products are exact before the shift.
-
-=======  ================================================  ========================
+=======  ================================================  ================================
 Value    Definition                                        Meaning
-=======  ================================================  ========================
-g        -((D x R) >> 10) mod 2^16                         -D R / 4 cycles
-h        ((137 - D) x R >> 8) + (c x R >> 20), mod 2^16    (137 - d) R bauds
-K        16768 + (c >>> 4), u15                            65.5 + c / 4096 samples
+=======  ================================================  ================================
+G        (D x R) >> 10, u20                                D R / 4 cycles, 2^-16 cycle
+g        (-G) mod 2^16                                     -D R / 4 cycles
+G6       (G x 38836) >> 18, u18                            G / 6.75
+P6       (P x 38836) >> 18, u24                            P / 6.75
 zr       (Z x R) >>> 18, mod 2^16                          zero_phase x R bauds
-T2       ((P >> 10) x (P >> 10)) >> 12, u16                P squared, Q4.12
-=======  ================================================  ========================
+=======  ================================================  ================================
 
-A reader is clean when all of the following hold, and only a clean reader is
-used:
+Here 38836 = round(2^18 / 6.75). After L is known (section 6.3) each reader
+also has, with N = 8 (L + 9) - SKEW_BASE - D, the raw sample of the apply
+beat's first position less the integer delay:
 
-* ``mask_i`` is high on the decision cycle (cycle 19),
-* ``adc_i.valid`` was high on every beat b from s >> 3 to (s + 31) >> 3, the
-  beats that hold a sample of its window,
-* ``ta_i`` was low on cycle b + LAT_FE for every such beat b,
-* (mag >> 8) >= ``corr_thr``.
+=======  ================================================  ================================
+Value    Definition                                        Meaning
+=======  ================================================  ================================
+h        ((N x R) >> 8) + ((c x R) >> 20), mod 2^16         (N + c / 4096) R bauds
+lambda   ((N x R) >> 16) + ((c x R) >> 28) - 17280, s18     lever from bit 67.5, 2^-8 bit
+lambda6  (lambda x 38836) >>> 18, s16                       lambda / 6.75
+=======  ================================================  ================================
 
-The estimator reader e is the clean reader with the largest mag, the lowest
-number on a tie. Its offset is held. For every other clean reader r
+A reader takes part in the frequency sum when it is a member:
 
-* rel = adj_r - adj_e, read as s16 (cycles),
-* corr = ((P >> 8) x rel) >>> 16, in units of 2^-12 sample (4 P rel),
-* d_r = clamp(d_e + (D_r - D_e) x 4096 + corr, -2 x 4096, 52 x 4096).
+* ``mask_i`` is high on cycle L + 3,
+* ``adc_i.valid`` was high on every beat from 0 to L,
+* ``ta_i`` was low on every cycle from LAT_FE = 5 to L + 3.
 
-A reader that is not clean keeps its offset.
+The TA flags of the last two window beats reach the unit too late for the sum,
+so they are not checked there. A member is clean when in addition
 
-The frequency is common to every reader, so the phase advance is averaged over
-the clean readers of similar strength. Reader r is a member when it is clean
-and 4 mag_r >= 3 mag_o for every clean reader o, so e is always a member. With
-S the sum of Delta over the members (s18) and N their number:
+* ``ta_i`` was low on every cycle from L + 4 to L + 5, which covers those two
+  beats,
+* its strength str = (mag x (R >> 12)) >> 21 (u17) is at least ``corr_thr``.
 
-* Delta_m = S for N = 1, S >>> 1 for N = 2 and (S x 21846 + 32768) >>> 16 for
-  N = 3, in s17.
+The factor R makes the strength the same at every rate for one signal level,
+because a window of 81 bits holds 81 / R samples.
 
-A reader of less than three quarters of the strongest magnitude is left out
-because its phase noise would raise the variance of the mean.
+The frequency sum runs over the sub-window products of every member. With
+z[r][k] = (I[r][k] >>> 9) + j (Q[r][k] >>> 9), both parts s13, and the complex
+product a conj(b) = (a_re b_re + a_im b_im) + j (a_im b_re - a_re b_im):
 
-The zero phase is taken from reader e and both estimates from Delta_m:
+* S = sum over members r of z[r][1] conj(z[r][0]) + z[r][2] conj(z[r][1]),
+  exact, s29 for each part.
 
-* kd = (Delta_m x K_e) >>> 10, mod 2^16, the frequency term over the distance
-  from the window centre of e to the apply beat,
-* u = zr - h_e - (q_e << 2) - kd, mod 2^16, the fraction of a baud to the
-  first instant,
-* T_est = P - ((T2 x Delta_m) >>> 8), taken to 24 bits, the period (first-order
-  in Delta_m),
-* acq_phase = ((T_est >> 8) x u) >> 8, Q5.22 in [0, T_est),
-* acq_period = T_est.
+S is normalized and its angle e (s16) is taken as in section 6.5. The rate
+error is epsilon = e / (6.75 x 2^16), because a sub-window of 27 bits holds
+6.75 preamble cycles. The estimator reader is the clean reader with the largest
+mag, the lowest number on a tie. Its offset is held, and it is called reader p
+below. The estimates are formed in the order below, each value exact before the
+shift that the line gives.
 
-Timing recovery clamps the period to its own range. The instants follow the
-preamble phase: lane positions are where the baud phase 4 (theta + psi), taken
-zero_phase samples earlier, is a whole number. zero_phase is calibrated per zone
-and absorbs the channel's delay.
+========  ==============================================================  =========
+Value     Definition                                                      Width
+========  ==============================================================  =========
+p1        (P6 x e) >>> 16                                                 s26
+e6        (e x 38836) >>> 18                                              s16
+p2        (p1 x e6) >>> 16                                                s26
+T_lin     P - p1, the period to first order, mod 2^24                     u24
+T_est     clamp(T_lin + p2, 0, 2^24 - 1)                                  u24
+kd[r]     (lambda6[r] x e) >>> 8, mod 2^16                                u16
+X[r]      G6[r] x e                                                       s35
+adj[r]    (psi[r] + g[r]) mod 2^16                                        u16
+u         (zr - h[p] - (psi2[p] << 2) - kd[p]) mod 2^16                   u16
+rel[r]    (adj[r] - adj[p] - ((X[r] - X[p]) >>> 16)) mod 2^16, signed     s16
+corr[r]   ((T_lin >> 8) x rel[r]) >>> 16                                  s18
+phase     ((T_lin >> 8) x u) >> 8                                         u24
+========  ==============================================================  =========
 
-6.6 Apply beat
-==============
+T_est is P (1 - epsilon + epsilon^2), the period in force at the true rate to
+second order. u is the fraction of a baud from the apply beat's first position
+to the first instant, extrapolated with the estimated rate from the centre of
+the last sub-window at bit 67.5, which lies nearer the apply beat than the
+window centre and so carries less of the period error into the phase. rel[r]
+is the phase of reader r against reader p less the part that the integer
+delays explain at the estimated rate, in cycles. For every clean reader r
+other than p the new offset is
 
-The estimates leave on cycle 22, when ``acq_load_o`` pulses with
-``acq_phase_o`` and ``acq_period_o`` valid. The schedule runs to its end once a
-sector has started, also when the sector ends before cycle 23. The new offsets appear on ``ofs_o`` on
-cycle 23. Timing recovery registers the load and starts its first loaded beat
-three cycles after the pulse, and the skew buffers apply the offsets with the
-beat that enters them on cycle 23. Both act on the same beat, front-end beat 18 of
-the sector, which is at the interpolator input on cycle 25 (apply beat A = 18). The constants
-h and K above assume A = 18 and the skew base delay of 7 samples of section 4.1,
-by which position x of interpolator beat b holds raw sample 8b + x - 7 - d.
+* d[r] = clamp(d[p] + (D[r] - D[p]) x 4096 + corr[r], -2 x 4096, 52 x 4096),
 
-When no reader is clean, ``acq_load_o`` stays low and every offset is kept.
+with d[p], D[r] and D[p] the offsets and shifts formed on cycle 0. Reader p and
+every reader that is not clean keep their offsets. When no reader is clean, no
+load is issued and every offset is kept. The outputs of a load are
+``acq_phase_o`` = phase (in [0, T_lin), zero-extended to 27 bits) and
+``acq_period_o`` = T_est. Timing recovery clamps the period to its own range.
 
-The table gives the pipeline for a reader with D = 0, which finishes last.
+The instants follow the preamble phase: lane positions are where the baud
+phase 4 (theta + psi), taken zero_phase samples earlier, is a whole number.
+zero_phase is calibrated per zone and absorbs the channel's delay.
+
+6.7 Apply beat and pipeline
+===========================
+
+The new offsets are formed on cycle L + 13 and appear on ``ofs_o`` on cycle
+L + 14, so the skew buffers apply them with the beat that enters them then,
+front-end beat A = L + 9 of the sector. That beat reaches the interpolator
+input LAT_SKEW = 3 cycles later. Timing recovery registers a load and starts
+its first loaded beat three cycles after the pulse, so ``acq_load_o`` pulses
+with ``acq_phase_o`` and ``acq_period_o`` valid on cycle L + 11 + LAT_SKEW
+(L + 14 today), and the estimates formed on cycle L + 12 wait LAT_SKEW - 2
+cycles in registers. Both then act on beat A. Position x of interpolator beat b
+holds raw sample 8b + x - SKEW_BASE - d (section 4), so the first position of
+the apply beat holds raw sample 8A - SKEW_BASE - d of each reader, which the
+constants h and lambda use.
+
+The schedule runs to its end once a sector has started, also when the sector
+ends before cycle L + 14. A sector start during the schedule starts it again
+and the earlier sector receives no load.
+
+The table gives the pipeline relative to the last window beat L (cycle L + t).
 
 =====  ==============================================================
-Cycle  Action
+t      Action
 =====  ==============================================================
-0      Configuration and new offsets taken, D, c, s formed
-1      Constants g, h parts, K, zr, T2, products of beat 0
-2      h, accumulation of beat 0
-7      Samples 56 to 63 (beat 7), first window beat
-10     Beat 10 (samples 80 to 87), last window beat
-11     First half complete (samples 56 to 71), enters the CORDIC
-13     Second half complete, enters the CORDIC
-18     CORDIC output of the second half
-19     Delta, q, adj, mag (P1)
-20     Clean flags, estimator e, members and Delta_m (P2)
-21     rel, kd, u and T_est (P3)
-22     corr and acq_phase products (P4), acq_load_o, acq_phase_o and
-       acq_period_o on the ports
-23     Offsets on ``ofs_o``
-25     Apply beat 18 at the interpolator input
+0      Last window beat on ``adc_i``, registered with its reference
+       values and weights
+1      Products of beat L formed
+2      Sub-window sums updated with beat L
+3      Conjugate products and whole-window sums formed, last
+       sub-window CORDICs start
+4      Member flags taken, frequency sum S formed, whole-window
+       CORDICs start
+5      Normalization of S
+6      Frequency CORDIC starts
+8      psi2 of every reader
+9      psi and mag of every reader, strength and pairwise magnitude
+       comparisons formed
+10     e leaves the frequency CORDIC, clean flags and estimator reader,
+       p1, e6, kd and X formed
+11     u, rel, T_lin and p2 formed
+12     phase, T_est and corr formed
+13     New offsets formed
+14     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
+       ``acq_phase_o`` and ``acq_period_o`` on the ports
+17     Apply beat A = L + 9 at the interpolator input
 =====  ==============================================================
-
-6.7 Acquisition schedule
-========================
-
-The schedule assumes that the first preamble bit reaches the reader with zero
-delay at sample 0 of the sector-start beat. That reader sets the interpolator's
-time frame and sees the sync mark last, so this is the worst case. Counted from
-the ADC ports, the sector-start beat spends one cycle in the input registers,
-LAT_FE = 5 in the front end and LAT_SKEW = 2 in the skew buffer. With the skew
-base delay of 7 samples, raw sample i of that reader is at interpolator
-coordinate x = i + 7, in beat b = x >> 3 at position x - 8b, and that beat is at
-the interpolator input 8 + b cycles after the sector-start beat was at the ports
-(cycle 7 + b in the count of this section).
-
-At 97% plus 1% (0.9797 baud per sample, T = 1.0207) with a 160-bit preamble the
-first sync bit is raw sample 163.3, position 170.3, in beat 21. The table lists
-the schedule in bits of that zone.
-
-=================================  =========  =============  ==============
-Event                              Beat       Raw samples    Bits
-=================================  =========  =============  ==============
-Correlator window (medium)         7 to 10    56 to 87       54.9 to 86.2
-First instant of the apply beat    18         137            134.2
-First sync bit                     21         163.3          160
-=================================  =========  =============  ==============
-
-The loaded NCO therefore runs for 26 bits before the first sync bit, which
-flushes the combiner and detector histories of the free-running instants.
-
-The schedule is the same at every rate and delay, because it is fixed in beats.
-The table shows both ends of the rate range.
-
-========================  ==============  ================  ==============
-Zone                      Window (bits)   Apply beat (bit)  Sync bit beat
-========================  ==============  ================  ==============
-97% + 1%, T = 1.0207      54.9 to 86.2    134.2             21
-40% - 1%, T = 2.5253      22.2 to 34.8    54.3              51
-========================  ==============  ================  ==============
-
-A reader delay of D samples moves only that reader's window, to raw samples 56 -
-D to 87 - D, so delays of 0 to 52 samples keep every window inside the sector
-and every window ends by beat 10. The first sync bit must come after the apply
-beat, which needs a preamble of at least 137 raw samples, that is 134.2 bits at
-97% plus 1% and 54.3 bits at 40% minus 1%.
 
 6.8 Accuracy
 ============
 
-The window has 32 samples at every rate, so the noise of the relative phase in
-bits is the same at every rate. The residual is converted with the nominal
-period, which costs at most 1% of a residual of under half a preamble period.
+The unit test of section 5.8 (``make test-unit-timing``) measures the
+estimates on the RTL. Its readback comes from a generator of its own in double
+precision: the ++-- preamble on a Lorentzian channel of PW50 1 bit, written as
+its Fourier series with the harmonics at or above half the sample rate removed,
+as the analog front end's low-pass filter does. The three readers have
+fundamental amplitudes of 12.9, 12.2 and 11.6 LSB (a pulse peak of 18 LSB),
+each scaled by a random factor of 0.9 to 1.1, and Gaussian noise of 0.8 LSB
+RMS. Two adjacent tracks of random bits lie beside all readers, as in the
+readback generator, at weights of 0.04 to 0.22 of the pulse peak, so their
+interference is common to the readers. The adjacent tracks are not
+band-limited. Reader 0 has no delay, the other two have random delays of 0 to
+48 samples, and their zone delays are off by up to 0.4 sample. Each preamble
+has a random phase and zero phase. One preamble in eight has a TA on a random
+reader from a random window beat on, with its flag LAT_FE cycles after the
+beat, and one in eight has a reader of 1 LSB, below the threshold of 300.
 
-The unit test of section 5.8 generates the preamble of three readers in double
-precision, with amplitudes of 18 to 24 LSB, uniform noise of plus or minus one
-LSB and, where it lies below the Nyquist frequency, a third harmonic of 12%. It
-compares the results with the generator's true delays, phase and period. Each
-seed runs 39 sectors at 97% and 40% of the sample rate, at plus and minus 1%, with
-delays of 0 to 48 samples, random residuals of up to 0.4 sample and random
-preamble phases. Over seeds 1 to 10 the relative offset error is 0.008 to 0.011
-bit RMS per seed. The table gives the other figures over the 160 sectors per
-rate of the sweep, with readers of 18, 20 and 22 LSB, which lie within the 3/4
-bound of the mean.
+The results are compared with the generator's true delays, zero phase and
+period. Every estimate is then handed to the cycle model of timing recovery
+(section 5.8), which must lock from it on a 1 + D channel, and the period
+error must lie inside the pull-in range that the same model gives at that rate
+with the phase error that a period error brings over the lever from bit 67.5
+to the apply beat. The loop shifts s_p / s_i are 4 / 4 at 40%, 5 / 5 at 70%
+and 6 / 7 at 97%. The table gives the results over 1,000 preambles at each
+rate with seed 1.
 
-================================  =================  =================
-Result                            97%                40%
-================================  =================  =================
-Zero phase error, RMS             0.034 bit          0.030 bit
-Zero phase error, largest         0.11 bit           0.08 bit
-Period error, RMS                 0.052%             0.11%
-Period error, largest             0.18%              0.29%
-================================  =================  =================
+========================  ========  ========  ========  ========  ========
+Result                    40% - 1%  40% + 1%  70%       97% - 1%  97% + 1%
+========================  ========  ========  ========  ========  ========
+Period error, RMS         0.047%    0.045%    0.047%    0.048%    0.046%
+Period error, largest     0.166%    0.156%    0.212%    0.156%    0.183%
+Pull-in range             0.42%     0.43%     0.33%     0.25%     0.25%
+Zero phase, RMS (bit)     0.031     0.029     0.036     0.043     0.041
+Zero phase, largest       0.152     0.103     0.134     0.144     0.160
+Relative offset, RMS      0.019     0.019     0.020     0.023     0.024
+Relative offset, largest  0.080     0.074     0.069     0.098     0.099
+Loops not locked          0         0         0         0         0
+========================  ========  ========  ========  ========  ========
 
-The relative offsets meet the alignment target of 1/16 bit RMS by a wide
-margin. Taking Delta from reader e alone, the same sectors gave a zero phase
-error of 0.055 bit RMS and 0.15 bit largest and a period error of 0.086% RMS and
-0.23% largest at 97%, and 0.050 bit, 0.13 bit, 0.19% and 0.47% at 40%. The
-period estimate is coarser at 40% because the phase advance over a half window
-is small there. The pull-in range of timing recovery against these errors is
-given in section 5.8.
+The relative offsets meet the alignment target of 1/16 bit RMS at every rate.
+The period error is set mostly by the adjacent-track interference, which is
+specified in bits and common to the readers, so it hurts every rate alike and
+does not average out over readers. Its largest value uses 73% of the pull-in
+range at 97% + 1% and 64% at 70%.
 
-6.9 Limits of the one-shot estimate
-===================================
+6.9 Limits of the estimates
+===========================
 
-The figures of section 6.8 hold for an ADC input that is band-limited below
-the Nyquist frequency, as the continuous-time filter of the analog front end
-provides. The third harmonic of the preamble lies at 3R/4 cycles per sample.
-Above about 88% of the sample rate it aliases to 1 - 3R/4, inside the taper's
-main lobe around the fundamental at R/4, and shifts the phase advance between
-the halves by an amount that depends on the preamble phase. The window is too
-short to separate the two components.
+The window ends at nominal bit 81 at every rate, because the fastest zone
+leaves no time for more before its apply beat. At lower rates the same 81 bits
+hold more samples, and the preamble after the window is not used.
 
-The window has 32 samples at every rate, so at 40% of the sample rate it spans
-only 12.7 bits and the period estimate is sensitive to noise and to
-adjacent-track interference.
-
-Both effects were computed in double precision by the rules of sections 6.3 to
-6.5 (mean phase advance over three equal readers) on the readback generator's
-Lorentzian channel with PW50 1.0 bit, a peak amplitude of 18 LSB and a
-160-bit preamble, with no band limit, over 100 sectors per row. The table gives
-the period error.
-
-=========  ======================================  =======  ========
-Zone       Channel                                 RMS      Largest
-=========  ======================================  =======  ========
-97% + 1%   No noise, PW50 1.0 bit                  0.59%    0.59%
-97% - 1%   No noise, PW50 1.0 bit                  0.90%    0.90%
-97% + 1%   No noise, PW50 1.5 bit                  0.29%    0.29%
-97% + 1%   No noise, PW50 2.0 bit                  0.19%    0.19%
-85%        No noise, PW50 1.0 bit                  0.001%   0.001%
-40% - 1%   Noise 0.8 LSB RMS                       0.34%    0.93%
-40% - 1%   Interference, weights 0.04 to 0.22      0.82%    2.0%
-70%        Noise 0.8 LSB RMS and interference      0.39%    1.1%
-=========  ======================================  =======  ========
-
-Where the period error exceeds the pull-in range of section 5.8, the loop can
-slip before it locks and the sync mark can be missed. The estimator therefore
-meets its pull-in budget only for an input band-limited below the Nyquist
-frequency, with noise and interference at the level of the unit test. A window
-fixed in bits instead of samples, with a later apply beat at low rates, would
-lengthen the frequency baseline there. It is not built in this release.
+A reader whose TA starts in the last two window beats stays a member of the
+frequency sum, because its flag arrives after the sum is formed. Its TA is
+still seen by the clean check, so it keeps its offset and gives no zero phase.
+A weak reader below ``corr_thr`` is a member and adds its small products to the
+sum, which weights each reader by its signal power.

@@ -12,17 +12,15 @@ module urn_align
 ) (
   input  logic                                        clk_i,
   input  logic                                        rst_ni,
-  // overload flags, most of the configuration and the tracking inputs are unused
+  // overload flags and most of the configuration are unused
   // verilator lint_off UNUSEDSIGNAL
   input  urn_adc_beat_t [NUM_READERS-1:0]             adc_i,
   input  urn_mark_t                                   mark_i,
   input  urn_sector_cfg_t                             cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic          [NUM_READERS-1:0]             ta_i,
   input  logic          [NUM_READERS-1:0]             mask_i,
-  input  comb_sample_t  [NUM_READERS-1:0][LANES-1:0]  branch_i,
-  input  urn_err_beat_t                               err_i,
-  input  urn_deep_dec_t                               deep_i,
-  // verilator lint_on UNUSEDSIGNAL
+  input  ofs_t          [NUM_READERS-1:0]             step_i,
   output ofs_t          [NUM_READERS-1:0]             ofs_o,
   output logic                                        acq_load_o,
   output phase_t                                      acq_phase_o,
@@ -33,36 +31,40 @@ module urn_align
   // Schedule and word lengths
   // ===========================================================================
 
-  localparam int unsigned REF_W      = 7;
-  localparam int unsigned HALF_W     = 20;
-  localparam int unsigned MAG_W      = HALF_W + 2;
-  localparam int unsigned WIN_END    = 56;     // window start at zero delay
-  localparam int unsigned D_MAX      = 52;
-  localparam int unsigned APPLY_BASE = 137;    // 8 x apply beat 18 - skew base 7
-  localparam int unsigned K_BASE     = 16768;  // 65.5 samples in Q7.8
-  localparam int unsigned CYC_P1     = 18;     // second half leaves the CORDIC
-  localparam int unsigned OFS_LOAD   = LAT_FE - 1;
-  localparam int unsigned BEAT_LAST  = 15;
-  localparam int unsigned CYC_LAST   = 31;
+  localparam int unsigned REF_W     = 7;
+  localparam int unsigned WEIGHT_W  = 4;
+  localparam int unsigned SUB_W     = 22;
+  localparam int unsigned WHOLE_W   = 24;
+  localparam int unsigned CONJ_W    = 26;
+  localparam int unsigned SUM_W     = 29;
+  localparam int unsigned NORM_W    = 16;
+  localparam int unsigned MAG_W     = WHOLE_W + 2;
+  localparam int unsigned BETA_W    = 32;      // bit position, 2^-24 bit
+  localparam int unsigned BEAT_W    = 6;
+  localparam int unsigned SUB_BITS  = 27;      // sub-window length in bits
+  localparam int unsigned D_MAX     = 52;
+  localparam int unsigned OFS_LOAD  = LAT_FE - 1;
+  localparam int unsigned EVENTS    = 14;      // L to L + 13
+  localparam int unsigned TA_FIRST  = LAT_FE;
 
-  typedef logic [15:0] angle_t;
-  typedef logic signed [15:0] sangle_t;
-  typedef logic [MAG_W:0] mag_sum_t;
+  localparam logic [BETA_W-1:0] WinEnd = (3 * SUB_BITS) << RATE_W;
+  localparam logic [BETA_W-1:0] Idle   = {1'b1, {(BETA_W - 1) {1'b0}}};
+
   typedef logic signed [REF_W-1:0] ref_t;
-  typedef logic signed [HALF_W-1:0] half_t;
-  typedef logic [LANES-1:0][REF_W-1:0] ref_bus_t;
-  typedef logic [5:0] shift_t;
-  typedef logic signed [15:0] corr_t;
-  typedef logic signed [23:0] tdelta_t;
-  typedef logic signed [16:0] avg_t;
-  typedef logic signed [17:0] avg_sum_t;
+  typedef logic [WEIGHT_W-1:0]     weight_t;
+  typedef logic [BETA_W-1:0]       beta_t;
+  typedef logic [5:0]              shift_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [NORM_W-1:0] norm_t;
+  typedef logic signed [WHOLE_W-1:0] whole_t;
+  typedef logic signed [CONJ_W-1:0] conj_t;
+  typedef logic signed [SUB_W-1:0] sub_t;
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
-  localparam int   Third  = 21846;  // 2^16 / 3, rounded up
 
   // ===========================================================================
-  // Helpers
+  // Tables
   // ===========================================================================
 
   // quarter wave of 63 cos(2 pi (j + 0.5) / 256), entry j = 0 last
@@ -77,6 +79,20 @@ module urn_align
     7'sd62, 7'sd62, 7'sd62, 7'sd63, 7'sd63, 7'sd63, 7'sd63, 7'sd63
   };
 
+  // half of 15 sin^2(pi (j + 0.5) / 64), entry j = 0 last
+  localparam weight_t [31:0] HalfTaper = {
+    4'd15, 4'd15, 4'd15, 4'd15, 4'd14, 4'd14, 4'd14, 4'd13,
+    4'd13, 4'd12, 4'd11, 4'd11, 4'd10, 4'd9, 4'd9, 4'd8,
+    4'd7, 4'd6, 4'd6, 4'd5, 4'd4, 4'd4, 4'd3, 4'd2,
+    4'd2, 4'd1, 4'd1, 4'd1, 4'd0, 4'd0, 4'd0, 4'd0
+  };
+
+  // lane l of a beat: (l (R >> 12)) << 12
+  function automatic logic [BETA_W-1:0] lane_term(input logic [2:0] l,
+                                                  input logic [RATE_W-13:0] rate_top);
+    return BETA_W'({(15'(l) * 15'(rate_top)), 12'b0});
+  endfunction
+
   // 63 cos(2 pi (k + 0.5) / 256) by quarter-wave symmetry
   function automatic ref_t cos_table(input logic [7:0] k);
     ref_t value;
@@ -85,97 +101,28 @@ module urn_align
     return (k[7] ^ k[6]) ? -value : value;
   endfunction
 
-  // ===========================================================================
-  // Sector counters
-  // ===========================================================================
-
-  logic [3:0] beat_q;   // beat in the product stage
-  logic [4:0] cyc_q;    // cycles since sector start
-  logic [OFS_LOAD-1:0] sos_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= 4'(BEAT_LAST);
-      cyc_q  <= 5'(CYC_LAST);
-      sos_q  <= '0;
-    end else begin
-      sos_q <= {sos_q[OFS_LOAD-2:0], mark_i.sos};
-      if (mark_i.sos) begin
-        beat_q <= '0;
-        cyc_q  <= 5'd1;
-      end else begin
-        if (beat_q != 4'(BEAT_LAST)) begin
-          beat_q <= beat_q + 1'b1;
-        end
-        if (cyc_q != 5'(CYC_LAST)) begin
-          cyc_q <= cyc_q + 1'b1;
-        end
-      end
-    end
-  end
+  // weight at 64 (m + f) / 27 of a sub-window, m whole bits and f in 64ths;
+  // floor(x / 27) is (x 607) >> 14 for every x below 1728
+  function automatic weight_t taper_weight(input logic [4:0] m, input logic [5:0] f);
+    logic [10:0] x;
+    logic [5:0]  j;
+    x = {m, f};
+    j = 6'((22'(x) * 22'd607) >> 14);
+    return HalfTaper[j[5] ? ~j[4:0] : j[4:0]];
+  endfunction
 
   // ===========================================================================
-  // Reference at the preamble frequency
+  // Configuration and offsets formed at sector start
   // ===========================================================================
 
-  rate_t                     rate_q;
-  rate_t                     rate_now;
-  rate_t                     theta_q;
-  rate_t                     theta_now;
-  ref_t  [LANES-1:0]         ref_re_d;
-  ref_t  [LANES-1:0]         ref_im_d;
-  ref_t  [LANES-1:0]         ref_re_q;
-  ref_t  [LANES-1:0]         ref_im_q;
-  urn_adc_beat_t [NUM_READERS-1:0] adc_q;
-
-  // the sector-start beat takes its rate straight from the configuration
-  assign rate_now  = mark_i.sos ? cfg_i.zone.rate : rate_q;
-  assign theta_now = mark_i.sos ? '0 : theta_q;
-
-  // lane l: theta + floor(l R / 4), modulo one cycle
-  always_comb begin
-    logic [7:0] index;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      index       = 8'(({theta_now, 2'b00} + (RATE_W + 2)'(l) * (RATE_W + 2)'(rate_now))
-                       >> (RATE_W - 6));
-      ref_re_d[l] = cos_table(index);
-      ref_im_d[l] = cos_table(index + 8'd64);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      theta_q  <= '0;
-      ref_re_q <= '0;
-      ref_im_q <= '0;
-      adc_q    <= '0;
-    end else begin
-      theta_q  <= theta_now + {rate_now[RATE_W-2:0], 1'b0};
-      ref_re_q <= ref_re_d;
-      ref_im_q <= ref_im_d;
-      adc_q    <= adc_i;
-    end
-  end
-
-  // ===========================================================================
-  // Sector constants
-  // ===========================================================================
-
+  rate_t                            rate_q;
   period_t                          period_q;
   logic    [11:0]                   thr_q;
   logic signed [11:0]               zero_q;
   ofs_t    [NUM_READERS-1:0]        ofs_q;
   ofs_t    [NUM_READERS-1:0]        ofs_new_q;
-  shift_t  [NUM_READERS-1:0]        shift_q;   // D
-  logic    [NUM_READERS-1:0][OFS_FRAC_W-1:0] comp_q;
-  shift_t  [NUM_READERS-1:0]        start_q;   // s
-  angle_t  [NUM_READERS-1:0]        g_q;
-  angle_t  [NUM_READERS-1:0]        h_int_q;
-  angle_t  [NUM_READERS-1:0]        h_frac_q;
-  angle_t  [NUM_READERS-1:0]        h_q;
-  logic    [NUM_READERS-1:0][14:0] k_q;
-  angle_t                           zr_q;
-  logic    [15:0]                   t2_q;
+  shift_t  [NUM_READERS-1:0]        shift_q;
+  frac_t   [NUM_READERS-1:0]        comp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,376 +133,517 @@ module urn_align
       ofs_new_q <= '0;
       shift_q   <= '0;
       comp_q    <= '0;
-      start_q   <= '0;
-      g_q       <= '0;
-      h_int_q   <= '0;
-      h_frac_q  <= '0;
-      h_q       <= '0;
-      k_q       <= '0;
-      zr_q      <= '0;
-      t2_q      <= '0;
-    end else begin
-      // cycle 0: configuration, new offsets, window shifts
-      if (mark_i.sos) begin
-        rate_q   <= cfg_i.zone.rate;
-        period_q <= cfg_i.zone.period;
-        thr_q    <= cfg_i.zone.corr_thr;
-        zero_q   <= cfg_i.zone.zero_phase;
-        for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          ofs_t                   offset;
-          logic signed [OFS_W:0]  ceiling;
-          logic signed [OFS_W+1:0] comp;
-          offset = cfg_i.load_preset ? ofs_t'({cfg_i.zone.delay[r], 6'b0}) : ofs_q[r];
-          ceiling = ((OFS_W + 1)'(offset) + 20'sd4095) >>> OFS_FRAC_W;
-          if (ceiling < 0) begin
-            ceiling = '0;
-          end else if (ceiling > 20'sd52) begin
-            ceiling = 20'sd52;
-          end
-          comp = ((OFS_W + 2)'(ceiling) <<< OFS_FRAC_W) - (OFS_W + 2)'(offset);
-          if (comp < 0) begin
-            comp = '0;
-          end else if (comp > 21'sd4095) begin
-            comp = 21'sd4095;
-          end
-          ofs_new_q[r] <= offset;
-          shift_q[r]   <= shift_t'(ceiling);
-          comp_q[r]    <= OFS_FRAC_W'(unsigned'(comp));
-          start_q[r]   <= shift_t'(WIN_END) - shift_t'(ceiling);
+    end else if (mark_i.sos) begin
+      rate_q   <= cfg_i.zone.rate;
+      period_q <= cfg_i.zone.period;
+      thr_q    <= cfg_i.zone.corr_thr;
+      zero_q   <= cfg_i.zone.zero_phase;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        ofs_t                  offset;
+        logic                  under;
+        logic                  over;
+        offset  = cfg_i.load_preset ? ofs_t'({cfg_i.zone.delay[r], 6'b0}) : ofs_q[r];
+        // in range, D x 4096 - d is the negated fraction, so the clamps are
+        // decided beside it from the offset alone
+        under   = offset < -ofs_t'(4095);
+        over    = offset > OfsMax;
+        if (under) begin
+          shift_q[r] <= '0;
+          comp_q[r]  <= '1;
+        end else if (over) begin
+          shift_q[r] <= shift_t'(D_MAX);
+          comp_q[r]  <= '0;
+        end else begin
+          shift_q[r] <= shift_t'(((OFS_W + 1)'(offset) + 20'sd4095) >>> OFS_FRAC_W);
+          comp_q[r]  <= -frac_t'(offset[OFS_FRAC_W-1:0]);
         end
-      end
-
-      // cycle 1: products of the constants
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        g_q[r]      <= angle_t'(-((32'(shift_q[r]) * 32'(rate_q)) >> 10));
-        h_int_q[r]  <= angle_t'(((APPLY_BASE - 32'(shift_q[r])) * 32'(rate_q)) >> 8);
-        h_frac_q[r] <= angle_t'((36'(comp_q[r]) * 36'(rate_q)) >> 20);
-        k_q[r]      <= 15'(K_BASE) + 15'(comp_q[r] >> 4);
-      end
-      zr_q <= angle_t'((36'(signed'(zero_q)) * signed'(36'(rate_q))) >>> 18);
-      t2_q <= 16'((28'(period_q[PERIOD_W-1:10]) * 28'(period_q[PERIOD_W-1:10])) >> 12);
-
-      // cycle 2
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        h_q[r] <= h_int_q[r] + h_frac_q[r];
+        ofs_new_q[r] <= offset;
       end
     end
   end
 
   // ===========================================================================
-  // Correlators and CORDICs
+  // Bit positions of the beat on adc_i
   // ===========================================================================
 
-  logic    [NUM_READERS-1:0]                    half_valid;
-  logic    [NUM_READERS-1:0]                    half_tag;
-  half_t   [NUM_READERS-1:0]                    half_re;
-  half_t   [NUM_READERS-1:0]                    half_im;
-  logic    [NUM_READERS-1:0]                    disturbed;
-  logic    [NUM_READERS-1:0]                    polar_valid;
-  logic    [NUM_READERS-1:0]                    polar_tag;
-  angle_t  [NUM_READERS-1:0]                    polar_phase;
-  logic    [NUM_READERS-1:0][MAG_W-1:0]         polar_mag;
-  angle_t  [NUM_READERS-1:0]                    psi1_q;
-  angle_t  [NUM_READERS-1:0]                    psi2_q;
-  logic    [NUM_READERS-1:0][MAG_W-1:0]         mag1_q;
-  logic    [NUM_READERS-1:0][MAG_W-1:0]         mag2_q;
+  beta_t                    base_q;       // 8 b R of the beat on adc_i
+  beta_t [LANES-1:0]        lane_rate_q;  // l R
+  beta_t [LANES-1:0]        beta;
+  beta_t                    base_next;
+  logic  [BEAT_W-1:0]       beat_q;
+  logic  [BEAT_W-1:0]       last_q;
+  logic                     window_beat;
+  logic                     last_beat;
+
+  // The lane term uses the rate's upper 12 bits, so the sector-start beat,
+  // whose rate comes straight from the configuration port, needs only a short
+  // product before its register.
+  always_comb begin
+    beta_t rate_now;
+    rate_now = mark_i.sos ? beta_t'(cfg_i.zone.rate) : beta_t'(rate_q);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      beta[l] = mark_i.sos ? lane_term(3'(l), cfg_i.zone.rate[RATE_W-1:12])
+                           : base_q + lane_rate_q[l];
+    end
+    base_next   = (mark_i.sos ? '0 : base_q) + (rate_now << 3);
+    window_beat = beta[0] < WinEnd;
+    last_beat   = window_beat && base_next >= WinEnd;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q      <= Idle;
+      lane_rate_q <= '0;
+      beat_q      <= '0;
+      last_q      <= '0;
+    end else begin
+      if (mark_i.sos) begin
+        base_q <= base_next;
+        for (int unsigned l = 0; l < LANES; l++) begin
+          lane_rate_q[l] <= lane_term(3'(l), cfg_i.zone.rate[RATE_W-1:12]);
+        end
+      end else if (!base_q[BETA_W-1]) begin
+        // parks past the window until the next sector start
+        base_q <= base_next;
+      end
+      if (mark_i.sos) begin
+        beat_q <= 6'd1;
+      end else if (beat_q != '1) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (last_beat) begin
+        last_q <= mark_i.sos ? '0 : beat_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reference values and taper weights
+  // ===========================================================================
+
+  urn_adc_beat_t [NUM_READERS-1:0]  adc_q;
+  beta_t   [LANES-1:0]              beta_q;
+  ref_t    [LANES-1:0]              ref_re;
+  ref_t    [LANES-1:0]              ref_im;
+  weight_t [LANES-1:0]              weight_q;
+  logic    [LANES-1:0]              in_q;
+  logic    [LANES-1:0][1:0]         sub_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adc_q <= '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        beta_q[l] <= Idle;
+      end
+    end else begin
+      adc_q  <= adc_i;
+      beta_q <= beta;
+    end
+  end
+
+  // reference values meet the samples in the product stage, weights one
+  // cycle later in the accumulation
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      ref_re[l] = cos_table(beta_q[l][RATE_W+1:RATE_W-6]);
+      ref_im[l] = cos_table(beta_q[l][RATE_W+1:RATE_W-6] + 8'd64);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+      in_q     <= '0;
+      sub_q    <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        logic [6:0] whole;
+        logic [1:0] sub;
+        logic [4:0] offset_bits;
+        whole = beta_q[l][RATE_W+6:RATE_W];
+        if (whole >= 7'(2 * SUB_BITS)) begin
+          sub         = 2'd2;
+          offset_bits = 5'(whole - 7'(2 * SUB_BITS));
+        end else if (whole >= 7'(SUB_BITS)) begin
+          sub         = 2'd1;
+          offset_bits = 5'(whole - 7'(SUB_BITS));
+        end else begin
+          sub         = 2'd0;
+          offset_bits = 5'(whole);
+        end
+        weight_q[l] <= taper_weight(offset_bits, beta_q[l][RATE_W-1:RATE_W-6]);
+        sub_q[l]    <= sub;
+        in_q[l]     <= beta_q[l] < WinEnd;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pipeline strobes: event[t] is high on cycle L + t
+  // ===========================================================================
+
+  logic [EVENTS-1:0] event_q;
+  logic [EVENTS-1:0] event_now;
+
+  assign event_now = {event_q[EVENTS-1:1], last_beat && !mark_i.sos};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else if (mark_i.sos) begin
+      event_q <= '0;
+    end else begin
+      event_q <= {event_now[EVENTS-2:0], 1'b0};
+    end
+  end
+
+  // ===========================================================================
+  // Reader flags
+  // ===========================================================================
+
+  logic [2:0]             cyc_q;        // cycles since sector start, to 7
+  logic                   open_q;       // TA counts toward membership
+  logic [NUM_READERS-1:0] invalid_q;
+  logic [NUM_READERS-1:0] ta_seen_q;
+  logic [NUM_READERS-1:0] late_ta_q;
+  logic [NUM_READERS-1:0] member_q;
+  logic [NUM_READERS-1:0] member_now;
+  logic [NUM_READERS-1:0] mask_q;
+
+  // the mask is taken a cycle early to keep the port off the frequency sum
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else begin
+      mask_q <= mask_i;
+    end
+  end
+
+  assign member_now = mask_q & ~invalid_q & ~ta_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cyc_q     <= '0;
+      open_q    <= 1'b0;
+      invalid_q <= '0;
+      ta_seen_q <= '0;
+      late_ta_q <= '0;
+      member_q  <= '0;
+    end else if (mark_i.sos) begin
+      cyc_q     <= 3'd1;
+      open_q    <= 1'b1;
+      late_ta_q <= '0;
+      ta_seen_q <= '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        invalid_q[r] <= !adc_i[r].valid;
+      end
+    end else begin
+      if (cyc_q != 3'd7) begin
+        cyc_q <= cyc_q + 1'b1;
+      end
+      if (event_now[4]) begin
+        open_q   <= 1'b0;
+        member_q <= member_now;
+      end
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (window_beat && !adc_i[r].valid) begin
+          invalid_q[r] <= 1'b1;
+        end
+        if (open_q && 32'(cyc_q) >= TA_FIRST && ta_i[r]) begin
+          ta_seen_q[r] <= 1'b1;
+        end
+        if ((event_now[4] || event_now[5]) && ta_i[r]) begin
+          late_ta_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Correlators and reader CORDICs
+  // ===========================================================================
+
+  whole_t [NUM_READERS-1:0]                      whole_re;
+  whole_t [NUM_READERS-1:0]                      whole_im;
+  sub_t   [NUM_READERS-1:0]                      last_re;
+  sub_t   [NUM_READERS-1:0]                      last_im;
+  logic   [NUM_READERS-1:0][15:0]                psi_last;
+  conj_t  [NUM_READERS-1:0][7:0]                 conj;
+  logic        [NUM_READERS-1:0][15:0]           psi;
+  logic        [NUM_READERS-1:0][MAG_W-1:0]      mag;
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_reader
     urn_align_corr #(
-      .REF_W  (REF_W),
-      .HALF_W (HALF_W)
+      .REF_W    (REF_W),
+      .WEIGHT_W (WEIGHT_W),
+      .SUB_W    (SUB_W),
+      .WHOLE_W  (WHOLE_W),
+      .CONJ_W   (CONJ_W)
     ) u_corr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (mark_i.sos),
-      .valid_i      (adc_q[r].valid),
-      .sample_i     (adc_q[r].sample),
-      .ref_re_i     (ref_bus_t'(ref_re_q)),
-      .ref_im_i     (ref_bus_t'(ref_im_q)),
-      .beat_i       (beat_q),
-      .start_i      (start_q[r]),
-      .ta_i         (ta_i[r]),
-      .half_valid_o (half_valid[r]),
-      .half_tag_o   (half_tag[r]),
-      .half_re_o    (half_re[r]),
-      .half_im_o    (half_im[r]),
-      .disturbed_o  (disturbed[r])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (mark_i.sos),
+      .sample_i   (adc_q[r].sample),
+      .ref_re_i   (ref_re),
+      .ref_im_i   (ref_im),
+      .weight_i   (weight_q),
+      .in_i       (in_q),
+      .sub_i      (sub_q),
+      .whole_re_o (whole_re[r]),
+      .whole_im_o (whole_im[r]),
+      .last_re_o  (last_re[r]),
+      .last_im_o  (last_im[r]),
+      .conj_o     (conj[r])
     );
 
     urn_align_cordic #(
-      .IN_W (HALF_W)
+      .IN_W (WHOLE_W)
     ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (half_valid[r]),
-      .tag_i   (half_tag[r]),
-      .re_i    (half_re[r]),
-      .im_i    (half_im[r]),
-      .valid_o (polar_valid[r]),
-      .tag_o   (polar_tag[r]),
-      .phase_o (polar_phase[r]),
-      .mag_o   (polar_mag[r])
+      .re_i    (whole_re[r]),
+      .im_i    (whole_im[r]),
+      .phase_o (psi[r]),
+      .mag_o   (mag[r])
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        psi1_q[r] <= '0;
-        psi2_q[r] <= '0;
-        mag1_q[r] <= '0;
-        mag2_q[r] <= '0;
-      end else if (polar_valid[r]) begin
-        if (polar_tag[r]) begin
-          psi2_q[r] <= polar_phase[r];
-          mag2_q[r] <= polar_mag[r];
-        end else begin
-          psi1_q[r] <= polar_phase[r];
-          mag1_q[r] <= polar_mag[r];
-        end
-      end
-    end
+    // the zero phase is taken nearer the apply beat
+    // verilator lint_off UNUSEDSIGNAL
+    logic [SUB_W+1:0] last_mag;
+    // verilator lint_on UNUSEDSIGNAL
+
+    urn_align_cordic #(
+      .IN_W (SUB_W)
+    ) u_last_cordic (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .re_i    (last_re[r]),
+      .im_i    (last_im[r]),
+      .phase_o (psi_last[r]),
+      .mag_o   (last_mag)
+    );
   end
 
   // ===========================================================================
-  // Estimates, five stages
+  // Frequency sum over the members, normalization and its CORDIC
   // ===========================================================================
 
-  logic [1:0] stage_q;
+  sum_t  sum_re_q;
+  sum_t  sum_im_q;
+  norm_t norm_re_q;
+  norm_t norm_im_q;
 
-  // P1: phase advance, centre phase, magnitude
-  sangle_t [NUM_READERS-1:0] delta_q;
-  angle_t  [NUM_READERS-1:0] centre_q;
-  angle_t  [NUM_READERS-1:0] adj_q;
-  logic    [NUM_READERS-1:0] strong_q;
-  mag_sum_t [NUM_READERS-1:0] mag_q;
-
-  // P2: clean readers, estimator, mean phase advance
-  logic    [NUM_READERS-1:0] clean_q;
-  logic    [NUM_READERS-1:0] pick_q;
-  logic                      any_clean_q;
-  avg_t                      delta_avg_q;
-  angle_t  [NUM_READERS-1:0] base_phase_q;
-
-  // P3: relative phases, baud fraction, period
-  sangle_t [NUM_READERS-1:0] rel_q;
-  angle_t                    frac_q;
-  period_t                   t_est_q;
-  ofs_t    [NUM_READERS-1:0] base_ofs_q;
-  logic    [NUM_READERS-1:0] move_q;
-  logic                      load3_q;
-
-  // P4: offset corrections and phase
-  corr_t   [NUM_READERS-1:0] corr_q;
-  phase_t                    phase_q;
-  period_t                   t_est4_q;
-  ofs_t    [NUM_READERS-1:0] base_ofs4_q;
-  logic    [NUM_READERS-1:0] move4_q;
-  logic                      load4_q;
-
-  logic    [NUM_READERS-1:0] pick_d;
-  logic                      any_clean_d;
-  logic    [NUM_READERS-1:0] clean_d;
-  logic    [NUM_READERS-1:0] member_d;
-  avg_sum_t                  delta_sum;
-  avg_t                      delta_avg;
-
-  // estimator: the clean reader with the largest magnitude, lowest number on a tie
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      clean_d[r] = strong_q[r] && !disturbed[r] && mask_i[r];
-    end
-    any_clean_d = |clean_d;
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      pick_d[r] = clean_d[r];
-      for (int unsigned other = 0; other < NUM_READERS; other++) begin
-        if (other < r && clean_d[other] && mag_q[other] >= mag_q[r]) begin
-          pick_d[r] = 1'b0;
-        end
-        if (other > r && clean_d[other] && mag_q[other] > mag_q[r]) begin
-          pick_d[r] = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+    end else begin
+      sum_t sum_re;
+      sum_t sum_im;
+      sum_re = '0;
+      sum_im = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (member_now[r]) begin
+          sum_re = sum_re + sum_t'(conj[r][0]) + sum_t'(conj[r][1])
+                   + sum_t'(conj[r][4]) + sum_t'(conj[r][5]);
+          sum_im = sum_im + sum_t'(conj[r][2]) - sum_t'(conj[r][3])
+                   + sum_t'(conj[r][6]) - sum_t'(conj[r][7]);
         end
       end
+      sum_re_q <= sum_re;
+      sum_im_q <= sum_im;
     end
   end
 
-  // mean phase advance of the clean readers near the strongest
-  // A reader under 3/4 of the strongest magnitude is left out, because its
-  // phase noise would add more to the mean than averaging removes.
-  always_comb begin
-    int unsigned members;
-    logic signed [35:0] third_prod;
-    members   = 0;
-    delta_sum = '0;
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      member_d[r] = clean_d[r];
-      for (int unsigned other = 0; other < NUM_READERS; other++) begin
-        if (clean_d[other] && (27'(mag_q[r]) << 2) < 27'(mag_q[other]) * 27'd3) begin
-          member_d[r] = 1'b0;
+  // the bit length is taken on the one's complement of negative parts, which
+  // keeps both shifted parts inside 15 bits without a negation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      norm_re_q <= '0;
+      norm_im_q <= '0;
+    end else begin
+      logic [SUM_W-1:0] folded;
+      int unsigned      length;
+      int unsigned      shift;
+      folded = (unsigned'(sum_re_q) ^ {SUM_W{sum_re_q[SUM_W-1]}})
+               | (unsigned'(sum_im_q) ^ {SUM_W{sum_im_q[SUM_W-1]}});
+      length = 0;
+      for (int unsigned b = 0; b < SUM_W; b++) begin
+        if (folded[b]) begin
+          length = b + 1;
         end
       end
-      if (member_d[r]) begin
-        delta_sum = delta_sum + avg_sum_t'(delta_q[r]);
-        members   = members + 1;
+      shift     = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
+      norm_re_q <= norm_t'(sum_re_q >>> shift);
+      norm_im_q <= norm_t'(sum_im_q >>> shift);
+    end
+  end
+
+  logic [15:0]        advance;
+  // the magnitude of the frequency sum is not used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NORM_W+1:0]  advance_mag;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // three iterations in each of the first two stages, so e leaves a cycle early
+  urn_align_cordic #(
+    .IN_W   (NORM_W),
+    .STAGES (4)
+  ) u_freq_cordic (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .re_i    (norm_re_q),
+    .im_i    (norm_im_q),
+    .phase_o (advance),
+    .mag_o   (advance_mag)
+  );
+
+  // ===========================================================================
+  // Estimates
+  // ===========================================================================
+
+  logic                   est_load;
+  phase_t                 est_phase;
+  period_t                est_period;
+  logic [NUM_READERS-1:0] est_move;
+  ofs_t [NUM_READERS-1:0] est_ofs;
+
+  urn_align_est #(
+    .NUM_READERS (NUM_READERS),
+    .MAG_W       (MAG_W),
+    .BEAT_W      (BEAT_W)
+  ) u_est (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rate_i    (rate_q),
+    .period_i  (period_q),
+    .thr_i     (thr_q),
+    .zero_i    (zero_q),
+    .ofs_i     (ofs_new_q),
+    .shift_i   (shift_q),
+    .comp_i    (comp_q),
+    .last_i    (last_q),
+    .load_cycle_i  (event_now[12]),
+    .write_cycle_i (event_now[13]),
+    .psi_i     (psi),
+    .psi_last_i (psi_last),
+    .mag_i     (mag),
+    .member_i  (member_q),
+    .late_ta_i (late_ta_q),
+    .advance_i (advance),
+    .load_o    (est_load),
+    .phase_o   (est_phase),
+    .period_o  (est_period),
+    .move_o    (est_move),
+    .ofs_o     (est_ofs)
+  );
+
+  // ===========================================================================
+  // Offset registers
+  // ===========================================================================
+
+  logic [OFS_LOAD-1:0]    sos_q;
+  logic                   track_q;
+  ofs_t [NUM_READERS-1:0] stepped;
+
+  // the step arrives late, so both clamp tests are formed beside the sum
+  // rather than from it
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      ofs_t                    sum;
+      logic signed [OFS_W+1:0] below;
+      logic signed [OFS_W+1:0] above;
+      sum   = ofs_q[r] + step_i[r];
+      below = (OFS_W + 2)'(ofs_q[r]) + (OFS_W + 2)'(step_i[r]) - (OFS_W + 2)'(OfsMin);
+      above = (OFS_W + 2)'(ofs_q[r]) + (OFS_W + 2)'(step_i[r]) - (OFS_W + 2)'(OfsMax) - 1'sb1;
+      if (below[OFS_W+1]) begin
+        stepped[r] = OfsMin;
+      end else if (!above[OFS_W+1]) begin
+        stepped[r] = OfsMax;
+      end else begin
+        stepped[r] = sum;
       end
     end
-    third_prod = 36'(delta_sum) * 36'(Third) + 36'sd32768;
-    case (members)
-      2:       delta_avg = avg_t'(delta_sum >>> 1);
-      3:       delta_avg = avg_t'(third_prod >>> 16);
-      default: delta_avg = avg_t'(delta_sum);
-    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q      <= '0;
-      delta_q      <= '0;
-      centre_q     <= '0;
-      adj_q        <= '0;
-      strong_q     <= '0;
-      mag_q        <= '0;
-      clean_q      <= '0;
-      pick_q       <= '0;
-      any_clean_q  <= 1'b0;
-      delta_avg_q  <= '0;
-      base_phase_q <= '0;
-      rel_q        <= '0;
-      frac_q       <= '0;
-      t_est_q      <= '0;
-      base_ofs_q   <= '0;
-      move_q       <= '0;
-      load3_q      <= 1'b0;
-      corr_q       <= '0;
-      phase_q      <= '0;
-      t_est4_q     <= '0;
-      base_ofs4_q  <= '0;
-      move4_q      <= '0;
-      load4_q      <= 1'b0;
+      sos_q   <= '0;
+      track_q <= 1'b0;
+      ofs_q   <= '0;
     end else begin
-      stage_q <= {stage_q[0], cyc_q == 5'(CYC_P1)};
-
-      // P1, the last second half taken straight from its CORDIC
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        sangle_t  delta;
-        mag_sum_t mag;
-        angle_t   psi2;
-        logic [MAG_W-1:0] mag2;
-        psi2        = (polar_valid[r] && polar_tag[r]) ? polar_phase[r] : psi2_q[r];
-        mag2        = (polar_valid[r] && polar_tag[r]) ? polar_mag[r] : mag2_q[r];
-        delta       = sangle_t'(psi2 - psi1_q[r]);
-        mag         = mag_sum_t'(mag1_q[r]) + mag_sum_t'(mag2);
-        delta_q[r]  <= delta;
-        centre_q[r] <= psi1_q[r] + angle_t'(delta >>> 1);
-        adj_q[r]    <= psi1_q[r] + angle_t'(delta >>> 1) + g_q[r];
-        mag_q[r]    <= mag;
-        strong_q[r] <= (mag >> 8) >= mag_sum_t'(thr_q);
+      sos_q <= {sos_q[OFS_LOAD-2:0], mark_i.sos};
+      if (mark_i.sos) begin
+        track_q <= 1'b0;
+      end else if (event_now[13]) begin
+        track_q <= 1'b1;
       end
 
-      // P2
-      clean_q     <= clean_d;
-      pick_q      <= pick_d;
-      any_clean_q <= any_clean_d;
-      delta_avg_q <= delta_avg;
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        base_phase_q[r] <= zr_q - h_q[r] - {centre_q[r][13:0], 2'b00};
-      end
-
-      // P3
-      begin
-        angle_t      adj_pick;
-        logic [14:0] k_pick;
-        angle_t      base_pick;
-        angle_t      kd;
-        tdelta_t     td;
-        ofs_t        ofs_pick;
-        shift_t      shift_pick;
-        adj_pick   = '0;
-        k_pick     = '0;
-        base_pick  = '0;
-        ofs_pick   = '0;
-        shift_pick = '0;
-        for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          if (pick_q[r]) begin
-            adj_pick   = adj_q[r];
-            k_pick     = k_q[r];
-            base_pick  = base_phase_q[r];
-            ofs_pick   = ofs_q[r];
-            shift_pick = shift_q[r];
-          end
-        end
-        kd = angle_t'((33'(delta_avg_q) * signed'(33'(k_pick))) >>> 10);
-        td = tdelta_t'((33'(delta_avg_q) * signed'(33'(t2_q))) >>> 8);
-        for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          rel_q[r]      <= sangle_t'(adj_q[r] - adj_pick);
-          base_ofs_q[r] <= ofs_pick
-                           + ofs_t'((signed'(ofs_t'(shift_q[r])) - signed'(ofs_t'(shift_pick)))
-                                    <<< OFS_FRAC_W);
-          move_q[r]     <= any_clean_q && clean_q[r] && !pick_q[r];
-        end
-        frac_q  <= base_pick - kd;
-        t_est_q <= period_t'(signed'(25'(period_q)) - 25'(td));
-        load3_q <= stage_q[1] && any_clean_q;
-      end
-
-      // P4
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        corr_q[r] <= corr_t'((signed'(32'(period_q[PERIOD_W-1:8])) * 32'(rel_q[r])) >>> 16);
-      end
-      phase_q     <= phase_t'((32'(t_est_q[PERIOD_W-1:8]) * 32'(frac_q)) >> 8);
-      t_est4_q    <= t_est_q;
-      base_ofs4_q <= base_ofs_q;
-      move4_q     <= move_q;
-      load4_q     <= load3_q;
-    end
-  end
-
-  // ===========================================================================
-  // Offsets and acquisition outputs
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ofs_q <= '0;
-    end else begin
       // the new sector's offsets meet its first beat at the skew buffers
       if (sos_q[OFS_LOAD-1]) begin
         ofs_q <= ofs_new_q;
-      end else if (load4_q) begin
+      end else begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          if (move4_q[r]) begin
-            ofs_t next;
-            next = base_ofs4_q[r] + ofs_t'(corr_q[r]);
-            if (next < OfsMin) begin
-              next = OfsMin;
-            end else if (next > OfsMax) begin
-              next = OfsMax;
-            end
-            ofs_q[r] <= next;
+          if (est_move[r]) begin
+            ofs_q[r] <= est_ofs[r];
+          end else if (track_q && !mark_i.sos) begin
+            ofs_q[r] <= stepped[r];
           end
         end
       end
     end
   end
 
-  // timing recovery registers the load, so it leaves one cycle ahead of the offsets
-  assign acq_load_o   = load4_q;
-  assign acq_phase_o  = phase_q;
-  assign acq_period_o = t_est4_q;
+  // The loaded NCO reaches the interpolator three cycles after the load, and an
+  // offset on ofs_o reaches it LAT_SKEW cycles later, so the load waits for the
+  // skew buffer to keep both on the apply beat.
+  localparam int unsigned LOAD_DELAY = LAT_SKEW - 2;
+
+  if (LOAD_DELAY == 0) begin : g_load_now
+    assign acq_load_o   = est_load;
+    assign acq_phase_o  = est_phase;
+    assign acq_period_o = est_period;
+  end else begin : g_load_late
+    logic    [LOAD_DELAY-1:0] late_load_q;
+    phase_t  [LOAD_DELAY-1:0] late_phase_q;
+    period_t [LOAD_DELAY-1:0] late_period_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        late_load_q   <= '0;
+        late_phase_q  <= '0;
+        late_period_q <= '0;
+      end else begin
+        late_load_q[0]   <= est_load && !mark_i.sos;
+        late_phase_q[0]  <= est_phase;
+        late_period_q[0] <= est_period;
+        for (int unsigned k = 1; k < LOAD_DELAY; k++) begin
+          late_load_q[k]   <= late_load_q[k-1] && !mark_i.sos;
+          late_phase_q[k]  <= late_phase_q[k-1];
+          late_period_q[k] <= late_period_q[k-1];
+        end
+      end
+    end
+
+    assign acq_load_o   = late_load_q[LOAD_DELAY-1];
+    assign acq_phase_o  = late_phase_q[LOAD_DELAY-1];
+    assign acq_period_o = late_period_q[LOAD_DELAY-1];
+  end
+
   assign ofs_o = ofs_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT(load_one_cycle, acq_load_o |=> !acq_load_o)
-  `URN_ASSERT(one_estimator, $onehot0(pick_q))
-  `URN_ASSERT_IMPLY(estimator_clean, any_clean_q, (pick_q & ~clean_q) == '0)
-  `URN_ASSERT_IMPLY(phase_in_period, acq_load_o, acq_phase_o >= 0
-                    && acq_phase_o < phase_t'(acq_period_o))
-  `URN_ASSERT_KNOWN(load_known, acq_load_o)
+  `URN_STATIC_ASSERT(skew_not_shorter, LAT_SKEW >= 2)
   `URN_ASSERT_KNOWN(ofs_known, ofs_o)
+  `URN_ASSERT(one_last_beat, $onehot0(event_q))
+  `URN_ASSERT_IMPLY(no_step_in_acquisition, event_now[13], !track_q)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_ofs_assert
-    `URN_ASSERT(offset_range, $signed(ofs_o[r]) >= $signed(OfsMin))
+    `URN_ASSERT(offset_range, $signed(ofs_o[r]) >= $signed(OfsMin)
+                && $signed(ofs_o[r]) <= $signed(OfsMax))
   end
 
 endmodule

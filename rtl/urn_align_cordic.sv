@@ -8,23 +8,19 @@
 module urn_align_cordic
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned IN_W = 20
+  parameter int unsigned IN_W   = 24,
+  parameter int unsigned STAGES = 5    // 4 puts three iterations in the first two stages
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
-  input  logic                   valid_i,
-  input  logic                   tag_i,
   input  logic signed [IN_W-1:0] re_i,
   input  logic signed [IN_W-1:0] im_i,
-  output logic                   valid_o,
-  output logic                   tag_o,
   output logic        [15:0]     phase_o,
   output logic        [IN_W+1:0] mag_o
 );
 
-  localparam int unsigned STAGES = 5;
-  localparam int unsigned ITERS  = 2 * STAGES;
-  localparam int unsigned XY_W   = IN_W + 2;
+  localparam int unsigned ITERS = 10;
+  localparam int unsigned XY_W  = IN_W + 2;
 
   typedef logic signed [XY_W-1:0] xy_t;
   typedef logic [15:0] angle_t;
@@ -56,8 +52,15 @@ module urn_align_cordic
   end
 
   // ===========================================================================
-  // Iterations, two per stage
+  // Iterations, two or three per stage
   // ===========================================================================
+
+  // first iteration of stage s
+  function automatic int unsigned first_iter(input int unsigned s);
+    int unsigned extra;
+    extra = ITERS - 2 * STAGES;
+    return 2 * s + ((s < extra) ? s : extra);
+  endfunction
 
   xy_t    [STAGES:0] x_q;
   // the residual y of the last stage is not needed
@@ -65,34 +68,33 @@ module urn_align_cordic
   xy_t    [STAGES:0] y_q;
   // verilator lint_on UNUSEDSIGNAL
   angle_t [STAGES:0] z_q;
-  logic   [STAGES:0] valid_q;
-  logic   [STAGES:0] tag_q;
 
-  assign x_q[0]     = x_in;
-  assign y_q[0]     = y_in;
-  assign z_q[0]     = z_in;
-  assign valid_q[0] = valid_i;
-  assign tag_q[0]   = tag_i;
+  assign x_q[0] = x_in;
+  assign y_q[0] = y_in;
+  assign z_q[0] = z_in;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     xy_t    x_d;
     xy_t    y_d;
     angle_t z_d;
 
+    localparam int unsigned First = first_iter(s);
+    localparam int unsigned Count = first_iter(s + 1) - First;
+
     always_comb begin
       xy_t x_next;
       x_d = x_q[s];
       y_d = y_q[s];
       z_d = z_q[s];
-      for (int step = 0; step < 2; step++) begin
+      for (int unsigned step = 0; step < Count; step++) begin
         if (y_d >= 0) begin
-          x_next = x_d + (y_d >>> (2 * s + step));
-          y_d    = y_d - (x_d >>> (2 * s + step));
-          z_d    = z_d + Atan[2*s+step];
+          x_next = x_d + (y_d >>> (First + step));
+          y_d    = y_d - (x_d >>> (First + step));
+          z_d    = z_d + Atan[First+step];
         end else begin
-          x_next = x_d - (y_d >>> (2 * s + step));
-          y_d    = y_d + (x_d >>> (2 * s + step));
-          z_d    = z_d - Atan[2*s+step];
+          x_next = x_d - (y_d >>> (First + step));
+          y_d    = y_d + (x_d >>> (First + step));
+          z_d    = z_d - Atan[First+step];
         end
         x_d = x_next;
       end
@@ -100,23 +102,17 @@ module urn_align_cordic
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        x_q[s+1]     <= '0;
-        y_q[s+1]     <= '0;
-        z_q[s+1]     <= '0;
-        valid_q[s+1] <= 1'b0;
-        tag_q[s+1]   <= 1'b0;
+        x_q[s+1] <= '0;
+        y_q[s+1] <= '0;
+        z_q[s+1] <= '0;
       end else begin
-        x_q[s+1]     <= x_d;
-        y_q[s+1]     <= y_d;
-        z_q[s+1]     <= z_d;
-        valid_q[s+1] <= valid_q[s];
-        tag_q[s+1]   <= tag_q[s];
+        x_q[s+1] <= x_d;
+        y_q[s+1] <= y_d;
+        z_q[s+1] <= z_d;
       end
     end
   end
 
-  assign valid_o = valid_q[STAGES];
-  assign tag_o   = tag_q[STAGES];
   assign phase_o = z_q[STAGES];
   assign mag_o   = unsigned'(x_q[STAGES]);
 
@@ -124,7 +120,8 @@ module urn_align_cordic
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT(magnitude_positive, valid_o |-> !x_q[STAGES][XY_W-1])
-  `URN_ASSERT_KNOWN(valid_known, valid_o)
+  `URN_STATIC_ASSERT(iterations_fit, STAGES >= 4 && STAGES <= 5)
+  `URN_ASSERT(magnitude_positive, !x_q[STAGES][XY_W-1])
+  `URN_ASSERT_KNOWN(phase_known, phase_o)
 
 endmodule

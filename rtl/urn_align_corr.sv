@@ -8,172 +8,143 @@
 module urn_align_corr
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned REF_W  = 7,
-  parameter int unsigned HALF_W = 20
+  parameter int unsigned REF_W    = 7,
+  parameter int unsigned WEIGHT_W = 4,
+  parameter int unsigned SUB_W    = 22,
+  parameter int unsigned WHOLE_W  = 24,
+  parameter int unsigned CONJ_W   = 26
 ) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
   input  logic                                 clear_i,   // sector start
-  input  logic                                 valid_i,   // beat valid, product stage
-  input  adc_sample_t [LANES-1:0]              sample_i,
-  input  logic        [LANES-1:0][REF_W-1:0]   ref_re_i,
-  input  logic        [LANES-1:0][REF_W-1:0]   ref_im_i,
-  input  logic        [3:0]                    beat_i,    // beat index in the sector
-  input  logic        [5:0]                    start_i,   // first window sample
-  input  logic                                 ta_i,      // TA flag LAT_FE behind
-  output logic                                 half_valid_o,
-  output logic                                 half_tag_o,  // second half
-  output logic signed [HALF_W-1:0]             half_re_o,
-  output logic signed [HALF_W-1:0]             half_im_o,
-  output logic                                 disturbed_o
+  input  adc_sample_t [LANES-1:0]              sample_i,  // beat b in cycle b + 1
+  input  logic signed [LANES-1:0][REF_W-1:0]   ref_re_i,  // beat b in cycle b + 1
+  input  logic signed [LANES-1:0][REF_W-1:0]   ref_im_i,
+  input  logic        [LANES-1:0][WEIGHT_W-1:0] weight_i, // beat b in cycle b + 2
+  input  logic        [LANES-1:0]              in_i,      // lane in a sub-window
+  input  logic        [LANES-1:0][1:0]         sub_i,     // its sub-window
+  output logic signed [WHOLE_W-1:0]            whole_re_o,
+  output logic signed [WHOLE_W-1:0]            whole_im_o,
+  output logic signed [SUB_W-1:0]              last_re_o,  // last sub-window
+  output logic signed [SUB_W-1:0]              last_im_o,
+  output logic signed [7:0][CONJ_W-1:0]        conj_o
 );
 
-  localparam int unsigned HALF_LEN = 16;
-  localparam int unsigned WEIGHT_W = 4;
-  localparam int unsigned PROD_W   = ADC_W + REF_W + WEIGHT_W - 1;
-  localparam int unsigned REL_W    = 8;
-  localparam int unsigned TA_TAP   = LAT_FE - 2;  // touch flag meets ta_i
+  localparam int unsigned SUBS    = 3;
+  localparam int unsigned PROD_W  = ADC_W + REF_W - 1;
+  localparam int unsigned TAPER_W = PROD_W + WEIGHT_W;
+  localparam int unsigned SHIFT   = 9;
+  localparam int unsigned SHORT_W = SUB_W - SHIFT;
 
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [HALF_W-1:0] acc_t;
-  typedef logic signed [REL_W-1:0]  rel_t;
-  typedef logic [WEIGHT_W-1:0]      weight_t;
-
-  // 15 sin^2(pi (i + 0.5) / 16) over each half
-  localparam weight_t [HALF_LEN-1:0] Taper = {
-    4'd0, 4'd1, 4'd3, 4'd6, 4'd9, 4'd12, 4'd14, 4'd15,
-    4'd15, 4'd14, 4'd12, 4'd9, 4'd6, 4'd3, 4'd1, 4'd0
-  };
+  typedef logic signed [PROD_W-1:0]  prod_t;
+  typedef logic signed [TAPER_W-1:0] taper_t;
+  typedef logic signed [SUB_W-1:0]   sub_t;
+  typedef logic signed [WHOLE_W-1:0] whole_t;
+  typedef logic signed [SHORT_W-1:0] short_t;
+  typedef logic signed [CONJ_W-1:0]  conj_t;
 
   // ===========================================================================
-  // Window membership and tapered products
-  // ===========================================================================
-
-  logic  [LANES-1:0] in_first;
-  logic  [LANES-1:0] in_second;
-  logic              first_end;
-  logic              second_end;
-  prod_t [LANES-1:0] prod_re;
-  prod_t [LANES-1:0] prod_im;
-
-  always_comb begin
-    rel_t    rel;
-    weight_t weight;
-    first_end  = 1'b0;
-    second_end = 1'b0;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      rel          = rel_t'({beat_i, 3'(l)}) - rel_t'(start_i);
-      in_first[l]  = rel >= 0 && rel < rel_t'(HALF_LEN);
-      in_second[l] = rel >= rel_t'(HALF_LEN) && rel < rel_t'(2 * HALF_LEN);
-      first_end    = first_end || rel == rel_t'(HALF_LEN - 1);
-      second_end   = second_end || rel == rel_t'(2 * HALF_LEN - 1);
-      weight       = Taper[rel[3:0]];
-      prod_re[l]   = prod_t'(sample_i[l]) * prod_t'(signed'(ref_re_i[l]))
-                     * prod_t'(signed'({1'b0, weight}));
-      prod_im[l]   = prod_t'(sample_i[l]) * prod_t'(signed'(ref_im_i[l]))
-                     * prod_t'(signed'({1'b0, weight}));
-    end
-  end
-
-  // ===========================================================================
-  // Products, half sums and accumulators
+  // Sample times reference
   // ===========================================================================
 
   prod_t [LANES-1:0] prod_re_q;
   prod_t [LANES-1:0] prod_im_q;
-  logic  [LANES-1:0] in_first_q;
-  logic  [LANES-1:0] in_second_q;
-  logic              first_end_q;
-  logic              second_end_q;
-  acc_t              acc_re1_q;
-  acc_t              acc_im1_q;
-  acc_t              acc_re2_q;
-  acc_t              acc_im2_q;
-  logic              first_done_q;
-  logic              second_done_q;
-  logic [TA_TAP:0]   touch_q;
-  logic              disturbed_q;
-  acc_t              sum_re1;
-  acc_t              sum_im1;
-  acc_t              sum_re2;
-  acc_t              sum_im2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_re_q <= '0;
+      prod_im_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        prod_re_q[l] <= prod_t'(sample_i[l]) * prod_t'(signed'(ref_re_i[l]));
+        prod_im_q[l] <= prod_t'(sample_i[l]) * prod_t'(signed'(ref_im_i[l]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tapered sub-window sums
+  // ===========================================================================
+
+  sub_t [SUBS-1:0] acc_re_q;
+  sub_t [SUBS-1:0] acc_im_q;
+  sub_t [SUBS-1:0] acc_re_d;
+  sub_t [SUBS-1:0] acc_im_d;
 
   always_comb begin
-    sum_re1 = acc_re1_q;
-    sum_im1 = acc_im1_q;
-    sum_re2 = acc_re2_q;
-    sum_im2 = acc_im2_q;
+    taper_t tap_re;
+    taper_t tap_im;
+    acc_re_d = acc_re_q;
+    acc_im_d = acc_im_q;
     for (int unsigned l = 0; l < LANES; l++) begin
-      if (in_first_q[l]) begin
-        sum_re1 = sum_re1 + acc_t'(prod_re_q[l]);
-        sum_im1 = sum_im1 + acc_t'(prod_im_q[l]);
-      end
-      if (in_second_q[l]) begin
-        sum_re2 = sum_re2 + acc_t'(prod_re_q[l]);
-        sum_im2 = sum_im2 + acc_t'(prod_im_q[l]);
+      tap_re = taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, weight_i[l]}));
+      tap_im = taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, weight_i[l]}));
+      for (int unsigned k = 0; k < SUBS; k++) begin
+        if (in_i[l] && sub_i[l] == 2'(k)) begin
+          acc_re_d[k] = acc_re_d[k] + sub_t'(tap_re);
+          acc_im_d[k] = acc_im_d[k] + sub_t'(tap_im);
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prod_re_q     <= '0;
-      prod_im_q     <= '0;
-      in_first_q    <= '0;
-      in_second_q   <= '0;
-      first_end_q   <= 1'b0;
-      second_end_q  <= 1'b0;
-      acc_re1_q     <= '0;
-      acc_im1_q     <= '0;
-      acc_re2_q     <= '0;
-      acc_im2_q     <= '0;
-      first_done_q  <= 1'b0;
-      second_done_q <= 1'b0;
-      touch_q       <= '0;
-      disturbed_q   <= 1'b0;
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+    end else if (clear_i) begin
+      acc_re_q <= '0;
+      acc_im_q <= '0;
     end else begin
-      prod_re_q     <= prod_re;
-      prod_im_q     <= prod_im;
-      in_first_q    <= in_first;
-      in_second_q   <= in_second;
-      first_end_q   <= first_end;
-      second_end_q  <= second_end;
-      first_done_q  <= first_end_q;
-      second_done_q <= second_end_q;
-      touch_q       <= {touch_q[TA_TAP-1:0], |(in_first | in_second)};
+      acc_re_q <= acc_re_d;
+      acc_im_q <= acc_im_d;
+    end
+  end
 
-      if (clear_i) begin
-        acc_re1_q   <= '0;
-        acc_im1_q   <= '0;
-        acc_re2_q   <= '0;
-        acc_im2_q   <= '0;
-        disturbed_q <= 1'b0;
-      end else begin
-        acc_re1_q <= sum_re1;
-        acc_im1_q <= sum_im1;
-        acc_re2_q <= sum_re2;
-        acc_im2_q <= sum_im2;
+  // ===========================================================================
+  // Whole-window sum and conjugate products of neighbouring sub-windows
+  // ===========================================================================
 
-        // valid low on a window beat, or TA when that beat leaves the front end
-        if (((in_first | in_second) != '0 && !valid_i) || (touch_q[TA_TAP] && ta_i)) begin
-          disturbed_q <= 1'b1;
-        end
+  short_t [SUBS-1:0] short_re;
+  short_t [SUBS-1:0] short_im;
+  whole_t            whole_re_q;
+  whole_t            whole_im_q;
+  conj_t  [7:0]      conj_q;
+
+  for (genvar k = 0; k < SUBS; k++) begin : g_short
+    assign short_re[k] = short_t'(acc_re_q[k] >>> SHIFT);
+    assign short_im[k] = short_t'(acc_im_q[k] >>> SHIFT);
+  end
+
+  // terms 4 p to 4 p + 3 of pair p: a_re b_re, a_im b_im, a_im b_re, a_re b_im
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_re_q <= '0;
+      whole_im_q <= '0;
+      conj_q     <= '0;
+    end else begin
+      whole_re_q <= whole_t'(acc_re_q[0]) + whole_t'(acc_re_q[1]) + whole_t'(acc_re_q[2]);
+      whole_im_q <= whole_t'(acc_im_q[0]) + whole_t'(acc_im_q[1]) + whole_t'(acc_im_q[2]);
+      for (int unsigned p = 0; p < SUBS - 1; p++) begin
+        conj_q[4*p]   <= conj_t'(short_re[p+1]) * conj_t'(short_re[p]);
+        conj_q[4*p+1] <= conj_t'(short_im[p+1]) * conj_t'(short_im[p]);
+        conj_q[4*p+2] <= conj_t'(short_im[p+1]) * conj_t'(short_re[p]);
+        conj_q[4*p+3] <= conj_t'(short_re[p+1]) * conj_t'(short_im[p]);
       end
     end
   end
 
-  // both halves end at least two beats apart, so one CORDIC input suffices
-  assign half_valid_o = first_done_q || second_done_q;
-  assign half_tag_o   = second_done_q;
-  assign half_re_o    = second_done_q ? acc_re2_q : acc_re1_q;
-  assign half_im_o    = second_done_q ? acc_im2_q : acc_im1_q;
-  assign disturbed_o  = disturbed_q;
+  assign last_re_o  = acc_re_q[SUBS-1];
+  assign last_im_o  = acc_im_q[SUBS-1];
+  assign whole_re_o = whole_re_q;
+  assign whole_im_o = whole_im_q;
+  assign conj_o     = conj_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT(halves_apart, !(first_done_q && second_done_q))
-  `URN_ASSERT(halves_disjoint, (in_first & in_second) == '0)
+  `URN_STATIC_ASSERT(short_fits, SHORT_W * 2 <= CONJ_W)
+  `URN_ASSERT_KNOWN(whole_known, whole_re_q)
 
 endmodule

@@ -29,9 +29,6 @@ int  tm_period(void);
 #define TAU0      0.4
 #define PI        3.14159265358979
 
-/* apply beat to window centre of the alignment estimator, in samples */
-#define LEVER     65.5
-
 typedef struct {
     int n;
     int y[LANES];
@@ -122,9 +119,9 @@ static int locks(double period, double e, double f, int kp, int ki)
 /* ------------------------------------------------------------------------ */
 
 /* Largest period error, in units of 0.01%, from which every run locks. The
- * phase error is the period error times the 65.5 samples from the window
+ * phase error is the period error times the lever in samples from the window
  * centre to the apply beat, of the same sign, as the estimator delivers it. */
-int tm_margin(double rate, int kp, int ki, int gear, int runs)
+int tm_margin(double rate, int kp, int ki, int gear, int runs, double lever)
 {
     int limit = 0;
     tm_set_gear(gear);
@@ -134,7 +131,7 @@ int tm_margin(double rate, int kp, int ki, int gear, int runs)
         for (int sign = -1; sign <= 1 && ok; sign += 2) {
             for (int r = 0; r < runs && ok; r++) {
                 rng_state = 13u * (unsigned)r + 5u;
-                ok = locks(1.0 / rate, sign * LEVER * f, sign * f, kp, ki);
+                ok = locks(1.0 / rate, sign * lever * f, sign * f, kp, ki);
             }
         }
         if (!ok) {
@@ -144,4 +141,12 @@ int tm_margin(double rate, int kp, int ki, int gear, int runs)
     }
     tm_set_gear(256);
     return limit;
+}
+
+/* one closed loop from a delivered pair of errors, with the gear */
+int tm_locks(double rate, double e, double f, int kp, int ki, int seed)
+{
+    tm_set_gear(256);
+    rng_state = 13u * (unsigned)seed + 5u;
+    return locks(1.0 / rate, e, f, kp, ki);
 }

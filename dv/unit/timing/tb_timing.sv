@@ -28,7 +28,21 @@ module tb_timing;
                                        input int acq_period);
   import "DPI-C" function int tm_out_n();
   import "DPI-C" function int tm_margin(input real rate, input int kp, input int ki,
-                                        input int gear, input int runs);
+                                        input int gear, input int runs, input real lever);
+  import "DPI-C" function int tm_locks(input real rate, input real phase_err,
+                                       input real period_err, input int kp, input int ki,
+                                       input int seed);
+
+  // independent double-precision readback of the acquisition runs
+  import "DPI-C" function void ag_seed(input int seed);
+  import "DPI-C" function real ag_uniform();
+  import "DPI-C" function void ag_reader(input int r, input real delay, input real amp);
+  import "DPI-C" function void ag_make(input real rate_true, input real phase0,
+                                       input real sigma, input real side, input int ta_reader,
+                                       input int ta_first);
+  import "DPI-C" function int ag_sample(input int r, input int i);
+  import "DPI-C" function real ag_expect_phase(input int e, input real ofs, input int beat,
+                                               input real zero_phase, input real skew_base);
   import "DPI-C" function int tm_out_pos(input int lane);
 
   localparam int unsigned READERS     = 3;
@@ -37,7 +51,8 @@ module tb_timing;
   localparam int unsigned RAND_CYCLES = 6000;
   localparam real         Pi          = 3.14159265358979;
   localparam real         MarginErr[4] = '{-0.0022, -0.0015, 0.0015, 0.0022};
-  localparam int unsigned MarginRuns   = 20;
+  localparam int unsigned MarginRuns   = 10;
+  localparam int unsigned AcqRuns      = 1000;
 
   // ===========================================================================
   // Clock, reset and devices
@@ -93,6 +108,7 @@ module tb_timing;
   logic          [READERS-1:0]              ta;
   logic          [READERS-1:0]              mask;
   ofs_t          [READERS-1:0]              ofs;
+  ofs_t          [READERS-1:0]              step;
   logic                                     al_load;
   phase_t                                   al_phase;
   period_t                                  al_period;
@@ -107,9 +123,7 @@ module tb_timing;
     .cfg_i        (cfg),
     .ta_i         (ta),
     .mask_i       (mask),
-    .branch_i     ('0),
-    .err_i        ('0),
-    .deep_i       ('0),
+    .step_i       (step),
     .ofs_o        (ofs),
     .acq_load_o   (al_load),
     .acq_phase_o  (al_phase),
@@ -117,18 +131,6 @@ module tb_timing;
   );
 
   int  errors;
-  real acq_phase_err;
-  real acq_period_err;
-  real rel_sq;
-  real zp_sq;
-  real per_sq;
-  int  rel_cnt;
-  int  zp_cnt;
-  real rate_sq_zp[2];
-  real rate_sq_per[2];
-  real rate_max_zp[2];
-  real rate_max_per[2];
-  int  rate_cnt[2];
 
   // ===========================================================================
   // Downstream stand-in: the interpolator and combiner as a delay of six
@@ -567,176 +569,319 @@ module tb_timing;
   endtask
 
   // ===========================================================================
-  // Alignment estimator: preamble of three readers
+  // Acquisition: preambles of three readers from the double-precision generator
   // ===========================================================================
 
+  localparam int  Points = 5;
+  localparam real PointRate[Points]   = '{0.40, 0.40, 0.70, 0.97, 0.97};
+  localparam real PointOffset[Points] = '{-0.01, 0.01, 0.0, -0.01, 0.01};
+  localparam int  PointKp[Points]     = '{4, 4, 5, `LOOP_KP_FAST, `LOOP_KP_FAST};
+  localparam int  PointKi[Points]     = '{4, 4, 5, `LOOP_KI_FAST, `LOOP_KI_FAST};
+  localparam real Amp[READERS]        = '{12.9, 12.2, 11.6};
+  localparam int  Threshold           = 300;
+  localparam real Sigma               = 0.8;
+
   typedef struct {
-    string name;
-    real   rate_nom;
-    real   rate_true;
-    real   delay[READERS];      // zone delay
-    real   residual[READERS];   // true delay minus zone delay
-    real   amp[READERS];
-    logic  ta_on[READERS];
-    real   zero_phase;
-    int    thr;
-    int    expect_pick;         // -1 when no load is expected
-    logic  keep[READERS];       // offset must not move
-    int    expect_members;      // readers in the mean phase advance, -1 unchecked
-  } align_case_t;
+    int  runs;
+    int  loads;
+    real per_sq;
+    real per_max;
+    real zp_sq;
+    real zp_max;
+    real rel_sq;
+    real rel_max;
+    int  rel_cnt;
+    int  unlocked;
+    int  outside;
+    real limit;
+  } acq_stat_t;
 
-  task automatic align_run(input align_case_t tc);
-    int   load_cycle;
-    int   members;
-    int   sos_cycle;
-    real  period_true;
-    real  phase0;
-    ofs_t ofs_zone [READERS];
-    real  worst;
+  acq_stat_t stat[Points];
 
-    period_true = 1.0 / tc.rate_true;
-    phase0      = 0.001 * real'($urandom_range(0, 999));
-    worst       = 0.0;
+  function automatic int rate_code(input real rate);
+    return $rtoi(rate * 16777216.0 + 0.5);
+  endfunction
 
-    cfg.zone.rate       = rate_t'($rtoi(tc.rate_nom * 16777216.0 + 0.5));
-    cfg.zone.period     = period_code(1.0 / tc.rate_nom);
-    cfg.zone.corr_thr   = 12'(tc.thr);
-    cfg.zone.zero_phase = 12'($rtoi(tc.zero_phase * 1024.0));
-    cfg.load_preset     = 1'b1;
-    for (int r = 0; r < READERS; r++) begin
-      cfg.zone.delay[r] = delay_t'($rtoi(tc.delay[r] * 64.0 + 0.5));
-      ofs_zone[r]       = ofs_t'(cfg.zone.delay[r]) <<< 6;
+  // last window beat: the beat of the last sample below 81 bits
+  function automatic int last_window_beat(input int code);
+    longint limit;
+    int     i;
+    limit = 64'(81) << 24;
+    i     = 0;
+    while (longint'((i + 1) / 8) * longint'(8 * code) + longint'((i + 1) % 8) * longint'(code / 4096 * 4096) < limit) begin
+      i++;
     end
+    return i / 8;
+  endfunction
+
+  // one preamble; kind 0 plain, 1 TA on one reader, 2 weak reader, 3 TA on all
+  task automatic acq_one(input int pt, input int kind, input int run);
+    real    rate_true;
+    real    period_true;
+    real    delay[READERS];
+    real    amp[READERS];
+    real    zero_phase;
+    int     code;
+    int     last;
+    int     apply;
+    int     special;
+    int     ta_beat;
+    int     load_cycle;
+    int     pick;
+    ofs_t   ofs_start[READERS];
+    logic   keep[READERS];
+
+    rate_true   = PointRate[pt] * (1.0 + PointOffset[pt]);
+    period_true = 1.0 / rate_true;
+    code        = rate_code(PointRate[pt]);
+    last        = last_window_beat(code);
+    apply       = last + 9;
+    zero_phase  = 1.5 * ag_uniform();
+    special     = $rtoi(3.0 * ag_uniform());
+    ta_beat     = 1 + $rtoi(real'(last - 1) * ag_uniform());
+
+    // reader 0 has no delay, the others 0 to 48 samples; zones off by 0.4
+    cfg = '0;
+    for (int r = 0; r < READERS; r++) begin
+      real zone;
+      delay[r] = (r == 0) ? 0.0 : 48.0 * ag_uniform();
+      amp[r]   = Amp[r] * (0.9 + 0.2 * ag_uniform());
+      zone     = (r == 0) ? 0.0 : delay[r] + 0.8 * ag_uniform() - 0.4;
+      if (zone < 0.0) zone = 0.0;
+      cfg.zone.delay[r] = delay_t'($rtoi(zone * 64.0 + 0.5));
+      keep[r] = 1'b0;
+    end
+    if (kind == 2) begin
+      amp[special]  = 1.0;
+      keep[special] = 1'b1;
+    end
+    if (kind == 1) begin
+      keep[special] = 1'b1;
+    end
+    for (int r = 0; r < READERS; r++) begin
+      ag_reader(r, delay[r], amp[r]);
+    end
+    ag_make(rate_true, 4.0 * ag_uniform(), Sigma, 1.0,
+            (kind == 1) ? special : ((kind == 3) ? -2 : -1), 8 * ta_beat);
+
+    cfg.zone.rate        = rate_t'(code);
+    cfg.zone.period      = period_code(1.0 / PointRate[pt]);
+    cfg.zone.corr_thr    = 12'(Threshold);
+    cfg.zone.zero_phase  = 12'($rtoi(zero_phase * 1024.0 + 0.5));
+    cfg.load_preset      = 1'b1;
     mask = '1;
+    step = '0;
 
     load_cycle = -1;
-    for (int b = 0; b < 48; b++) begin
-      @(posedge clk);
-      #0.1;
-      if (b == 0) begin
-        sos_cycle = cycle;
-      end
+    for (int c = 0; c <= last + 16; c++) begin
       adc_mark     = '0;
-      adc_mark.sos = (b == 0);
+      adc_mark.sos = (c == 0);
       for (int r = 0; r < READERS; r++) begin
         adc[r].valid    = 1'b1;
         adc[r].overload = 1'b0;
         for (int l = 0; l < LANES; l++) begin
-          real m;
-          real v;
-          m = real'(8 * b + l) + tc.delay[r] + tc.residual[r];
-          // third harmonic of the pattern, removed by the anti-alias filter above Nyquist
-          v = tc.amp[r] * $cos(2.0 * Pi * (m * tc.rate_true / 4.0 + phase0))
-              + real'($urandom_range(0, 200)) / 100.0 - 1.0;
-          if (3.0 * tc.rate_true / 4.0 < 0.5) begin
-            v += 0.12 * tc.amp[r] * $cos(6.0 * Pi * (m * tc.rate_true / 4.0 + phase0));
-          end
-          if (v > 31.0) v = 31.0;
-          if (v < -32.0) v = -32.0;
-          adc[r].sample[l] = adc_sample_t'($rtoi(v + (v < 0 ? -0.5 : 0.5)));
+          adc[r].sample[l] = adc_sample_t'(ag_sample(r, 8 * c + l));
         end
-        // TA as seen after the front end, over the window beats
-        ta[r] = tc.ta_on[r] && b >= 5 && b <= 20;
+        // the front end flags the TA of a beat LAT_FE cycles later
+        ta[r] = (kind == 3 && c >= int'(LAT_FE))
+                || (kind == 1 && r == special && c >= ta_beat + int'(LAT_FE));
       end
-      // members of the mean are decided on cycle 19
-      if (dut_align.cyc_q == 5'd19) begin
-        members = int'(dut_align.member_d);
+      @(posedge clk);
+      #0.1;
+      if (c == 5) begin
+        ofs_start = '{ofs[0], ofs[1], ofs[2]};
       end
-      if (al_load && load_cycle < 0) begin
-        load_cycle = cycle - sos_cycle;
+      if (al_load) begin
+        load_cycle = c + 1;
       end
     end
+    adc_mark = '0;
+    ta       = '0;
+    stat[pt].runs++;
 
-    // when the load came, the registers still hold it
-    if (tc.expect_pick < 0) begin
+    // no clean reader: no load and no offset moves
+    if (kind == 3) begin
       if (load_cycle >= 0) begin
         errors++;
-        $display("ERROR %s: load without a clean reader", tc.name);
+        $display("ERROR acquisition %0d: load without a clean reader", run);
       end
       for (int r = 0; r < READERS; r++) begin
-        if (ofs[r] != ofs_zone[r]) begin
+        if (ofs[r] != ofs_start[r]) begin
           errors++;
-          $display("ERROR %s: reader %0d offset moved", tc.name, r);
+          $display("ERROR acquisition %0d: reader %0d moved without a clean reader", run, r);
         end
       end
-      $display("RESULT align %s: no clean reader, no load, offsets kept", tc.name);
       return;
     end
-
-    if (load_cycle != 22) begin
+    if (load_cycle != last + 11 + int'(LAT_SKEW)) begin
       errors++;
-      $display("ERROR %s: load on cycle %0d, expected 22", tc.name, load_cycle);
+      $display("ERROR acquisition %0d: load on cycle %0d, expected %0d", run, load_cycle,
+               last + 11 + int'(LAT_SKEW));
+      return;
     end
+    stat[pt].loads++;
 
+    pick = -1;
     for (int r = 0; r < READERS; r++) begin
-      int  e;
+      if (dut_align.u_est.pick_q[r]) pick = r;
+    end
+    if (pick < 0 || keep[pick]) begin
+      errors++;
+      $display("ERROR acquisition %0d: estimator reader %0d", run, pick);
+      return;
+    end
+    keep[pick] = 1'b1;
+
+    // offsets: held readers keep theirs, the others against the true delays
+    for (int r = 0; r < READERS; r++) begin
       real rel;
       real truth;
-      e = tc.expect_pick;
-      if (r == e || tc.keep[r]) begin
-        if (ofs[r] != ofs_zone[r]) begin
+      real err;
+      if (keep[r]) begin
+        if (ofs[r] != ofs_start[r]) begin
           errors++;
-          $display("ERROR %s: reader %0d offset moved from %0d to %0d", tc.name, r,
-                   ofs_zone[r], ofs[r]);
+          $display("ERROR acquisition %0d: reader %0d moved from %0d to %0d", run, r,
+                   ofs_start[r], ofs[r]);
         end
         continue;
       end
-      rel   = real'(ofs[r] - ofs[e]) / 4096.0;
-      truth = (tc.delay[r] + tc.residual[r]) - (tc.delay[e] + tc.residual[e]);
-      if (abs_real(rel - truth) / period_true > worst) begin
-        worst = abs_real(rel - truth) / period_true;
-      end
-      rel_sq += ((rel - truth) / period_true) ** 2;
-      rel_cnt++;
-      if (abs_real(rel - truth) > period_true / 16.0) begin
-        errors++;
-        $display("ERROR %s: reader %0d relative offset %f, true %f", tc.name, r, rel, truth);
-      end
+      rel   = real'(ofs[r] - ofs[pick]) / 4096.0;
+      truth = delay[r] - delay[pick];
+      err   = abs_real(rel - truth) * rate_true;
+      stat[pt].rel_sq += err ** 2;
+      stat[pt].rel_cnt++;
+      if (err > stat[pt].rel_max) stat[pt].rel_max = err;
     end
 
-    if (tc.expect_members >= 0 && members != tc.expect_members) begin
-      errors++;
-      $display("ERROR %s: readers %b in the mean, expected %b", tc.name, 3'(members),
-               3'(tc.expect_members));
-    end
-
-    // zero phase: the first instant of beat 18 where the baud phase, taken
-    // zero_phase earlier, is whole
+    // zero phase and period against the generator
     begin
-      int   e;
-      real  de;
-      real  beta0;
-      real  expect_phase;
-      real  got;
-      real  diff;
-      real  got_period;
-      e            = tc.expect_pick;
-      de           = real'(ofs[e]) / 4096.0;
-      beta0        = (8.0 * 18.0 - 7.0 - de + tc.delay[e] + tc.residual[e]) * tc.rate_true
-                     + 4.0 * phase0;
-      expect_phase = frac(tc.zero_phase * tc.rate_true - beta0) / tc.rate_true;
-      got          = real'(al_phase) / 4194304.0;
-      diff         = got - expect_phase;
+      real expect_phase;
+      real diff;
+      real per_err;
+      expect_phase = ag_expect_phase(pick, real'(ofs[pick]) / 4096.0, apply, zero_phase,
+                                     real'(SKEW_BASE));
+      diff         = real'(al_phase) / 4194304.0 - expect_phase;
       if (diff > period_true / 2.0) diff -= period_true;
       if (diff < -period_true / 2.0) diff += period_true;
-      got_period = real'(al_period) / 4194304.0;
-      zp_sq     += (diff / period_true) ** 2;
-      zp_cnt++;
-      per_sq    += ((got_period - period_true) / period_true) ** 2;
-      $display("RESULT align %s: estimator %0d, worst relative offset error %f bit,",
-               tc.name, e, worst);
-      $display("RESULT   zero phase %f, true %f (error %f bit), period %f, true %f (%f%%)",
-               got, expect_phase, diff / period_true, got_period, period_true,
-               100.0 * (got_period - period_true) / period_true);
-      // a gross error of half a bit is past any timing loop's pull-in; the
-      // sweep below checks the RMS
-      if (abs_real(diff) > period_true / 2.0) begin
+      per_err = real'(al_period) / 4194304.0 * rate_true - 1.0;
+      stat[pt].zp_sq  += (diff * rate_true) ** 2;
+      stat[pt].per_sq += per_err ** 2;
+      if (abs_real(diff * rate_true) > stat[pt].zp_max) stat[pt].zp_max = abs_real(diff * rate_true);
+      if (abs_real(per_err) > stat[pt].per_max) stat[pt].per_max = abs_real(per_err);
+      if (abs_real(per_err) >= stat[pt].limit) begin
+        stat[pt].outside++;
         errors++;
-        $display("ERROR %s: zero phase off by %f bit", tc.name, diff / period_true);
+        $display("ERROR acquisition %0d at %0.2f%%: period error %f%% outside the pull-in range",
+                 run, 100.0 * rate_true, 100.0 * per_err);
       end
-      // at least half of the 1% offset is removed, the integrator takes the rest
-      acq_phase_err  = diff;
-      acq_period_err = (got_period - period_true) / period_true;
+
+      // the loop must lock from what the estimator delivered
+      if (tm_locks(rate_true, diff, per_err, PointKp[pt], PointKi[pt], run) == 0) begin
+        stat[pt].unlocked++;
+        errors++;
+        $display("ERROR acquisition %0d at %0.2f%%: no lock from %f bit and %f%%", run,
+                 100.0 * rate_true, diff * rate_true, 100.0 * per_err);
+      end
+    end
+  endtask
+
+  task automatic acq_sweep();
+    int run;
+    run = 0;
+    for (int pt = 0; pt < Points; pt++) begin
+      int  code;
+      real lever;
+      stat[pt] = '{default: 0};
+      code  = rate_code(PointRate[pt]);
+      // last sub-window centre at bit 67.5 to the apply beat, in samples
+      lever = real'(8 * (last_window_beat(code) + 9) - int'(SKEW_BASE)) - 67.5 / PointRate[pt];
+      stat[pt].limit = 1.0e-4 * real'(tm_margin(PointRate[pt] * (1.0 + PointOffset[pt]),
+                                                 PointKp[pt], PointKi[pt], 256, MarginRuns,
+                                                 lever));
+      for (int i = 0; i < AcqRuns; i++) begin
+        int kind;
+        kind = (i % 8 == 3) ? 1 : ((i % 8 == 7) ? 2 : 0);
+        acq_one(pt, kind, run);
+        run++;
+        @(posedge clk);
+        #0.1;
+      end
+    end
+    acq_one(4, 3, run);
+
+    for (int pt = 0; pt < Points; pt++) begin
+      $display("RESULT acquisition at %0.2f%% of the sample rate, %0d preambles, %0d loads:",
+               100.0 * PointRate[pt] * (1.0 + PointOffset[pt]), stat[pt].runs, stat[pt].loads);
+      $display("RESULT   period error %.4f%% RMS, %.4f%% largest, pull-in range %.2f%%",
+               100.0 * $sqrt(stat[pt].per_sq / real'(stat[pt].loads)), 100.0 * stat[pt].per_max,
+               100.0 * stat[pt].limit);
+      $display("RESULT   zero phase error %.4f bit RMS, %.4f bit largest",
+               $sqrt(stat[pt].zp_sq / real'(stat[pt].loads)), stat[pt].zp_max);
+      $display("RESULT   relative offset error %.4f bit RMS, %.4f bit largest, target 0.0625 RMS",
+               $sqrt(stat[pt].rel_sq / real'(stat[pt].rel_cnt)), stat[pt].rel_max);
+      $display("RESULT   outside the pull-in range %0d, loops not locked %0d", stat[pt].outside,
+               stat[pt].unlocked);
+      if ($sqrt(stat[pt].rel_sq / real'(stat[pt].rel_cnt)) > 1.0 / 16.0) begin
+        errors++;
+        $display("ERROR relative offsets above 1/16 bit RMS");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Offset steps after the load, none during acquisition
+  // ===========================================================================
+
+  task automatic step_run();
+    ofs_t   expect_ofs[READERS];
+    int     bad;
+    int     last;
+    bad  = 0;
+    last = last_window_beat(rate_code(0.70));
+
+    // a load first, then random and clamping steps against a running sum
+    acq_one(2, 0, -1);
+    for (int r = 0; r < READERS; r++) begin
+      expect_ofs[r] = ofs[r];
+    end
+    for (int c = 0; c < 300; c++) begin
+      for (int r = 0; r < READERS; r++) begin
+        int s;
+        s       = (c % 50 < 25) ? $urandom_range(0, 6000) - 3000 : 60000 - 120000 * (c / 100 % 2);
+        step[r] = ofs_t'(s);
+      end
+      @(posedge clk);
+      #0.1;
+      for (int r = 0; r < READERS; r++) begin
+        int next;
+        next = int'(expect_ofs[r]) + int'(step[r]);
+        if (next < -2 * 4096) next = -2 * 4096;
+        if (next > 52 * 4096) next = 52 * 4096;
+        expect_ofs[r] = ofs_t'(next);
+        if (ofs[r] != expect_ofs[r]) bad++;
+      end
+    end
+
+    // steps stop at the sector start and resume after the new load
+    cfg.load_preset = 1'b0;
+    for (int c = 0; c <= last + 16; c++) begin
+      adc_mark     = '0;
+      adc_mark.sos = (c == 0);
+      for (int r = 0; r < READERS; r++) begin
+        step[r] = ofs_t'($urandom_range(0, 200) - 100);
+      end
+      @(posedge clk);
+      #0.1;
+      for (int r = 0; r < READERS; r++) begin
+        if (c < last + 13 && ofs[r] != expect_ofs[r]) bad++;
+      end
+    end
+    step     = '0;
+    adc_mark = '0;
+    $display("RESULT offset steps: %0d mismatches against a running sum", bad);
+    if (bad != 0) begin
+      errors++;
+      $display("ERROR offset steps");
     end
   endtask
 
@@ -745,13 +890,7 @@ module tb_timing;
   // ===========================================================================
 
   initial begin
-    align_case_t tc;
     errors   = 0;
-    rel_sq   = 0.0;
-    zp_sq    = 0.0;
-    per_sq   = 0.0;
-    rel_cnt  = 0;
-    zp_cnt   = 0;
     cycle    = 0;
     rst_n    = 1'b0;
     cfg      = '0;
@@ -759,9 +898,11 @@ module tb_timing;
     adc_mark = '0;
     ta       = '0;
     mask     = '1;
+    step     = '0;
     idle_inputs();
     cfg.zone.period = period_code(2.0);
     tm_reset();
+    ag_seed(1);
     repeat (3) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -773,189 +914,15 @@ module tb_timing;
     resync();
     ninth_instant_run();
     closed_loop_run(1.0 / 0.9797, `LOOP_PH_FAST, `LOOP_PER_FAST, `LOOP_KP_FAST, `LOOP_KI_FAST);
-
-    // pull-in margin: a period error f of the estimator comes with a phase
-    // error of f times the 65.5 samples from the window centre to the apply
-    // beat, of the same sign
     foreach (MarginErr[i]) begin
-      closed_loop_run(1.0 / 0.9797, 65.5 * MarginErr[i], MarginErr[i], `LOOP_KP_FAST,
+      closed_loop_run(1.0 / 0.9797, 69.4 * MarginErr[i], MarginErr[i], `LOOP_KP_FAST,
                       `LOOP_KI_FAST);
     end
-    closed_loop_run(1.0 / 0.396, -65.5 * 0.0036, -0.0036, 4, 4);
-    closed_loop_run(1.0 / 0.396, 65.5 * 0.0036, 0.0036, 4, 4);
+    closed_loop_run(1.0 / 0.396, -90.3 * 0.0036, -0.0036, 4, 4);
+    closed_loop_run(1.0 / 0.396, 90.3 * 0.0036, 0.0036, 4, 4);
 
-    tc.name        = "97%+1%, delays 0/20.3/47.7";
-    tc.rate_nom    = 0.97;
-    tc.rate_true   = 0.97 * 1.01;
-    tc.delay       = '{0.0, 20.3, 47.7};
-    tc.residual    = '{0.0, 0.25, -0.3};
-    tc.amp         = '{20.0, 24.0, 18.0};
-    tc.ta_on       = '{1'b0, 1'b0, 1'b0};
-    tc.zero_phase  = 0.5;
-    tc.thr         = 100;
-    tc.expect_pick = 1;
-    tc.keep        = '{1'b0, 1'b0, 1'b0};
-    tc.expect_members = -1;
-    align_run(tc);
-    repeat (40) @(posedge clk);
-
-    tc.name        = "97%-1%, delays 48/0/25.5";
-    tc.rate_nom    = 0.97;
-    tc.rate_true   = 0.97 * 0.99;
-    tc.delay       = '{48.0, 0.0, 25.5};
-    tc.residual    = '{0.4, 0.0, -0.45};
-    tc.amp         = '{24.0, 18.0, 20.0};
-    tc.expect_pick = 0;
-    align_run(tc);
-    repeat (40) @(posedge clk);
-
-    tc.name        = "40%-1%, delays 48/0/25.5";
-    tc.rate_nom    = 0.40;
-    tc.rate_true   = 0.40 * 0.99;
-    tc.zero_phase  = 1.1;
-    align_run(tc);
-    repeat (40) @(posedge clk);
-
-    tc.name        = "40%+1%, delays 10/48/0";
-    tc.rate_nom    = 0.40;
-    tc.rate_true   = 0.40 * 1.01;
-    tc.delay       = '{10.0, 48.0, 0.0};
-    tc.residual    = '{1.2, -0.9, 0.0};
-    tc.amp         = '{18.0, 20.0, 24.0};
-    tc.expect_pick = 2;
-    align_run(tc);
-    repeat (40) @(posedge clk);
-
-    // the strongest reader is in TA: reader 0 leads, reader 1 keeps its offset
-    tc.name        = "TA on the strongest reader";
-    tc.rate_nom    = 0.97;
-    tc.rate_true   = 0.97 * 1.01;
-    tc.delay       = '{0.0, 20.3, 47.7};
-    tc.residual    = '{0.0, 0.25, -0.3};
-    tc.amp         = '{20.0, 24.0, 18.0};
-    tc.ta_on       = '{1'b0, 1'b1, 1'b0};
-    tc.zero_phase  = 0.5;
-    tc.expect_pick = 0;
-    tc.keep        = '{1'b0, 1'b1, 1'b0};
-    align_run(tc);
-    repeat (40) @(posedge clk);
-
-    // a weak reader below the threshold keeps its offset
-    tc.name        = "weak reader below threshold";
-    tc.ta_on       = '{1'b0, 1'b0, 1'b0};
-    tc.amp         = '{20.0, 24.0, 2.0};
-    tc.thr         = 300;
-    tc.expect_pick = 1;
-    tc.keep        = '{1'b0, 1'b0, 1'b1};
-    tc.expect_members = 3'b011;
-    align_run(tc);
-    repeat (40) @(posedge clk);
-
-    // a clean reader under 3/4 of the strongest magnitude moves its offset
-    // but stays out of the mean phase advance
-    tc.name           = "clean reader left out of the mean";
-    tc.amp            = '{24.0, 20.0, 12.0};
-    tc.thr            = 100;
-    tc.expect_pick    = 0;
-    tc.keep           = '{1'b0, 1'b0, 1'b0};
-    tc.expect_members = 3'b011;
-    align_run(tc);
-    repeat (40) @(posedge clk);
-    tc.expect_members = -1;
-
-    // RMS over both ends of the rate range, delays 0 to 48, random residuals and phases
-    rel_sq  = 0.0;
-    zp_sq   = 0.0;
-    per_sq  = 0.0;
-    rel_cnt = 0;
-    zp_cnt  = 0;
-    tc.ta_on = '{1'b0, 1'b0, 1'b0};
-    tc.keep  = '{1'b0, 1'b0, 1'b0};
-    tc.thr   = 100;
-    tc.amp   = '{20.0, 22.0, 18.0};
-    for (int i = 0; i < 2; i++) begin
-      rate_sq_zp[i]  = 0.0;
-      rate_sq_per[i] = 0.0;
-      rate_max_zp[i] = 0.0;
-      rate_max_per[i] = 0.0;
-      rate_cnt[i]    = 0;
-    end
-    for (int run = 0; run < 32; run++) begin
-      tc.name       = "sweep";
-      tc.rate_nom   = (run % 4 < 2) ? 0.97 : 0.40;
-      tc.rate_true  = tc.rate_nom * ((run % 2 == 0) ? 1.01 : 0.99);
-      tc.zero_phase = 0.001 * real'($urandom_range(0, 1500));
-      tc.delay      = '{0.0, 0.5 * real'($urandom_range(0, 96)), 48.0};
-      for (int r = 0; r < READERS; r++) begin
-        tc.residual[r] = 0.001 * real'($urandom_range(0, 800)) - 0.4;
-      end
-      tc.expect_pick = 1;
-      align_run(tc);
-      repeat (40) @(posedge clk);
-      begin
-        int   slot;
-        real  zp_bit;
-        slot   = (tc.rate_nom > 0.5) ? 0 : 1;
-        zp_bit = acq_phase_err * tc.rate_true;
-        rate_sq_zp[slot]  += zp_bit ** 2;
-        rate_sq_per[slot] += acq_period_err ** 2;
-        rate_cnt[slot]++;
-        if (abs_real(zp_bit) > rate_max_zp[slot]) rate_max_zp[slot] = abs_real(zp_bit);
-        if (abs_real(acq_period_err) > rate_max_per[slot]) rate_max_per[slot] = abs_real(acq_period_err);
-      end
-
-      // the loop must pull in from what the estimator delivered
-      resync();
-      if (tc.rate_nom > 0.5) begin
-        closed_loop_run(1.0 / tc.rate_true, acq_phase_err, acq_period_err, 6, 7);
-      end else begin
-        closed_loop_run(1.0 / tc.rate_true, acq_phase_err, acq_period_err, 4, 4);
-      end
-    end
-    $display("RESULT align sweep of 32 sectors: relative offset error %f bit RMS,",
-             $sqrt(rel_sq / real'(rel_cnt)));
-    $display("RESULT   zero phase error %f bit RMS, period error %f%% RMS",
-             $sqrt(zp_sq / real'(zp_cnt)), 100.0 * $sqrt(per_sq / real'(zp_cnt)));
-    for (int i = 0; i < 2; i++) begin
-      $display("RESULT   at %s: zero phase %f bit RMS, %f largest; period %f%% RMS, %f%% largest",
-               (i == 0) ? "97%" : "40%", $sqrt(rate_sq_zp[i] / real'(rate_cnt[i])), rate_max_zp[i],
-               100.0 * $sqrt(rate_sq_per[i] / real'(rate_cnt[i])), 100.0 * rate_max_per[i]);
-    end
-    if ($sqrt(rel_sq / real'(rel_cnt)) > 1.0 / 16.0) begin
-      errors++;
-      $display("ERROR relative offsets above 1/16 bit RMS");
-    end
-    if ($sqrt(zp_sq / real'(zp_cnt)) > 1.0 / 8.0 || $sqrt(per_sq / real'(zp_cnt)) > 0.0025) begin
-      errors++;
-      $display("ERROR zero phase above 1/8 bit RMS or period above 0.25%% RMS");
-    end
-
-    // pull-in limits of the cycle model, with and without the acquisition
-    // gear, against the largest period error the estimator delivered
-    for (int i = 0; i < 2; i++) begin
-      int  plain;
-      int  geared;
-      real rate;
-      int  kp;
-      int  ki;
-      rate   = (i == 0) ? 0.9797 : 0.396;
-      kp     = (i == 0) ? `LOOP_KP_FAST : 4;
-      ki     = (i == 0) ? `LOOP_KI_FAST : 4;
-      plain  = tm_margin(rate, kp, ki, 0, MarginRuns);
-      geared = tm_margin(rate, kp, ki, 256, MarginRuns);
-      $display("RESULT pull-in at rate %f: %f%% without the gear, %f%% with it, estimator %f%%",
-               rate, 0.01 * real'(plain), 0.01 * real'(geared), 100.0 * rate_max_per[i]);
-      if (1.0e-4 * real'(geared) <= rate_max_per[i]) begin
-        errors++;
-        $display("ERROR pull-in range below the largest period error of the estimator");
-      end
-    end
-
-    tc.name        = "every reader in TA";
-    tc.ta_on       = '{1'b1, 1'b1, 1'b1};
-    tc.expect_pick = -1;
-    align_run(tc);
-    repeat (10) @(posedge clk);
+    acq_sweep();
+    step_run();
 
     if (errors == 0) begin
       $display("PASS tb_timing");
