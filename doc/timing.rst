@@ -145,11 +145,10 @@ difference is taken before the saturation because a and b are both large when
 the timing error is large. Saturating them apart would cancel the correction
 exactly when it is needed.
 
-As a guide to the gains, combined samples of amplitude 1000 LSB on a 1 + D
-target give a proportional correction of about 2.9 x 2^-s_p of the timing error
-per beat at 97% of the sample rate, and 0.47 x 2^-s_p at 40%. The 14-cycle loop
-is stable up to about 0.1 per beat. The unit test uses s_p = 6, s_i = 7 at 97%
-and s_p = s_i = 4 at 40%.
+The gain of the detector grows with the square of the rate and of the target's
+main tap, so the shifts are chosen per rate band (section 5.9). The unit test
+uses its own shifts, s_p = 6, s_i = 7 at 97% and s_p = s_i = 4 at 40%, for
+its channel of other amplitude.
 
 A positive z means the samples are taken early, and p is added to the phase
 with a positive sign. The sign follows from the pulse shape: for a target whose
@@ -312,11 +311,12 @@ Ninth instant                      Load at T = 1.0207, phase -0.18: eight instan
 Closed loop                        1 + D channel with ideal decisions, locks
                                    without a slip at 97% + 1% from 0.15% and 0.22%
                                    and at 40% - 1% from 0.36% of period error
-Acquisition then loop              32 sectors of section 6 followed by the loop
-                                   started from the estimates they delivered
+Acquisition then loop              1,000 preambles at each of five rates
+                                   (section 6.8), each followed by the loop
+                                   started from its estimates
 Latency                            Twin units, one error injected in ``comb_i``
-Pull-in sweep                      The closed loop on the C model alone, with and
-                                   without the gear, in steps of 0.01%
+Pull-in sweep                      The closed loop on the C model alone, with
+                                   the gear, in steps of 0.01%
 =================================  ===============================================
 
 A closed-loop run fails when any instant takes a bit other than the one after
@@ -327,30 +327,163 @@ The latency run measures 14 cycles from a beat on ``nco_o`` to the first beat th
 its error moves, and 13 cycles to the period register, so the integrator reaches
 ``nco_o`` after 15.
 
-The pull-in range is set by the period error f of the estimates. The estimator
-extrapolates its phase over the 65.5 samples from the centre of its window to
-the apply beat, so a period error comes with a phase error of about 65.5 f
-samples of the same sign. The loop then runs blind for its 14-cycle delay, 112
-samples, and its first correction meets a timing error of about 177 f samples.
-A Mueller-Muller detector with decisions slips once that error approaches half
-a bit, which bounds the pull-in range near 0.28% at 97% plus 1% whatever the
-gains. At 40% minus 1% half a bit is 1.26 samples, so the gains rather than the
-delay set the range there. The runs start from such pairs of errors, a period error f with a phase
-error of 65.5 f samples.
+The pull-in range is set by the period error f of the estimates. The
+estimator extrapolates its phase from the centre of its window (nominal bit
+34.5) to the first position of the apply beat (section 6.3), 102 samples at
+97% plus 1% and 154 samples at 40% minus 1%, so a period error comes with a
+phase error of that many samples times f, of the same sign. The loop then runs
+blind for its 14-cycle delay, 112 samples, so at 97% plus 1% its first
+correction meets a timing error of about 214 f samples. A Mueller-Muller
+detector with decisions slips once that error approaches half a bit, which
+bounds the pull-in range near 0.24% there whatever the gains. At 40% minus 1%
+half a bit is 1.26 samples, so the gains rather than the delay set the range.
+The closed-loop runs start from such pairs of errors.
 
-The table gives the largest period error from which every run of the pull-in
-sweep locks, over 20 bit sequences and both signs, with the gains of the unit
-test.
+The acquisition run takes the pull-in range of each rate from a sweep of the
+C cycle model in steps of 0.01%, with the run's own shifts and the gear, and
+fails on any estimate outside it. The table gives the result of seed 1
+(``make test-unit-timing``, 1,000 preambles per rate).
 
-========================  =============  ===============  ==================
-Zone, shifts s_p / s_i    Without gear   With the gear    Estimator, largest
-========================  =============  ===============  ==================
-97% + 1%, 6 / 7           0.21%          0.25%            0.18%
-40% - 1%, 4 / 4           0.39%          0.44%            0.29%
-========================  =============  ===============  ==================
+==========  =======  =============  ==================  ==================
+Rate        Shifts   Pull-in range  Period error, RMS   Period error, max
+==========  =======  =============  ==================  ==================
+39.6%       4 / 4    0.37%          0.050%              0.169%
+40.4%       4 / 4    0.37%          0.049%              0.155%
+70%         5 / 5    0.29%          0.054%              0.248%
+96.0%       6 / 7    0.23%          0.055%              0.200%
+98.0%       6 / 7    0.22%          0.055%              0.177%
+==========  =======  =============  ==================  ==================
 
-The last column is the largest period error of the 160 sectors at each rate of
-the acquisition run of seeds 1 to 10. All 390 closed-loop runs of those seeds
-locked without a slip. The input of that run is band-limited below the Nyquist
-frequency. Section 6.9 gives the estimator's period error without a band limit
-and with noise and interference, where it exceeds the pull-in range.
+No estimate lay outside the range and every loop locked. The shifts of the
+unit test suit its 1 + D channel of amplitude 1000. The shifts of the zones
+are chosen in section 5.9.
+
+5.9 Loop gains
+==============
+
+The shifts follow from a discrete-time model of the loop with one step per
+beat. A timing error of x bits (late positive) makes each contributing lane
+give a mean detector output of about K M^2 x, where M is the target's main tap
+in combined LSBs and K the slope of the Mueller-Muller S-curve of the target
+g (main tap 1). With the equalized pulse taken as the target interpolated by
+sinc between the baud instants, which holds for readback band-limited to half
+the baud rate,
+
+   K = sum over m of h'(m) (g[m + 1] - g[m - 1]),   h(t) = sum over j of g[j] sinc(t - j).
+
+A beat holds n = 8 / T lanes on average, and an error of e samples is e / T
+bits, so the proportional and integral gains per beat, in samples of
+correction per sample of error, are
+
+* Kp = 8 K M^2 / (T^2 2^(s_p + 22)),
+* Ki = 64 K M^2 / (T^3 2^(s_i + 30)), the phase that the period change of
+  one beat adds per beat.
+
+With the latencies of section 5.7 the open loop is
+
+   L(z) = Kp z^-14 / (1 - z^-1) + Ki z^-15 / (1 - z^-1)^2.
+
+The phase margin is read at the crossover of L, and the noise bandwidth is
+
+   B = (1 / 2 pi) x (integral from 0 to pi of abs(L / (1 + L))^2 dw),
+
+in cycles per beat. The pull-in range is found by running the same loop beat by beat with
+the S-curve in place of K x, taken modulo one bit because the decisions follow
+the nearest bit, and with the term saturation of section 5.4. Each run starts
+from a period error f and a phase error of f times the distance from the
+estimator's window centre (nominal bit 34.5) to the first position of the
+apply beat (section 6.3), 102 samples at 97% plus 1% and 154 at 40% minus 1%.
+The range is the largest f, in steps of 0.01%, from which both signs lock
+without a slip. The program is ``dv/unit/timing/loop_gains.py``.
+
+The zones of the tests use M = 384 and the three-tap target of the readback
+solver for Lorentzian transitions of PW50 1 bit, band-limited to half the baud
+rate. The table gives that target and its K by rate.
+
+==========  ===========================  =======
+Rate        Target g                     K
+==========  ===========================  =======
+40% - 1%    1, -0.296, -0.612            3.86
+55%         1, -0.294, -0.610            3.85
+70%         1, -0.246, -0.636            3.87
+78%         1, -0.068, -0.808            4.40
+85%         1, 0.012, -0.874             4.69
+97% + 1%    1, 0.004, -0.856             4.61
+==========  ===========================  =======
+
+A 1 + D target has K = 3 and 1 - D^2 has K = 5.33. Another main tap moves the
+gains by M^2, so doubling M calls for both shifts two steps higher.
+
+The shifts are chosen so that Kp lies between about 0.02 and 0.05 per beat, with
+a phase margin of at least 35 degrees at both ends of the band including the
+1% offset, and s_i = s_p + 1. A lower s_i raises the margin only a little
+(s_i = s_p + 2 adds 8 to 11 degrees) but slows the integrator, which must take
+up the period error left by the acquisition. With the readback generator's
+default channel, runs of the reference model alone (``make gen-tune``, seeds
+31 to 38 of 4 sectors each) gave a smaller median gap to the solver with s_i = s_p + 1 in
+every band: 0.48 dB against 0.96 dB at 40% minus 1% (3 / 4 against 3 / 5),
+0.38 dB against 0.64 dB at 70% (4 / 5 against 4 / 6) and 0.80 dB against
+0.92 dB at 97% plus 1% (5 / 6 against 5 / 7).
+
+The table gives the recommended gains by the zone's nominal rate.
+
+.. table:: Recommended gains
+
+   ===================  =========  =========
+   Rate band            timing_kp  timing_ki
+   ===================  =========  =========
+   40% to below 56%     3          4
+   56% to below 79%     4          5
+   79% to 97%           5          6
+   ===================  =========  =========
+
+The table below gives the model's figures at the ends of each band, with the
+1% offset. The pull-in range is given without and with the gear.
+
+==========  =======  ======  ========  =======  ===========  ================
+Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
+==========  =======  ======  ========  =======  ===========  ================
+39.6%       3 / 4    0.021   57 deg    0.0095   0.36%        0.47%
+56.6%       3 / 4    0.043   45 deg    0.026    0.35%        0.37%
+55.4%       4 / 5    0.021   51 deg    0.010    0.26%        0.36%
+79.8%       4 / 5    0.049   37 deg    0.036    0.27%        0.29%
+78.2%       5 / 6    0.024   45 deg    0.014    0.21%        0.28%
+98.0%       5 / 6    0.039   38 deg    0.027    0.21%        0.24%
+==========  =======  ======  ========  =======  ===========  ================
+
+The noise bandwidth B is in cycles per beat. Divided by n it is 0.0022 to
+0.0057 cycle per bit over the three bands. Above about 90% of the sample rate
+the pull-in range is set by the 14-beat delay and the extrapolation from the
+window rather than by the gains, and no choice of shifts takes it above 0.3%.
+
+The period error of the estimates must stay below the pull-in range with the
+gear. The table compares the two at the rates of the acquisition test of
+section 6.8 (``make test-unit-timing``, 1,000 preambles per rate with noise and
+adjacent-track interference on the band-limited channel).
+
+==========  ==========================  ========================
+Rate        Period error, largest       Pull-in range, gear
+==========  ==========================  ========================
+39.6%       0.169%                      0.47%
+40.4%       0.155%                      0.46%
+70%         0.248%                      0.31%
+96.0%       0.200%                      0.25%
+98.0%       0.177%                      0.24%
+==========  ==========================  ========================
+
+The margin is smallest at 70%, where the estimates have their largest period
+error.
+
+The gear of section 5.5 is kept. It widens the pull-in range at the low end
+of each band (0.36% to 0.47% at 40% minus 1%) and changes it little at the
+high end, where the doubled gains leave a margin of only 6 to 18 degrees for
+the first 256 bits. Runs of a copy of the reference model with the gear
+removed gave the same median gap to the solver within 0.05 dB at both ends of
+every band, and one more sector of 32 at 56% minus 1% more than 3 dB from
+the solver.
+
+The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
+19 degrees at 70% and give an unstable loop above about 79% (Kp of 0.10 to
+0.16 per beat), which explains the slips seen in sectors that had found sync at
+70% and above. The former 2 / 2 below 55% had 40 degrees at 40% minus 1% and
+13 at 55% plus 1%.
