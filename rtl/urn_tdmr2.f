@@ -11,7 +11,9 @@ ${URN_ROOT}/rtl/urn_fe.sv
 ${URN_ROOT}/rtl/urn_skew.sv
 ${URN_ROOT}/rtl/urn_align_corr.sv
 ${URN_ROOT}/rtl/urn_align_cordic.sv
+${URN_ROOT}/rtl/urn_align_est.sv
 ${URN_ROOT}/rtl/urn_align.sv
+${URN_ROOT}/rtl/urn_align_track.sv
 ${URN_ROOT}/rtl/urn_timing.sv
 ${URN_ROOT}/rtl/urn_interp_bank.sv
 ${URN_ROOT}/rtl/urn_interp_lane.sv
@@ -28,6 +30,7 @@ ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/rtl/urn_seq.sv
 ${URN_ROOT}/rtl/urn_obuf_pack.sv
 ${URN_ROOT}/rtl/urn_obuf.sv
+${URN_ROOT}/rtl/urn_mon_cap.sv
 ${URN_ROOT}/rtl/urn_mon.sv
 ${URN_ROOT}/rtl/urn_zone.sv
 ${URN_ROOT}/rtl/urn_regs.sv

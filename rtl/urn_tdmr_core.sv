@@ -65,10 +65,15 @@ module urn_tdmr_core
   logic                                      enable;
   logic                                      zone_ready;
   logic                                      zone_late;
+  logic                                      zone_valid;
+  logic                                      zone_invalid;
   logic            [NUM_READERS-1:0]         reader_mask;
   coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef;
   urn_event_t                                events;
   urn_mon_result_t                           mon_result;
+  urn_cap_ctl_t                              cap_ctl;
+  urn_cap_status_t                           cap_status;
+  logic            [CAP_W-1:0]               cap_rdata;
 
   // input stage
   urn_adc_beat_t   [NUM_READERS-1:0]         adc_q;
@@ -91,7 +96,11 @@ module urn_tdmr_core
   interp_sample_t  [NUM_READERS-1:0][LANES-1:0] interp_sample;
   logic            [NUM_READERS-1:0]         interp_erase;
   urn_comb_beat_t                            comb_beat;
+  // The offset tracking works on the interpolated samples, so the branch
+  // outputs of the combiner have no load.
+  // verilator lint_off UNUSEDSIGNAL
   comb_sample_t    [NUM_READERS-1:0][LANES-1:0] branch_sample;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                      comb_sat;
   urn_fast_dec_t                             fast_dec;
   urn_deep_dec_t                             deep_dec;
@@ -124,17 +133,19 @@ module urn_tdmr_core
   urn_inreg #(
     .NUM_READERS (NUM_READERS)
   ) u_inreg (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .adc_i        (adc_i),
-    .rd_gate_i    (rd_gate_i),
-    .servo_gate_i (servo_gate_i),
-    .enable_i     (enable),
-    .zone_ready_i (zone_ready),
-    .adc_o        (adc_q),
-    .mark_o       (mark_in),
-    .start_o      (sector_start),
-    .zone_late_o  (zone_late)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .adc_i          (adc_i),
+    .rd_gate_i      (rd_gate_i),
+    .servo_gate_i   (servo_gate_i),
+    .enable_i       (enable),
+    .zone_ready_i   (zone_ready),
+    .zone_valid_i   (zone_valid),
+    .adc_o          (adc_q),
+    .mark_o         (mark_in),
+    .start_o        (sector_start),
+    .zone_late_o    (zone_late),
+    .zone_invalid_o (zone_invalid)
   );
 
   // ===========================================================================
@@ -152,6 +163,7 @@ module urn_tdmr_core
     events.overflow     = ev_overflow;
     events.drop         = ev_drop;
     events.zone_late    = zone_late;
+    events.zone_invalid = zone_invalid;
     events.comb_sat     = comb_sat;
     events.target_sat   = target_sat;
     events.ta_start[NUM_READERS-1:0] = fe_ta_start;
@@ -183,9 +195,14 @@ module urn_tdmr_core
     .mon_i          (mon_result),
     .coef_i         (coef),
     .target_i       (target),
+    .ofs_i          (reader_ofs),
+    .cap_status_i   (cap_status),
+    .cap_rdata_i    (cap_rdata),
+    .cap_ctl_o      (cap_ctl),
     .sector_cfg_o   (sector_cfg),
     .enable_o       (enable),
     .zone_ready_o   (zone_ready),
+    .zone_valid_o   (zone_valid),
     .reader_mask_o  (reader_mask),
     .preset_coef_o  (preset_coef),
     .irq_o          (irq_o)
@@ -240,6 +257,24 @@ module urn_tdmr_core
   // Alignment estimator
   // ===========================================================================
 
+  ofs_t [NUM_READERS-1:0] align_step;
+
+  urn_align_track #(
+    .NUM_READERS (NUM_READERS)
+  ) u_align_track (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (sector_cfg),
+    .mask_i       (reader_mask),
+    .ta_i         (fe_ta),
+    .fe_sos_i     (fe_mark[0].sos),
+    .seq_state_i  (seq_state),
+    .interp_ctl_i (interp_ctl),
+    .interp_i     (interp_sample),
+    .err_i        (err_beat),
+    .step_o       (align_step)
+  );
+
   urn_align #(
     .NUM_READERS (NUM_READERS)
   ) u_align (
@@ -250,9 +285,7 @@ module urn_tdmr_core
     .cfg_i        (sector_cfg),
     .ta_i         (fe_ta),
     .mask_i       (reader_mask),
-    .branch_i     (branch_sample),
-    .err_i        (err_beat),
-    .deep_i       (deep_dec),
+    .step_i       (align_step),
     .ofs_o        (reader_ofs),
     .acq_load_o   (acq_load),
     .acq_phase_o  (acq_phase),
@@ -327,6 +360,7 @@ module urn_tdmr_core
     .cfg_i          (sector_cfg),
     .preset_coef_i  (preset_coef),
     .mask_i         (reader_mask),
+    .win_mark_i     (win_mark),
     .interp_ctl_i   (interp_ctl),
     .interp_i       (interp_sample),
     .interp_erase_i (interp_erase),
@@ -374,12 +408,21 @@ module urn_tdmr_core
     .drop_o          (ev_drop)
   );
 
-  urn_mon u_mon (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .cfg_i    (sector_cfg),
-    .err_i    (err_beat),
-    .result_o (mon_result)
+  urn_mon #(
+    .NUM_READERS (NUM_READERS)
+  ) u_mon (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (sector_cfg),
+    .err_i        (err_beat),
+    .result_o     (mon_result),
+    .adc_i        (adc_q),
+    .rd_gate_i    (rd_gate_i),
+    .servo_gate_i (servo_gate_i),
+    .deep_i       (deep_dec),
+    .cap_ctl_i    (cap_ctl),
+    .cap_status_o (cap_status),
+    .cap_rdata_o  (cap_rdata)
   );
 
   // ===========================================================================

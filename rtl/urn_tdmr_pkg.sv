@@ -98,8 +98,8 @@ package urn_tdmr_pkg;
   localparam int unsigned DELAY_W    = 12;
 
   // interpolator window: samples WIN_FIRST to WIN_FIRST + WIN_LEN - 1 of the beat
-  localparam int          WIN_FIRST = -5;
-  localparam int unsigned WIN_LEN   = 18;
+  localparam int          WIN_FIRST = -11;
+  localparam int unsigned WIN_LEN   = 30;
 
   // Farrow sub-filter outputs at base positions -2 to 8 (interp)
   localparam int          FARROW_BASE_FIRST = -2;
@@ -114,7 +114,8 @@ package urn_tdmr_pkg;
 
   localparam int unsigned LAT_IN        = 1;   // input registers
   localparam int unsigned LAT_FE        = 5;   // front end after the input registers
-  localparam int unsigned LAT_SKEW      = 2;   // skew buffer with look-ahead
+  localparam int unsigned LAT_SKEW      = 3;   // skew buffer with look-ahead
+  localparam int unsigned SKEW_BASE     = 13;  // skew base delay in samples
   localparam int unsigned LAT_INTERP    = 3;   // lane select, Estrin in two stages
   localparam int unsigned LAT_COMB      = 3;   // products, tree, branch sum
   localparam int unsigned LAT_PDET_FAST = 5;   // detector to fast decisions
@@ -300,8 +301,8 @@ package urn_tdmr_pkg;
     logic        [11:0]                     dead_beats;
     logic        [11:0]                     corr_thr;     // correlation magnitude
     logic signed [11:0]                     zero_phase;   // Q2.10 samples
-    logic        [3:0]                      coef_mu_trk;  // step sizes after mu_switch
-    logic        [3:0]                      target_mu_trk;
+    logic        [4:0]                      coef_mu_trk;  // step sizes after mu_switch
+    logic        [4:0]                      target_mu_trk;
     logic        [15:0]                     mu_switch;    // adapted bits before the switch
   } urn_zone_cfg_t;
 
@@ -366,5 +367,51 @@ package urn_tdmr_pkg;
     logic        [31:0]                     power;        // mean sample^2
     logic signed [15:0]                     snr_db;       // Q8.8 dB
   } urn_mon_result_t;
+
+  // ===========================================================================
+  // Capture buffer
+  // ===========================================================================
+
+  localparam int unsigned CAP_DEPTH  = 2048;
+  localparam int unsigned CAP_ADDR_W = 11;
+  localparam int unsigned CAP_W      = 156;  // four 39-bit macros side by side
+  localparam int unsigned CAP_SEL_W  = 5;
+  localparam int unsigned EVENT_W    = 23;   // bits of STICKY and INT_STATUS
+
+  typedef enum logic [1:0] {
+    CAP_IDLE    = 2'd0,
+    CAP_ARMED   = 2'd1,
+    CAP_RUNNING = 2'd2,
+    CAP_STOPPED = 2'd3
+  } urn_cap_state_e;
+
+  // CAP_CTRL, taken by the capture at arm
+  typedef struct packed {
+    logic                                   source;       // 0 input beats, 1 output side
+    logic                                   wrap;
+    logic        [2:0]                      err_shift;
+    logic                                   start_en;
+    logic        [CAP_SEL_W-1:0]            start_sel;    // event bit position
+    logic                                   stop_en;
+    logic        [CAP_SEL_W-1:0]            stop_sel;
+  } urn_cap_cfg_t;
+
+  // register block to capture
+  typedef struct packed {
+    urn_cap_cfg_t                           cfg;
+    logic                                   arm;          // CMD.CAP_ARM completes
+    logic                                   stop;         // CMD.CAP_STOP completes
+    logic        [EVENT_W-1:0]              events;       // event bits of the previous cycle
+    logic                                   rd;           // APB read of one beat
+    logic        [CAP_ADDR_W-1:0]           rd_addr;
+  } urn_cap_ctl_t;
+
+  // capture to register block
+  typedef struct packed {
+    urn_cap_state_e                         state;
+    logic                                   wrapped;
+    logic        [CAP_ADDR_W:0]             count;        // beats stored, 0 to 2048
+    logic        [CAP_ADDR_W-1:0]           oldest;
+  } urn_cap_status_t;
 
 endpackage
