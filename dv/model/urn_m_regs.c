@@ -11,6 +11,7 @@
  * ============================================================================
  */
 
+#define A_INFO          0x000
 #define A_CTRL          0x004
 #define A_CMD           0x008
 #define A_STICKY        0x010
@@ -20,14 +21,34 @@
 #define A_SYNC_PATTERN  0x024
 #define A_SYNC_WINDOW   0x028
 #define A_DATA_LEN      0x02C
+#define A_STATUS        0x00C
+#define A_STAGE         0x01C
+#define A_TA_COUNT0     0x040
+#define A_DROP_COUNT    0x04C
+#define A_COMB_SAT      0x050
+#define A_MON_MSE       0x060
+#define A_MON_POWER     0x064
+#define A_MON_SNR       0x068
+#define A_OFFSET0       0x070
+#define A_COEF_SNAP     0x600
+#define A_COEF_SNAP_END 0x660
+#define A_TARGET_SNAP   0x680
+#define A_TARGET_END    0x68C
+#define A_CAP_CTRL      0x080
+#define A_CAP_STATUS    0x084
+#define A_CAP_ADDR      0x088
+#define A_CAP_DATA0     0x08C
+#define A_CAP_DATA4     0x09C
 #define A_PRESET        0x400
 #define A_PRESET_END    0x600
 #define A_ZONE          0x800
 
 #define CTRL_MASK       0x000F3F01u
+#define CAP_CTRL_MASK   0x009F9F73u
+#define CAP_ADDR_MASK   0x000007FFu
 #define FMT_MASK        0x1F3F0FFFu
-#define INT_MASK        0x007777FFu
-#define STICKY_MASK     0x007777F0u
+#define INT_MASK        0x00777FFFu
+#define STICKY_MASK     0x00777FF0u
 
 #define ST_ABORT        (1u << 4)
 #define ST_SERVO        (1u << 5)
@@ -105,9 +126,9 @@ static void zone_decode(urn_zone_cfg_t *z, const uint32_t *w, int readers)
     z->dead_beats   = (uint16_t)urn_bits(w[13], 16, 12);
     z->corr_thr     = (uint16_t)urn_bits(w[14], 0, 12);
     z->zero_phase   = (int16_t)urn_sbits(w[14], 16, 12);
-    z->coef_mu_trk  = (uint8_t)urn_bits(w[15], 0, 4);
-    z->target_mu_trk = (uint8_t)urn_bits(w[15], 4, 4);
-    z->mu_switch    = (uint16_t)urn_bits(w[15], 8, 16);
+    z->coef_mu_trk  = (uint8_t)urn_bits(w[15], 0, 5);
+    z->target_mu_trk = (uint8_t)urn_bits(w[15], 8, 5);
+    z->mu_switch    = (uint16_t)urn_bits(w[15], 16, 16);
 
     /* fields of an absent reader are zero */
     for (r = readers; r < MAX_READERS; r++) {
@@ -192,6 +213,8 @@ void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w)
         }
         if (d & 1u) {
             int wd;
+            if (n->stage_mask != 0)
+                n->zone_valid |= 1u << n->stage_zone;
             for (wd = 0; wd < ZONE_WORDS; wd++)
                 if ((n->stage_mask >> wd) & 1)
                     n->table[n->stage_zone][wd] = n->stage_words[wd];
@@ -199,8 +222,23 @@ void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w)
             n->commit_now = 1;
             n->commit_late = 1;
         }
+        if (d & (1u << 1)) {
+            /* values held by the engine during the access cycle */
+            int16_t coef[MAX_READERS][FIR_TAPS];
+            int r, t;
+            urn_m_adapt_coef(m, coef);
+            for (r = 0; r < MAX_READERS; r++)
+                for (t = 0; t < FIR_TAPS; t++)
+                    n->snap_coef[r][t] = r < m->readers ? coef[r][t] : 0;
+            for (t = 0; t < TARGET_TAPS; t++)
+                n->snap_target[t] = (int16_t)urn_m_adapt_target(&m->p, t);
+        }
         if (d & (1u << 2))
             n->preset_pending = 2;    /* kept past a start on this edge */
+        if (d & (1u << 5))
+            n->cap_arm = 1;
+        if (d & (1u << 6))
+            n->cap_stop = 1;
         if (d & (1u << 3)) {
             memset(n->ta_count, 0, sizeof(n->ta_count));
             n->drop_count = 0;
@@ -220,6 +258,10 @@ void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w)
         n->sync_window[0] = merge(n->sync_window[0], d, w->strb, 0xFFFu);
     } else if (a == A_DATA_LEN) {
         n->data_len[0] = merge(n->data_len[0], d, w->strb, 0xFFFFFu);
+    } else if (a == A_CAP_CTRL) {
+        n->cap_ctrl = merge(n->cap_ctrl, d, w->strb, CAP_CTRL_MASK);
+    } else if (a == A_CAP_ADDR) {
+        n->cap_addr = merge(n->cap_addr, d, w->strb, CAP_ADDR_MASK);
     } else if (a >= A_PRESET && a < A_PRESET_END) {
         uint32_t off = a - A_PRESET;
         uint32_t set = off / 128, in = off % 128;
@@ -286,6 +328,7 @@ void urn_m_regs_cycle(urn_model_t *m)
         n->pf_count = (uint8_t)(p->pf_count + 1);
         if (n->pf_count >= PF_DONE - 1) {
             n->pf_valid = 1;
+            n->pf_entry_valid = (uint8_t)((p->zone_valid >> p->pf_tag) & 1u);
             zone_decode(&n->copy, p->table[p->pf_tag], m->readers);
         }
     }
@@ -342,4 +385,127 @@ void urn_m_regs_cycle(urn_model_t *m)
         n->comb_sat_count = sat_inc(n->comb_sat_count, 0xFFFFFFFFu);
     sticky_set(n, ev_bits);
     n->irq = (n->int_status & n->int_enable) != 0;
+
+    urn_m_cap_cycle(m, ev_bits);
+}
+
+/* ============================================================================
+ * APB reads: registers as they are in the setup cycle (m->p), zone_i of it
+ * ============================================================================
+ */
+
+/* stored bits of each table word, reader 2 fields last */
+static const uint32_t zone_word_mask[ZONE_WORDS] = {
+    0x00FFFFFFu, 0x00FFFFFFu, 0x0FFF0FFFu, 0x73070FFFu,
+    0x001F1F1Fu, 0x03FF03FFu, 0x03FF03FFu, 0x000003FFu,
+    0x00FF0FFFu, 0x00FF0FFFu, 0x00FFFFFFu, 0xFF0F03FFu,
+    0x0FFF0FFFu, 0x0FFF00FFu, 0x0FFF0FFFu, 0x00FFFFFFu
+};
+
+static const uint32_t zone_word_r2[ZONE_WORDS] = {
+    0, 0, 0, 0x00040FFFu, 0x001F0000u, 0, 0, 0,
+    0, 0, 0x00FF0000u, 0, 0, 0, 0, 0
+};
+
+static uint32_t pair(int32_t even, int32_t odd, int width)
+{
+    uint32_t m = (1u << width) - 1u;
+    return ((uint32_t)even & m) | (((uint32_t)odd & m) << 16);
+}
+
+int urn_m_regs_read(const urn_model_t *m, uint32_t addr, uint32_t *data)
+{
+    const urn_state_t *s = &m->p;
+    const urn_regs_t *g = &s->regs;
+    uint32_t a = addr & 0xFFCu;
+    uint32_t d = 0;
+    int r;
+
+    *data = 0;
+    switch (a) {
+    case A_INFO:
+        d = (uint32_t)m->readers | (PRESETS << 4) | (ZONES << 8) | (1u << 16);
+        break;
+    case A_CTRL:         d = g->ctrl[0]; break;
+    case A_CMD:          d = 0; break;
+    case A_STATUS:
+        d = (uint32_t)(s->seq.r[2].state & 7u);
+        d |= (uint32_t)(g->pf_valid && g->pf_tag == m->in.zone) << 4;
+        d |= (uint32_t)(g->pf_valid != 0) << 5;
+        d |= (uint32_t)(s->in.rg_prev & 1u) << 6;
+        d |= (g->ctrl[1] & 1u) << 7;
+        d |= (uint32_t)(g->pf_tag & 31u) << 8;
+        d |= (uint32_t)(g->active.zone_idx & 31u) << 16;
+        d |= (uint32_t)(g->preset_pending != 0) << 24;
+        break;
+    case A_STICKY:       d = g->sticky & STICKY_MASK; break;
+    case A_INT_STATUS:   d = g->int_status & INT_MASK; break;
+    case A_INT_ENABLE:   d = g->int_enable & INT_MASK; break;
+    case A_STAGE:        d = (uint32_t)(g->stage_zone & 31u) | (g->stage_mask << 16); break;
+    case A_SECTOR_FMT:   d = g->sector_fmt[0]; break;
+    case A_SYNC_PATTERN: d = g->sync_pattern[0]; break;
+    case A_SYNC_WINDOW:  d = g->sync_window[0]; break;
+    case A_DATA_LEN:     d = g->data_len[0]; break;
+    case A_TA_COUNT0:
+    case A_TA_COUNT0 + 4:
+    case A_TA_COUNT0 + 8:
+        r = (int)(a - A_TA_COUNT0) / 4;
+        d = r < m->readers ? g->ta_count[r] & 0xFFFFu : 0;
+        break;
+    case A_DROP_COUNT:   d = g->drop_count; break;
+    case A_COMB_SAT:     d = g->comb_sat_count; break;
+    case A_MON_MSE:      d = s->mon.mse; break;
+    case A_MON_POWER:    d = s->mon.power; break;
+    case A_MON_SNR:      d = (uint32_t)s->mon.snr & 0xFFFFu; break;
+    case A_CAP_CTRL:     d = g->cap_ctrl; break;
+    case A_CAP_ADDR:     d = g->cap_addr; break;
+    case A_CAP_STATUS:
+        d = (uint32_t)s->mon.cap.state | ((uint32_t)s->mon.cap.wrapped << 3) |
+            ((uint32_t)s->mon.cap.oldest << 4) | ((uint32_t)s->mon.cap.count << 16);
+        break;
+    case A_CAP_DATA0:
+    case A_CAP_DATA0 + 4:
+    case A_CAP_DATA0 + 8:
+    case A_CAP_DATA0 + 12:
+    case A_CAP_DATA4:
+        /* the capture has the RAM while armed or running */
+        if (s->mon.cap.state == CAP_ARMED || s->mon.cap.state == CAP_RUNNING)
+            return 1;
+        d = m->cap_ram[g->cap_addr & (CAP_DEPTH - 1)][(a - A_CAP_DATA0) / 4];
+        break;
+    case A_OFFSET0:
+    case A_OFFSET0 + 4:
+    case A_OFFSET0 + 8:
+        r = (int)(a - A_OFFSET0) / 4;
+        d = r < m->readers ? (uint32_t)urn_m_align_offset(s, r) & 0x7FFFFu : 0;
+        break;
+    default:
+        if (a >= A_PRESET && a < A_PRESET_END) {
+            uint32_t off = a - A_PRESET;
+            uint32_t set = off / 128, in = off % 128;
+            uint32_t pr = (in % 32) / 4;
+            r = (int)(in / 32);
+            if (in >= 96)
+                return 1;
+            d = r < m->readers ? g->preset[0][(set * MAX_READERS + (uint32_t)r) * 8 + pr] : 0;
+        } else if (a >= A_COEF_SNAP && a < A_COEF_SNAP_END) {
+            uint32_t pr = ((a - A_COEF_SNAP) % 32) / 4;
+            r = (int)((a - A_COEF_SNAP) / 32);
+            d = pair(g->snap_coef[r][2 * pr], g->snap_coef[r][2 * pr + 1], COEF_W);
+        } else if (a >= A_TARGET_SNAP && a < A_TARGET_END) {
+            uint32_t pr = (a - A_TARGET_SNAP) / 4;
+            d = pair(g->snap_target[2 * pr], pr < 2 ? g->snap_target[2 * pr + 1] : 0, TAP_W);
+        } else if (a >= A_ZONE) {
+            uint32_t e = (a - A_ZONE) / 64, wd = ((a - A_ZONE) % 64) / 4;
+            uint32_t mask = zone_word_mask[wd];
+            if (m->readers < 3)
+                mask &= ~zone_word_r2[wd];
+            d = g->table[e][wd] & mask;
+        } else {
+            return 1;
+        }
+        break;
+    }
+    *data = d;
+    return 0;
 }
