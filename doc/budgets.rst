@@ -44,14 +44,14 @@ Stage                                               Cycles    Section
 ==================================================  ========  =============
 Input registers                                     1         1.4
 Front end                                           5         3
-Skew buffer with the window's look-ahead            2         4
+Skew buffer with the window's look-ahead            3         4
 Lane select and Farrow cubic                        3         4
 Combiner                                            3         7
 Deep decisions and sync search (output delay)       10        10
 Packer, FIFO and output register                    3         11
 Packer wait for a full beat (worst at 40%)          0 to 2    11
 Skid queue holding an older beat                    0 to 1    11
-Total (requirement: at most 48)                     27 to 30
+Total (requirement: at most 48)                     28 to 31
 ==================================================  ========  =============
 
 The sum is computed from the stage latencies, and the elaboration check of the
@@ -150,3 +150,42 @@ urn_regs             urn_pdet               774        -157
 Every figure above is that of the sources at the time ``make synth`` was run.
 The run writes the netlist and its reports to ``synth/TOP`` in the build
 folder, and ``units.rpt`` there holds both tables.
+
+13.4 Accuracy
+=============
+
+The converged output MSE may exceed the MMSE of the solver (section 14.3) by
+0.5 dB, which is 12.2% of the MMSE. The table shares that excess among its
+causes. Each share is given as a fraction of the MMSE and in dB on its own,
+and the shares add as fractions. The MMSE of the accuracy test lies between
+-18 dB at 40% and -15 dB at 97%, and each share must hold at the rate where it
+is largest.
+
+==========================================  ========  ========  ==============================
+Cause                                       Share     Alone     Measured by
+==========================================  ========  ========  ==============================
+Interpolation, 20 dB below the MMSE         1.0%      0.04 dB   ``make test-gen-interp``
+LMS misadjustment and lag                   4.5%      0.19 dB   none yet
+Coefficient and target quantization         0.5%      0.02 dB   none yet
+Sample quantization after the ADC           1.0%      0.04 dB   none yet
+Output rounding, main tap of 24 LSBs        1.0%      0.04 dB   none yet
+Timing jitter of the timing loop            2.0%      0.09 dB   none yet
+Residual reader delay after alignment       2.0%      0.09 dB   none yet
+Total                                       12.0%     0.49 dB   ``make test-top-accuracy``
+==========================================  ========  ========  ==============================
+
+Output rounding to 8 bits with a main tap of 24 LSBs adds 1/12 LSB squared,
+which is 0.9% of the MMSE at 40%. The alignment test measures the residual
+delay at the move to DATA only, not its cost in MSE after the combiner has
+adapted. The rows marked none yet have no test that isolates them, and only
+the total is checked.
+
+``make test-gen-interp`` runs the model's interpolator on the accuracy test's
+channel at 97% + 1% with the five skews of the test and compares it with the
+solver's interpolator on the same samples. With the 20-tap sub-filters of
+section 4 its error, taken through the solver's combiner, is 20.7 to 22.1 dB
+below the MMSE, which costs at most 0.04 dB, and refitting the combiner to the
+interpolator's samples gives an MMSE at most 0.018 dB above the solver's.
+Least-squares cubic Farrow filters fitted to the same signal in double
+precision reach 20 dB below the MMSE only from 18-tap sub-filters (10.6 dB with
+8 taps, 15.4 dB with 12 and 19.2 dB with 16).

@@ -5,7 +5,9 @@
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements gave six
-more cases (S1 to S6). The table keeps each finding with its severity, the fix
+more cases (S1 to S6). A later revision of the acquisition, the capture buffer
+and the accuracy reference was reviewed once more in the same way (A1 to A5).
+The table keeps each finding with its severity, the fix
 or the reason for none, and the test or run that covers it. The results of
 those tests are in the README, whose known-issues list names every one that
 fails.
@@ -155,3 +157,44 @@ fails.
        with sector start, tlast and erasure is written for it when an entry
        frees (section 11).
      - ``test-unit-obuf``, ``make formal`` (buffer proofs)
+   * - A1
+     - At 97% plus 1% the estimates applied on the last beat before the first
+       sync bit, so after a zone change that moved offsets by up to 2 bits the
+       first sync bits were filtered partly on the old grid and the sector
+       ended NO_SYNC.
+     - Serious
+     - The schedule is counted in bits and the apply beat leaves the FIR
+       span, the target memory and the survivor depth (about 20 bits) before
+       the first sync bit (section 6.7).
+     - ``test-top-zonestep``
+   * - A2
+     - Frequency windows confined to the part of the preamble common to every
+       delay spanned 115 of 163 samples at 97% plus 1%, with 1.5 times the
+       period error of windows placed by delay.
+     - Serious
+     - Sub-windows placed by each reader's integer zone delay, conjugate
+       products summed over sub-windows and readers (sections 6.3 to 6.5).
+     - ``test-unit-timing`` (acquisition statistics over 0 to 48 samples)
+   * - A3
+     - A TA on reader 0 over its phase window kept it as the phase reference,
+       so the other readers were corrected by a noise phase of up to 2 bits.
+     - Serious
+     - Phases are taken against the strongest clean reader, and readers that
+       fail the clean check keep their offsets (section 6.5).
+     - ``test-top-tastrong``, ``test-unit-timing`` (reader in TA)
+   * - A4
+     - The output-side capture record did not fit three 39-bit macros in the
+       two-reader build, and the input record had no gate bits to mark a
+       sector start.
+     - Serious
+     - Four 2,048 x 39 macros (156 bits) in both builds, read gate and servo
+       gate in the input record (section 12).
+     - ``test-top-capture``
+   * - A5
+     - An interpolation error 10 dB below the MMSE error and a single LMS
+       step with a 200-bit time constant left no room in the 0.5 dB margin.
+     - Serious
+     - Interpolation error at least 20 dB below the MMSE error, a step
+       schedule that settles before the measured half of the data, and an
+       explicit 0.5 dB budget (sections 4, 8 and 13).
+     - ``test-gen-interp``, ``test-top-accuracy``

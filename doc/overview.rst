@@ -60,7 +60,7 @@ Stage                                   Cycles  Constant
 ======================================  ======  =============================
 Input registers                         1       LAT_IN
 Front end                               5       LAT_FE
-Skew buffer with window look-ahead      2       LAT_SKEW
+Skew buffer with window look-ahead      3       LAT_SKEW
 Lane select and Farrow cubic            3       LAT_INTERP
 Combiner products, tree and sum         3       LAT_COMB
 Detector to fast decisions              5       LAT_PDET_FAST
@@ -128,6 +128,11 @@ keeps the active configuration stable until the previous start marker has left
 the pipeline, so every unit reads the same copy when the marker reaches it. A
 sector shorter than 64 beats therefore delays the next start, and no ZONE_LATE
 event is raised for that wait.
+
+A start whose zone entry has not been committed since reset is refused on the
+beat that would otherwise issue it. No sos is issued, the pending start is
+cancelled and ZONE_INVALID is raised (section 2.6), so read gate must fall and
+rise again.
 
 A sector ends on the first beat that has read gate low, servo gate high, or
 the block disabled. That beat carries eos and is not part of the sector. When
