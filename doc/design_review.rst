@@ -172,8 +172,13 @@ fails.
        delay spanned 115 of 163 samples at 97% plus 1%, with 1.5 times the
        period error of windows placed by delay.
      - Serious
-     - Sub-windows placed by each reader's integer zone delay, conjugate
-       products summed over sub-windows and readers (sections 6.3 to 6.5).
+     - Three sub-windows counted in bits from the sector start, on the same
+       raw samples for every reader, end 81 bits into the preamble, which lies
+       inside every reader's preamble for delays up to 48 samples at every
+       rate. Conjugate products are summed over sub-windows and readers
+       (sections 6.3 to 6.5). Placing the windows by delay was not adopted,
+       because a reader with delay d sees its preamble d samples before the
+       sector start, where no samples are kept.
      - ``test-unit-timing`` (acquisition statistics over 0 to 48 samples)
    * - A3
      - A TA on reader 0 over its phase window kept it as the phase reference,
