@@ -30,8 +30,9 @@ Drive controller   Read gate from the generator's sector plan, forced drops,
                    change on the beat of a rise
 APB4 master        Setup and access phases with PSTRB and a random PPROT per
                    transfer, wait states on ``pready_o``, a check of
-                   ``pslverr_o`` against the expected value, and a model write
-                   call in the cycle a write completes
+                   ``pslverr_o`` against the expected value, a model write
+                   call in the cycle a write completes, and a model read after
+                   the setup cycle of a read, compared when the read completes
 AXI4-Stream sink   ``m_axis_tready_i`` always high, low in isolated stalls of a
                    given length and spacing, random at a given percentage, or
                    held low
@@ -83,7 +84,8 @@ t_k = t_0 + k T + j_k T, where T is the baud period in samples and j_k is the
 transition jitter (Gaussian, in bits). Reader r sees the medium at
 t + d_r(t), so it leads reader 0 by its delay d_r, which is the delay that the
 skew buffer and interpolator add to that reader. d_r has a linear drift in
-samples per 1,000 beats. The parameters are listed below.
+samples per 1,000 beats. The parameters are listed below, with the values of
+the testbench's channel where it sets one.
 
 =====================  ==============================  ==============================
 Parameter              Range used                      Meaning
@@ -97,9 +99,15 @@ Transition response    Lorentzian or erf               1 / (1 + (2t / PW50)^2), 
 Track weights          0 to 1 per reader and track     Cross-track position of the
                                                        reader
 Delay                  0 to 48 samples                 Down-track position of the
-                                                       reader, with drift
+                                                       reader
+Drift                  0 or 0.25 samples per 1,000     Change of the delay over time
+                       beats
 Amplitude              ADC LSBs                        Peak of an isolated transition
-Electronic noise       ADC LSBs RMS                    White Gaussian, per sample
+Electronic noise       ADC LSBs RMS                    White Gaussian of that RMS per
+                                                       sample, ahead of the filter
+Analog filter          8th order, cutoff 0.5 of the    Butterworth low-pass ahead of
+                       baud rate, at most 0.37 of the  every ADC, -3 dB at the cutoff
+                       sample rate
 Thermal asperity       Reader, beat, height, decay     Baseline pulse with a
                                                        four-sample rise and an
                                                        exponential decay
@@ -112,10 +120,42 @@ With a Lorentzian response a track contributes the sum over k of
 and -1 for bit 0. With the erf response the same sum is formed with the step
 response, and the transitions beyond the summed span are replaced by the bit
 they leave. The sum is taken over 28 bits either side for the Lorentzian
-response and 10 for the erf response. The signal is scaled by the amplitude,
-the noise and asperity baseline are added, and each sample is rounded to the
+response and 10 for the erf response, each widened by the bits that the
+filter's impulse response spans. The signal is scaled by the amplitude, the
+noise and asperity baseline are added, and each sample is rounded to the
 nearest integer and clipped to -32 to 31. A beat with a clipped sample carries
 overload.
+
+The analog filter stands for the continuous-time filter of a read channel's
+front end, so the 6-bit samples are band-limited as on a real head. It acts
+on the continuous-time readback before sampling and quantization, on every
+reader, in the following ways:
+
+* The transition response is convolved with the filter's impulse response in
+  double precision (Simpson's rule at 1/32 sample), tabulated at 1/32 sample
+  and read by cubic interpolation.
+* The electronic noise is white noise through the filter, sampled exactly
+  from the filter's state equations, so its variance is sigma squared times
+  twice the filter's noise bandwidth in cycles per sample (0.40 sigma squared
+  at 40%, 0.70 at 70% and 0.75 at 97%).
+* The asperity baseline, a difference of two exponentials, is filtered in
+  closed form.
+
+The filter's group delay at DC (2.2 samples at 97%, 4.1 at 40%) is taken out
+of all three, so bit instants and reader delays keep their meaning. With a
+cutoff of half the baud rate the signal band is kept, and the cap holds the
+power of the readback above half the sample rate well below the power under
+it. ``make test-gen`` measures 34.9 dB at 97% + 1%, 46.8 dB at 70% and
+85.4 dB at 40% - 1%. The set-up call is
+``urn_gen_set_filter``, and the testbench's channel passes the values of
+``GEN_CTF_ORDER``, ``GEN_CTF_CUTOFF`` and ``GEN_CTF_CAP`` in
+``dv/tb/urn_gen_dpi.sv``.
+
+The drift moves d_r by the stated number of samples for every 1,000 beats
+from beat 0. At 0.25 samples per 1,000 beats (``GEN_SKEW_DRIFT``) a 64 kbit
+sector moves the drifting reader by 2.0 samples at 97% + 1% and by 5.2 at
+40% - 1%, so every long sector crosses an integer sample. No top-level test
+sets a drift yet.
 
 A sector on the centre track is a lead-in of preamble bits, the preamble of
 the ``++--`` pattern at the baud rate, an optional decoy pattern followed by
@@ -130,73 +170,54 @@ the true delay of every reader.
 14.3 Solver
 ===========
 
-The solver gives the ideal combiner for the generator's channel. It draws a
-second stream with the same channel and its own bits, samples each reader at
-the baud instants shifted by that reader's true delay, and adds the
-electronic noise and the quantization noise of the ADC (1/12 LSB squared). It
+The solver gives the ideal combiner for the same channel and the same ADC. It
+works on the quantized ADC samples that the block receives. Each reader's
+samples are interpolated in double precision at the instant where that reader
+sees bit k, the sample position m with m + d_r(m) equal to the bit's instant,
+by a 64-tap Kaiser-windowed sinc (beta 7). On tones up to 0.45 cycle per
+sample its error is 81 dB below the signal (``make test-gen``). The solver
 then solves the normal equations, in double precision by a Cholesky
 factorization, for 16 taps per reader and a monic target of 3 to 5 taps. The
 unknowns are the taps f_r[j] and the target taps g_1 to g_(L-1), chosen so that
 the sum of f_r[j] x_r[k + c - j] minus the sum of g_i a_(k-i) best predicts
-a_k. The decision delay c is swept over the middle half of the taps, and the
-smallest mean squared error is kept. It is the MMSE figure of the accuracy
-test, with the main tap at 1.
+a_k, where x_r[k] is the interpolated sample. The decision delay c is swept
+over the middle half of the taps, and the smallest mean squared error is kept,
+with the main tap at 1.
+
+The solver runs in two ways. Before a sector, for the presets, it draws a
+private stream of the same channel with its own bits and noise and fits 6,000
+bits. After a sector it fits the second half of that sector's data field on
+the generator's own samples (``urn_gen_solve_sector``), which are the bits that
+the accuracy test scores, and that figure is the MMSE of the accuracy test.
 
 The solver's taps also serve as presets. A coefficient f, in main-tap units
 per ADC LSB, becomes the preset value round(128 M f / G), where M is the main
 tap in combined LSBs (384 in the tests) and G the front-end gain. G is 4.0,
 the gain that a preset load sets, and the zone's gain target is four times the
-mean absolute ADC sample of the channel, so that the gain loop holds G there.
-The target taps become round(M g_i).
+mean absolute ADC sample over the fitted bits, so that the gain loop holds G
+there. The target taps become round(M g_i).
 
-The timing shifts of the zone follow the rate: ``timing_kp`` / ``timing_ki``
-of 2 / 2 below 55% of the sample rate, 3 / 3 up to 85% and 3 / 4 above. Every other loop gain
+The timing shifts of the zone are the recommended gains of section 5 by the
+zone's nominal rate: ``timing_kp`` / ``timing_ki`` of 3 / 4 below 56% of the
+sample rate, 4 / 5 below 79% and 5 / 6 from there to 97%. The
+adaptation steps of every zone are ``coef_mu`` 14 and ``target_mu`` 12 for the
+first 1,024 adapted bits (``mu_switch``), then ``coef_mu_trk`` 16 and
+``target_mu_trk`` 14, a quarter of the first steps. They were chosen with the
+model alone (``make gen-tune``, four seeds of one 8,192-bit sector at 40% and
+70%). Tracking shifts from 14 to 18 for the coefficients, with the target two
+shifts below, gave the same MSE over the second half of the data within
+0.05 dB in every sector that held lock, so the schedule settles well inside
+the first half. Every other loop gain
 and threshold is one value for all zones. The TA sum threshold is 120, below
 the low-passed beat sum of about 200 that the 28-LSB asperity of the TA test
-gives, and no other test raised a TA with it. The shifts were chosen with
-``dv/gen/urn_tune.c`` (built by ``make gen-tune``), which programs the model
-alone as the testbench does and reads sectors from the generator, without the
-simulator. Shifts of 2 to 6
-were swept for both paths. With the generator's default noise, jitter and
-interference, the reader delays of the smoke test, a 160-bit preamble, a
-20-bit sync mark with tolerance 2 in a 48-bit window and 2,048 data bits,
-eight seeds of four sectors gave the results below. The output MSE of a
-sector is taken over the second half of its data in blocks of 256 samples,
-each against the solver's target on the true bits at the best lag and after
-a least-squares gain, and the gap is that MSE minus the solver's.
+gives, and no other test raised a TA with it.
 
-=============  ===========  ============  ==============  ===============
-Rate           Sync found   Solver MSE    Gap, median     Gap under 1 dB
-=============  ===========  ============  ==============  ===============
-40% - 1%       24 of 32     -18.4 dB      0.7 dB          13 of 24
-70%            18 of 32     -18.8 dB      4.0 dB          0 of 18
-97% + 1%       15 of 32     -19.4 dB      11.5 dB         0 of 15
-=============  ===========  ============  ==============  ===============
-
-The last column counts the sectors with sync. A sector with a large gap found
-sync and then slipped, because its best lag moves steadily from block to
-block, so its timing loop never locked.
-
-No setting of the timing shifts, sync tolerance or window reached sync in
-every sector. The one-shot period estimate of the alignment estimator
-(section 6.5) was recomputed in double precision on the generator's samples
-over 100 seeds, with the phase advance averaged over the three readers. Its
-error is compared below with 0.28%, the pull-in range that section 5.8 gives
-at 97% + 1% (0.44% at 40% - 1%).
-
-============  ============================  ==============  ============
-Rate          Channel                       Error, RMS      Over 0.28%
-============  ============================  ==============  ============
-40% - 1%      noise and interference        0.88%           70 of 100
-70%           noise and interference        0.39%           49 of 100
-97% + 1%      no noise, no interference     0.59%           100 of 100
-97% + 1%      noise and interference        0.65%           86 of 100
-============  ============================  ==============  ============
-
-At 97% + 1% the third harmonic of the preamble aliases to 0.27 cycles per
-sample, next to the fundamental at 0.245, and moves the phase advance between
-the two 16-sample halves even without noise. Elsewhere the random bits of the
-adjacent tracks dominate.
+The step schedule was chosen with ``dv/gen/urn_tune.c`` (built by ``make
+gen-tune``), which programs the model alone as the testbench does and reads
+sectors from the generator, without the simulator. It prints the output MSE of
+every sector over the second half of its data in blocks of 256 samples, each
+against the solver's target on the true bits at the best lag and after a
+least-squares gain, next to the solver's figure for the same bits.
 
 14.4 Checks
 ===========
@@ -213,19 +234,42 @@ Every test applies the checks below. A test that cannot build or run fails.
   erasure and without sync found.
 * Where a test expects it, the sticky status bit of the event is read back
   over APB.
+* Every APB read is compared with the model. The model returns the register,
+  snapshot, table or capture word as it holds it on the read's setup cycle,
+  and its error response, and both must equal the block's.
 * ``m_axis_tvalid_o`` is never unknown out of reset, ``pslverr_o`` is never
   unknown on a completed transfer, and every concurrent assertion in the RTL
   holds.
 * Every cover point that the test lists in section 14.6 was reached.
+* Whenever a test drains the stream, a snapshot (``CMD.SNAPSHOT``) is read
+  back. The main target tap must equal the value programmed in the zone, and a
+  target tap or coefficient at the limit of its range (-512 or 511, -2048 or
+  2047) that no zone entry or preset put there must have set ``TARGET_SAT`` or
+  ``COEF_SAT[r]`` in STICKY.
 
-Several tests also compare the stream with the generator's true bits. In a
-sector with sync, the samples before the data must equal the model's NCO
-instants on sector beats 0 to 17 (before the acquisition load), plus the bits on
-the medium from the load to the first data bit, plus the decision delay of the
-solver's presets (its centre tap), within 2 (section 14.5). For the output MSE,
-the samples are compared with the solver's target applied to the true bits at the
-best lag from -4 to 24 and after a least-squares gain, and the residual is
-given in dB relative to the main tap.
+Every sector with sync is also checked against the generator's true bits and
+the model's NCO, so that a lost, repeated or slipped sample fails even where
+the data count closes.
+
+* Written bits. From the first data sample to the last sample of the sector,
+  the stream is cut into blocks of 256 samples. Each block is compared, after
+  a least-squares gain, with the solver's target applied to the written bits
+  at shifts of -3 to 3 bits, where shift 0 puts the first data sample on the
+  first data bit. Every block must fit best at shift 0.
+* No-loss count. Each NCO instant of the sector beats (from the sector-start
+  beat to the beat before the fall) is placed on the medium from the model's
+  count and phase of its beat (section 14.5). It is given the nearest bit,
+  after the sector's mean phase against the bit grid over its data is
+  removed. In a sector that completed, the stream must hold exactly the
+  instants up to the one on the last data bit plus the decision delay, the
+  samples before the data must equal the instants before the first data bit
+  plus the decision delay, and the bits of the data instants must follow one
+  another. No allowance is given. The decision delay is the centre tap of the
+  solver's presets.
+
+For the output MSE, the samples are compared with the solver's target applied
+to the true bits at the best lag from -4 to 24 and after a least-squares gain,
+and the residual is given in dB relative to the main tap.
 
 14.5 Test plan
 ==============
@@ -244,14 +288,15 @@ clean     One 1,024-bit sector at 70% with no noise,            Sync, data count
 smoke     One 1,024-bit sector at 70% with noise, jitter,       Sync, data count, bit-exact          4 s
           interference and three reader delays
 rates     A 2,048-bit sector at 40% - 1%, 70% and 97% + 1%,     Sync, data count, bit-exact,         5 s
-          one zone each                                         samples before the data within 2
-                                                                of the count below
-long      A 64 kbit sector at 40% - 1% and at 97% + 1%          No stall, no sample lost or          10 s
-                                                                duplicated, data count, bit-exact
+          one zone each                                         no-loss count and written bits
+long      A 64 kbit sector at 40% and at 97%, each at - 1%      No OVERFLOW, no sample lost or       19 s
+          and + 1%, with 64-beat stalls 4,000 cycles apart      duplicated (exact count, written
+                                                                bits), data count, bit-exact
 b2b       Two sectors 12 beats apart at 97% + 1%, then a        Both tails and heads intact,         6 s
           sector cut by read gate and one started at once       ABORT, bit-exact
 gate      Read gate dropped in idle, preamble, sync search,     ABORT closes with erasure, normal    8 s
-          data and after the data, servo gate in the data       close after the data, SERVO
+          data and after the data, servo gate in the data,      close after the data, SERVO, an
+          and a first sector at 50% cut on its beat 8           empty closing beat after 32 samples
 sync      A decoy mark with tolerance + 1 errors before the     Sync on the true mark, then          6 s
           true mark, then a sector without a mark               NO_SYNC
 stall     A 64-beat stall at 97% + 1% in a 16 kbit sector,      No OVERFLOW, then OVERFLOW,          8 s
@@ -262,23 +307,79 @@ cfg       A format write and a commit completing from 3         Old or new forma
 align     Four sets of delays from 0 to 47.6 samples, the       Residual delay at the move to        10 s
           programmed delay off by up to 0.4 sample, at          DATA under 1/16 bit RMS
           97% + 1% and 40% - 1%
-ta        An asperity on one reader in the preamble and one     Sync and data count, erasure flag,   7 s
-          in the data                                           TA[r] set
+ta        An asperity on one reader in the preamble (from bit   Sync and data count, erasure flag,   7 s
+          10, in TA up to about bit 125) and one in the data    TA[r] set
 reset     Reset in mid-sector, an APB read held through         INFO read, PSLVERR where due, no     7 s
           reset, a read-gate rise on the first cycle after,     sector while disabled, next sector
           and accesses that must answer with an error           bit-exact
 latency   One sector at 40% - 1% and one at 97% + 1% with       ADC to output at most 48 cycles,     7 s
           tready high, then the timing-loop probe below         timing loop at most 14
-accuracy  An 8,192-bit sector at 40%, 70% and 97% for each of   Output MSE over the second half of   10 s
-          five skews from 0 to 47.5 samples                     the data within 0.5 dB of the
-                                                                solver
+accuracy  An 8,192-bit sector at 40%, 70% and 97% for each of   Output MSE over the second half of   23 s
+          five skews from 0 to 47.5 samples, a table of the     the data within 0.5 dB of the
+          15 figures                                            solver for the same sector
+zonestep  Seven zones at 97% + 1% whose reader delays differ    Every sector finds sync and          5 s
+          by up to 2 bits from the zone before, each followed   completes, no-loss count and
+          at once by a 1,024-bit sector                         written bits
+tastrong  Two sectors at 97% + 1% with a 28-LSB asperity on     Sync, reader 0 keeps its offset,     3 s
+          reader 0 (the strongest) from preamble bit 10, in     clean readers within 1/16 bit of
+          TA over the estimation window up to about bit 125     the true delay between them
+dead      Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and the mask, coefficients   11 s
+          in the data of the first of three sectors in one      of the dead branch held and the
+          zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
+          DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
+taone     Asperities on reader 1 alone, in the preamble of      TA_COUNT1 of 2 and the others 0,     9 s
+          one sector and in the data of the next                TA[1] alone, erased beats, the
+                                                                model's offsets unchanged on every
+                                                                data cycle after six cycles with
+                                                                an active reader in TA
+wrap      Reader 1 drifts by 0.5 sample per 1,000 beats and     OFFSET1 crosses the integer, offset  9 s
+          crosses 14 samples halfway through an 8,192-bit       residual under 1/16 bit RMS, output
+          sector at 70%                                         error across the crossing within
+                                                                1 dB, bit-exact
+mask      Two zones whose reader_en leaves out one reader       Model mask equals reader_en in the   9 s
+          (reader 1 then reader 0 in ``urn_tdmr3``, reader 0    sector, no DEAD, sectors complete,
+          then reader 1 in ``urn_tdmr2``), which carries        OFFSETr every 40 cycles, bit-exact
+          noise alone so that the solver's presets suit the
+          others
+trackres  One sector at each of 40%, 70% and 97%, plus and      OFFSETr against the true delays,     14 s
+          minus 1%, six delay sets from 0 to 47.6 samples,      under 1/16 bit RMS at the move to
+          readers drifting by 0.4 and -0.3 sample per 1,000     DATA and through the data
+          beats
+capture   Input side from the arm, output side from a sector    Every stored beat read back over     59 s
+          start wrapping to its end, input side from sync       APB equals the model's, COUNT and
+          found, output side from an asperity to a stop         WRAPPED, data reads refused while
+          command, re-arms, a stop while armed, a reset in      armed or running, IDLE and the RAM
+          mid-capture with reads on the first cycle after it,   word after reset, the input records
+          and one sector start to the next                      of the first capture against the
+                                                                driven ports
+zoneinv   Read-gate rises on entries never committed since      No sector and ZONE_INVALID on a      11 s
+          reset, one selected two beats before the rise,        refused entry, ZONE_LATE as well
+          before and after a reset that keeps the table, and    for the late one, an entry accepted
+          an entry made valid by one word                       after its commit
+readback  Two 4,096-bit sectors with reads of the status,       Every read equals the model,         13 s
+          counters, monitor and offsets, and snapshots, in      MON_DONE, MON_MSE not zero
+          and after the data, with two monitor windows
 ========  ====================================================  ===================================  =======
 
-The ADC-to-output latency is measured on the ports. It runs from the cycle in
-which the block samples the beat that completes the interpolator window of the
-last data bit on reader 0 (zero delay), to the cycle in which the beat with
-tlast is accepted with tready high. It is taken only from a sector that found
-sync and closed after its data count. The sector-start latency, from the cycle
+In the offset tests OFFSETr is read over APB and compared with the
+generator's true delays. The generator's reader r sees the medium d_r samples
+ahead of reader 0, and the offset d_r is the delay that the skew buffer and
+the interpolator add to reader r, so aligned readers have offset differences
+OFFSETr - OFFSET0 equal to the true d_r - d_0. The residual in bits is that
+difference error times the baud ratio, with the true delay taken on the beat
+of the read.
+
+The ADC-to-output latency is measured on the ports, as section 13.2 defines
+it. The last data sample of a sector comes from the NCO instant at position p
+of beat b (from the model's count and phase, as for the no-loss count). The
+newest tap of its Farrow window is at window position floor(p) + 10 with the
+20-tap sub-filters of section 4, which is raw sample
+8 b + floor(p) + 10 - SKEW_BASE of reader 0 (zero delay). The testbench takes
+both offsets from the package constants of the interpolator window. The
+latency runs from the cycle in which the block samples the input beat that
+holds this sample, to the cycle in which the beat with tlast is accepted with
+tready high. It is taken only from a sector that found sync and closed after
+its data count. The sector-start latency, from the cycle
 on which the model issues a sector start to the cycle in which the first beat
 of that sector is accepted, is reported for every test.
 
@@ -300,37 +401,22 @@ cycle on which it appeared, and the block passes when its reading is at most
 the model's plus one cycle of packing. The test also checks that the package
 latencies of the loop add up to at most 14.
 
-The rates and long tests count the samples of each sector with sync before
-its first data sample. The NCO follows the medium only from the acquisition
-load, because the sector-start beat and the two beats after it carry instants
-of the previous NCO state and the next beats run at the zone period from phase
-0 (sections 5.6 and 6.6). The expected count is therefore the sum of three
-terms:
+The no-loss count places the NCO instants on the medium without a port of the
+block, from the model's NCO count and phase register, so it stands for the
+block only while the stream is bit-exact. The model's count and phase taken
+LAT_IN + LAT_FE + LAT_SKEW - 1 cycles (eight) after the cycle in which the
+ports sample generator beat b belong to beat b, whose window and marker are at
+the interpolator input. Lane k of beat b then lies at raw sample
+8 b + phi + k T - SKEW_BASE of reader 0, with phi and T the phase and period
+of the beat and SKEW_BASE (13) the skew buffer's base delay. Only the spread
+of single instants around the sector's mean phase decides their bits, and in a
+sector that holds lock it is far below half a bit.
 
-* the NCO instants of sector beats 0 to 17, before the apply beat, read from
-  the model's count of NCO instants,
-* the bits on the medium from the first bit at or after raw sample 8 x 18 - 7
-  of the sector-start beat's frame (reader 0, zero delay) up to the first data
-  bit, taken from the generator's bit instants,
-* the decision delay of the solver's presets (its centre tap).
-
-The stream count must equal this sum within 2. The model's count taken seven
-cycles after the cycle in which the ports sample the rise beat includes the
-instants of the sector-start beat. This offset was read from a first sector after reset at
-40% - 1%, where the period changes from 2.0 to the zone period on sector beat
-3. The first term stands for the block only while the stream is bit-exact, and
-the second assumes that the load puts the first loaded instant on the first
-medium bit after the apply beat's start, which the slack of 2 covers.
-
-The no-loss count of the long test is taken from the model's count of NCO
-instants, because no port or named signal of the block carries it, so it
-stands for the block only while the stream is bit-exact. The instants of the
-sector are those of its beats from the sector-start beat to the beat before
-the fall, taken from the count with the offset given above. For a
-completed sector the instants after its last data sample are subtracted,
-counted on the medium of reader 0 from the bit after the data plus the
-decision delay. The rest must equal the samples of the sector on the stream
-within one beat of instants (ceil(8 x baud ratio)).
+The long test reads four 64 kbit sectors, one in a zone at each of 40% - 1%,
+40% + 1%, 97% - 1% and 97% + 1%. tready is low for 64 cycles in every 4,064,
+the first stall about 1,500 cycles after each rise. A stall fills the FIFO by
+about 63 beats, which drain in about 3,200 cycles at 97% + 1%, so the stalls
+are isolated and OVERFLOW must stay clear.
 
 The alignment error is read from the model's reader offsets on the cycle its
 sequencer enters DATA, relative to reader 0, against the generator's true
@@ -349,13 +435,15 @@ printed only.
 Name                         Counted when                                      Test
 ===========================  ================================================  ============
 gate_fall_in_state_S         Read gate falls, by the model's sequencer state   gate, for
-                             (urn_seq_state_e) 22 cycles later, when the fall  S = 1 to 4
-                             reaches the sequencer
+                             (urn_seq_state_e) when the fall reaches the       S = 1 to 4
+                             sequencer, 23 cycles later (the package
+                             latencies from the ports to the sequencer,
+                             less 2)
 servo_in_sector_cycles       Servo gate and read gate are high together        gate
 gate_rise_after_reset        Read gate rises within 3 cycles after reset ends  reset
 reset_in_sector              Reset is low while the model's sequencer is not   reset
                              idle
-stall_64_beats               tready was low for 64 or more cycles with tvalid  stall
+stall_64_beats               tready was low for 64 or more cycles with tvalid  stall, long
                              high
 fifo_level_max               Largest FIFO level of the model                   none
 sync_found                   A beat with sync found is accepted                all
@@ -364,7 +452,7 @@ close_with_erasure           A beat with tlast and erasure is accepted         g
                                                                                stall
 close_empty_beat             A closing beat with tkeep zero is accepted        gate
 lost_sector_marker           A marker beat of a lost sector is accepted        none
-erased_beat                  A beat with erasure and no tlast is accepted      ta
+erased_beat                  A beat with erasure and no tlast is accepted      ta, tastrong
 apb_done                     An APB transfer completes without PSLVERR         all
 apb_error                    An APB transfer completes with PSLVERR            reset
 apb_wait_cycles              An access phase waits with pready low             all
@@ -377,7 +465,10 @@ The table lists the cases that the tests are built to reach.
 Case                                                  Test
 ====================================================  ==============
 Sector completed at each of 40% - 1%, 70%, 97% + 1%   rates
-Sector of 65,536 data bits                            long
+Sector of 65,536 data bits at each rate extreme       long
+Closing beat with tkeep zero, as section 11.2 gives   gate
+Zone change moving reader offsets by up to 2 bits     zonestep
+Asperity on the strongest reader in the preamble      tastrong
 Sector start 12 beats after the previous end          b2b
 Read gate low in ACQUIRE, SYNC_SEARCH, DATA and END   gate
 Sync accepted with a decoy inside the window          sync
@@ -402,8 +493,10 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. The whole set took 50 s with eight jobs on an
-eight-core machine that other runs shared, and ``make test`` includes it.
+and ends with a count of each. The 32 runs of the tests in section 14.5 took
+about four minutes with eight jobs on an eight-core machine that other runs
+shared, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
+prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
 ===========  ===================================================================
 Verdict      Run
@@ -428,82 +521,99 @@ first ``$error`` unless ``+verilator+error+limit+N`` raises the limit.
 =========================
 
 ``make test-gen`` builds a small C program that checks the generator and the
-solver without the simulator. It checks that one seed and one call sequence
-give the same samples, that a reader with an integer delay of 13 samples
-repeats the samples of reader 0 exactly, that the preamble repeats every four
-bits, that clipped samples stay in range and raise overload, and that the
-solver's MSE is under -25 dB without noise, rises with noise, does not rise
-with a longer target, and comes with a monic target.
+solver without the simulator. It checks the following:
+
+* One seed and one call sequence give the same samples, a reader with an
+  integer delay of 13 samples repeats the samples of reader 0 exactly, the
+  preamble repeats every four bits, and clipped samples stay in range and
+  raise overload.
+* The gain of the analog filter, measured on the spectrum of the noiseless
+  readback against the same readback unfiltered at 40% - 1%, 70% and
+  97% + 1%, is that of an 8th-order Butterworth response within 0.1 dB up to
+  the cutoff and 0.5 dB beyond. The power above half the sample rate is more
+  than 30 dB below the power under it, and the passband is flat within
+  0.01 dB to a quarter of the baud rate.
+* The filtered noise has the expected variance within 3% and lag-1
+  correlation within 0.02, and the filtered asperity is zero before its
+  start, keeps its peak within 10% and follows the unfiltered decay within
+  0.1% from 40 samples on.
+* The solver's interpolator has an error below -55 dB on tones up to 0.45
+  cycle per sample and equals an independent copy on the ADC record, and the
+  readback at 97% + 1% is rebuilt from its samples to within -30 dB, the
+  folded residue above half the sample rate.
+* On a known channel (three readers that each see A a_k plus white noise at
+  integer instants) the solver's MMSE is within 0.1 dB of s / (3 A^2 + s),
+  with s the noise and quantization variance.
+* The solver's MSE rises with noise, does not rise with a longer target, comes
+  with a monic target and is under -25 dB without noise. Its taps, fitted on
+  30,000 bits of a sector at 40%, 70% and 97% + 1% with noise and
+  interference, reach the same MSE within 0.1 dB on the next 29,000 bits, and
+  the second half of the sector gives the same figure within 0.3 dB.
+* A reader with a drift of 0.25 samples per 1,000 beats moves against reader
+  0 by the expected amount within 0.03 samples over a 64 kbit sector at
+  97% + 1%, across an integer sample.
+
+``make test-gen-interp`` compares the model's Farrow interpolator with the
+solver's interpolator on the accuracy test's channel at 97% + 1% for the five
+skews of that test (section 13.4). Both interpolate the same samples, the
+front-end samples of the noiseless readback for the error and the ADC samples
+for the MMSE. The error at the bit instants is taken through the solver's
+combiner and must be at least 20 dB below the MMSE, and the MMSE refitted on
+the Farrow samples must be within 0.04 dB of the solver's. The program also
+fits least-squares cubic Farrow filters of 8 to 24 taps to the same signal and
+prints their error, to show the sub-filter length that the limit needs.
 
 14.9 Status
 ===========
 
-Every test was run on both builds with ``make test-top`` on the RTL and model
-of the last run. All runs build and run to the end, and every stream was
-bit-exact against the model. Clean, smoke, sync and stall pass on both builds.
-The other 20 runs fail and are listed with their reasons in
-``dv/tests/known_issues.txt``, which ``make test-top`` reads so that only a new
-failure fails the target.
+The tests of section 14.5 were run on both builds with seed 1 on the RTL and
+model of the last run. Every run built and ran to its verdict, and every
+stream was bit-exact against the model. Of the 32 runs, 31 pass. The one
+failing run is listed in ``dv/tests/known_issues.txt``: in cfg on urn_tdmr3
+one 70% sector that starts on its rise finds no sync, while the seven other
+sectors of that run and all eight on urn_tdmr2 hold lock.
 
-Most failing runs fail because a sector finds no sync and closes with NO_SYNC
-after its window, so its data count, ABORT or asperity check cannot be met. The
-table gives the sectors without sync by test.
+The figures measured by the passing runs are listed below.
 
-========  ======================================  ======================================
-Test      urn_tdmr3                               urn_tdmr2
-========  ======================================  ======================================
-rates     the sector at 70%                       the sector at 40% - 1%
-long      the sector at 97% + 1%                  the sector at 97% + 1%
-b2b       the three sectors before the last       the last sector
-gate      the two sectors that should reach DATA  none
-cfg       seven of eight                          seven of eight
-align     three at 97% + 1%, one at 40% - 1%      four at 97% + 1%, two at 40% - 1%
-ta        both sectors                            the first sector
-reset     the sector after reset                  the sector after reset
-latency   the sector at 97% + 1%                  both sectors
-========  ======================================  ======================================
+===========================================  ==================  ==================
+Measure                                      urn_tdmr3           urn_tdmr2
+===========================================  ==================  ==================
+ADC to output, 97% + 1% and 40% - 1%         27 cycles           27 cycles
+Timing-loop probe at the ports (model)       14 (14) cycles      15 (15) cycles
+No-loss count, four 64 kbit sectors          exact               exact
+Blocks off the written bits, long            0 of 1,024          0 of 1,024
+Alignment residual at sync (align)           0.029 bit RMS       0.021 bit RMS
+Clean readers with reader 0 in TA            0.027 bit RMS       one clean reader
+===========================================  ==================  ==================
 
-The other failures are the following:
+The accuracy test gives the figures below, in dB over the second half of an
+8,192-bit data field against the solver for the same sector. Skew is the
+largest reader delay of the setting in samples.
 
-* In long on urn_tdmr3 the 40% - 1% sector found sync and then slipped, so
-  read gate closed it with erasure 512 data samples short.
-* Gate misses the cover point of a closing beat with tkeep zero on both builds.
-* Accuracy misses the 0.5 dB limit at every rate. Sectors that kept lock are
-  0.5 to 0.9 dB above the solver at 40% and 3.1 to 3.9 dB above it at 70%.
-  The other sectors found no sync or slipped.
+==========  ======  =============  =============  =============  =============
+Rate        Skew    urn_tdmr3      Gap            urn_tdmr2      Gap
+==========  ======  =============  =============  =============  =============
+40%         0.0     -17.44         0.41           -16.87         0.49
+40%         12.7    -17.33         0.48           -16.76         0.50
+40%         35.1    -17.32         0.37           -16.98         0.38
+40%         31.6    -17.41         0.35           -17.01         0.32
+40%         47.5    -17.31         0.46           -17.01         0.45
+70%         0.0     -16.52         0.22           -16.40         0.17
+70%         12.7    -16.59         0.24           -16.25         0.17
+70%         35.1    -16.31         0.34           -16.22         0.27
+70%         31.6    -16.42         0.28           -16.38         0.22
+70%         47.5    -16.31         0.35           -16.13         0.31
+97%         0.0     -15.19         0.28           -15.15         0.22
+97%         12.7    -15.34         0.26           -15.14         0.21
+97%         35.1    -15.09         0.29           -15.09         0.30
+97%         31.6    -14.91         0.36           -14.82         0.31
+97%         47.5    -15.08         0.47           -14.99         0.42
+==========  ======  =============  =============  =============  =============
 
-The timing-loop probe of the latency test read 16 cycles on urn_tdmr3 and 18
-on urn_tdmr2, equal to the model's reading in both cases, against 14 cycles by
-the package latencies.
-
-Where a sector reached DATA, its samples before the data matched the count of
-section 14.5 within 2 (rates and long, both builds, at 40% - 1%, 70% and
-97% + 1%). The no-loss count of the long test differed by 0 at 40% - 1% on
-both builds.
-
-Zone defaults from 55% to 85% use timing shifts 3 / 3 instead of 2 / 2, and
-rates below 55% keep 2 / 2 because of the second table row pair below. With 3 /
-3 up to 85% the top-level tests kept the eight passing runs passing, and the
-failing runs failed in the same sectors with the following exceptions. In align
-one more 40% - 1% sector finds sync on each build. In accuracy on urn_tdmr3 one
-more 40% sector finds sync and then slips, and the 70% sectors gain 0.1 to
-0.3 dB. In long on urn_tdmr3 the slipping sector keeps 141 more data samples
-before it is cut. With the model alone (``make gen-tune``, eight seeds of four
-sectors) the shifts gave the results below.
-
-======================  =======  ===========  ==============  ===============
-Rate, preamble          Shifts   Sync found   Gap, median     Gap under 1 dB
-======================  =======  ===========  ==============  ===============
-70%, 400 bits           2 / 2    17 of 32     32.2 dB         0
-70%, 400 bits           3 / 3    28 of 32     22.2 dB         0
-40% - 1%, 160 bits      2 / 2    24 of 32     0.7 dB          13
-40% - 1%, 160 bits      3 / 3    21 of 32     13.6 dB         5
-======================  =======  ===========  ==============  ===============
-
-At 70% the larger shifts find sync more often but most sectors still slip. At
-40% - 1% they find sync less often and hold lock in fewer sectors than 2 / 2.
-
-The generator self-check passes.
+The largest gap is 0.50 dB (40%, urn_tdmr2), at the limit. With seed 2 the
+same 32 runs gave 31 passes and a largest accuracy gap of 0.48 dB. The failing
+run was tastrong on urn_tdmr3, whose second sector slipped one bit in its
+data, and cfg passed on both builds. Seed 2 is not part of ``make test-top``.
 
 14.10 Formal proofs
 ===================

@@ -10,6 +10,7 @@ module tb_top;
   import urn_tdmr_pkg::*;
   import urn_tb_pkg::*;
   import urn_tests_pkg::*;
+  import urn_tests_rdr_pkg::*;
 
 `ifdef URN_TDMR2
   localparam int NumReaders = 2;
@@ -212,6 +213,9 @@ module tb_top;
 
     env        = new(name, seed, NumReaders);
     test       = urn_test_create(name, env);
+    if (test == null) begin
+      test = urn_rdr_test_create(name, env);
+    end
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test %s", name);

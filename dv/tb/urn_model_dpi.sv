@@ -17,6 +17,11 @@ package urn_model_dpi_pkg;
     input int     data,
     input int     strb
   );
+  import "DPI-C" function int urn_model_apb_read(
+    input  chandle m,
+    input  int     addr,
+    output int     data
+  );
   import "DPI-C" function void urn_model_cycle(
     input chandle m,
     input longint rdr0,

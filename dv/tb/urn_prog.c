@@ -106,6 +106,42 @@ int urn_prog_addr(int reg)
     }
 }
 
+/* registers by name for the reader and capture tests, index as reader,
+ * tap pair or word; -1 for an unknown name */
+int urn_prog_addr_name(const char *name, int index)
+{
+    static const struct {
+        const char *name;
+        int         addr;
+        int         stride;
+    } map[] = {
+        {"STATUS", URN_STATUS, 0},           {"STICKY", URN_STICKY, 0},
+        {"INT_STATUS", URN_INT_STATUS, 0},   {"CTRL", URN_CTRL, 0},
+        {"CMD", URN_CMD, 0},                 {"TA_COUNT", URN_TA_COUNT0, 4},
+        {"DROP_COUNT", URN_DROP_COUNT, 0},   {"COMB_SAT_COUNT", URN_COMB_SAT_COUNT, 0},
+        {"MON_MSE", URN_MON_MSE, 0},         {"MON_POWER", URN_MON_POWER, 0},
+        {"MON_SNR", URN_MON_SNR, 0},         {"OFFSET", URN_OFFSET0, 4},
+        {"COEF_SNAP", URN_COEF_SNAP_BASE, 4}, {"TARGET_SNAP", URN_TARGET_SNAP_BASE, 4},
+        {"ZONE", URN_ZONE_BASE, 4},          {"CAP_CTRL", URN_CAP_CTRL, 0},
+        {"CAP_STATUS", URN_CAP_STATUS, 0},   {"CAP_ADDR", URN_CAP_ADDR, 0},
+        {"CAP_DATA", URN_CAP_DATA0, 4},
+    };
+    size_t i;
+    for (i = 0; i < sizeof(map) / sizeof(map[0]); i++)
+        if (strcmp(map[i].name, name) == 0)
+            return map[i].addr + map[i].stride * index;
+    return -1;
+}
+
+/* snapshot word p of branch r, or of the target for r below zero */
+int urn_prog_snap_addr(int r, int p)
+{
+    if (r < 0) {
+        return (int)URN_TARGET_SNAP_ADDR(p);
+    }
+    return (int)URN_COEF_SNAP_ADDR(r, p);
+}
+
 static int reader_bit(uint32_t mask, uint32_t shift, int reader)
 {
     return (int)(mask & (1u << (shift + (uint32_t)reader)));
@@ -269,25 +305,43 @@ void urn_prog_zone_delay(int zone, int r, double samples)
 }
 
 /*
- * The timing shifts come from runs of the model alone on the generator's
- * default channel (dv/gen/urn_tune.c, 8 seeds of 4 sectors). At 70% with a
- * 400-bit preamble, shifts of 3 and 3 found sync in 28 of 32 sectors against
- * 17 for 2 and 2. At 40% - 1% shifts of 2 and 2 gave a median gap to the
- * solver of 0.4 dB against 0.8 dB for 3 and 3, so rates below 55% keep 2 and
- * 2. Other loop gains and thresholds are starting values.
+ * Timing shifts by rate band, upper band edge first. The bands and shifts
+ * are those of the recommended gains of the timing recovery section.
  */
-static int timing_shift_p(double ratio)
+typedef struct {
+    double ratio_below;
+    int    kp;
+    int    ki;
+} prog_gain_band_t;
+
+static const prog_gain_band_t gain_bands[] = {
+    {0.56, 3, 4},
+    {0.79, 4, 5},
+    {9.99, 5, 6},
+};
+
+static const prog_gain_band_t *gain_band(double ratio)
 {
-    return ratio < 0.55 ? 2 : 3;
+    size_t i;
+    for (i = 0; i + 1 < sizeof(gain_bands) / sizeof(gain_bands[0]); i++) {
+        if (ratio < gain_bands[i].ratio_below) {
+            break;
+        }
+    }
+    return &gain_bands[i];
 }
 
-static int timing_shift_i(double ratio)
-{
-    if (ratio < 0.55) {
-        return 2;
-    }
-    return ratio > 0.85 ? 4 : 3;
-}
+/*
+ * Step schedule, chosen on the model alone (dv/gen/urn_tune.c, 4 seeds of an
+ * 8,192-bit sector at 40% and 70%): the acquisition steps for the first
+ * 1,024 adapted bits, then two shifts smaller. Tracking shifts of 14 to 18
+ * gave the same MSE over the second half of the data within 0.05 dB.
+ */
+#define PROG_COEF_MU       14
+#define PROG_TARGET_MU     12
+#define PROG_COEF_MU_TRK   16
+#define PROG_TARGET_MU_TRK 14
+#define PROG_MU_SWITCH     1024
 
 void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
 {
@@ -304,11 +358,14 @@ void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
     }
     urn_prog_zone_field(zone, URN_PROG_ZF_TARGET, 0, 384);
     urn_prog_zone_field(zone, URN_PROG_ZF_TARGET, 1, 192);
-    urn_prog_zone_field(zone, URN_PROG_ZF_COEF_MU, 0, 14);
-    urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_MU, 0, 12);
+    urn_prog_zone_field(zone, URN_PROG_ZF_COEF_MU, 0, PROG_COEF_MU);
+    urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_MU, 0, PROG_TARGET_MU);
+    urn_prog_zone_field(zone, URN_PROG_ZF_COEF_MU_TRK, 0, PROG_COEF_MU_TRK);
+    urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_MU_TRK, 0, PROG_TARGET_MU_TRK);
+    urn_prog_zone_field(zone, URN_PROG_ZF_MU_SWITCH, 0, PROG_MU_SWITCH);
     urn_prog_zone_field(zone, URN_PROG_ZF_ALIGN_MU, 0, 10);
-    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, timing_shift_p(ratio));
-    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, timing_shift_i(ratio));
+    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, gain_band(ratio)->kp);
+    urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, gain_band(ratio)->ki);
     urn_prog_zone_field(zone, URN_PROG_ZF_DC_MU, 0, 10);
     urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_ACQ, 0, 8);
     urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_TRK, 0, 12);
@@ -339,13 +396,12 @@ int urn_prog_zone_word(int zone, int word)
     return (int)v;
 }
 
-/* Word 15 is not stored, so only the 15 used words are staged. */
 void urn_prog_zone_write(int zone)
 {
     if (zone < 0 || zone >= PROG_ZONES) {
         return;
     }
-    for (int word = 0; word < PROG_ZONE_WORDS - 1; word++) {
+    for (int word = 0; word < PROG_ZONE_WORDS; word++) {
         write_reg((int)URN_ZONE_ADDR(zone, word), (uint32_t)urn_prog_zone_word(zone, word));
     }
 }
@@ -363,6 +419,23 @@ void urn_prog_preset(int set, int r, int tap, int value)
         return;
     }
     preset_image[set][r][tap] = value;
+}
+
+int urn_prog_preset_value(int set, int r, int tap)
+{
+    if (set < 0 || set >= PROG_PRESETS || r < 0 || r >= PROG_READERS || tap < 0 || tap >= PROG_TAPS) {
+        return 0;
+    }
+    return preset_image[set][r][tap];
+}
+
+int urn_prog_zone_value(int zone, int field, int arg)
+{
+    if (zone < 0 || zone >= PROG_ZONES || field < 0 || field >= URN_PROG_ZF_COUNT ||
+        arg < 0 || arg >= PROG_TARGET_TAPS) {
+        return 0;
+    }
+    return (int)zone_image[zone].value[field][arg];
 }
 
 void urn_prog_preset_write(int set)

@@ -96,6 +96,8 @@ void urn_prog_raw(int op, int addr, int data, int strb, int expect_err);
 /* addresses and bits */
 int  urn_prog_addr(int reg);
 int  urn_prog_event_mask(int event, int reader);
+int  urn_prog_snap_addr(int r, int p);
+int  urn_prog_addr_name(const char *name, int index);
 
 /* global registers */
 void urn_prog_ctrl(int enable, int freeze_mask, int mon_window);
@@ -112,10 +114,12 @@ void urn_prog_zone_field(int zone, int field, int arg, int value);
 void urn_prog_zone_delay(int zone, int r, double samples);
 void urn_prog_zone_write(int zone);
 int  urn_prog_zone_word(int zone, int word);
+int  urn_prog_zone_value(int zone, int field, int arg);
 
 /* presets */
 void urn_prog_preset(int set, int r, int tap, int value);
 void urn_prog_preset_write(int set);
+int  urn_prog_preset_value(int set, int r, int tap);
 void urn_prog_preset_from_solver(void *gen, int set, int zone, double fe_gain);
 
 #ifdef __cplusplus

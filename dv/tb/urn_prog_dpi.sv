@@ -108,6 +108,10 @@ package urn_prog_dpi_pkg;
     input int event_code,
     input int reader
   );
+  import "DPI-C" function int urn_prog_snap_addr(
+    input int r,
+    input int p
+  );
   import "DPI-C" function void urn_prog_ctrl(
     input int enable,
     input int freeze_mask,
@@ -163,6 +167,16 @@ package urn_prog_dpi_pkg;
     input int value
   );
   import "DPI-C" function void urn_prog_preset_write(input int set);
+  import "DPI-C" function int urn_prog_preset_value(
+    input int set,
+    input int r,
+    input int tap
+  );
+  import "DPI-C" function int urn_prog_zone_value(
+    input int zone,
+    input int field,
+    input int arg
+  );
   import "DPI-C" function void urn_prog_preset_from_solver(
     input chandle gen,
     input int     set,

@@ -13,6 +13,12 @@ package urn_tb_pkg;
   localparam int Lanes      = 8;
   localparam int MaxErrors  = 20;
 
+  // cycles from a read-gate edge on the ports to the model's sequencer state
+  // of the beat it marks
+  localparam int FallToSeq = int'(urn_tdmr_pkg::LAT_IN + urn_tdmr_pkg::LAT_FE +
+                                  urn_tdmr_pkg::LAT_SKEW + urn_tdmr_pkg::LAT_INTERP +
+                                  urn_tdmr_pkg::LAT_COMB + urn_tdmr_pkg::LAT_SEQ) - 2;
+
   // ===========================================================================
   // Error log shared by every component
   // ===========================================================================
@@ -50,6 +56,9 @@ package urn_tb_pkg;
     bit          err;
     bit          dropped;
     logic [31:0] rdata;
+    bit          model_taken;  // the model's read of the setup cycle
+    bit          model_err;
+    logic [31:0] model_rdata;
   endclass
 
   class urn_apb_master;
@@ -65,6 +74,9 @@ package urn_tb_pkg;
     urn_apb_req        req_q[$];
     urn_apb_req        cur;
     int                completed;
+    bit                check_reads;  // read data and error against the model
+    int                reads_checked;
+    int                read_mismatch[int];  // reads that differ, by address
 
     // driven
     logic              psel;
@@ -78,6 +90,7 @@ package urn_tb_pkg;
     function new(urn_log log);
       this.log = log;
       state    = ApbIdle;
+      check_reads = 1'b1;
       psel     = 1'b0;
       penable  = 1'b0;
       pwrite   = 1'b0;
@@ -148,11 +161,37 @@ package urn_tb_pkg;
           urn_model_apb_write(model, {20'd0, cur.addr}, cur.data, {28'd0, cur.strb});
           wrote = 1'b1;
         end
+        if (cur.op == PROG_READ && cur.model_taken && check_reads) begin
+          reads_checked++;
+          if (cur.err != cur.model_err || (!cur.err && cur.rdata !== cur.model_rdata)) begin
+            read_mismatch[int'(cur.addr)] = read_mismatch.exists(int'(cur.addr)) ?
+                read_mismatch[int'(cur.addr)] + 1 : 1;
+            // the first two of every address are printed
+            log.error($sformatf(
+                      "APB read 0x%03h: %08h pslverr %0b, the model %08h pslverr %0b",
+                      cur.addr,
+                      cur.rdata,
+                      cur.err,
+                      cur.model_rdata,
+                      cur.model_err
+                      ), read_mismatch[int'(cur.addr)] <= 2);
+          end
+        end
         completed++;
         cur   = null;
         state = ApbIdle;
       end
       return wrote;
+    endfunction
+
+    // after the model's cycle call of a setup cycle: the model's read
+    function void model_read();
+      int data;
+      if (cur != null && cur.op == PROG_READ && !cur.model_taken && state == ApbSetup) begin
+        cur.model_err   = urn_model_apb_read(model, {20'd0, cur.addr}, data) != 0;
+        cur.model_rdata = data;
+        cur.model_taken = 1'b1;
+      end
     endfunction
 
     // values for the next cycle
@@ -548,6 +587,8 @@ package urn_tb_pkg;
     int                   progress_cycle;
     int                   watchdog;
     int                   gen_cycle0;  // cycle on which generator beat 0 was driven
+    chandle               gen_seen[$];  // every generator driven, with its beat-0 cycle
+    int                   gen_seen_cycle0[$];
     logic                 rst_n;
     logic                 rst_n_next;
     bit                   rst_async;  // reset edges placed between clock edges
@@ -596,6 +637,8 @@ package urn_tb_pkg;
     int                   latency_max;
     bit                   drain_busy;
     longint               nco_at[int];  // model's NCO instant count by cycle
+    longint               phase_at[int];  // model's NCO phase and period by cycle
+    longint               period_at[int];
     longint               pending_seen;  // model beats not yet popped after the last edge
     longint               seq_at_reset;  // model's sequencer state before its reset call
 
@@ -634,6 +677,16 @@ package urn_tb_pkg;
       head.beat = -1;
     endfunction
 
+    // beat-0 cycle of a generator, -1 if it was never driven
+    function int cycle0_of(chandle g);
+      foreach (gen_seen[i]) begin
+        if (gen_seen[i] == g) begin
+          return gen_seen_cycle0[i];
+        end
+      end
+      return -1;
+    endfunction
+
     function void progress();
       progress_cycle = cycle;
     endfunction
@@ -670,6 +723,7 @@ package urn_tb_pkg;
         urn_model_cycle(model, longint'(rdr_sample[0]), longint'(rdr_sample[1]),
                         longint'(rdr_sample[2]), valid_mask, overload_mask, int'(rd_gate),
                         int'(servo_gate), int'(zone), int'(tready));
+        apb.model_read();
 
         // model beats that appeared on this edge
         count = urn_model_probe(model, PROBE_PENDING);
@@ -703,17 +757,20 @@ package urn_tb_pkg;
 
         pending_seen = urn_model_probe(model, PROBE_PENDING);
         if (traffic) begin
-          nco_at[cycle] = urn_model_probe(model, PROBE_NCO_INSTANTS);
+          nco_at[cycle]    = urn_model_probe(model, PROBE_NCO_INSTANTS);
+          phase_at[cycle]  = urn_model_probe(model, PROBE_PHASE);
+          period_at[cycle] = urn_model_probe(model, PROBE_PERIOD);
         end
 
 
         // sector starts as the model issues them
         count = urn_model_probe(model, PROBE_SECTORS);
-        if (count != sectors_model) begin
-          sectors_model = count;
+        // the count restarts from zero after a reset
+        if (count > sectors_model) begin
           sos_cycle.push_back(cycle);
           progress();
         end
+        sectors_model = count;
       end
       cover_step();
       rst_seen     = 1'b1;
@@ -732,6 +789,8 @@ package urn_tb_pkg;
       if (traffic) begin
         if (gen != null && head.beat < 0) begin
           gen_cycle0 = cycle + 1;
+          gen_seen.push_back(gen);
+          gen_seen_cycle0.push_back(gen_cycle0);
         end
         head.step();
         ctl.step(gen, head.beat);
@@ -791,7 +850,7 @@ package urn_tb_pkg;
 
       // read-gate falls: the model's sequencer state when the fall reaches it
       if (rd_gate !== 1'b1 && rd_gate_last === 1'b1) begin
-        fall_check.push_back(cycle + 22);
+        fall_check.push_back(cycle + FallToSeq);
       end
       if (fall_check.size() != 0 && fall_check[0] == cycle) begin
         void'(fall_check.pop_front());

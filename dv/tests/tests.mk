@@ -3,12 +3,13 @@
 # Top-level tests of both builds, included by the Makefile
 # =============================================================================
 
-TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset latency accuracy
+TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset latency accuracy zonestep tastrong \
+                 dead taone wrap mask trackres capture zoneinv readback
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen gen-tune vl-top $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: test-top test-gen test-gen-interp gen-tune vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
 # Self-check of the readback generator and the solver
@@ -21,6 +22,13 @@ test-gen:
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_gen_check \
 	  $(URN_ROOT)/dv/gen/urn_gen_check.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
 	$(BUILD)/gen/urn_gen_check
+
+# the model's Farrow filter against an ideal interpolator at 97% + 1%
+test-gen-interp:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_interp_err \
+	  $(URN_ROOT)/dv/gen/urn_interp_err.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
+	$(BUILD)/gen/urn_interp_err
 
 # zone settings on the model alone: $(BUILD)/gen/urn_tune key=value ...
 gen-tune:

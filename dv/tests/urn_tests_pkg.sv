@@ -20,6 +20,18 @@ package urn_tests_pkg;
     OutAny
   } urn_outcome_e;
 
+  // what the checks need of each planned sector: its generator, the cycle of
+  // that generator's beat 0, the channel and the solver's target
+  typedef struct {
+    chandle gen;
+    int     sector;
+    real    ratio;
+    int     centre;
+    int     zone;
+    bit     lock;  // the zone's loops are meant to hold lock
+    real    taps[5];
+  } urn_plan_t;
+
   // ===========================================================================
   // Base test: bring-up, channel, sectors and checks
   // ===========================================================================
@@ -57,6 +69,11 @@ package urn_tests_pkg;
     int           outcome_data[$];
     int           gen_sector[$];
     chandle       sector_gen[$];
+    urn_plan_t    plan[$];
+    int           cur_zone;
+    int           cur_preset;
+    int           slips;
+    int           snapshots;
     string        notes[$];
 
     function new(urn_env env);
@@ -166,6 +183,7 @@ package urn_tests_pkg;
       urn_gen_set_channel(env.gen, ratio(), pw50, shape);
       urn_gen_set_amplitude(env.gen, amp);
       urn_gen_set_noise(env.gen, sigma, jitter);
+      urn_gen_set_filter(env.gen, GEN_CTF_ORDER, GEN_CTF_CUTOFF, GEN_CTF_CAP);
       for (int r = 0; r < num_readers; r++) begin
         // outer readers lean toward one neighbour each
         w_side = 0.06 + 0.08 * r;
@@ -196,6 +214,7 @@ package urn_tests_pkg;
       end
       urn_prog_zone_write(zone);
       urn_prog_preset_write(preset_set);
+      cur_preset = preset_set;
       log.info($sformatf(
                "zone %0d: ratio %.4f, MMSE %.2f dB, centre %0d, front-end gain %.2f",
                zone,
@@ -219,6 +238,7 @@ package urn_tests_pkg;
     task enter_zone(int zone);
       urn_prog_commit();
       env.ctl.zone = 5'(zone);
+      cur_zone     = zone;
       apb_flush();
       wait_cycles(24);
     endtask
@@ -236,6 +256,8 @@ package urn_tests_pkg;
       program_format();
       program_zone(zone, 0);
       urn_prog_int_enable(32'h00ff_ffff);
+      // +URN_FREEZE=mask holds loops for a diagnosis run
+      void'($value$plusargs("URN_FREEZE=%d", freeze));
       urn_prog_ctrl(1, freeze, 8);
       enter_zone(zone);
     endtask
@@ -248,11 +270,27 @@ package urn_tests_pkg;
       int s = urn_gen_add_sector(
           env.gen, lead_bits, preamble_len, sync_pattern, sync_len, data_bits
       );
+      note_sector(s, env.gen, result, expect_count);
+      return s;
+    endfunction
+
+    // a sector the test placed itself, or a gate pulse with no generator sector
+    function void note_sector(int s, chandle gen, urn_outcome_e result, int expect_count = -1);
+      urn_plan_t p;
+      p.gen    = gen;
+      p.sector = s;
+      p.ratio  = ratio();
+      p.zone   = cur_zone;
+      p.lock   = 1'b1;
+      p.centre = gen != null ? urn_gen_solve_centre(gen) : 0;
+      foreach (p.taps[j]) begin
+        p.taps[j] = gen != null ? urn_gen_solve_target(gen, j) : 0.0;
+      end
       gen_sector.push_back(s);
-      sector_gen.push_back(env.gen);
+      sector_gen.push_back(gen);
+      plan.push_back(p);
       outcome.push_back(result);
       outcome_data.push_back(expect_count);
-      return s;
     endfunction
 
     // a sector whose read gate rises gap_beats after the previous one fell
@@ -303,6 +341,62 @@ package urn_tests_pkg;
         n++;
       end
       wait_cycles(64);
+      check_snapshot();
+    endtask
+
+    // The live target and coefficients from a snapshot: the main tap keeps
+    // its programmed value, and a value at the limit of its range that no
+    // preset or zone entry put there has set its saturation flag.
+    task check_snapshot();
+      logic [31:0] word, sticky;
+      int main_tap = urn_prog_zone_value(cur_zone, ZF_TARGET, 0);
+      int target_len = urn_prog_zone_value(cur_zone, ZF_TARGET_LEN, 0);
+      int target_limit = 0;
+      int coef_limit[MaxReaders];
+      urn_prog_cmd(0, 1, 0, 0, 0);
+      apb_flush();
+      read_sticky(sticky);
+      for (int w = 0; w < 3; w++) begin
+        apb_read(urn_prog_snap_addr(-1, w), word);
+        for (int h = 0; h < 2; h++) begin
+          int j = 2 * w + h;
+          int tap = h ? int'($signed(word[25:16])) : int'($signed(word[9:0]));
+          if (j == 0 && tap != main_tap) begin
+            log.error($sformatf("target snapshot: main tap %0d, programmed %0d", tap, main_tap));
+          end
+          if (j > 0 && j < 5 && j < target_len && (tap == 511 || tap == -512) &&
+              urn_prog_zone_value(cur_zone, ZF_TARGET, j) != tap) begin
+            target_limit++;
+          end
+        end
+      end
+      for (int r = 0; r < num_readers; r++) begin
+        coef_limit[r] = 0;
+        for (int w = 0; w < 8; w++) begin
+          apb_read(urn_prog_snap_addr(r, w), word);
+          for (int h = 0; h < 2; h++) begin
+            int c = h ? int'($signed(word[27:16])) : int'($signed(word[11:0]));
+            if ((c == 2047 || c == -2048) && urn_prog_preset_value(cur_preset, r, 2 * w + h) != c)
+            begin
+              coef_limit[r]++;
+            end
+          end
+        end
+      end
+      if (target_limit != 0 && (sticky & urn_prog_event_mask(EV_TARGET_SAT, 0)) == 0) begin
+        log.error($sformatf("%0d target taps at their limit and TARGET_SAT clear", target_limit));
+      end
+      for (int r = 0; r < num_readers; r++) begin
+        if (coef_limit[r] != 0 && (sticky & urn_prog_event_mask(EV_COEF_SAT, r)) == 0) begin
+          log.error($sformatf(
+                    "%0d coefficients of branch %0d at their limit and COEF_SAT[%0d] clear",
+                    coef_limit[r],
+                    r,
+                    r
+                    ));
+        end
+      end
+      snapshots++;
     endtask
 
     // stream sectors against the expected outcomes
@@ -326,7 +420,7 @@ package urn_tests_pkg;
         if (rec.samples > 64) begin
           int lag, count;
           real gain;
-          real mse = sector_mse(i, 32, lag, count, gain);
+          real mse = sector_mse(i, rec.samples > 8224 ? rec.samples - 8192 : 32, lag, count, gain);
           if (count != 0) begin
             log.info($sformatf(
                      "sector %0d: output against the true bits %.2f dB, gain %.3f, lag %0d, %0d samples",
@@ -341,6 +435,8 @@ package urn_tests_pkg;
         if (!rec.closed) begin
           log.error({what, ": no tlast"});
         end
+        check_bits(i);
+        check_count(i);
         case (outcome[i])
           OutDone: begin
             if (!rec.sync_found || rec.close_erasure) begin
@@ -372,81 +468,251 @@ package urn_tests_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Samples before the data
+    // Samples against the NCO and the written bits
     // -------------------------------------------------------------------------
 
-    // The sector-start beat and the two beats after it carry instants of the
-    // previous NCO state, and the zone period runs from phase 0 until the
-    // acquisition load, so the instants of beats 0 to AcqApplyBeat - 1 come
-    // from the model's NCO count. From the apply beat on, the loaded NCO
-    // follows the medium, whose first bit there lies at raw sample
-    // 8 AcqApplyBeat - SkewBase of reader 0 (delay 0). The model's count
-    // after the edge SosNcoCycles past the rise holds the sector-start beat,
-    // as the instants of a first sector after reset (period 2.0 before the
-    // reload) show.
-    localparam int AcqApplyBeat = 18;
-    localparam int SkewBase = 7;
-    localparam int SosNcoCycles = 7;
+    // The model's NCO count and phase after the edge SosNcoCycles past the
+    // cycle that drove generator beat b hold beat b, the beat whose window
+    // is at the interpolator input. Position p of that beat lies at raw
+    // sample 8 b + p - SkewBase of reader 0.
+    localparam int SkewBase = int'(SKEW_BASE);
+    localparam int FarrowTaps = int'(WIN_LEN) - int'(FARROW_BASES) + 1;
+    localparam int NewestTap = WIN_FIRST - FARROW_BASE_FIRST + FarrowTaps - 1;
+    localparam int SosNcoCycles = int'(LAT_IN + LAT_FE + LAT_SKEW) - 1;
+    localparam int SlipBlock = 256;
 
     // first bit of the medium at or after a raw sample of the generator
-    function longint medium_bit_at(real sample);
-      longint k = longint'($ceil((sample - urn_gen_instant(env.gen, 0)) * ratio()));
+    function longint medium_bit_at(chandle g, real rate, real sample);
+      longint k = longint'($ceil((sample - urn_gen_instant(g, 0)) * rate));
       while (k > 0 && urn_gen_instant(
-          env.gen, k - 1
+          g, k - 1
       ) >= sample) begin
         k--;
       end
       while (urn_gen_instant(
-          env.gen, k
+          g, k
       ) < sample) begin
         k++;
       end
       return k;
     endfunction
 
-    function void check_preamble_count(int i, int slack = 2);
+    // Raw position of every NCO instant of a sector, from the sector-start
+    // beat to the beat before the fall, from the model's count and phase. The
+    // model's sector count steps on the edge that ends the cycle in which its
+    // sector-start beat was driven.
+    function bit sector_instants(int i, output real pos[$]);
+      urn_plan_t p = plan[i];
+      int c0 = env.cycle0_of(p.gen);
+      int rise, fall;
+      pos.delete();
+      if (p.gen == null || c0 < 0) begin
+        return 1'b0;
+      end
+      rise = urn_gen_sector_beat(p.gen, p.sector, SEC_RISE);
+      fall = urn_gen_sector_beat(p.gen, p.sector, SEC_FALL);
+
+      // a start that waited for the zone copy comes after the rise
+      foreach (env.sos_cycle[j]) begin
+        if (env.sos_cycle[j] >= c0 + rise && env.sos_cycle[j] < c0 + fall) begin
+          rise = env.sos_cycle[j] - c0;
+          break;
+        end
+      end
+      for (int b = rise; b < fall; b++) begin
+        int c = c0 + b + SosNcoCycles;
+        longint n;
+        real phi, per;
+        if (!env.nco_at.exists(c) || !env.nco_at.exists(c - 1)) begin
+          return 1'b0;
+        end
+        n   = env.nco_at[c] - env.nco_at[c-1];
+        phi = real'(env.phase_at[c]) / 4194304.0;
+        per = real'(env.period_at[c]) / 4194304.0;
+        for (int k = 0; k < n; k++) begin
+          pos.push_back(8.0 * b + phi + k * per - SkewBase);
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // The no-loss count. Each NCO instant of a sector with sync is given the
+    // medium bit nearest to it, after removing the sector's mean phase
+    // against the bit instants over its data. The stream must then hold
+    // exactly the instants from the sector start to the one that sampled the
+    // last data bit, the first data sample must come from the instant that
+    // sampled the first data bit, and the bits of the data instants must
+    // follow one another. The medium bit of an output sample is its written
+    // bit plus the solver's decision delay.
+    function void check_count(int i);
       urn_sector_rec_t rec;
-      int rise, sos_nco, want;
-      longint pre_load, loaded, data_bit;
-      if (i >= env.sb.sectors.size()) begin
+      urn_plan_t       p;
+      real             pos[$];
+      longint          first_bit, last_bit, bit_of[$];
+      real             t0, baud, sum_c, sum_s, theta;
+      int              d0, n_before, through_end, breaks, first_break;
+      if (i >= env.sb.sectors.size() || i >= plan.size()) begin
         return;
       end
       rec = env.sb.sectors[i];
-      if (!rec.sync_found) begin
+      p   = plan[i];
+      if (!rec.sync_found || !rec.closed || rec.close_erasure || p.gen == null || !p.lock) begin
         return;
       end
-      rise    = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
-      sos_nco = env.gen_cycle0 + rise + SosNcoCycles;
-      if (!env.nco_at.exists(sos_nco - 1) || !env.nco_at.exists(sos_nco + AcqApplyBeat - 1)) begin
-        log.error($sformatf("sector %0d: no NCO count around cycle %0d", i, sos_nco), 1'b1);
+      if (!sector_instants(i, pos)) begin
+        log.error($sformatf("sector %0d: no NCO count or phase for its beats", i), 1'b1);
         return;
       end
-      pre_load = env.nco_at[sos_nco+AcqApplyBeat-1] - env.nco_at[sos_nco-1];
-      loaded = medium_bit_at(8.0 * (rise + AcqApplyBeat) - SkewBase);
-      data_bit = urn_gen_sector_bit(env.gen, gen_sector[i], SEC_DATA);
-      // the presets delay every bit by the solver's decision delay
-      want = int'(pre_load + data_bit - loaded) + urn_gen_solve_centre(env.gen);
+      d0        = rec.data_first - rec.first_sample;
+      first_bit = urn_gen_sector_bit(p.gen, p.sector, SEC_DATA) + p.centre;
+      last_bit  = first_bit + rec.data_samples - 1;
+      t0        = urn_gen_instant(p.gen, 0);
+      baud      = 1.0 / p.ratio;
+
+      // mean phase of the data instants against the bit grid, as an angle
+      sum_c = 0.0;
+      sum_s = 0.0;
+      for (int k = d0; k < rec.samples && k < pos.size(); k++) begin
+        real a = 2.0 * 3.14159265358979 * (pos[k] - t0) / baud;
+        sum_c += $cos(a);
+        sum_s += $sin(a);
+      end
+      theta = $atan2(sum_s, sum_c) / (2.0 * 3.14159265358979) * baud;
+
+      n_before    = 0;
+      through_end = 0;
+      breaks      = 0;
+      first_break = -1;
+      foreach (pos[k]) begin
+        longint m = longint'($floor((pos[k] - theta - t0) / baud + 0.5));
+        bit_of.push_back(m);
+        if (m < first_bit) begin
+          n_before++;
+        end
+        if (m <= last_bit) begin
+          through_end++;
+        end
+        if (k > d0 && k < rec.samples && m != bit_of[k-1] + 1) begin
+          breaks++;
+          if (first_break < 0) begin
+            first_break = k;
+          end
+        end
+      end
       notes.push_back($sformatf(
-                      "rate %.4f: %0d samples before the data, %0d instants before the load and %0d medium bits after it, decision delay %0d",
-                      ratio(),
-                      rec.samples - rec.data_samples,
-                      pre_load,
-                      data_bit - loaded,
-                      urn_gen_solve_centre(
-                          env.gen
-                      )
+                      "sector %0d at %.4f: %0d samples (%0d before the data), %0d NCO instants, %0d through the last data bit (%0d before the first), phase %.3f bit",
+                      i,
+                      p.ratio,
+                      rec.samples,
+                      d0,
+                      pos.size(),
+                      through_end,
+                      n_before,
+                      theta / baud
                       ));
-      if (rec.samples - rec.data_samples > want + slack ||
-          rec.samples - rec.data_samples < want - slack) begin
+      if (rec.samples != through_end) begin
         log.error($sformatf(
-                  "sector %0d: %0d samples before the data, expected %0d (%0d NCO instants before the load, medium bits %0d to %0d after it)",
+                  "sector %0d: %0d samples on the stream, %0d NCO instants from the sector start through the last data bit",
                   i,
-                  rec.samples - rec.data_samples,
-                  want,
-                  pre_load,
-                  loaded,
-                  data_bit
-                  ));
+                  rec.samples,
+                  through_end
+                  ), 1'b1);
+      end
+      if (d0 != n_before) begin
+        log.error($sformatf(
+                  "sector %0d: %0d samples before the data, %0d NCO instants before the first data bit",
+                  i,
+                  d0,
+                  n_before
+                  ), 1'b1);
+      end
+      if (breaks != 0) begin
+        log.error($sformatf(
+                  "sector %0d: the NCO instants of the data skip or repeat a bit %0d times, first at sample %0d",
+                  i,
+                  breaks,
+                  first_break
+                  ), 1'b1);
+      end
+    endfunction
+
+    // expected output of sample k of a sector whose sample d0 is the first
+    // data bit: the solver's target on the written bits, main tap 1
+    function real target_out(urn_plan_t p, longint data_bit, int k, int d0, int shift);
+      real y = 0.0;
+      for (int j = 0; j < 5; j++) begin
+        y += p.taps[j] * (urn_gen_bit(p.gen, data_bit + k - d0 + shift - j) ? 1.0 : -1.0);
+      end
+      return y;
+    endfunction
+
+    // The stream from sync to the last data bit against the written bits.
+    // Every block of SlipBlock samples must fit the target on the bits best
+    // at shift zero, the shift that puts the first data sample on the first
+    // data bit, so a slip fails even where the counts close.
+    function void check_bits(int i);
+      urn_sector_rec_t rec;
+      urn_plan_t       p;
+      longint          data_bit;
+      int              d0, blocks, off, first_off, worst;
+      if (i >= env.sb.sectors.size() || i >= plan.size()) begin
+        return;
+      end
+      rec = env.sb.sectors[i];
+      p   = plan[i];
+      if (!rec.sync_found || p.gen == null || !p.lock) begin
+        return;
+      end
+      d0        = rec.data_first - rec.first_sample;
+      data_bit  = urn_gen_sector_bit(p.gen, p.sector, SEC_DATA);
+      blocks    = 0;
+      off       = 0;
+      first_off = -1;
+      worst     = 0;
+      for (int b0 = d0; b0 < rec.samples; b0 += SlipBlock) begin
+        real best = 1.0e30;
+        int  best_shift = 0;
+        int  b1 = b0 + SlipBlock < rec.samples ? b0 + SlipBlock : rec.samples;
+        if (b1 - b0 < 32) begin
+          break;
+        end
+        for (int shift = -3; shift <= 3; shift++) begin
+          real oo = 0.0, oy = 0.0, yy = 0.0, r;
+          for (int k = b0; k < b1; k++) begin
+            real o = real'(env.sb.sample_q[rec.first_sample+k]);
+            real y = target_out(p, data_bit, k, d0, shift);
+            oo += o * o;
+            oy += o * y;
+            yy += y * y;
+          end
+          r = oy > 0.0 ? (oo - oy * oy / yy) / oo : 1.0e30;
+          if (r < best) begin
+            best       = r;
+            best_shift = shift;
+          end
+        end
+        blocks++;
+        if (best_shift != 0) begin
+          off++;
+          if (first_off < 0) begin
+            first_off = b0 - d0;
+            worst     = best_shift;
+          end
+        end
+      end
+      if (off != 0) begin
+        slips++;
+        log.error($sformatf(
+                  "sector %0d: %0d of %0d data blocks off the written bits, first at data sample %0d by %0d",
+                  i,
+                  off,
+                  blocks,
+                  first_off,
+                  worst
+                  ), 1'b1);
+      end else if (blocks != 0) begin
+        notes.push_back($sformatf(
+                        "sector %0d: %0d data blocks on the written bits", i, blocks));
       end
     endfunction
 
@@ -456,25 +722,21 @@ package urn_tests_pkg;
     // least-squares scale of the output against the expected samples.
     function real sector_mse(int i, int skip, output int best_lag, output int count,
                              output real gain);
-      real             oo_best;
       urn_sector_rec_t rec;
+      urn_plan_t       p;
       int rise, first_bit;
-      real main_tap, best;
-      real taps[5];
+      real best;
       best     = 1.0e30;
       best_lag = 0;
       count    = 0;
       gain     = 0.0;
-      if (i >= env.sb.sectors.size() || i >= sector_gen.size() || sector_gen[i] != env.gen) begin
+      if (i >= env.sb.sectors.size() || i >= plan.size() || plan[i].gen == null) begin
         return 999.0;
       end
       rec       = env.sb.sectors[i];
-      rise      = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
-      first_bit = int'($ceil((8.0 * rise - urn_gen_instant(env.gen, 0)) * ratio()));
-      main_tap  = 384.0 / 16.0;
-      for (int j = 0; j < 5; j++) begin
-        taps[j] = urn_gen_solve_target(env.gen, j);
-      end
+      p         = plan[i];
+      rise      = urn_gen_sector_beat(p.gen, p.sector, SEC_RISE);
+      first_bit = int'($ceil((8.0 * rise - urn_gen_instant(p.gen, 0)) * p.ratio));
       for (int lag = -4; lag <= 24; lag++) begin
         real oo = 0.0;
         real oy = 0.0;
@@ -482,12 +744,8 @@ package urn_tests_pkg;
         real sum;
         int  n = 0;
         for (int k = skip; k < rec.samples; k++) begin
-          real y = 0.0;
           real o = real'(env.sb.sample_q[rec.first_sample+k]);
-          for (int j = 0; j < 5; j++) begin
-            y += taps[j] * (urn_gen_bit(env.gen, first_bit + k - lag - j) ? 1.0 : -1.0);
-          end
-          y *= main_tap;
+          real y = target_out(p, first_bit, k, 0, -lag);
           oo += o * o;
           oy += o * y;
           yy += y * y;
@@ -505,8 +763,7 @@ package urn_tests_pkg;
           end
         end
       end
-      // yy / n is the mean square of the expected samples, in main-tap units
-      return 10.0 * $log10(best * target_power(taps) + 1.0e-12);
+      return 10.0 * $log10(best * target_power(p.taps) + 1.0e-12);
     endfunction
 
     // mean square of the noiseless target output for random bits, main tap 1
@@ -542,6 +799,8 @@ package urn_tests_pkg;
       foreach (notes[i]) begin
         log.info(notes[i]);
       end
+      log.info($sformatf("%0d snapshots checked for the main tap and the saturation flags",
+                         snapshots));
     endfunction
   endclass
 
@@ -628,29 +887,36 @@ package urn_tests_pkg;
         void'(add_sector(data_len, OutDone));
         wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
         drain();
-        check_preamble_count(i);
       end
     endtask
   endclass
 
   // ===========================================================================
-  // long: 64 kbit sectors at both rate extremes, sample count against the NCO
+  // long: 64 kbit sectors at the four rate extremes with isolated stalls
   // ===========================================================================
 
   class urn_test_long extends urn_test;
     function new(urn_env env);
       super.new(env);
       data_len = 65536;
+      covers.push_back("stall_64_beats");
+      // a sector without sync at 40% leaves the stream idle for 20,700 beats
+      env.watchdog = 30000;
     endfunction
 
+    // The FIFO fills by about 63 beats in a 64-beat stall and drains at
+    // 1 - 0.98 beat per cycle at 97% + 1%, in about 3,200 cycles, so the
+    // stalls are 4,000 cycles apart.
     virtual task run();
-      real rates[2] = '{0.40, 0.97};
-      real offsets[2] = '{-0.01, 0.01};
-      // the first zone is programmed by the bring-up, at the first rate
+      real rates[4] = '{0.40, 0.40, 0.97, 0.97};
+      real offsets[4] = '{-0.01, 0.01, -0.01, 0.01};
       ratio_nominal = rates[0];
       offset        = offsets[0];
       bring_up(31, 0);
-      for (int i = 0; i < 2; i++) begin
+      env.sink.mode      = urn_axis_sink::ReadyStalls;
+      env.sink.stall_len = 64;
+      env.sink.stall_gap = 4000;
+      for (int i = 0; i < 4; i++) begin
         ratio_nominal = rates[i];
         offset        = offsets[i];
         if (i != 0) begin
@@ -658,65 +924,15 @@ package urn_tests_pkg;
           program_zone(i, i);
           enter_zone(i);
         end
+        env.sink.count = 4000 - 1500;
         void'(add_sector(data_len, OutDone));
         wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
         drain();
-        check_preamble_count(i);
-        if (i < env.sb.sectors.size()) begin
-          no_loss(i);
-        end
+        env.sink.mode = urn_axis_sink::ReadyStalls;
       end
+      expect_sticky(EV_OVERFLOW, 1'b0);
     endtask
-
-    // The NCO instants of the sector's beats, from the sector-start beat to
-    // the beat before the fall, are counted with the offset of the preamble
-    // count. A sector that completed leaves out the instants after its last
-    // data sample, which carries the medium's bit SEC_END - 1 plus the
-    // decision delay.
-    function void no_loss(int i);
-      int     rise = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_RISE);
-      int     fall = urn_gen_sector_beat(env.gen, gen_sector[i], SEC_FALL);
-      int     c0 = env.gen_cycle0 + rise + SosNcoCycles - 1;
-      int     c1 = env.gen_cycle0 + fall + SosNcoCycles - 1;
-      longint end_bit, tail, nco, diff;
-      int     slack = int'($ceil(8.0 * ratio()));
-      urn_sector_rec_t rec = env.sb.sectors[i];
-      // a sector without sync ends at its window and leaves the rest unsent
-      if (!rec.sync_found) begin
-        notes.push_back($sformatf("rate %.4f: no sync, no count of lost samples", ratio()));
-        return;
-      end
-      if (!env.nco_at.exists(c0) || !env.nco_at.exists(c1)) begin
-        log.error($sformatf("sector %0d: no NCO count at cycles %0d and %0d", i, c0, c1), 1'b1);
-        return;
-      end
-      nco  = env.nco_at[c1] - env.nco_at[c0];
-      tail = 0;
-      if (rec.sync_found && !rec.close_erasure) begin
-        end_bit = urn_gen_sector_bit(env.gen, gen_sector[i], SEC_END) + urn_gen_solve_centre(env.gen);
-        tail = longint'($ceil((8.0 * fall - 7.0 - urn_gen_instant(env.gen, end_bit)) * ratio()));
-      end
-      diff = nco - tail - rec.samples;
-      notes.push_back($sformatf(
-                      "rate %.4f: %0d stream samples, %0d NCO instants in the sector, %0d after the data, difference %0d",
-                      ratio(),
-                      rec.samples,
-                      nco,
-                      tail,
-                      diff
-                      ));
-      // the window is known to one beat, so one beat of instants is allowed
-      if (diff > slack || diff < -slack) begin
-        log.error($sformatf(
-                  "sector %0d: stream samples differ from the NCO instants by %0d, limit %0d",
-                  i,
-                  diff,
-                  slack
-                  ), 1'b1);
-      end
-    endfunction
   endclass
-
 
   // ===========================================================================
   // b2b: back-to-back sectors with a 12-beat gap, and a start after an abort
@@ -773,11 +989,33 @@ package urn_tests_pkg;
       covers.push_back("close_empty_beat");
     endfunction
 
+    // The first sector after reset is read at 50% of the sample rate, so
+    // every beat up to the acquisition load carries four instants: the
+    // sector-start beat and the two after it at the reset period of 2.0, the
+    // rest at the zone period from phase 0. With read gate low on sector
+    // beat 8 the sector holds 32 samples, the packer holds none when the
+    // abort closes it, and the closing beat has tkeep zero.
+    localparam int EmptyCloseBeat = 8;
+    localparam int EmptyCloseSamples = 32;
+
     virtual task run();
       int s;
+      ratio_nominal = 0.50;
       bring_up(51, 0);
 
-      // acquire: in the preamble
+      // acquire: in the preamble, the closing beat empty
+      s = add_sector(data_len, OutAbort);
+      env.ctl.drop_beat.push_back(urn_gen_sector_beat(env.gen, s, SEC_RISE) + EmptyCloseBeat);
+      run_sectors(100);
+      drain();
+
+      // the other sectors at 70%
+      ratio_nominal = 0.70;
+      make_channel(52);
+      program_zone(1, 1);
+      enter_zone(1);
+
+      // acquire again, at 70%
       s = add_sector(data_len, OutAbort);
       env.ctl.drop_beat.push_back(bit_beat(s, SEC_PREAMBLE, preamble_len / 2));
 
@@ -799,16 +1037,29 @@ package urn_tests_pkg;
 
       // idle: read gate high for one beat, so the sector ends on its first beat
       env.ctl.pulse_beat.push_back(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 100);
-      gen_sector.push_back(s);
-      sector_gen.push_back(null);
-      outcome.push_back(OutAbort);
-      outcome_data.push_back(-1);
+      note_sector(s, null, OutAbort);
 
       run_sectors();
       drain();
       expect_sticky(EV_ABORT, 1'b1);
       expect_sticky(EV_SERVO, 1'b1);
     endtask
+
+    virtual function void finish();
+      if (env.sb.sectors.size() != 0) begin
+        urn_sector_rec_t rec = env.sb.sectors[0];
+        urn_beat_t last = env.sb.beat_q[rec.first_beat+rec.beats-1];
+        if (rec.samples != EmptyCloseSamples || last.tkeep != 8'h00 || !last.tlast) begin
+          log.error($sformatf(
+                    "sector 0: %0d samples and a closing beat with tkeep %02h, expected %0d and tkeep 00",
+                    rec.samples,
+                    last.tkeep,
+                    EmptyCloseSamples
+                    ));
+        end
+      end
+      super.finish();
+    endfunction
   endclass
 
   // ===========================================================================
@@ -831,22 +1082,15 @@ package urn_tests_pkg;
       decoy = sync_pattern ^ 32'h0000_0421;
       s = urn_gen_add_sector_ext(env.gen, lead_bits, preamble_len, decoy, sync_len, 12,
                                  sync_pattern, sync_len, data_len);
-      gen_sector.push_back(s);
-      sector_gen.push_back(env.gen);
-      outcome.push_back(OutDone);
-      outcome_data.push_back(-1);
+      note_sector(s, env.gen, OutDone);
       void'(urn_gen_add_gap(env.gen, 300));
 
       // timeout: no mark in the window
       s = urn_gen_add_sector_ext(env.gen, lead_bits, preamble_len, 0, 0, 0, 0, 0, data_len);
-      gen_sector.push_back(s);
-      sector_gen.push_back(env.gen);
-      outcome.push_back(OutNoSync);
-      outcome_data.push_back(0);
+      note_sector(s, env.gen, OutNoSync, 0);
 
       run_sectors();
       drain();
-      check_preamble_count(0);
       expect_sticky(EV_NO_SYNC, 1'b1);
     endtask
   endclass
@@ -901,9 +1145,17 @@ package urn_tests_pkg;
   // ===========================================================================
 
   class urn_test_cfg extends urn_test;
+    // A commit restarts the zone prefetch, so a rise up to 17 cycles after it
+    // waits for the copy and the sector starts up to 18 beats (140 bits) late.
+    // The written preamble is therefore 300 bits and the window reaches 220
+    // bits past the programmed 160, so the mark lies in the window and the
+    // acquisition window in the preamble whether or not the start waited.
+    localparam int WrittenPreamble = 300;
+
     function new(urn_env env);
       super.new(env);
-      data_len = 1024;
+      data_len    = 1024;
+      sync_window = 220;
       covers.push_back("zone_change_on_rise");
     endfunction
 
@@ -914,11 +1166,8 @@ package urn_tests_pkg;
 
       // the commit completes from three cycles before to three after the rise
       for (int delta = -3; delta <= 3; delta++) begin
-        s = urn_gen_add_sector(env.gen, lead_bits, preamble_len, sync_pattern, sync_len, 2048);
-        gen_sector.push_back(s);
-        sector_gen.push_back(env.gen);
-        outcome.push_back(OutAny);
-        outcome_data.push_back(-1);
+        s = urn_gen_add_sector(env.gen, lead_bits, WrittenPreamble, sync_pattern, sync_len, 2048);
+        note_sector(s, env.gen, OutAny);
         void'(urn_gen_add_gap(env.gen, 400));
         rise     = urn_gen_sector_beat(env.gen, s, SEC_RISE);
 
@@ -939,7 +1188,9 @@ package urn_tests_pkg;
       apb_flush();
       wait_cycles(30);
       clear_sticky();
-      s                    = add_sector(1024, OutAny);
+      s = urn_gen_add_sector(env.gen, lead_bits, WrittenPreamble, sync_pattern, sync_len,
+                             data_len);
+      note_sector(s, env.gen, OutAny);
       env.ctl.zone_at_rise = 1;
       run_sectors();
       drain();
@@ -1051,8 +1302,12 @@ package urn_tests_pkg;
     virtual task run();
       int s;
       bring_up(101, 0);
+      // The front end holds TA for its hangover after the pulse has decayed,
+      // so a preamble asperity must start early and decay fast to leave the
+      // sync mark at bit 160 clean: from bit 10 over 2 beats it ends near
+      // bit 125.
       s = add_sector(data_len, OutDone);
-      urn_gen_add_ta(env.gen, 1, bit_beat(s, SEC_PREAMBLE, 40), 28.0, 6.0);
+      urn_gen_add_ta(env.gen, 1, bit_beat(s, SEC_PREAMBLE, 10), 28.0, 2.0);
       s = add_sector_after(30, data_len, OutDone);
       urn_gen_add_ta(env.gen, num_readers - 1, bit_beat(s, SEC_DATA, 700), 28.0, 6.0);
       run_sectors();
@@ -1144,6 +1399,9 @@ package urn_tests_pkg;
       if (outcome.size() != 0) begin
         void'(outcome.pop_front());
         void'(outcome_data.pop_front());
+        void'(plan.pop_front());
+        void'(gen_sector.pop_front());
+        void'(sector_gen.pop_front());
         if (env.sb.sectors.size() > 1) begin
           void'(env.sb.sectors.pop_front());
         end
@@ -1194,6 +1452,8 @@ package urn_tests_pkg;
         timing_kp = -1;
         timing_ki = -1;
         s         = add_sector(data_len, OutAny);
+        // the probe's gains are for the reading, not for holding lock
+        plan[$].lock = 1'b0;
         bump_beat = bit_beat(s, SEC_PREAMBLE, preamble_len + 60);
         if (run == 1) begin
           for (int r = 0; r < num_readers; r++) begin
@@ -1282,7 +1542,6 @@ package urn_tests_pkg;
         void'(add_sector(data_len, OutDone));
         wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
         drain();
-        check_preamble_count(i);
         measure(i);
       end
       // The probe reads the model, whose loop has the package latencies by
@@ -1310,20 +1569,26 @@ package urn_tests_pkg;
       notes.push_back($sformatf("ADC to output: %0d cycles worst, limit 48", worst));
     endtask
 
-    // last data sample: from the beat that completes its window on reader 0
-    // to the beat that carries it
+    // Last data sample: from the cycle in which the block samples the input
+    // beat that completes its Farrow window on reader 0 (zero delay) to the
+    // cycle in which the closing beat is accepted. The sample's NCO position
+    // p in beat b has its base at floor(p) and its newest tap at window
+    // position floor(p) + NewestTap (4 with 8-tap sub-filters).
     function void measure(int i);
       int     n = env.sb.sectors.size();
-      longint last_bit;
+      real    pos[$];
       int in_beat, in_cycle, out_cycle, lat;
       if (i >= n || !env.sb.sectors[i].closed || !env.sb.sectors[i].sync_found ||
           env.sb.sectors[i].close_erasure) begin
         log.error($sformatf("sector %0d: no completed sector to measure", i), 1'b1);
         return;
       end
-      last_bit = urn_gen_sector_bit(env.gen, gen_sector[i], SEC_END) - 1;
-      in_beat = int'($floor((urn_gen_instant(env.gen, last_bit) + WIN_FIRST + WIN_LEN - 1) / 8.0));
-      in_cycle = env.gen_cycle0 + in_beat + 1;
+      if (!sector_instants(i, pos) || pos.size() < env.sb.sectors[i].samples) begin
+        log.error($sformatf("sector %0d: no NCO instants to measure", i), 1'b1);
+        return;
+      end
+      in_beat  = int'($floor(($floor(pos[env.sb.sectors[i].samples-1]) + NewestTap) / 8.0));
+      in_cycle = env.cycle0_of(plan[i].gen) + in_beat + 1;
       out_cycle = env.sb.sectors[i].last_cycle;
       lat = out_cycle - in_cycle;
       notes.push_back($sformatf(
@@ -1347,6 +1612,8 @@ package urn_tests_pkg;
   // ===========================================================================
 
   class urn_test_accuracy extends urn_test;
+    string table_rows[$];
+
     function new(urn_env env);
       super.new(env);
       data_len = 8192;
@@ -1361,7 +1628,7 @@ package urn_tests_pkg;
           '{0.0, 31.6, 9.2},
           '{0.0, 47.5, 24.8}
       };
-      int zone, lag, count;
+      int zone, lag, count, k;
       real gain, mse, ideal;
       bring_up(131, 0);
       for (int i = 0; i < 3; i++) begin
@@ -1374,28 +1641,25 @@ package urn_tests_pkg;
           zone = 1 + 5 * i + j;
           make_channel(131 + zone);
           program_zone(zone, zone % 4);
-          ideal = 10.0 * $log10(urn_gen_solve(env.gen, 16, 3, 6000));
           enter_zone(zone);
           void'(add_sector(data_len, OutDone));
           wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 200);
           drain();
+          // the solver on this sector's own samples, the bits that are scored
+          ideal = 10.0 * $log10(urn_gen_solve_sector(env.gen, gen_sector[$], 16, 3));
 
           // the second half of the data is taken as converged
+          k     = gen_sector.size() - 1;
           mse   = 999.0;
           count = 0;
-          if (gen_sector.size() - 1 < env.sb.sectors.size() && env.sb.sectors[$].sync_found &&
-              env.sb.sectors[$].data_samples == data_len) begin
-            mse = sector_mse(gen_sector.size() - 1, env.sb.sectors[$].samples - data_len / 2, lag,
-                             count, gain);
+          if (k < env.sb.sectors.size() && env.sb.sectors[k].sync_found &&
+              env.sb.sectors[k].data_samples == data_len) begin
+            mse = sector_mse(k, env.sb.sectors[k].samples - data_len / 2, lag, count, gain);
           end
-          notes.push_back($sformatf(
-                          "rate %.2f skew %0d: output %.2f dB, solver %.2f dB, %0d samples",
-                          ratio(),
-                          j,
-                          mse,
-                          ideal,
-                          count
-                          ));
+          table_rows.push_back($sformatf(
+                               "ACCURACY  %3.0f%%  %4.1f  %7.2f  %7.2f  %6.2f", 100.0 * rates[i],
+                               skews[j][1] > skews[j][2] ? skews[j][1] : skews[j][2], mse, ideal,
+                               mse - ideal));
           if (count == 0 || mse > ideal + 0.5) begin
             log.error($sformatf(
                       "rate %.2f skew %0d: output MSE %.2f dB, solver %.2f dB, limit +0.5 dB",
@@ -1405,6 +1669,143 @@ package urn_tests_pkg;
                       ideal
                       ), 1'b1);
           end
+        end
+      end
+    endtask
+
+    // one table of the 15 figures, for make test-top-accuracy-BUILD
+    virtual function void finish();
+      super.finish();
+      $display("ACCURACY  urn_tdmr%0d, second half of %0d data bits, dB", num_readers, data_len);
+      $display("ACCURACY  rate  skew   output   solver     gap");
+      foreach (table_rows[i]) begin
+        $display("%s", table_rows[i]);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // zonestep: zone changes that move the reader offsets by up to 2 bits,
+  // each followed at once by a sector at 97% + 1%
+  // ===========================================================================
+
+  class urn_test_zonestep extends urn_test;
+    function new(urn_env env);
+      super.new(env);
+      ratio_nominal = 0.97;
+      offset        = 0.01;
+      data_len      = 1024;
+    endfunction
+
+    // reader delays of each zone in bits, every step between zones up to 2 bits
+    virtual task run();
+      real steps[7][3] = '{
+          '{0.0, 10.0, 30.0},
+          '{0.0, 12.0, 28.0},
+          '{0.0, 10.5, 30.0},
+          '{0.0, 12.5, 31.5},
+          '{0.0, 11.0, 29.5},
+          '{0.0, 13.0, 31.0},
+          '{0.0, 11.2, 29.1}
+      };
+      for (int z = 0; z < 7; z++) begin
+        for (int r = 0; r < MaxReaders; r++) begin
+          delay[r] = steps[z][r] / ratio();
+        end
+        if (z == 0) begin
+          bring_up(151, 0);
+        end else begin
+          make_channel(151 + z);
+          program_zone(z, z % 4);
+          enter_zone(z);
+        end
+        void'(add_sector(data_len, OutDone));
+        wait_beat(urn_gen_sector_beat(env.gen, gen_sector[$], SEC_FALL) + 100);
+      end
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // tastrong: an asperity on the strongest reader over the preamble
+  // ===========================================================================
+
+  class urn_test_tastrong extends urn_test;
+    real err_sq;
+    int  err_n;
+
+    function new(urn_env env);
+      super.new(env);
+      ratio_nominal = 0.97;
+      offset        = 0.01;
+      data_len      = 1024;
+      covers.push_back("erased_beat");
+    endfunction
+
+    // Reader 0 has the largest centre-track weight. The asperity starts at
+    // preamble bit 10 and decays over 2 beats. With the detector's hangover
+    // the reader is in TA from about bit 10 to bit 125, over the estimation
+    // window at the start of the preamble and clear of the sync mark at bit 160. A
+    // longer asperity erases the sync mark and no sector can find it. Reader 0
+    // must keep the offset it held before the sector, and the offsets of the
+    // clean readers must stay within 1/16 bit of the true delays between them.
+    virtual task run();
+      int     s;
+      longint held;
+      int     ta_reader = 0;
+      int     ta_bit = 10;
+      real    ta_tau = 2.0;
+      // +URN_TA_READER, +URN_TA_BIT and +URN_TA_TAU move the asperity for a diagnosis
+      void'($value$plusargs("URN_TA_READER=%d", ta_reader));
+      void'($value$plusargs("URN_TA_BIT=%d", ta_bit));
+      void'($value$plusargs("URN_TA_TAU=%f", ta_tau));
+      bring_up(161, 0);
+      for (int k = 0; k < 2; k++) begin
+        s = k == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone);
+        urn_gen_add_ta(env.gen, ta_reader, bit_beat(s, SEC_PREAMBLE, ta_bit), 28.0, ta_tau);
+        wait_beat(urn_gen_sector_beat(env.gen, s, SEC_RISE) - 2);
+        held = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, 0));
+        measure(s, held);
+        wait_beat(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 100);
+      end
+      drain();
+      expect_sticky(EV_TA, 1'b1, 0);
+      if (num_readers > 2) begin
+        if (err_n == 0) begin
+          log.error("no offset measurement: the model never reached the data state", 1'b1);
+        end else begin
+          real rms = $sqrt(err_sq / err_n);
+          notes.push_back($sformatf("clean readers at sync: %.4f bit RMS", rms));
+          if (rms >= 1.0 / 16.0) begin
+            log.error($sformatf("offset error of the clean readers %.4f bit RMS, limit 0.0625", rms)
+                      );
+          end
+        end
+      end
+    endtask
+
+    // offsets of the model on its move to DATA
+    task measure(int s, longint held);
+      int limit = urn_gen_sector_beat(env.gen, s, SEC_FALL);
+      while (env.head.beat < limit) begin
+        @(env.tick);
+        if (urn_model_probe(env.model, PROBE_SEQ_STATE) == SEQ_DATA) begin
+          longint ofs0 = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, 0));
+          if (ofs0 != held) begin
+            log.error($sformatf("reader 0 in TA: offset %0d at sync, %0d before the sector", ofs0,
+                                held));
+          end
+          if (num_readers > 2) begin
+            real o1 = real'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, 1))) / 4096.0;
+            real o2 = real'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, 2))) / 4096.0;
+            real truth = urn_gen_delay(env.gen, 2) - urn_gen_delay(env.gen, 1);
+            real e = (o2 - o1 - truth) * ratio();
+            err_sq += e * e;
+            err_n++;
+            log.info($sformatf("readers 1 to 2: offset %.4f, true %.4f, error %.4f bit", o2 - o1,
+                               truth, e));
+          end
+          return;
         end
       end
     endtask
@@ -1429,6 +1830,8 @@ package urn_tests_pkg;
     urn_test_reset    t_reset;
     urn_test_latency  t_latency;
     urn_test_accuracy t_accuracy;
+    urn_test_zonestep t_zonestep;
+    urn_test_tastrong t_tastrong;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -1485,6 +1888,14 @@ package urn_tests_pkg;
       "accuracy": begin
         t_accuracy = new(env);
         return t_accuracy;
+      end
+      "zonestep": begin
+        t_zonestep = new(env);
+        return t_zonestep;
+      end
+      "tastrong": begin
+        t_tastrong = new(env);
+        return t_tastrong;
       end
       default: return null;
     endcase
