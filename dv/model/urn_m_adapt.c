@@ -64,6 +64,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
     const urn_adapt_t *pa = &m->p.adapt;
     urn_adapt_t *na = &m->s.adapt;
     const urn_interp_out_t *in = &m->p.interp.r[LAT_INTERP - 1];
+    const urn_interp_out_t *ahead = &m->p.interp.r[LAT_INTERP - 2];
     const urn_sector_cfg_t *cfg = &m->p.regs.active;
     const urn_deep_dec_t *deep = &m->p.pdet.deep[LAT_PDET_DEEP - 3];
     const urn_comb_beat_t *cb = &pa->comb_dly[LAT_PDET_DEEP - 1];
@@ -75,10 +76,11 @@ void urn_m_adapt_cycle(urn_model_t *m)
     int32_t tgt[TARGET_TAPS], err[LANES];
     uint8_t hist, contrib[LANES];
     int16_t xs[MAX_READERS][FIR_TAPS - 1 + LANES];
-    int r, t, k, j, n, any;
+    int r, t, k, j, n, any, lanes;
+    uint8_t start = ahead->ctl.mark.sos;
 
-    /* ---- sector start at the combiner input ---- */
-    if (in->ctl.mark.sos) {
+    /* ---- sector start, one cycle before the sos beat enters ---- */
+    if (start) {
         for (r = 0; r < MAX_READERS; r++) {
             int taps = (int)urn_clamp(cfg->zone.fir_taps[r], 8, 16);
             na->first[r] = (uint8_t)(8 - taps / 2);
@@ -87,6 +89,9 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->target_len = cfg->zone.target_len;
         na->coef_mu = cfg->zone.coef_mu;
         na->target_mu = cfg->zone.target_mu;
+        na->coef_mu_trk = cfg->zone.coef_mu_trk;
+        na->target_mu_trk = cfg->zone.target_mu_trk;
+        na->mu_switch = cfg->zone.mu_switch;
         na->freeze_coef = cfg->glb.freeze.coef;
         na->freeze_target = cfg->glb.freeze.target;
         na->epoch = pa->epoch + 1;
@@ -98,7 +103,8 @@ void urn_m_adapt_cycle(urn_model_t *m)
     na->in_dly[0].ctl = in->ctl;
     memcpy(na->in_dly[0].erase, in->erase, sizeof(in->erase));
     memcpy(na->in_dly[0].sample, in->sample, sizeof(in->sample));
-    na->in_dly[0].epoch = na->epoch;
+    /* the beat entering on the start cycle still belongs to the old sector */
+    na->in_dly[0].epoch = start ? pa->epoch : na->epoch;
     for (k = LAT_PDET_DEEP - 1; k > 0; k--)
         na->comb_dly[k] = pa->comb_dly[k - 1];
     na->comb_dly[0] = m->p.comb.r[LAT_COMB - 1].beat;
@@ -145,8 +151,12 @@ void urn_m_adapt_cycle(urn_model_t *m)
     u.valid = 1;
     u.epoch = x->epoch;
     any = 0;
-    for (k = 0; k < n; k++)
+    lanes = 0;
+    for (k = 0; k < n; k++) {
         any |= contrib[k];
+        lanes += contrib[k];
+    }
+    u.lanes = (uint8_t)((pa->freeze_coef && pa->freeze_target) ? 0 : lanes);
     for (r = 0; r < m->readers; r++) {
         int nn = x->ctl.n > LANES ? LANES : x->ctl.n;
         u.mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
@@ -179,6 +189,13 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->upd[k] = pa->upd[k - 1];
     na->upd[0] = u;
 
+    /* stage 3: step sizes from the count before this cycle */
+    {
+        uint8_t trk = pa->bits >= pa->mu_switch;
+        na->upd[ADAPT_UPD_LAT - 1].mu_c = trk ? pa->coef_mu_trk : pa->coef_mu;
+        na->upd[ADAPT_UPD_LAT - 1].mu_t = trk ? pa->target_mu_trk : pa->target_mu;
+    }
+
     memcpy(na->coef_sat_q, pa->coef_sat_d, sizeof(na->coef_sat_q));
     na->target_sat_q = pa->target_sat_d;
     memset(na->coef_sat_d, 0, sizeof(na->coef_sat_d));
@@ -186,12 +203,13 @@ void urn_m_adapt_cycle(urn_model_t *m)
     {
         const urn_adapt_upd_t *a = &pa->upd[ADAPT_UPD_LAT - 1];
         if (a->valid && a->epoch == na->epoch) {
+            na->bits = (uint16_t)urn_clamp((int64_t)pa->bits + a->lanes, 0, 65535);
             for (r = 0; r < m->readers; r++)
                 for (t = 0; t < FIR_TAPS; t++) {
                     int64_t v, st;
                     if (!a->coef_en[r][t])
                         continue;
-                    st = urn_asr(a->g[r][t], pa->coef_mu) + 2 * (int64_t)(t - 8) * a->mdiff[r];
+                    st = urn_asr(a->g[r][t], a->mu_c) + 2 * (int64_t)(t - 8) * a->mdiff[r];
                     st = urn_clamp(st, -((int64_t)1 << 25), ((int64_t)1 << 25) - 1);
                     v = (int64_t)pa->acc[r][t] - st;
                     if (v > ACC_MAX || v < ACC_MIN)
@@ -202,7 +220,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 int64_t v;
                 if (!a->tap_en[j])
                     continue;
-                v = (int64_t)pa->tacc[j] + urn_asr(a->h[j] * 256, pa->target_mu);
+                v = (int64_t)pa->tacc[j] + urn_asr(a->h[j] * 256, a->mu_t);
                 if (v > TACC_MAX || v < TACC_MIN)
                     na->target_sat_d = 1;
                 na->tacc[j] = (int32_t)urn_clamp(v, TACC_MIN, TACC_MAX);
@@ -211,7 +229,8 @@ void urn_m_adapt_cycle(urn_model_t *m)
     }
 
     /* ---- preset load, overrides any update of this edge ---- */
-    if (in->ctl.mark.sos && cfg->load_preset) {
+    if (start && cfg->load_preset) {
+        na->bits = 0;
         for (r = 0; r < MAX_READERS; r++) {
             for (t = 0; t < FIR_TAPS; t++)
                 na->acc[r][t] = (int32_t)m->p.regs.active_preset[r][t] * 4096;

@@ -6,12 +6,25 @@
 
 #include "urn_m_int.h"
 
-#define WIN_START       56
-#define WIN_SAMPLES     32
+#define OFS_MIN         (-2 * 4096)
+#define OFS_MAX         (52 * 4096)
 #define OFS_DLY         4
-#define CYC_MASK        19
-#define CYC_OUT         (ALIGN_LOAD - 1)
-#define CORDIC_W        22
+#define SUBWIN_BITS     ((int64_t)27 << 24)
+#define WIN_END         (SUBWIN_N * SUBWIN_BITS)
+#define SUBWIN_CYCLES   38836
+#define LEVER_CENTRE    17280
+#define APPLY_AFTER     9
+#define CYC_MASK        3
+#define CYC_MEMBER      4
+#define CYC_CLEAN_LAST  5
+#define CYC_EST         12
+#define CYC_OFS         13
+#define CYC_LOAD        (10 + LAT_SKEW)
+#define READER_CORDIC_W 26
+#define LAST_CORDIC_W   24
+#define FREQ_CORDIC_W   18
+#define FREQ_IN_W       14
+#define Z_SHIFT         9
 
 /* reference quarter wave, round(63 cos(2 pi (k + 0.5) / 256)) for k = 0 to 63 */
 static const int32_t cos_tab[64] = {
@@ -21,9 +34,10 @@ static const int32_t cos_tab[64] = {
     23, 22, 20, 19, 18, 16, 15, 13, 12, 10,  8,  7,  5,  4,  2,  1
 };
 
-/* half-window taper, round(15 sin^2(pi (j + 0.5) / 16)) */
-static const int32_t taper[16] = {
-    0, 1, 3, 6, 9, 12, 14, 15, 15, 14, 12, 9, 6, 3, 1, 0
+/* sub-window taper, round(15 sin^2(pi (j + 0.5) / 64)) for j = 0 to 31 */
+static const int32_t taper_half[32] = {
+    0, 0, 0, 0, 1, 1, 1, 2, 2, 3, 4, 4, 5, 6, 6, 7,
+    8, 9, 9, 10, 11, 11, 12, 13, 13, 14, 14, 14, 15, 15, 15, 15
 };
 
 static const int32_t atan_tab[10] = {
@@ -42,6 +56,12 @@ static int32_t ref_cos(int k)
     return cos_tab[255 - k];
 }
 
+static int32_t taper(int j)
+{
+    j &= 63;
+    return j < 32 ? taper_half[j] : taper_half[63 - j];
+}
+
 void urn_m_align_reset(urn_align_t *a)
 {
     memset(a, 0, sizeof(*a));
@@ -52,112 +72,154 @@ int32_t urn_m_align_offset(const urn_state_t *p, int r)
     return p->align.ofs[r];
 }
 
-/* one half through the CORDIC: phase u16 and magnitude u22 */
-static void cordic(int64_t i_acc, int64_t q_acc, uint32_t *psi, uint32_t *mag)
+/* x, y in a w-bit datapath: phase u16 and magnitude */
+static void cordic(int64_t x_in, int64_t y_in, int w, uint32_t *psi, uint64_t *mag)
 {
-    int64_t x = urn_wrap(i_acc, CORDIC_W), y = urn_wrap(q_acc, CORDIC_W);
+    int64_t x = urn_wrap(x_in, w), y = urn_wrap(y_in, w);
     int64_t z = 0;
-    int k;
+    int n;
 
     if (x < 0) {
-        x = urn_wrap(~x, CORDIC_W);
-        y = urn_wrap(~y, CORDIC_W);
+        x = urn_wrap(~x, w);
+        y = urn_wrap(~y, w);
         z = 32768;
     }
-    for (k = 0; k < 10; k++) {
-        int64_t xs = urn_asr(x, k), ys = urn_asr(y, k);
+    for (n = 0; n < 10; n++) {
+        int64_t xs = urn_asr(x, n), ys = urn_asr(y, n);
         if (y >= 0) {
-            x = urn_wrap(x + ys, CORDIC_W);
-            y = urn_wrap(y - xs, CORDIC_W);
-            z += atan_tab[k];
+            x = urn_wrap(x + ys, w);
+            y = urn_wrap(y - xs, w);
+            z += atan_tab[n];
         } else {
-            x = urn_wrap(x - ys, CORDIC_W);
-            y = urn_wrap(y + xs, CORDIC_W);
-            z -= atan_tab[k];
+            x = urn_wrap(x - ys, w);
+            y = urn_wrap(y + xs, w);
+            z -= atan_tab[n];
         }
     }
     *psi = (uint32_t)urn_wrapu(z, 16);
-    *mag = (uint32_t)urn_wrapu(x, CORDIC_W);
+    *mag = urn_wrapu(x, w);
 }
+
+static int bit_length(uint64_t v)
+{
+    int n = 0;
+    while (v) {
+        n++;
+        v >>= 1;
+    }
+    return n;
+}
+
+/* ============================================================================
+ * Estimates, section 6.6
+ * ============================================================================
+ */
 
 static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
 {
-    int32_t adj[MAX_READERS], q[MAX_READERS], dlt[MAX_READERS];
-    uint32_t mag[MAX_READERS];
+    int64_t rr = pa->rate, pp = pa->per;
+    int64_t g[MAX_READERS], g6[MAX_READERS], h[MAX_READERS], lam6[MAX_READERS];
+    int64_t adj[MAX_READERS], xx[MAX_READERS], rel[MAX_READERS];
+    uint32_t psi[MAX_READERS], psi2[MAX_READERS];
+    uint64_t mag[MAX_READERS];
     int clean[MAX_READERS];
-    int64_t rr = pa->rate, pp = pa->per, dmean;
-    int r, e = -1;
+    int64_t s_re = 0, s_im = 0, e;
+    int r, k, p = -1;
 
     for (r = 0; r < m->readers; r++) {
-        uint32_t psi1, psi2, m1, m2;
-        int64_t g;
-        cordic(pa->acc_i[r][0], pa->acc_q[r][0], &psi1, &m1);
-        cordic(pa->acc_i[r][1], pa->acc_q[r][1], &psi2, &m2);
-        dlt[r] = (int32_t)urn_wrap((int64_t)psi2 - psi1, 16);
-        q[r] = (int32_t)urn_wrapu((int64_t)psi1 + urn_asr(dlt[r], 1), 16);
-        g = (int64_t)urn_wrapu(-(((int64_t)pa->dint[r] * rr) >> 10), 16);
-        adj[r] = (int32_t)urn_wrapu(q[r] + g, 16);
-        mag[r] = m1 + m2;
-        clean[r] = pa->bad[r] == 0 && (int64_t)(mag[r] >> 8) >= (int64_t)pa->corr_thr;
-        if (clean[r] && (e < 0 || mag[r] > mag[e]))
-            e = r;
-    }
+        int64_t big_g = (pa->dint[r] * rr) >> 10;
+        int64_t nn = 8 * ((int64_t)pa->last + APPLY_AFTER) - SKEW_BASE - pa->dint[r];
+        int64_t c = pa->cfrac[r];
+        int64_t lam, i_sum = 0, q_sum = 0, str;
 
-    if (e < 0)
-        return;
+        g[r] = urn_wrapu(-big_g, 16);
+        g6[r] = (big_g * SUBWIN_CYCLES) >> 18;
+        h[r] = urn_wrapu(((nn * rr) >> 8) + ((c * rr) >> 20), 16);
+        lam = ((nn * rr) >> 16) + ((c * rr) >> 28) - LEVER_CENTRE;
+        lam6[r] = urn_asr(lam * SUBWIN_CYCLES, 18);
 
-    for (r = 0; r < MAX_READERS; r++)
-        na->ofs_est[r] = pa->ofs[r];
-    na->ofs_est_vld = 1;
+        /* reader phases and strength */
+        for (k = 0; k < SUBWIN_N; k++) {
+            i_sum += pa->acc_i[r][k];
+            q_sum += pa->acc_q[r][k];
+        }
+        cordic(i_sum, q_sum, READER_CORDIC_W, &psi[r], &mag[r]);
+        {
+            uint64_t mag2;
+            cordic(pa->acc_i[r][SUBWIN_N - 1], pa->acc_q[r][SUBWIN_N - 1], LAST_CORDIC_W,
+                   &psi2[r], &mag2);
+        }
+        str = (int64_t)((mag[r] * (uint64_t)(rr >> 12)) >> 21);
+        clean[r] = !pa->not_member[r] && !pa->not_clean[r] && str >= (int64_t)pa->corr_thr;
+        if (clean[r] && (p < 0 || mag[r] > mag[p]))
+            p = r;
 
-    for (r = 0; r < m->readers; r++) {
-        int64_t rel, corr, d;
-        if (!clean[r] || r == e)
-            continue;
-        rel = urn_wrap((int64_t)adj[r] - adj[e], 16);
-        corr = urn_asr((pp >> 8) * rel, 16);
-        d = (int64_t)pa->ofs_next[e] + (int64_t)(pa->dint[r] - pa->dint[e]) * 4096 + corr;
-        na->ofs_est[r] = (int32_t)urn_clamp(d, -2 * 4096, 52 * 4096);
-    }
-
-    /* mean phase advance over the clean readers of similar strength */
-    {
-        int64_t sum = 0;
-        int cnt = 0, o, member;
-        for (r = 0; r < m->readers; r++) {
-            if (!clean[r])
-                continue;
-            member = 1;
-            for (o = 0; o < m->readers; o++)
-                if (clean[o] && 4 * (int64_t)mag[r] < 3 * (int64_t)mag[o])
-                    member = 0;
-            if (member) {
-                sum += dlt[r];
-                cnt++;
+        /* sub-window products of the members */
+        if (!pa->not_member[r]) {
+            int64_t sub_re[SUBWIN_N], sub_im[SUBWIN_N];
+            for (k = 0; k < SUBWIN_N; k++) {
+                sub_re[k] = urn_asr(pa->acc_i[r][k], Z_SHIFT);
+                sub_im[k] = urn_asr(pa->acc_q[r][k], Z_SHIFT);
+            }
+            for (k = 1; k < SUBWIN_N; k++) {
+                s_re += sub_re[k] * sub_re[k - 1] + sub_im[k] * sub_im[k - 1];
+                s_im += sub_im[k] * sub_re[k - 1] - sub_re[k] * sub_im[k - 1];
             }
         }
-        if (cnt == 1)
-            dmean = sum;
-        else if (cnt == 2)
-            dmean = urn_asr(sum, 1);
-        else
-            dmean = urn_asr(sum * 21846 + 32768, 16);
+    }
+
+    if (p < 0)
+        return;
+
+    /* frequency: normalized sum through its CORDIC */
+    {
+        uint64_t ar = (uint64_t)(s_re < 0 ? -s_re - 1 : s_re);
+        uint64_t ai = (uint64_t)(s_im < 0 ? -s_im - 1 : s_im);
+        int n = bit_length(ar > ai ? ar : ai);
+        int sh = n > FREQ_IN_W ? n - FREQ_IN_W : 0;
+        uint32_t fz;
+        uint64_t fm;
+        cordic(urn_asr(s_re, sh), urn_asr(s_im, sh), FREQ_CORDIC_W, &fz, &fm);
+        e = urn_wrap(fz, 16);
+    }
+
+    for (r = 0; r < m->readers; r++) {
+        adj[r] = urn_wrapu((int64_t)psi[r] + g[r], 16);
+        xx[r] = g6[r] * e;
     }
 
     {
-        int64_t dint = pa->dint[e], c = pa->cfrac[e];
-        int64_t h = urn_wrapu((((137 - dint) * rr) >> 8) + ((c * rr) >> 20), 16);
-        int64_t kk = 16768 + urn_asr(c, 4);
+        int64_t p6 = (pp * SUBWIN_CYCLES) >> 18;
+        int64_t p1 = urn_asr(p6 * e, 16);
+        int64_t e6 = urn_asr(e * SUBWIN_CYCLES, 18);
+        int64_t p2 = urn_asr(p1 * e6, 16);
+        int64_t t_lin = (int64_t)urn_wrapu(pp - p1, PERIOD_W);
+        int64_t t_est = urn_clamp(t_lin + p2, 0, ((int64_t)1 << PERIOD_W) - 1);
+        int64_t kd = urn_wrapu(urn_asr(lam6[p] * e, 8), 16);
         int64_t zr = urn_wrapu(urn_asr((int64_t)pa->zero_phase * rr, 18), 16);
-        int64_t t2 = (((pp >> 10) * (pp >> 10)) >> 12) & 0xFFFF;
-        int64_t kd = urn_wrapu(urn_asr(dmean * kk, 10), 16);
-        int64_t u = urn_wrapu(zr - h - ((int64_t)q[e] << 2) - kd, 16);
-        int64_t t_est = (int64_t)urn_wrapu(pp - urn_asr(t2 * dmean, 8), PERIOD_W);
-        na->acq_phase = ((t_est >> 8) * u) >> 8;
-        na->acq_period = (uint32_t)urn_wrapu(t_est, PERIOD_W);
-        na->acq_load = 1;
+        int64_t u = urn_wrapu(zr - h[p] - ((int64_t)psi2[p] << 2) - kd, 16);
+
+        for (r = 0; r < MAX_READERS; r++)
+            na->ofs_est[r] = pa->ofs_next[r];
+        for (r = 0; r < m->readers; r++) {
+            int64_t corr, d;
+            if (!clean[r] || r == p)
+                continue;
+            rel[r] = urn_wrap(adj[r] - adj[p] - urn_asr(xx[r] - xx[p], 16), 16);
+            corr = urn_asr((t_lin >> 8) * rel[r], 16);
+            d = (int64_t)pa->ofs_next[p] + (int64_t)(pa->dint[r] - pa->dint[p]) * 4096 + corr;
+            na->ofs_est[r] = (int32_t)urn_clamp(d, OFS_MIN, OFS_MAX);
+        }
+        na->acq_phase = ((t_lin >> 8) * u) >> 8;
+        na->acq_period = (uint32_t)t_est;
+        na->est_vld = 1;
     }
 }
+
+/* ============================================================================
+ * One cycle
+ * ============================================================================
+ */
 
 void urn_m_align_cycle(urn_model_t *m)
 {
@@ -165,15 +227,18 @@ void urn_m_align_cycle(urn_model_t *m)
     urn_align_t *na = &m->s.align;
     const urn_mark_t *mk = &m->p.in.mark;
     const urn_sector_cfg_t *cfg = &m->p.regs.active;
-    uint32_t cyc;
+    uint8_t mask = urn_m_mask(&m->p, m->readers);
+    uint32_t cyc, last;
     int r, k;
 
     na->acq_load = 0;
 
-    /* ---- estimated offsets, one cycle after acq_load_o ---- */
-    na->ofs_est_vld = 0;
-    if (pa->ofs_est_vld)
-        memcpy(na->ofs, pa->ofs_est, sizeof(na->ofs));
+    /* ---- tracking steps, cycle L + 14 to the next sector start ---- */
+    if (pa->steps_on && !mk->sos) {
+        for (r = 0; r < m->readers; r++)
+            na->ofs[r] = (int32_t)urn_clamp((int64_t)pa->ofs[r] + m->p.track.step[r],
+                                            OFS_MIN, OFS_MAX);
+    }
 
     /* ---- offsets to the skew buffers, LAT_FE after the start ---- */
     for (k = OFS_DLY - 1; k > 0; k--) {
@@ -187,22 +252,30 @@ void urn_m_align_cycle(urn_model_t *m)
     /* ---- sector start, cycle 0 ---- */
     if (mk->sos) {
         for (r = 0; r < MAX_READERS; r++) {
-            int32_t d = cfg->load_preset ? (int32_t)cfg->zone.delay[r] << 6 : pa->ofs[r];
-            int32_t dint = (int32_t)urn_clamp(urn_asr((int64_t)d + 4095, 12), 0, 52);
-            na->ofs_next[r] = d;
-            na->ofs_dly[0][r] = d;
+            int64_t d = cfg->load_preset ? (int64_t)cfg->zone.delay[r] << 6 : pa->ofs[r];
+            int32_t dint;
+            d = urn_clamp(d, OFS_MIN, OFS_MAX);
+            dint = (int32_t)urn_clamp(urn_asr(d + 4095, 12), 0, 52);
+            na->ofs_next[r] = (int32_t)d;
+            na->ofs_dly[0][r] = (int32_t)d;
             na->dint[r] = dint;
             na->cfrac[r] = (int32_t)urn_clamp((int64_t)dint * 4096 - d, 0, 4095);
-            na->acc_i[r][0] = na->acc_i[r][1] = 0;
-            na->acc_q[r][0] = na->acc_q[r][1] = 0;
-            na->bad[r] = 0;
+            for (k = 0; k < SUBWIN_N; k++) {
+                na->acc_i[r][k] = 0;
+                na->acc_q[r][k] = 0;
+            }
+            na->not_member[r] = 0;
+            na->not_clean[r] = 0;
         }
+        na->est_vld = 0;
         na->ofs_dly_vld[0] = 1;
         na->rate = cfg->zone.rate;
+        na->last = cfg->zone.rate ? (uint32_t)((WIN_END - 1) / (8 * (int64_t)cfg->zone.rate)) : 1u << 24;
         na->per = cfg->zone.period;
         na->zero_phase = cfg->zone.zero_phase;
         na->corr_thr = cfg->zone.corr_thr;
         na->run = 1;
+        na->steps_on = 0;
         na->cyc = 0;
         cyc = 0;
     } else if (pa->run) {
@@ -211,42 +284,50 @@ void urn_m_align_cycle(urn_model_t *m)
     } else {
         return;
     }
+    last = na->last;
 
     /* ---- correlators on the raw samples of beat cyc ---- */
+    if (cyc <= last) {
+        for (r = 0; r < m->readers; r++) {
+            const urn_adc_beat_t *adc = &m->p.in.adc[r];
+            for (k = 0; k < LANES; k++) {
+                int64_t beta = 8 * (int64_t)cyc * na->rate +
+                               (((int64_t)k * (na->rate >> 12)) << 12);
+                int bin, sub, j;
+                if (beta >= WIN_END)
+                    continue;
+                sub = (int)(beta / SUBWIN_BITS);
+                j = (int)(64 * (beta - sub * SUBWIN_BITS) / SUBWIN_BITS);
+                bin = (int)((beta >> 18) & 255);
+                na->acc_i[r][sub] += adc->sample[k] * ref_cos(bin) * taper(j);
+                na->acc_q[r][sub] += adc->sample[k] * ref_cos(bin + 64) * taper(j);
+            }
+            if (!adc->valid)
+                na->not_member[r] = 1;
+        }
+    }
+
+    /* ---- member and clean flags ---- */
     for (r = 0; r < m->readers; r++) {
-        int32_t s = WIN_START - na->dint[r];
-        const urn_adc_beat_t *adc = &m->p.in.adc[r];
-        uint32_t rr = na->rate;
-        uint32_t beat_ph = (uint32_t)urn_wrapu(2 * (int64_t)cyc * rr, 24);
-        int32_t b_first = s >> 3, b_last = (s + WIN_SAMPLES - 1) >> 3;
-
-        for (k = 0; k < LANES; k++) {
-            int32_t i = 8 * (int32_t)cyc + k;
-            uint32_t th = (uint32_t)urn_wrapu(beat_ph + (((uint64_t)k * rr) >> 2), 24);
-            int bin = (int)(th >> 16);
-            int half;
-            if (i < s || i >= s + WIN_SAMPLES)
-                continue;
-            half = i >= s + 16;
-            na->acc_i[r][half] += adc->sample[k] * ref_cos(bin) * taper[(i - s) & 15];
-            na->acc_q[r][half] += adc->sample[k] * ref_cos(bin + 64) * taper[(i - s) & 15];
-        }
-        if ((int32_t)cyc >= b_first && (int32_t)cyc <= b_last && !adc->valid)
-            na->bad[r] |= 1;
-
-        /* ta_i of beat cyc - LAT_FE */
-        {
-            int32_t bt = (int32_t)cyc - LAT_FE;
-            if (bt >= b_first && bt <= b_last && m->p.fe[r].r[LAT_FE - 1].erase)
-                na->bad[r] |= 2;
-        }
-        if (cyc == CYC_MASK && !((urn_m_mask(&m->p, m->readers) >> r) & 1))
-            na->bad[r] |= 4;
+        uint8_t ta = m->p.fe[r].r[LAT_FE - 1].erase;
+        if (cyc >= LAT_FE && cyc <= last + CYC_MEMBER - 1 && ta)
+            na->not_member[r] = 1;
+        if (cyc == last + CYC_MASK && !((mask >> r) & 1))
+            na->not_member[r] = 1;
+        if (cyc >= last + CYC_MEMBER && cyc <= last + CYC_CLEAN_LAST && ta)
+            na->not_clean[r] = 1;
     }
 
-    /* ---- estimates leave on cycle 23 ---- */
-    if (cyc == CYC_OUT) {
+    /* ---- estimates on L + 12, offsets and steps on L + 14, load on L + 11 + LAT_SKEW ---- */
+    if (cyc == last + CYC_EST)
         estimate(m, na, na);
-        na->run = 0;
+    if (cyc == last + CYC_OFS) {
+        if (na->est_vld)
+            memcpy(na->ofs, na->ofs_est, sizeof(na->ofs));
+        na->steps_on = 1;
     }
+    if (cyc == last + CYC_LOAD)
+        na->acq_load = na->est_vld;
+    if (cyc >= last + CYC_OFS && cyc >= last + CYC_LOAD)
+        na->run = 0;
 }

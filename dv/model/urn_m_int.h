@@ -47,12 +47,13 @@
 #define OFS_W           19
 #define DELAY_W         12
 
-#define WIN_FIRST       (-5)
-#define WIN_LEN         18
+#define WIN_FIRST       (-11)
+#define WIN_LEN         30
+#define SKEW_BASE       13
 
 #define LAT_IN          1
 #define LAT_FE          5
-#define LAT_SKEW        2
+#define LAT_SKEW        3
 #define LAT_INTERP      3
 #define LAT_COMB        3
 #define LAT_PDET_FAST   5
@@ -270,6 +271,20 @@ typedef struct {
     int16_t  active_preset[MAX_READERS][FIR_TAPS];
     uint8_t  prev_zone;
     uint8_t  started_since_enable;
+
+    /* coefficient and target snapshot */
+    int16_t  snap_coef[MAX_READERS][FIR_TAPS];
+    int16_t  snap_target[TARGET_TAPS];
+
+    /* entries committed since reset, and the flag of the prefetched copy */
+    uint32_t zone_valid;
+    uint8_t  pf_entry_valid;
+
+    /* capture registers and the commands of this cycle */
+    uint32_t cap_ctrl;
+    uint32_t cap_addr;
+    uint8_t  cap_arm;
+    uint8_t  cap_stop;
 } urn_regs_t;
 
 /* ============================================================================
@@ -413,6 +428,9 @@ typedef struct {
     uint8_t  coef_en[MAX_READERS][FIR_TAPS];
     uint8_t  tap_en[TARGET_TAPS];
     int64_t  mdiff[MAX_READERS];     /* M_r(D) - R_r */
+    uint8_t  lanes;                  /* L, adapted bits of the beat */
+    uint8_t  mu_c;                   /* step sizes chosen in stage 3 */
+    uint8_t  mu_t;
 } urn_adapt_upd_t;
 
 typedef struct {
@@ -429,9 +447,13 @@ typedef struct {
     uint8_t         target_len;
     uint8_t         coef_mu;
     uint8_t         target_mu;
+    uint8_t         coef_mu_trk;
+    uint8_t         target_mu_trk;
+    uint16_t        mu_switch;
     uint8_t         freeze_coef;
     uint8_t         freeze_target;
     uint32_t        epoch;
+    uint16_t        bits;              /* adapted-bit count B */
 
     int32_t         acc[MAX_READERS][FIR_TAPS];
     int32_t         tacc[TARGET_TAPS];
@@ -558,7 +580,29 @@ typedef struct {
  * ============================================================================
  */
 
+#define CAP_DEPTH       2048
+#define CAP_WORDS       5
+
+enum { CAP_IDLE = 0, CAP_ARMED = 1, CAP_RUNNING = 2, CAP_STOPPED = 3 };
+
 typedef struct {
+    uint8_t  eng;                    /* state that decides the beat of this cycle */
+    uint32_t ctrl;                   /* CAP_CTRL taken at the arm */
+    uint32_t taken;
+    uint16_t wr_addr;
+    uint8_t  pend;                   /* beat written on the next cycle */
+    uint8_t  pend_last;
+    uint16_t pend_addr;
+    uint32_t pend_rec[CAP_WORDS];
+    uint8_t  state;                  /* CAP_STATUS */
+    uint8_t  wrapped;
+    uint16_t oldest;
+    uint16_t count;
+    uint8_t  dec[LANES];             /* deep decisions on deep_i last cycle */
+} urn_cap_t;
+
+typedef struct {
+    urn_cap_t cap;
     uint8_t  win;
     uint64_t count;
     uint64_t se;
@@ -593,6 +637,7 @@ typedef struct {
     urn_mark_t   skew_mark[LAT_SKEW];
     urn_timing_t timing;
     urn_align_t  align;
+    urn_track_t  track;
     urn_interp_t interp;
     urn_comb_t   comb;
     urn_adapt_t  adapt;
@@ -637,6 +682,7 @@ typedef struct {
     urn_axi_beat_t outq[OUTQ_SIZE];
     uint32_t       outq_rd;
     uint32_t       outq_wr;
+    uint32_t       cap_ram[CAP_DEPTH][CAP_WORDS];  /* kept through reset */
 } urn_model_t;
 
 /* ============================================================================
@@ -648,6 +694,7 @@ void urn_m_regs_reset(urn_state_t *s);
 void urn_m_regs_cycle(urn_model_t *m);
 void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w);
 uint8_t urn_m_mask(const urn_state_t *p, int readers);
+int urn_m_regs_read(const urn_model_t *m, uint32_t addr, uint32_t *data);
 
 void urn_m_inreg_cycle(urn_model_t *m);
 
@@ -661,6 +708,8 @@ void urn_m_timing_cycle(urn_model_t *m);
 void urn_m_align_reset(urn_align_t *a);
 void urn_m_align_cycle(urn_model_t *m);
 int32_t urn_m_align_offset(const urn_state_t *p, int r);
+void urn_m_track_reset(urn_track_t *t);
+void urn_m_track_cycle(urn_model_t *m);
 
 void urn_m_comb_cycle(urn_model_t *m);
 void urn_m_adapt_reset(urn_adapt_t *a);
@@ -672,5 +721,6 @@ void urn_m_pdet_cycle(urn_model_t *m);
 void urn_m_seq_cycle(urn_model_t *m);
 void urn_m_obuf_cycle(urn_model_t *m);
 void urn_m_mon_cycle(urn_model_t *m);
+void urn_m_cap_cycle(urn_model_t *m, uint32_t events);
 
 #endif

@@ -7,11 +7,13 @@
 #include "urn_m_int.h"
 
 /* sub-filter coefficients, units of 2^-10 */
-static const int32_t farrow_coef[4][4] = {
-    {  644,  -185,   84,   -32 },
-    { 1280,  -124,   33,   -10 },
-    { -537,   759, -351,   134 },
-    {-1036,   501, -133,    40 },
+#define FARROW_PAIRS    10
+
+static const int32_t farrow_coef[4][FARROW_PAIRS] = {
+    {  652,  -211,   126,   -85,    65,   -48,    37,   -28,    17,   -13 },
+    { 1298,  -140,    49,   -25,    14,   -10,     6,    -4,     2,    -2 },
+    { -571,   867,  -526,   355,  -271,   201,  -155,   118,   -73,    55 },
+    {-1107,   570,  -202,   102,   -59,    39,   -25,    18,    -9,     7 },
 };
 
 static int16_t farrow(const int16_t *w, int32_t pos, uint16_t comp)
@@ -25,8 +27,8 @@ static int16_t farrow(const int16_t *w, int32_t pos, uint16_t comp)
 
     for (k = 0; k < 4; k++) {
         int64_t acc = 0;
-        for (q = 0; q < 4; q++) {
-            int32_t av = w[i + 6 + q], bv = w[i + 5 - q];
+        for (q = 0; q < FARROW_PAIRS; q++) {
+            int32_t av = w[i + 1 - WIN_FIRST + q], bv = w[i - WIN_FIRST - q];
             int32_t x = (k & 1) ? av - bv : av + bv;
             acc += (int64_t)farrow_coef[k][q] * x;
         }

@@ -48,29 +48,64 @@ typedef struct {
  * ============================================================================
  */
 
-#define ALIGN_LOAD      22
+#define SUBWIN_N        3
 
 typedef struct {
     int32_t  ofs[MAX_READERS];        /* ofs_o, Q7.12 */
     int32_t  ofs_next[MAX_READERS];   /* offsets formed on cycle 0 */
-    int32_t  ofs_dly[5][MAX_READERS];
-    uint8_t  ofs_dly_vld[5];
+    int32_t  ofs_dly[4][MAX_READERS];
+    uint8_t  ofs_dly_vld[4];
     uint8_t  run;                     /* acquisition in progress */
+    uint8_t  steps_on;                /* step_i added from cycle L + 14 */
     uint32_t cyc;                     /* cycles since the sector-start beat */
+    uint32_t last;                    /* last window beat L */
     int32_t  dint[MAX_READERS];       /* D */
     int32_t  cfrac[MAX_READERS];      /* c */
     uint32_t rate;
     uint32_t per;
     int32_t  zero_phase;
     uint16_t corr_thr;
-    int64_t  acc_i[MAX_READERS][2];
-    int64_t  acc_q[MAX_READERS][2];
-    uint8_t  bad[MAX_READERS];        /* valid low or TA on a window beat */
-    int32_t  ofs_est[MAX_READERS];    /* offsets estimated, on ofs_o next cycle */
-    uint8_t  ofs_est_vld;
+    int64_t  acc_i[MAX_READERS][SUBWIN_N];
+    int64_t  acc_q[MAX_READERS][SUBWIN_N];
+    uint8_t  not_member[MAX_READERS];
+    uint8_t  not_clean[MAX_READERS];
+    int32_t  ofs_est[MAX_READERS];    /* offsets estimated on L + 12 */
+    uint8_t  est_vld;
     uint8_t  acq_load;
     int64_t  acq_phase;
     uint32_t acq_period;
 } urn_align_t;
+
+/* ============================================================================
+ * Offset tracking, section 6.10
+ * ============================================================================
+ */
+
+#define TRACK_DLY       (LAT_COMB + LAT_PDET_DEEP + 1)
+
+typedef struct {
+    int16_t  x[MAX_READERS][LANES];
+} urn_track_beat_t;
+
+typedef struct {
+    int64_t  g[MAX_READERS];
+    uint8_t  en[MAX_READERS];
+    uint8_t  sos;
+} urn_track_stage_t;
+
+typedef struct {
+    urn_track_beat_t  dly[TRACK_DLY];
+    uint8_t           data_q;         /* seq_state_i was SEQ_DATA last cycle */
+    uint8_t           ta_seen[MAX_READERS];  /* TA since the sector start */
+    int16_t           hist_x[MAX_READERS];
+    uint8_t           hist_erase;
+    uint8_t           hist_valid;
+    urn_track_stage_t s1;             /* terms, end of cycle E */
+    urn_track_stage_t s2;             /* gradient, end of cycle E + 1 */
+    uint8_t           align_mu;
+    uint8_t           freeze;
+    uint32_t          residue[MAX_READERS];
+    int32_t           step[MAX_READERS];  /* step_o */
+} urn_track_t;
 
 #endif

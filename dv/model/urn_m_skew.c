@@ -35,15 +35,16 @@ void urn_m_skew_cycle(urn_model_t *m, int r)
     s = urn_clamp(urn_asr((int64_t)d + 4095, 12), -2, 52);
     w.comp = (uint16_t)urn_wrapu(-(int64_t)d, 12);
     for (j = 0; j < WIN_LEN; j++)
-        w.sample[j] = skew_sample(nk, 8 * b - 12 + j - s);
+        w.sample[j] = skew_sample(nk, 8 * b + WIN_FIRST - SKEW_BASE + j - s);
 
     /* erase flag of every beat the window touches */
     w.erase = 0;
-    first = 8 * b - 12 - s;
-    last = 8 * b + 5 - s;
+    first = 8 * b + WIN_FIRST - SKEW_BASE - s;
+    last = 8 * b + WIN_FIRST + WIN_LEN - 1 - SKEW_BASE - s;
     for (bb = (first < 0 ? 0 : first >> 3); bb <= (last >> 3) && last >= 0; bb++)
         w.erase |= nk->erase[bb % SKEW_BEATS];
 
-    nk->r[1] = pk->r[0];
+    for (j = LAT_SKEW - 1; j > 0; j--)
+        nk->r[j] = pk->r[j - 1];
     nk->r[0] = w;
 }

@@ -30,6 +30,7 @@ static void state_reset(urn_model_t *m)
     memset(s->skew_mark, 0, sizeof(s->skew_mark));
     urn_m_timing_reset(&s->timing);
     urn_m_align_reset(&s->align);
+    urn_m_track_reset(&s->track);
     memset(&s->interp, 0, sizeof(s->interp));
     memset(&s->comb, 0, sizeof(s->comb));
     for (r = 0; r < MAX_READERS; r++) {
@@ -72,6 +73,8 @@ void urn_model_reset(void *h)
     m->s.sectors = 0;
     m->rst_sync = 0;
     m->apb_n = 0;
+    /* reads in the synchronizer's cycles see the reset state */
+    m->p = m->s;
     /* expected beats not yet popped were never sent, since tvalid drops */
     m->outq_rd = m->outq_wr;
 }
@@ -86,6 +89,14 @@ void urn_model_apb_write(void *h, int addr, int data, int strb)
         m->apb[m->apb_n].strb  = (uint8_t)(strb & 0xF);
         m->apb_n++;
     }
+}
+
+int urn_model_apb_read(void *h, int addr, int *data)
+{
+    uint32_t d;
+    int err = urn_m_regs_read(h, (uint32_t)addr & 0xFFFu, &d);
+    *data = (int)d;
+    return err;
 }
 
 /* ============================================================================
@@ -126,6 +137,11 @@ void urn_m_inreg_cycle(urn_model_t *m)
             n->in_sector = 0;
             pending = 0;
         }
+    } else if (pending && rg && !sg && zone_ok && p->since_sos >= PIPE_CLEAR &&
+               !g->pf_entry_valid) {
+        /* entry never committed since reset: refused until the next rise */
+        pending = 0;
+        m->s.ev.zone_invalid = 1;
     } else if (pending && rg && !sg && zone_ok && p->since_sos >= PIPE_CLEAR) {
         mk.sos = 1;
         mk.in_sector = 1;
@@ -218,13 +234,15 @@ void urn_model_cycle(void *h, int64_t rdr0, int64_t rdr1, int64_t rdr2,
     m->s.fe_mark[0] = m->p.in.mark;
     for (r = 0; r < m->readers; r++)
         urn_m_skew_cycle(m, r);
-    m->s.skew_mark[1] = m->p.skew_mark[0];
+    for (i = LAT_SKEW - 1; i > 0; i--)
+        m->s.skew_mark[i] = m->p.skew_mark[i - 1];
     m->s.skew_mark[0] = m->p.fe[0].r[LAT_FE - 1].mark;
     urn_m_align_cycle(m);
     urn_m_timing_cycle(m);
     urn_m_interp_cycle(m);
     urn_m_comb_cycle(m);
     urn_m_adapt_cycle(m);
+    urn_m_track_cycle(m);
     urn_m_pdet_cycle(m);
     urn_m_seq_cycle(m);
     urn_m_obuf_cycle(m);
@@ -322,6 +340,12 @@ int64_t urn_model_probe(void *h, int what)
         return (int64_t)(m->outq_wr - m->outq_rd);
     case URN_PROBE_CYCLES:
         return (int64_t)s->cycles;
+    case URN_PROBE_TA: {
+        int64_t ta = 0;
+        for (r = 0; r < m->readers; r++)
+            ta |= (int64_t)(s->fe[r].r[LAT_FE - 1].ta & 1) << r;
+        return ta;
+    }
     default:
         return 0;
     }

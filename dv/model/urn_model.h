@@ -29,6 +29,7 @@ void   *urn_model_create(int num_readers);
 void    urn_model_free(void *m);
 void    urn_model_reset(void *m);
 void    urn_model_apb_write(void *m, int addr, int data, int strb);
+int     urn_model_apb_read(void *m, int addr, int *data);
 void    urn_model_cycle(void *m, int64_t rdr0, int64_t rdr1, int64_t rdr2,
                         int valid_mask, int overload_mask, int rd_gate,
                         int servo_gate, int zone, int tready);
@@ -61,14 +62,18 @@ enum urn_probe_e {
     URN_PROBE_OUT_SAMPLES   = 13, /* baud samples accepted on AXI4-Stream since reset */
     URN_PROBE_COMB_SAMPLES  = 14, /* baud samples out of the combiner since reset */
     URN_PROBE_PENDING       = 15, /* expected beats not yet popped */
-    URN_PROBE_CYCLES        = 16  /* cycles since reset, reset cycles excluded */
+    URN_PROBE_CYCLES        = 16, /* cycles since reset, reset cycles excluded */
+    URN_PROBE_TA            = 17  /* readers with ta_o set at the front-end output */
 };
 
 /* ============================================================================
  * Figures the model cannot follow exactly
  * ============================================================================
  *
- * APB reads are not passed to the model. A read of the zone table delays the
+ * urn_model_apb_read() returns the read data and error of a transfer whose
+ * setup cycle was the one just stepped, so it is called after the
+ * urn_model_cycle() of that cycle. APB reads do not change the model's state.
+ * A read of the zone table delays the
  * zone prefetch by one cycle in the block and not in the model, so a test
  * that checks the cycle of a sector start (ZONE_LATE, a start right after a
  * zone change or a commit) must not read the table while a prefetch runs.
@@ -78,8 +83,6 @@ enum urn_probe_e {
  * urn_model_apb_write() is called before urn_model_cycle() of the same cycle.
  * Its effect is visible to the datapath from the next cycle, as in the block.
  *
- * The MSE, power and SNR results and the snapshot registers are kept for
- * probes only, because the contract has no read call.
  */
 
 #ifdef __cplusplus

@@ -5,6 +5,7 @@ ${URN_ROOT}/dv/model/urn_m_skew.c
 ${URN_ROOT}/dv/model/urn_m_interp.c
 ${URN_ROOT}/dv/model/urn_m_timing.c
 ${URN_ROOT}/dv/model/urn_m_align.c
+${URN_ROOT}/dv/model/urn_m_track.c
 ${URN_ROOT}/dv/model/urn_m_comb.c
 ${URN_ROOT}/dv/model/urn_m_adapt.c
 ${URN_ROOT}/dv/model/urn_m_pdet.c

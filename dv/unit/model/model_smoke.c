@@ -113,6 +113,7 @@ static void configure(void *m, int readers)
     zone[9] = 15u | (12u << 4) | (14u << 8) | (40u << 16);
     zone[11] = 1000u | (0u << 16) | (8u << 24);
     zone[14] = 1u;
+    zone[15] = 12u | (10u << 8);
     for (w = 0; w < 16; w++)
         apb(m, 0x800 + 4 * w, zone[w]);
 
