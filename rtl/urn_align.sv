@@ -41,6 +41,7 @@ module urn_align
   localparam int unsigned MAG_W     = WHOLE_W + 2;
   localparam int unsigned BETA_W    = 32;      // bit position, 2^-24 bit
   localparam int unsigned BEAT_W    = 6;
+  localparam int unsigned SUBS      = 3;       // sub-windows
   localparam int unsigned SUB_BITS  = 27;      // sub-window length in bits
   localparam int unsigned D_MAX     = 52;
   localparam int unsigned OFS_LOAD  = LAT_FE - 1;
@@ -177,17 +178,26 @@ module urn_align
 
   // The lane term uses the rate's upper 12 bits, so the sector-start beat,
   // whose rate comes straight from the configuration port, needs only a short
-  // product before its register.
+  // product before its register. Both beats are formed in full and the
+  // sector-start marker only chooses between them, because it arrives late and
+  // reaches every unit.
   always_comb begin
-    beta_t rate_now;
-    rate_now = mark_i.sos ? beta_t'(cfg_i.zone.rate) : beta_t'(rate_q);
+    beta_t base_run;
+    beta_t base_sos;
+    logic  window_run;
+    logic  window_sos;
     for (int unsigned l = 0; l < LANES; l++) begin
       beta[l] = mark_i.sos ? lane_term(3'(l), cfg_i.zone.rate[RATE_W-1:12])
                            : base_q + lane_rate_q[l];
     end
-    base_next   = (mark_i.sos ? '0 : base_q) + (rate_now << 3);
-    window_beat = beta[0] < WinEnd;
-    last_beat   = window_beat && base_next >= WinEnd;
+    base_run    = base_q + (beta_t'(rate_q) << 3);
+    base_sos    = beta_t'(cfg_i.zone.rate) << 3;
+    window_run  = base_q + lane_rate_q[0] < WinEnd;
+    window_sos  = lane_term(3'(0), cfg_i.zone.rate[RATE_W-1:12]) < WinEnd;
+    base_next   = mark_i.sos ? base_sos : base_run;
+    window_beat = mark_i.sos ? window_sos : window_run;
+    last_beat   = mark_i.sos ? window_sos && base_sos >= WinEnd
+                             : window_run && base_run >= WinEnd;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,9 +235,7 @@ module urn_align
   beta_t   [LANES-1:0]              beta_q;
   ref_t    [LANES-1:0]              ref_re;
   ref_t    [LANES-1:0]              ref_im;
-  weight_t [LANES-1:0]              weight_q;
-  logic    [LANES-1:0]              in_q;
-  logic    [LANES-1:0][1:0]         sub_q;
+  weight_t [LANES-1:0][SUBS-1:0]    weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,16 +258,18 @@ module urn_align
     end
   end
 
+  // Each lane's weight is given to its own sub-window and is zero in the
+  // others, which keeps the lane selection off the accumulator sums.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_q <= '0;
-      in_q     <= '0;
-      sub_q    <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
         logic [6:0] whole;
         logic [1:0] sub;
         logic [4:0] offset_bits;
+        logic       in_window;
+        weight_t    weight;
         whole = beta_q[l][RATE_W+6:RATE_W];
         if (whole >= 7'(2 * SUB_BITS)) begin
           sub         = 2'd2;
@@ -271,9 +281,11 @@ module urn_align
           sub         = 2'd0;
           offset_bits = 5'(whole);
         end
-        weight_q[l] <= taper_weight(offset_bits, beta_q[l][RATE_W-1:RATE_W-6]);
-        sub_q[l]    <= sub;
-        in_q[l]     <= beta_q[l] < WinEnd;
+        in_window = beta_q[l] < WinEnd;
+        weight    = taper_weight(offset_bits, beta_q[l][RATE_W-1:RATE_W-6]);
+        for (int unsigned k = 0; k < SUBS; k++) begin
+          weight_q[l][k] <= (in_window && sub == 2'(k)) ? weight : '0;
+        end
       end
     end
   end
@@ -378,7 +390,8 @@ module urn_align
       .WEIGHT_W (WEIGHT_W),
       .SUB_W    (SUB_W),
       .WHOLE_W  (WHOLE_W),
-      .CONJ_W   (CONJ_W)
+      .CONJ_W   (CONJ_W),
+      .SUBS     (SUBS)
     ) u_corr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -387,8 +400,6 @@ module urn_align
       .ref_re_i   (ref_re),
       .ref_im_i   (ref_im),
       .weight_i   (weight_q),
-      .in_i       (in_q),
-      .sub_i      (sub_q),
       .whole_re_o (whole_re[r]),
       .whole_im_o (whole_im[r]),
       .last_re_o  (last_re[r]),

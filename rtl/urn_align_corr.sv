@@ -12,25 +12,23 @@ module urn_align_corr
   parameter int unsigned WEIGHT_W = 4,
   parameter int unsigned SUB_W    = 22,
   parameter int unsigned WHOLE_W  = 24,
-  parameter int unsigned CONJ_W   = 26
+  parameter int unsigned CONJ_W   = 26,
+  parameter int unsigned SUBS     = 3
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic                                 clear_i,   // sector start
-  input  adc_sample_t [LANES-1:0]              sample_i,  // beat b in cycle b + 1
-  input  logic signed [LANES-1:0][REF_W-1:0]   ref_re_i,  // beat b in cycle b + 1
-  input  logic signed [LANES-1:0][REF_W-1:0]   ref_im_i,
-  input  logic        [LANES-1:0][WEIGHT_W-1:0] weight_i, // beat b in cycle b + 2
-  input  logic        [LANES-1:0]              in_i,      // lane in a sub-window
-  input  logic        [LANES-1:0][1:0]         sub_i,     // its sub-window
-  output logic signed [WHOLE_W-1:0]            whole_re_o,
-  output logic signed [WHOLE_W-1:0]            whole_im_o,
-  output logic signed [SUB_W-1:0]              last_re_o,  // last sub-window
-  output logic signed [SUB_W-1:0]              last_im_o,
-  output logic signed [7:0][CONJ_W-1:0]        conj_o
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  input  logic                                            clear_i,    // sector start
+  input  adc_sample_t [LANES-1:0]                         sample_i,   // beat b in cycle b + 1
+  input  logic signed [LANES-1:0][REF_W-1:0]              ref_re_i,   // beat b in cycle b + 1
+  input  logic signed [LANES-1:0][REF_W-1:0]              ref_im_i,
+  input  logic        [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0] weight_i,   // beat b in cycle b + 2
+  output logic signed [WHOLE_W-1:0]                       whole_re_o,
+  output logic signed [WHOLE_W-1:0]                       whole_im_o,
+  output logic signed [SUB_W-1:0]                         last_re_o,  // last sub-window
+  output logic signed [SUB_W-1:0]                         last_im_o,
+  output logic signed [7:0][CONJ_W-1:0]                   conj_o
 );
 
-  localparam int unsigned SUBS    = 3;
   localparam int unsigned PROD_W  = ADC_W + REF_W - 1;
   localparam int unsigned TAPER_W = PROD_W + WEIGHT_W;
   localparam int unsigned SHIFT   = 9;
@@ -71,19 +69,17 @@ module urn_align_corr
   sub_t [SUBS-1:0] acc_re_d;
   sub_t [SUBS-1:0] acc_im_d;
 
+  // A weight is zero outside its lane's sub-window, so each accumulator takes
+  // one plain sum of products, which synthesis builds as a single adder tree.
   always_comb begin
-    taper_t tap_re;
-    taper_t tap_im;
-    acc_re_d = acc_re_q;
-    acc_im_d = acc_im_q;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      tap_re = taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, weight_i[l]}));
-      tap_im = taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, weight_i[l]}));
-      for (int unsigned k = 0; k < SUBS; k++) begin
-        if (in_i[l] && sub_i[l] == 2'(k)) begin
-          acc_re_d[k] = acc_re_d[k] + sub_t'(tap_re);
-          acc_im_d[k] = acc_im_d[k] + sub_t'(tap_im);
-        end
+    for (int unsigned k = 0; k < SUBS; k++) begin
+      acc_re_d[k] = acc_re_q[k];
+      acc_im_d[k] = acc_im_q[k];
+      for (int unsigned l = 0; l < LANES; l++) begin
+        acc_re_d[k] = acc_re_d[k]
+                      + sub_t'(taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, weight_i[l][k]})));
+        acc_im_d[k] = acc_im_d[k]
+                      + sub_t'(taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, weight_i[l][k]})));
       end
     end
   end

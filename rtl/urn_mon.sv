@@ -90,12 +90,12 @@ module urn_mon
   logic                     sos_pipe_q [4];
   logic [WinW-1:0]          win_pipe_q [4];
 
+  // lanes taken below each lane, counted apart
   always_comb begin
-    rank[0] = '0;
-    for (int unsigned k = 1; k < LANES; k++) begin
-      rank[k] = rank[k-1] + RankW'(take_q[k-1]);
+    for (int unsigned k = 0; k < LANES; k++) begin
+      rank[k] = RankW'(unsigned'($countones(take_q & ((LANES'(1'b1) << k) - LANES'(1'b1)))));
     end
-    taken = rank[LANES-1] + RankW'(take_q[LANES-1]);
+    taken = RankW'(unsigned'($countones(take_q)));
   end
 
   assign count_base = sos_q ? '0 : count_q;

@@ -731,14 +731,18 @@ module urn_regs
     cap_ctl_o.rd_addr = cap_addr_q;
   end
 
-  // saturating counters, an event in the cycle of a clear counts one
+  // Saturating counters, where an event in the cycle of a clear counts one.
+  // The clear comes from the bus late in the cycle, so it only chooses
+  // between the counted and the restarted value.
   function automatic logic [CountW-1:0] count_up(input logic [CountW-1:0] count,
                                                  input logic              clear,
                                                  input logic              inc,
                                                  input logic [CountW-1:0] limit);
-    logic [CountW-1:0] base;
-    base = clear ? '0 : count;
-    return (inc && (base != limit)) ? base + 1'b1 : base;
+    logic [CountW-1:0] kept;
+    logic [CountW-1:0] fresh;
+    kept  = (inc && (count != limit)) ? count + 1'b1 : count;
+    fresh = (inc && (limit != '0)) ? CountW'(1'b1) : '0;
+    return clear ? fresh : kept;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
