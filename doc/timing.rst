@@ -328,16 +328,31 @@ its error moves, and 13 cycles to the period register, so the integrator reaches
 ``nco_o`` after 15.
 
 The pull-in range is set by the period error f of the estimates. The
-estimator extrapolates its phase from the centre of its window (nominal bit
-34.5) to the first position of the apply beat (section 6.3), 102 samples at
-97% plus 1% and 154 samples at 40% minus 1%, so a period error comes with a
-phase error of that many samples times f, of the same sign. The loop then runs
-blind for its 14-cycle delay, 112 samples, so at 97% plus 1% its first
-correction meets a timing error of about 214 f samples. A Mueller-Muller
-detector with decisions slips once that error approaches half a bit, which
-bounds the pull-in range near 0.24% there whatever the gains. At 40% minus 1%
-half a bit is 1.26 samples, so the gains rather than the delay set the range.
+estimator extrapolates its phase from the centre of its last sub-window
+(nominal bit 67.5) to the first position of the apply beat (sections 6.3 and
+6.6), 70 samples at 97% plus 1% and 89 samples at 40% minus 1%, so a period
+error comes with a phase error of that many samples times f, of the same sign.
+The loop then runs blind for its 14-cycle delay, 112 samples, so at 97% plus
+1% its first correction meets a timing error of about 182 f samples. A
+Mueller-Muller detector with decisions slips once that error approaches half a
+bit, which bounds the pull-in range near 0.28% there whatever the gains. At
+40% minus 1% half a bit is 1.26 samples, so the gains rather than the delay
+set the range.
 The closed-loop runs start from such pairs of errors.
+
+The calibration error of the zone's ``zero_phase`` (section 6.6) adds to the
+phase error at the apply beat and uses up the same half bit. With
+``zero_phase`` left at 0 on the readback generator's default channel, runs of
+the reference model alone (``make gen-tune``, seeds 1 to 3 of 8 sectors per
+rate) placed the first position of the apply beat late against the settled
+lock point by 0.06 bit on average at 40% and 70%, and by 0.12 to 0.14 bit at
+97% plus or minus 1% (0.27 bit at most). In a top-level run at 97% plus 1%
+(``tastrong``, seed 2) a sector loaded with 0.26 bit of phase error and 0.135%
+of period error did not lock. Its loop ran about 0.1% slow for the whole
+sector and lost one bit in about 130 beats, which no choice of shifts
+prevents. A ``zero_phase`` of -0.125 sample (code -128) brought the mean error
+within 0.04 bit at every rate and the largest to 0.11 bit, and every zone must
+carry a calibrated value.
 
 The acquisition run takes the pull-in range of each rate from a sweep of the
 C cycle model in steps of 0.01%, with the run's own shifts and the gear, and
@@ -391,8 +406,8 @@ in cycles per beat. The pull-in range is found by running the same loop beat by 
 the S-curve in place of K x, taken modulo one bit because the decisions follow
 the nearest bit, and with the term saturation of section 5.4. Each run starts
 from a period error f and a phase error of f times the distance from the
-estimator's window centre (nominal bit 34.5) to the first position of the
-apply beat (section 6.3), 102 samples at 97% plus 1% and 154 at 40% minus 1%.
+centre of the estimator's last sub-window (nominal bit 67.5) to the first
+position of the apply beat, 70 samples at 97% plus 1% and 89 at 40% minus 1%.
 The range is the largest f, in steps of 0.01%, from which both signs lock
 without a slip. The program is ``dv/unit/timing/loop_gains.py``.
 
@@ -443,12 +458,12 @@ The table below gives the model's figures at the ends of each band, with the
 ==========  =======  ======  ========  =======  ===========  ================
 Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
 ==========  =======  ======  ========  =======  ===========  ================
-39.6%       3 / 4    0.021   57 deg    0.0095   0.36%        0.47%
-56.6%       3 / 4    0.043   45 deg    0.026    0.35%        0.37%
-55.4%       4 / 5    0.021   51 deg    0.010    0.26%        0.36%
-79.8%       4 / 5    0.049   37 deg    0.036    0.27%        0.29%
-78.2%       5 / 6    0.024   45 deg    0.014    0.21%        0.28%
-98.0%       5 / 6    0.039   38 deg    0.027    0.21%        0.24%
+39.6%       3 / 4    0.021   57 deg    0.0095   0.37%        0.56%
+56.6%       3 / 4    0.043   45 deg    0.026    0.40%        0.46%
+55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.40%
+79.8%       4 / 5    0.049   37 deg    0.036    0.30%        0.35%
+78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.31%
+98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.28%
 ==========  =======  ======  ========  =======  ===========  ================
 
 The noise bandwidth B is in cycles per beat. Divided by n it is 0.0022 to
@@ -464,18 +479,19 @@ adjacent-track interference on the band-limited channel).
 ==========  ==========================  ========================
 Rate        Period error, largest       Pull-in range, gear
 ==========  ==========================  ========================
-39.6%       0.169%                      0.47%
-40.4%       0.155%                      0.46%
-70%         0.248%                      0.31%
-96.0%       0.200%                      0.25%
-98.0%       0.177%                      0.24%
+39.6%       0.169%                      0.56%
+40.4%       0.155%                      0.55%
+70%         0.248%                      0.37%
+96.0%       0.200%                      0.28%
+98.0%       0.177%                      0.28%
 ==========  ==========================  ========================
 
-The margin is smallest at 70%, where the estimates have their largest period
-error.
+The margin is smallest at 96.0%, 0.08% of period error. It leaves room for
+the zone's zero-phase calibration error only when that error is small
+(section 5.8).
 
 The gear of section 5.5 is kept. It widens the pull-in range at the low end
-of each band (0.36% to 0.47% at 40% minus 1%) and changes it little at the
+of each band (0.37% to 0.56% at 40% minus 1%) and changes it little at the
 high end, where the doubled gains leave a margin of only 6 to 18 degrees for
 the first 256 bits. Runs of a copy of the reference model with the gear
 removed gave the same median gap to the solver within 0.05 dB at both ends of

@@ -185,12 +185,12 @@ def pull_in_ok(rate, sp, si, f, lead, gear, beats=3000):
 
 
 def lead_samples(nominal, rate):
-    """Distance from the estimator's window centre (nominal bit 34.5) to the
-    first position of the apply beat, in samples, over which a period error
-    turns into a phase error (section 6.3)."""
-    last = math.ceil(69.0 / nominal) - 1
-    apply_sample = 8 * ((last >> 3) + 10) - 7
-    return apply_sample - 34.5 / rate
+    """Distance from the centre of the estimator's last sub-window (nominal
+    bit 67.5) to the first position of the apply beat, in samples, over which
+    a period error turns into a phase error (sections 6.3 and 6.6)."""
+    last = math.ceil(81.0 / nominal) - 1
+    apply_sample = 8 * ((last >> 3) + 9) - 13
+    return apply_sample - 67.5 / rate
 
 
 def pull_in(rate, sp, si, lead, gear):
