@@ -165,20 +165,70 @@ is largest.
 Cause                                       Share     Alone     Measured by
 ==========================================  ========  ========  ==============================
 Interpolation, 20 dB below the MMSE         1.0%      0.04 dB   ``make test-gen-interp``
-LMS misadjustment and lag                   4.5%      0.19 dB   none yet
-Coefficient and target quantization         0.5%      0.02 dB   none yet
-Sample quantization after the ADC           1.0%      0.04 dB   none yet
-Output rounding, main tap of 24 LSBs        1.0%      0.04 dB   none yet
-Timing jitter of the timing loop            2.0%      0.09 dB   none yet
-Residual reader delay after alignment       2.0%      0.09 dB   none yet
+LMS misadjustment and lag                   4.5%      0.19 dB   ``make test-gen-budget``
+Coefficient and target quantization         0.5%      0.02 dB   ``make test-gen-budget``
+Sample quantization after the ADC           1.0%      0.04 dB   ``make test-gen-budget``
+Output rounding, main tap of 24 LSBs        1.0%      0.04 dB   ``make test-gen-budget``
+Timing jitter of the timing loop            2.0%      0.09 dB   ``make test-gen-budget``
+Residual reader delay after alignment       2.0%      0.09 dB   ``make test-gen-budget``
 Total                                       12.0%     0.49 dB   ``make test-top-accuracy``
 ==========================================  ========  ========  ==============================
 
 Output rounding to 8 bits with a main tap of 24 LSBs adds 1/12 LSB squared,
-which is 0.9% of the MMSE at 40%. The alignment test measures the residual
-delay at the move to DATA only, not its cost in MSE after the combiner has
-adapted. The rows marked none yet have no test that isolates them, and only
-the total is checked.
+which is 0.9% of the MMSE at 40%.
+
+``make test-gen-budget`` measures the rows from LMS misadjustment to residual
+reader delay on the model alone. It runs the channel, zone programming and
+8,192-bit sector of the accuracy test at 40%, 70% and 97% + 1% with the five
+skews of that test, and takes every share over the second half of the data
+against the solver's MMSE for the same bits. The shares are isolated as
+follows:
+
+* LMS misadjustment and lag is the output MSE of the model run as in the
+  accuracy test, less that of a second run on the same samples whose presets
+  are the solver's taps for the scored bits, with coefficients and target
+  frozen. Both are scored as the accuracy test scores them.
+* Coefficient and target quantization compares the solver's combiner in double
+  precision with the same combiner whose taps are rounded to the preset and
+  target word lengths.
+* Sample quantization after the ADC is the error of the front-end rounding, at
+  the gain the model held on each beat, and of the rounding of the
+  interpolated sample to two fractional bits, taken through the solver's
+  combiner. The gain loop held the gain 0.7% to 1.9% below 4.0, where the
+  front-end rounding is not exact.
+* Output rounding compares the solver's combiner on the integer datapath of
+  section 7 before and after the rounding of section 7.5.
+* Timing jitter is the solver refitted on samples taken at the model's NCO
+  instants, after their mean phase against the bits is removed. The instants
+  scatter by 0.006, 0.007 and 0.009 bit RMS at the three rates.
+* Residual reader delay is the solver refitted with the samples of every
+  reader moved by the model's offset error on each beat, which is 0.005, 0.011
+  and 0.020 bit RMS at the three rates.
+
+The table gives the mean share over the five skews at each rate. A rate fails
+when the mean exceeds the share of the row.
+
+=====================================  =========  =========  =========
+Cause                                  40%        70%        97% + 1%
+=====================================  =========  =========  =========
+LMS misadjustment and lag              5.45%      4.03%      3.40%
+Coefficient and target quantization    0.01%      0.01%      0.01%
+Sample quantization after the ADC      0.85%      0.55%      0.50%
+Output rounding                        0.77%      0.59%      0.60%
+Timing jitter                          1.17%      1.61%      1.42%
+Residual reader delay                  0.04%      0.09%      0.26%
+=====================================  =========  =========  =========
+
+LMS misadjustment and lag exceeds its share of 4.5% at 40% (0.23 dB), and
+``make test-gen-budget`` fails there. The excess comes from two of the five
+skews, 6.8% at 31.6 samples and 13.0% at 47.5 samples. In both the adapted
+output lies above the frozen run in every 512-bit block of the second half, by
+0.16 to 0.38 dB and by 0.24 to 0.70 dB, so the excess is steady and not a lag
+of convergence. Every other share holds at every rate. The frozen run itself
+lies 0.37, 0.20 and 0.24 dB above the MMSE at the three rates, while the
+interpolation row and the other measured rows add up to at most 0.17 dB. About
+0.2 dB at 40%, and less than 0.1 dB at the other rates, is therefore not
+isolated by any row of the table.
 
 ``make test-gen-interp`` runs the model's interpolator on the accuracy test's
 channel at 97% + 1% with the five skews of the test and compares it with the
