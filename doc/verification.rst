@@ -199,7 +199,13 @@ there. The target taps become round(M g_i).
 
 The timing shifts of the zone are the recommended gains of section 5 by the
 zone's nominal rate: ``timing_kp`` / ``timing_ki`` of 3 / 4 below 56% of the
-sample rate, 4 / 5 below 79% and 5 / 6 from there to 97%. The
+sample rate, 4 / 5 below 79% and 5 / 6 from there to 97%. Every zone carries
+a ``zero_phase`` of -0.125 sample (code -128), chosen with the model alone
+(``make gen-tune``, seeds 1 to 3 of 8 sectors per rate). It is the one value
+that brings the mean phase error at the first position of the apply beat,
+taken against the settled lock point, within 0.04 bit at 40%, 70% and 97% on
+the testbench's channel, where 0 left it up to 0.14 bit late on average
+(section 5.8). The
 adaptation steps of every zone are ``coef_mu`` 14 and ``target_mu`` 12 for the
 first 1,024 adapted bits (``mu_switch``), then ``coef_mu_trk`` 16 and
 ``target_mu_trk`` 14, a quarter of the first steps. They were chosen with the
@@ -327,11 +333,15 @@ dead      Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and the 
           in the data of the first of three sectors in one      of the dead branch held and the
           zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
           DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
-taone     Asperities on reader 1 alone, in the preamble of      TA_COUNT1 of 2 and the others 0,     9 s
-          one sector and in the data of the next                TA[1] alone, erased beats, the
+taone     Asperities on reader 1 alone, one that ends in the    Sync in the first two sectors and    9 s
+          preamble before the mark, one in the data of the      NO_SYNC in the third, TA_COUNT1 of
+          next sector and one over the mark of the third        3 and the others 0, TA[1] alone,
+                                                                erasure before the mark, in the
+                                                                data and in the window, reader 1's
+                                                                offset at sync as loaded, the
                                                                 model's offsets unchanged on every
-                                                                data cycle after six cycles with
-                                                                an active reader in TA
+                                                                data cycle after six cycles with an
+                                                                active reader in TA
 wrap      Reader 1 drifts by 0.5 sample per 1,000 beats and     OFFSET1 crosses the integer, offset  9 s
           crosses 14 samples halfway through an 8,192-bit       residual under 1/16 bit RMS, output
           sector at 70%                                         error across the crossing within
@@ -359,7 +369,33 @@ zoneinv   Read-gate rises on entries never committed since      No sector and ZO
 readback  Two 4,096-bit sectors with reads of the status,       Every read equals the model,         13 s
           counters, monitor and offsets, and snapshots, in      MON_DONE, MON_MSE not zero
           and after the data, with two monitor windows
+drift     Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and d_r / T of every    8 s
+          noise, interference and delays of 0, 13.4 and 29.8    branch with C_r of 128 or more
+          samples, no skew drift, the preset loaded by the      moving under 0.02 tap per sector
+          first sector alone and the tracking step of the       and 0.25 tap in all, OFFSETr -
+          coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
+          and OFFSETr read at every sector end                  true delay, a coefficient moving
+                                                                after the first sector, bit-exact
 ========  ====================================================  ===================================  =======
+
+Unless a test sets its own format, every sector has a 160-bit preamble, the
+20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
+of a sector is lane 0 of its sector-start beat (section 10.4), so the count to
+the mark includes the rise alignment of up to 8 samples, the skew buffer's
+base delay of 13 samples and the equalizer's centre. On the model alone the
+mark, written to end at preamble bit 179, ended between sector bits 188 and
+194 at 40% and as late as bit 211 at 97%. A window of 48 bits ends at bit 207
+and missed some sectors above about 85%, while the window of 64 bits ends at
+bit 223.
+
+In taone the first asperity starts at preamble bit 10 and decays over 2
+beats, so reader 1 leaves TA before the mark. Because reader 1 is in TA over
+the estimation window, it must keep the zone delay that the sector loaded
+(section 6.6). The third asperity starts at preamble bit 40, decays over 6
+beats and keeps reader 1 in TA through the mark. The combined lanes then
+carry erasure (section 7.4), an erased lane gives the detector no branch
+metric (section 9.5) and the search ignores erasure flags (section 10.5), so
+that sector must close with NO_SYNC (section 2.10).
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -368,6 +404,17 @@ the interpolator add to reader r, so aligned readers have offset differences
 OFFSETr - OFFSET0 equal to the true d_r - d_0. The residual in bits is that
 difference error times the baud ratio, with the true delay taken on the beat
 of the read.
+
+The drift test computes the centroid P_r = M_r / C_r of section 8.8 from the
+snapshot, over the active window of the branch. Section 8.8 bounds both P_r
+and the offset d_r / T of each reader, and the test applies that rule to the
+offsets as their per-sector drift bound: less than 0.02 bit per sector on
+average over the ten sectors after the first, and less than 0.25 bit from the
+value at the end of the first sector. The offset differences are also held to
+the alignment target of 1/16 bit RMS over all sector ends. The tracking step
+of the coefficients is raised to the acquisition step, because with the
+default step no coefficient changes after the second sector and the centroid
+check would see frozen branches.
 
 The ADC-to-output latency is measured on the ports, as section 13.2 defines
 it. The last data sample of a sector comes from the NCO instant at position p
@@ -476,6 +523,7 @@ Sync window ended without a match                     sync
 Commit completing in each cycle from rise - 3 to +3   cfg
 Reader delays in each eighth of 0 to 48 samples       align (3-reader)
 Asperity in the preamble and in the data              ta
+Asperity on one reader over the sync mark             taone
 APB transfer held through reset                       reset
 APB error on an unmapped address, a read-only         reset
 register and a partial zone write
@@ -493,8 +541,8 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. The 32 runs of the tests in section 14.5 took
-about four minutes with eight jobs on an eight-core machine that other runs
+and ends with a count of each. The 50 runs of the tests in section 14.5 took
+about four minutes with six jobs on an eight-core machine that other runs
 shared, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -568,10 +616,11 @@ prints their error, to show the sub-filter length that the limit needs.
 
 The tests of section 14.5 were run on both builds with seed 1 on the RTL and
 model of the last run. Every run built and ran to its verdict, and every
-stream was bit-exact against the model. Of the 32 runs, 31 pass. The one
-failing run is listed in ``dv/tests/known_issues.txt``: in cfg on urn_tdmr3
-one 70% sector that starts on its rise finds no sync, while the seven other
-sectors of that run and all eight on urn_tdmr2 hold lock.
+stream was bit-exact against the model. Of the 50 runs, 49 pass. The failing
+run is listed in ``dv/tests/known_issues.txt``. In taone on urn_tdmr2 the
+first sector (70%) has reader 1 in TA over the estimation window, so reader 0
+alone gives the rate. The sector loads a period 0.15% short and a phase
+0.13 bit early against the lock point, and its loop slips one bit in the data.
 
 The figures measured by the passing runs are listed below.
 
@@ -595,25 +644,28 @@ Rate        Skew    urn_tdmr3      Gap            urn_tdmr2      Gap
 ==========  ======  =============  =============  =============  =============
 40%         0.0     -17.44         0.41           -16.87         0.49
 40%         12.7    -17.33         0.48           -16.76         0.50
-40%         35.1    -17.32         0.37           -16.98         0.38
-40%         31.6    -17.41         0.35           -17.01         0.32
-40%         47.5    -17.31         0.46           -17.01         0.45
+40%         35.1    -17.33         0.37           -16.98         0.38
+40%         31.6    -17.41         0.35           -17.02         0.31
+40%         47.5    -17.30         0.47           -17.00         0.46
 70%         0.0     -16.52         0.22           -16.40         0.17
-70%         12.7    -16.59         0.24           -16.25         0.17
-70%         35.1    -16.31         0.34           -16.22         0.27
-70%         31.6    -16.42         0.28           -16.38         0.22
-70%         47.5    -16.31         0.35           -16.13         0.31
-97%         0.0     -15.19         0.28           -15.15         0.22
+70%         12.7    -16.59         0.24           -16.26         0.17
+70%         35.1    -16.31         0.34           -16.23         0.26
+70%         31.6    -16.43         0.28           -16.41         0.19
+70%         47.5    -16.31         0.35           -16.13         0.30
+97%         0.0     -15.18         0.28           -15.16         0.21
 97%         12.7    -15.34         0.26           -15.14         0.21
-97%         35.1    -15.09         0.29           -15.09         0.30
-97%         31.6    -14.91         0.36           -14.82         0.31
-97%         47.5    -15.08         0.47           -14.99         0.42
+97%         35.1    -15.10         0.29           -15.09         0.29
+97%         31.6    -14.92         0.35           -14.83         0.30
+97%         47.5    -15.10         0.44           -14.99         0.42
 ==========  ======  =============  =============  =============  =============
 
-The largest gap is 0.50 dB (40%, urn_tdmr2), at the limit. With seed 2 the
-same 32 runs gave 31 passes and a largest accuracy gap of 0.48 dB. The failing
-run was tastrong on urn_tdmr3, whose second sector slipped one bit in its
-data, and cfg passed on both builds. Seed 2 is not part of ``make test-top``.
+The largest gap is 0.50 dB (40%, urn_tdmr2), at the limit. Seeds 2 and 3
+were run for cfg, trackres, stall, tastrong, accuracy and taone on both
+builds, and every stream was bit-exact. All 12 runs of seed 2 pass, with a
+largest accuracy gap of 0.47 dB. With seed 3, taone on urn_tdmr2 fails as with
+seed 1, and accuracy on urn_tdmr3 gives gaps of 0.53 and 0.55 dB at 40%
+(skews 12.7 and 31.6), over the limit. The same two gaps appear with
+``zero_phase`` at 0. Seeds 2 and 3 are not part of ``make test-top``.
 
 14.10 Formal proofs
 ===================

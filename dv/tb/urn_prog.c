@@ -343,6 +343,13 @@ static const prog_gain_band_t *gain_band(double ratio)
 #define PROG_TARGET_MU_TRK 14
 #define PROG_MU_SWITCH     1024
 
+/*
+ * Every zone takes a zero_phase of -0.125 sample (Q2.10) to absorb the
+ * channel's delay. Chosen on the model alone, it puts the mean phase at the
+ * apply beat within 0.04 bit of the settled lock point at 40%, 70% and 97%.
+ */
+#define PROG_ZERO_PHASE    (-128)
+
 void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
 {
     if (zone < 0 || zone >= PROG_ZONES) {
@@ -378,6 +385,7 @@ void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
     urn_prog_zone_field(zone, URN_PROG_ZF_DEAD_LEVEL, 0, 2);
     urn_prog_zone_field(zone, URN_PROG_ZF_DEAD_BEATS, 0, 1024);
     urn_prog_zone_field(zone, URN_PROG_ZF_CORR_THR, 0, 64);
+    urn_prog_zone_field(zone, URN_PROG_ZF_ZERO_PHASE, 0, PROG_ZERO_PHASE);
 }
 
 int urn_prog_zone_word(int zone, int word)

@@ -4,12 +4,12 @@
 # =============================================================================
 
 TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset latency accuracy zonestep tastrong \
-                 dead taone wrap mask trackres capture zoneinv readback
+                 dead taone wrap mask trackres capture zoneinv readback drift
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp gen-tune vl-top $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: test-top test-gen test-gen-interp test-gen-budget gen-tune vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
 # Self-check of the readback generator and the solver
@@ -29,6 +29,14 @@ test-gen-interp:
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_interp_err \
 	  $(URN_ROOT)/dv/gen/urn_interp_err.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
 	$(BUILD)/gen/urn_interp_err
+
+# shares of the accuracy budget on the model alone, three rates by five skews
+test-gen-budget:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_budget $(URN_ROOT)/dv/gen/urn_budget.c \
+	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(BUILD)/gen/urn_budget
 
 # zone settings on the model alone: $(BUILD)/gen/urn_tune key=value ...
 gen-tune:

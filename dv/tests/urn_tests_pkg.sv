@@ -85,7 +85,9 @@ package urn_tests_pkg;
       sync_pattern  = 32'h000b_4c73;
       sync_len      = 20;
       sync_tol      = 2;
-      sync_window   = 48;
+      // At 97% the mark can end past bit 207, because bit 0 trails the
+      // written preamble by the rise alignment, skew base and equalizer centre.
+      sync_window   = 64;
       data_len      = 4096;
       ratio_nominal = 0.70;
       offset        = 0.0;

@@ -311,7 +311,7 @@ package urn_tests_rdr_pkg;
   endclass
 
   // ===========================================================================
-  // taone: asperities on one reader, in the preamble and in the data
+  // taone: asperities on one reader, before the mark, in the data and over it
   // ===========================================================================
 
   class urn_test_taone extends urn_rdr_test;
@@ -351,23 +351,78 @@ package urn_tests_rdr_pkg;
       end
     endtask
 
+    // offset of reader r on the model's move to DATA in sector s
+    task offset_at_sync(int s, int r, longint held);
+      int limit = sector_end_beat(s);
+      while (env.head.beat < limit) begin
+        @(env.tick);
+        if (urn_model_probe(env.model, PROBE_SEQ_STATE) == SEQ_DATA) begin
+          longint ofs = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r));
+          notes.push_back($sformatf("reader %0d at sync: offset %0d, held %0d", r, ofs, held));
+          if (ofs != held) begin
+            log.error($sformatf("reader %0d in TA in the estimation window: offset %0d, loaded %0d",
+                                r, ofs, held));
+          end
+          return;
+        end
+      end
+      log.error($sformatf("sector %0d: the model never reached the data state", s), 1'b1);
+    endtask
+
+    // first and last erased sample of stream sector i, -1 when none
+    function void erased_span(int i, output int first, output int last);
+      urn_sector_rec_t rec = env.sb.sectors[i];
+      int              pos = 0;
+      first = -1;
+      last  = -1;
+      for (int k = 0; k < rec.beats; k++) begin
+        urn_beat_t beat = env.sb.beat_q[rec.first_beat+k];
+        int        n = $countones(beat.tkeep);
+        if (beat.tuser[2] && !beat.tlast) begin
+          if (first < 0) begin
+            first = pos;
+          end
+          last = pos + n - 1;
+        end
+        pos += n;
+      end
+    endfunction
+
+    // The sector with the asperity over the mark must close NO_SYNC. A beat
+    // in TA is erased, the combined lane takes the erasure of any active
+    // reader, an erased lane gives the detector no branch metric and the
+    // search ignores erasures, so the mark under the asperity is never found.
     virtual task run();
-      int          s1, s2, ta_beat;
+      int          s[3];
+      int          ta_beat, first, last, sync_at;
       int          ta_r = 1;
-      int          erased[2];
       real         ofs;
+      longint      held;
       logic [31:0] v;
       fork
         watch_offsets();
       join_none
       bring_up(171, 0);
-      s1 = add_sector(data_len, OutDone);
-      urn_gen_add_ta(env.gen, ta_r, bit_beat(s1, SEC_PREAMBLE, 40), 28.0, 6.0);
-      s2      = add_sector_after(30, data_len, OutDone);
-      ta_beat = bit_beat(s2, SEC_DATA, 700);
+
+      // preamble: from bit 10 over 2 beats, out of TA before the mark
+      s[0] = add_sector(data_len, OutDone);
+      urn_gen_add_ta(env.gen, ta_r, bit_beat(s[0], SEC_PREAMBLE, 10), 28.0, 2.0);
+
+      // data
+      s[1]    = add_sector_after(30, data_len, OutDone);
+      ta_beat = bit_beat(s[1], SEC_DATA, 700);
       urn_gen_add_ta(env.gen, ta_r, ta_beat, 28.0, 6.0);
 
-      // the block's offsets through the asperity, against the model
+      // over the mark: from bit 40 over 6 beats, in TA through the mark
+      s[2] = add_sector_after(30, data_len, OutNoSync, 0);
+      urn_gen_add_ta(env.gen, ta_r, bit_beat(s[2], SEC_PREAMBLE, 40), 28.0, 6.0);
+
+      // The first sector after the enable loads the zone delays, and the
+      // reader in TA over the estimation window keeps its own.
+      held = longint'(urn_prog_zone_value(cur_zone, ZF_DELAY, ta_r)) << 6;
+      offset_at_sync(s[0], ta_r, held);
+
+      // the block's offsets through the data asperity, against the model
       wait_beat(ta_beat - 4);
       for (int k = 0; k < 10; k++) begin
         for (int r = 0; r < num_readers; r++) begin
@@ -380,24 +435,32 @@ package urn_tests_rdr_pkg;
       // counts and sticky bits of the asperity reader alone
       for (int r = 0; r < MaxReaders; r++) begin
         rd("TA_COUNT", r, v);
-        if (v != (r == ta_r ? 2 : 0)) begin
-          log.error($sformatf("TA_COUNT%0d %0d, expected %0d", r, v, r == ta_r ? 2 : 0));
+        if (v != (r == ta_r ? 3 : 0)) begin
+          log.error($sformatf("TA_COUNT%0d %0d, expected %0d", r, v, r == ta_r ? 3 : 0));
         end
       end
       for (int r = 0; r < num_readers; r++) begin
         expect_bit("STICKY", 0, urn_prog_event_mask(EV_TA, r), r == ta_r, $sformatf("TA[%0d]", r));
       end
+      expect_sticky(EV_NO_SYNC, 1'b1);
 
-      // erased beats in both sectors, none in the close
-      for (int i = 0; i < env.sb.sectors.size() && i < 2; i++) begin
+      // erased samples: before the mark, in the data, inside the sync window
+      for (int i = 0; i < env.sb.sectors.size() && i < 3; i++) begin
         urn_sector_rec_t rec = env.sb.sectors[i];
-        erased[i] = 0;
-        for (int k = 0; k < rec.beats; k++) begin
-          erased[i] += env.sb.beat_q[rec.first_beat+k].tuser[2];
-        end
-        notes.push_back($sformatf("sector %0d: %0d erased beats", i, erased[i]));
-        if (erased[i] == 0) begin
+        erased_span(i, first, last);
+        sync_at = rec.data_first >= 0 ? rec.data_first - rec.first_sample : -1;
+        notes.push_back($sformatf("sector %0d: samples %0d to %0d erased, data from %0d", i, first,
+                                  last, sync_at));
+        if (first < 0) begin
           log.error($sformatf("sector %0d: no erased beat during the asperity", i));
+        end else if (i == 0 && sync_at >= 0 && last >= sync_at - sync_len) begin
+          log.error($sformatf("sector 0: erasure up to sample %0d reaches the mark before %0d", last,
+                              sync_at));
+        end else if (i == 1 && sync_at >= 0 && first < sync_at) begin
+          log.error($sformatf("sector 1: erasure from sample %0d before the data at %0d", first,
+                              sync_at));
+        end else if (i == 2 && last < preamble_len) begin
+          log.error($sformatf("sector 2: erasure ends at sample %0d, before the sync window", last));
         end
       end
       read_status();
@@ -715,6 +778,156 @@ package urn_tests_rdr_pkg;
       end else begin
         log.error("no sector with sync to measure the output error", 1'b1);
       end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // drift: branch centroids and reader offsets over the sectors of one zone
+  // ===========================================================================
+
+  class urn_test_drift extends urn_rdr_track_test;
+    localparam int  Sectors   = 11;
+    localparam int  MinWeight = 128;
+    localparam real MeanLimit = 0.02;
+    localparam real SpanLimit = 0.25;
+
+    real centroid[Sectors][MaxReaders];
+    real delay_bits[Sectors][MaxReaders];
+    bit  counted[MaxReaders];
+    int  last_snap[MaxReaders][16];
+    int  moved;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    // P_r from the snapshot, over the active window of the branch
+    function void centroids(int zone, output real p[MaxReaders], output int weight[MaxReaders]);
+      for (int r = 0; r < num_readers; r++) begin
+        int n = urn_prog_zone_value(zone, ZF_FIR_TAPS, r);
+        int first, moment;
+        n      = n < 8 ? 8 : (n > 16 ? 16 : n);
+        first  = 8 - n / 2;
+        moment = 0;
+        weight[r] = 0;
+        for (int t = first; t < first + n; t++) begin
+          moment    += (t - 8) * snap[r][t];
+          weight[r] += snap[r][t];
+        end
+        p[r] = weight[r] != 0 ? real'(moment) / weight[r] : 0.0;
+      end
+    endfunction
+
+    // Offsets are read first, because the next sector start moves them,
+    // while the snapshot holds its values once the command has latched them.
+    task sample_end(int i);
+      real ofs[MaxReaders];
+      real p[MaxReaders];
+      int  weight[MaxReaders];
+      for (int r = 0; r < num_readers; r++) begin
+        read_offset(r, ofs[r]);
+      end
+      read_snapshot();
+      if (i > 0) begin
+        for (int r = 0; r < num_readers; r++) begin
+          for (int t = 0; t < 16; t++) begin
+            moved += (snap[r][t] != last_snap[r][t]);
+          end
+        end
+      end
+      last_snap = snap;
+      centroids(cur_zone, p, weight);
+      for (int r = 0; r < num_readers; r++) begin
+        string where;
+        string rel = "";
+        centroid[i][r]   = p[r];
+        delay_bits[i][r] = ofs[r] * ratio();
+        if (weight[r] < MinWeight) begin
+          counted[r] = 1'b0;
+        end
+        if (r > 0) begin
+          real truth = urn_gen_delay(env.gen, r) - urn_gen_delay(env.gen, 0);
+          real e = (ofs[r] - ofs[0] - truth) * ratio();
+          err_sq[0] += e * e;
+          err_n[0]++;
+          if ((e < 0 ? -e : e) > err_max[0]) begin
+            err_max[0] = e < 0 ? -e : e;
+          end
+          rel = $sformatf(", offset - OFFSET0 %.4f, true %.4f, error %.4f bit", ofs[r] - ofs[0],
+                          truth, e);
+        end
+        where = $sformatf("sector %0d, reader %0d", i, r);
+        log.info($sformatf("%s: C %0d, centroid %.4f tap, offset %.4f (%.4f bit)%s", where,
+                           weight[r], p[r], ofs[r], delay_bits[i][r], rel));
+      end
+    endtask
+
+    // mean move per sector and largest excursion from the first sector's end
+    function void judge_drift(string what, real value[Sectors][MaxReaders], int r);
+      real mean = (value[Sectors-1][r] - value[0][r]) / (Sectors - 1);
+      real span = 0.0;
+      for (int i = 1; i < Sectors; i++) begin
+        real d = value[i][r] - value[0][r];
+        span = (d < 0 ? -d : d) > span ? (d < 0 ? -d : d) : span;
+      end
+      notes.push_back($sformatf("reader %0d %s: %+.4f tap per sector, %.4f tap largest excursion",
+                                r, what, mean, span));
+      if ((mean < 0 ? -mean : mean) >= MeanLimit) begin
+        log.error($sformatf("reader %0d %s moves %+.4f tap per sector, limit %.2f", r, what, mean,
+                            MeanLimit), 1'b1);
+      end
+      if (span >= SpanLimit) begin
+        log.error($sformatf("reader %0d %s moves %.4f tap from the first sector, limit %.2f", r,
+                            what, span, SpanLimit), 1'b1);
+      end
+    endfunction
+
+    virtual task run();
+      int s[Sectors];
+      int checked = 0;
+      bring_up(241, 0);
+      foreach (counted[r]) begin
+        counted[r] = r < num_readers;
+      end
+
+      // The default tracking step leaves the snapshot's coefficients still
+      // after two sectors, so it is kept at the acquisition step to have the
+      // branches adapt, and their centroids held, in every sector.
+      program_zone_with(1, 1, '{ZF_COEF_MU_TRK}, '{urn_prog_zone_value(0, ZF_COEF_MU, 0)});
+      enter_zone(1);
+
+      // one zone, the preset loaded by the first sector alone
+      s[0] = add_sector(data_len, OutDone);
+      for (int i = 1; i < Sectors; i++) begin
+        s[i] = add_sector_after(400, data_len, OutDone);
+      end
+      for (int i = 0; i < Sectors; i++) begin
+        wait_beat(sector_end_beat(s[i]) + 100);
+        sample_end(i);
+      end
+      run_sectors();
+      drain();
+
+      for (int r = 0; r < num_readers; r++) begin
+        if (!counted[r]) begin
+          notes.push_back($sformatf("reader %0d: C under %0d at a sector end, not checked", r,
+                                    MinWeight));
+          continue;
+        end
+        judge_drift("centroid", centroid, r);
+        judge_drift("offset", delay_bits, r);
+        checked++;
+      end
+      if (checked == 0) begin
+        log.error($sformatf("no branch kept C at %0d or more through the run", MinWeight), 1'b1);
+      end
+      notes.push_back($sformatf("%0d coefficient changes between sector ends after the first",
+                                moved));
+      if (moved == 0) begin
+        log.error("no coefficient moved after the first sector, so no centroid was held", 1'b1);
+      end
+      judge(0, "offset residual at the sector ends", 1.0 / 16.0);
     endtask
   endclass
 
@@ -1126,6 +1339,7 @@ package urn_tests_rdr_pkg;
     urn_test_wrap     t_wrap;
     urn_test_zoneinv  t_zoneinv;
     urn_test_capture  t_capture;
+    urn_test_drift    t_drift;
     case (name)
       "readback": begin
         t_readback = new(env);
@@ -1158,6 +1372,10 @@ package urn_tests_rdr_pkg;
       "capture": begin
         t_capture = new(env);
         return t_capture;
+      end
+      "drift": begin
+        t_drift = new(env);
+        return t_drift;
       end
       default: return null;
     endcase
