@@ -58,7 +58,7 @@ test-unit-%:
 	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),urn_$*,$(BUILD)/unit/$*/sim.log)
 	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
 
-test: regs-check $(addprefix test-unit-,$(UNIT_TESTS)) test-top
+test: regs-check test-gen test-gen-interp $(addprefix test-unit-,$(UNIT_TESTS)) test-top
 
 # the committed register header equals a fresh generation
 regs-check:
