@@ -75,6 +75,7 @@ unit_test() {
   case "$(basename "$1")" in
     urn_skew*|urn_interp*)   echo test-unit-interp ;;
     urn_pdet*)               echo test-unit-pdet ;;
+    urn_align_track*)        echo test-unit-track ;;
     urn_timing*|urn_align*)  echo test-unit-timing ;;
     urn_fe*)                 echo test-unit-fe ;;
     urn_comb*)               echo test-unit-comb ;;
@@ -94,7 +95,8 @@ random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt < /dev/zer
 draw() {
   local want=$1
   local n=0
-  [ "$want" -gt 0 ] || return 0
+  # the rest of the shuffle is read, so shuf never stops on a broken pipe
+  [ "$want" -gt 0 ] || { cat > /dev/null; return 0; }
   while IFS= read -r hit; do
     local file=${hit%%:*}
     local rest=${hit#*:}
@@ -111,6 +113,7 @@ draw() {
     n=$((n + 1))
     [ "$n" -ge "$want" ] && break
   done
+  cat > /dev/null
 }
 
 candidates | grep -E "$control_re" | shuf --random-source=<(random_source) | draw "$half"

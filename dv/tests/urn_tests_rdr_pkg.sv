@@ -871,10 +871,10 @@ package urn_tests_rdr_pkg;
         real d = value[i][r] - value[0][r];
         span = (d < 0 ? -d : d) > span ? (d < 0 ? -d : d) : span;
       end
-      notes.push_back($sformatf("reader %0d %s: %+.4f tap per sector, %.4f tap largest excursion",
+      notes.push_back($sformatf("reader %0d %s: %.4f tap per sector, %.4f tap largest excursion",
                                 r, what, mean, span));
       if ((mean < 0 ? -mean : mean) >= MeanLimit) begin
-        log.error($sformatf("reader %0d %s moves %+.4f tap per sector, limit %.2f", r, what, mean,
+        log.error($sformatf("reader %0d %s moves %.4f tap per sector, limit %.2f", r, what, mean,
                             MeanLimit), 1'b1);
       end
       if (span >= SpanLimit) begin

@@ -779,6 +779,60 @@ module tb_regs;
     check_cfg(start_cfg, 9, 1'b0, "start after the prefetch has the new values");
   endtask
 
+  // a start decided on the cycle before a commit completes, so that its sos
+  // meets the commit
+  task automatic test_commit_on_sos();
+    urn_sector_cfg_t old_cfg;
+    urn_sector_cfg_t meet_cfg;
+    int              waits;
+
+    zone = 5'd9;
+    wait_ready();
+    start_sector();
+    old_cfg = start_cfg;
+
+    // first commit measures the wait states of a burst
+    mwrite(hdr("ZONE_BASE") + 12'(9 * 64), 32'h0034_5678);
+    commit();
+    waits = last_waits;
+    check(waits >= 2, $sformatf("commit burst waits %0d cycles", waits));
+    wait_ready();
+    start_sector();
+    check_cfg(start_cfg, 9, 1'b0, "start after the measuring commit");
+    old_cfg = start_cfg;
+
+    mwrite(hdr("SYNC_PATTERN"), 32'h2468_ACE1);
+    mwrite(hdr("ZONE_BASE") + 12'(9 * 64), 32'h00BA_DCFE);
+    fork
+      commit();
+      begin
+        @(posedge clk);
+        while (!(psel && penable)) begin
+          @(posedge clk);
+        end
+        repeat (waits - 2) @(posedge clk);
+        @(negedge clk);
+        check(!pready && zone_ready, "copy ready on the cycle before the commit completes");
+        start = 1'b1;
+        @(negedge clk);
+        start = 1'b0;
+        sos   = 1'b1;
+        check(pready, "sos on the commit's completion cycle");
+        @(posedge clk);
+        meet_cfg = sector_cfg;
+        @(negedge clk);
+        sos = 1'b0;
+      end
+    join
+    check(meet_cfg.glb == old_cfg.glb, "sos meeting the commit has the old registers");
+    check(meet_cfg.zone == old_cfg.zone, "sos meeting the commit has the old zone entry");
+    check(meet_cfg.zone_idx == old_cfg.zone_idx, "sos meeting the commit keeps the zone index");
+
+    wait_ready();
+    start_sector();
+    check_cfg(start_cfg, 9, 1'b0, "start after the commit has the new values");
+  endtask
+
   // APB reads of the table while the prefetch runs
   task automatic test_prefetch_against_apb();
     int ready_cycle;
@@ -1574,6 +1628,7 @@ module tb_regs;
     test_zone_table();
     test_commit_and_start();
     test_commit_meets_start();
+    test_commit_on_sos();
     test_prefetch_against_apb();
     test_half_written_entry();
     test_w1c_race();
