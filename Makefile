@@ -53,9 +53,12 @@ elab-%:
 
 UNIT_TESTS := $(notdir $(wildcard $(URN_ROOT)/dv/unit/*))
 
+# module started from a random two-state value, where it is not urn_NAME
+UNIT_DUT_track := urn_align_track
+
 test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),urn_$*,$(BUILD)/unit/$*/sim.log)
+	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),$(or $(UNIT_DUT_$*),urn_$*),$(BUILD)/unit/$*/sim.log)
 	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
 
 test: regs-check test-gen test-gen-interp $(addprefix test-unit-,$(UNIT_TESTS)) test-top
