@@ -203,7 +203,7 @@ follows:
   scatter by 0.006, 0.007 and 0.009 bit RMS at the three rates.
 * Residual reader delay is the solver refitted with the samples of every
   reader moved by the model's offset error on each beat, which is 0.005, 0.011
-  and 0.020 bit RMS at the three rates.
+  and 0.009 bit RMS at the three rates.
 
 The table gives the mean share over the five skews at each rate. A rate fails
 when the mean exceeds the share of the row.
@@ -211,12 +211,12 @@ when the mean exceeds the share of the row.
 =====================================  =========  =========  =========
 Cause                                  40%        70%        97% + 1%
 =====================================  =========  =========  =========
-LMS misadjustment and lag              5.45%      4.03%      3.40%
+LMS misadjustment and lag              5.45%      4.03%      3.08%
 Coefficient and target quantization    0.01%      0.01%      0.01%
 Sample quantization after the ADC      0.85%      0.55%      0.50%
 Output rounding                        0.77%      0.59%      0.60%
-Timing jitter                          1.17%      1.61%      1.42%
-Residual reader delay                  0.04%      0.09%      0.26%
+Timing jitter                          1.17%      1.61%      1.23%
+Residual reader delay                  0.04%      0.09%      0.06%
 =====================================  =========  =========  =========
 
 LMS misadjustment and lag exceeds its share of 4.5% at 40% (0.23 dB), and
@@ -224,11 +224,13 @@ LMS misadjustment and lag exceeds its share of 4.5% at 40% (0.23 dB), and
 skews, 6.8% at 31.6 samples and 13.0% at 47.5 samples. In both the adapted
 output lies above the frozen run in every 512-bit block of the second half, by
 0.16 to 0.38 dB and by 0.24 to 0.70 dB, so the excess is steady and not a lag
-of convergence. Every other share holds at every rate. The frozen run itself
-lies 0.37, 0.20 and 0.24 dB above the MMSE at the three rates, while the
-interpolation row and the other measured rows add up to at most 0.17 dB. About
-0.2 dB at 40%, and less than 0.1 dB at the other rates, is therefore not
-isolated by any row of the table.
+of convergence. No step schedule of the zone brings the share inside its row,
+because the share stays between 5.3% and 5.7% for every schedule tried,
+including one that holds adaptation off (section 14.3). Every other share
+holds at every rate. The frozen run itself lies 0.37, 0.20 and 0.23 dB above
+the MMSE at the three rates, while the interpolation row and the other
+measured rows add up to at most 0.17 dB. About 0.2 dB at 40%, and less than
+0.1 dB at the other rates, is therefore not isolated by any row of the table.
 
 ``make test-gen-interp`` runs the model's interpolator on the accuracy test's
 channel at 97% + 1% with the five skews of the test and compares it with the

@@ -213,10 +213,20 @@ model alone (``make gen-tune``, four seeds of one 8,192-bit sector at 40% and
 70%). Tracking shifts from 14 to 18 for the coefficients, with the target two
 shifts below, gave the same MSE over the second half of the data within
 0.05 dB in every sector that held lock, so the schedule settles well inside
-the first half. Every other loop gain
-and threshold is one value for all zones. The TA sum threshold is 120, below
-the low-passed beat sum of about 200 that the 28-LSB asperity of the TA test
-gives, and no other test raised a TA with it.
+the first half. On the accuracy test's channel the LMS share of section 13.4
+at 40% stayed between 5.3% and 5.7% for ``coef_mu`` 12 to 15,
+``coef_mu_trk`` 12 to 28, ``target_mu_trk`` 13 to 28 and ``mu_switch`` 0 to
+8,192, and was 5.4% with adaptation held off by tracking shifts of 28 from
+the first bit. The adapted equalizer stays close to its presets, and no step
+schedule closes that share, so the schedule is the same at every rate.
+
+``align_mu`` is 10 below 79% of the sample rate and 11 from there. At 97% plus
+1% the step of 11 halved the reader offset error on the model (0.020 to
+0.009 bit RMS), and the recommended 9 of section 6.10 raised the LMS share at
+40% from 5.45% to 5.72%, so 10 is kept in the two lower bands. Every other
+loop gain and threshold is one value for all zones. The TA sum threshold is
+120, below the low-passed beat sum of about 200 that the 28-LSB asperity of
+the TA test gives, and no other test raised a TA with it.
 
 The step schedule was chosen with ``dv/gen/urn_tune.c`` (built by ``make
 gen-tune``), which programs the model alone as the testbench does and reads
@@ -652,11 +662,11 @@ Rate        Skew    urn_tdmr3      Gap            urn_tdmr2      Gap
 70%         35.1    -16.31         0.34           -16.23         0.26
 70%         31.6    -16.43         0.28           -16.41         0.19
 70%         47.5    -16.31         0.35           -16.13         0.30
-97%         0.0     -15.18         0.28           -15.16         0.21
-97%         12.7    -15.34         0.26           -15.14         0.21
-97%         35.1    -15.10         0.29           -15.09         0.29
-97%         31.6    -14.92         0.35           -14.83         0.30
-97%         47.5    -15.10         0.44           -14.99         0.42
+97%         0.0     -15.20         0.27           -15.14         0.23
+97%         12.7    -15.36         0.24           -15.12         0.23
+97%         35.1    -15.10         0.29           -15.08         0.30
+97%         31.6    -14.98         0.29           -14.89         0.24
+97%         47.5    -15.22         0.32           -15.10         0.31
 ==========  ======  =============  =============  =============  =============
 
 The largest gap is 0.50 dB (40%, urn_tdmr2), at the limit. Seeds 2 and 3
@@ -665,7 +675,10 @@ builds, and every stream was bit-exact. All 12 runs of seed 2 pass, with a
 largest accuracy gap of 0.47 dB. With seed 3, taone on urn_tdmr2 fails as with
 seed 1, and accuracy on urn_tdmr3 gives gaps of 0.53 and 0.55 dB at 40%
 (skews 12.7 and 31.6), over the limit. The same two gaps appear with
-``zero_phase`` at 0. Seeds 2 and 3 are not part of ``make test-top``.
+``zero_phase`` at 0. The accuracy runs of seeds 2 and 3 were repeated with
+the present zone settings on both builds and give the same largest gaps, so
+the 40% gaps of seed 3 on urn_tdmr3 still miss the limit. Seeds 2 and 3 are
+not part of ``make test-top``.
 
 14.10 Formal proofs
 ===================

@@ -306,18 +306,21 @@ void urn_prog_zone_delay(int zone, int r, double samples)
 
 /*
  * Timing shifts by rate band, upper band edge first. The bands and shifts
- * are those of the recommended gains of the timing recovery section.
+ * are those of the recommended gains of the timing recovery section. The
+ * offset step is 11 in the top band, where 10 is one step from instability,
+ * and 10 below it, where the model showed 9 at 40% adding excess MSE.
  */
 typedef struct {
     double ratio_below;
     int    kp;
     int    ki;
+    int    align_mu;
 } prog_gain_band_t;
 
 static const prog_gain_band_t gain_bands[] = {
-    {0.56, 3, 4},
-    {0.79, 4, 5},
-    {9.99, 5, 6},
+    {0.56, 3, 4, 10},
+    {0.79, 4, 5, 10},
+    {9.99, 5, 6, 11},
 };
 
 static const prog_gain_band_t *gain_band(double ratio)
@@ -370,7 +373,7 @@ void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
     urn_prog_zone_field(zone, URN_PROG_ZF_COEF_MU_TRK, 0, PROG_COEF_MU_TRK);
     urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_MU_TRK, 0, PROG_TARGET_MU_TRK);
     urn_prog_zone_field(zone, URN_PROG_ZF_MU_SWITCH, 0, PROG_MU_SWITCH);
-    urn_prog_zone_field(zone, URN_PROG_ZF_ALIGN_MU, 0, 10);
+    urn_prog_zone_field(zone, URN_PROG_ZF_ALIGN_MU, 0, gain_band(ratio)->align_mu);
     urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, gain_band(ratio)->kp);
     urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, gain_band(ratio)->ki);
     urn_prog_zone_field(zone, URN_PROG_ZF_DC_MU, 0, 10);
