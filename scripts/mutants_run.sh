@@ -5,8 +5,10 @@
 # =============================================================================
 # usage: scripts/mutants_run.sh TABLE BUILD_DIR
 # Table columns: id, file, line, old text, new text, test, status.
-# Rows whose status is "ci" run; "waived" rows are reported and skipped with
-# their reason in the table; other rows wait for their unit's tests.
+# Rows whose status is "ci" run their test; "equivalent" rows are proved equal
+# to the original by scripts/mutants_equiv.sh instead; "waived" rows are
+# reported and skipped with their reason in the table; other rows wait for
+# their unit's tests.
 set -uo pipefail
 
 table=$1
@@ -18,11 +20,12 @@ mkdir -p "$build"
 ulimit -f 1000000
 
 killed=0
+proved=0
 survived=0
 broken=0
 while IFS=$'\t' read -r id file line old new test status; do
   case "$id" in ''|'#'*|id) continue ;; esac
-  if [ "$status" != "ci" ]; then
+  if [ "$status" != "ci" ] && [ "${status%%:*}" != "equivalent" ]; then
     echo "$id: $status, not run"
     continue
   fi
@@ -52,6 +55,19 @@ text[line - 1] = indent + new
 open(path, "w").write("\n".join(text))
 PY
 
+  if [ "${status%%:*}" = "equivalent" ]; then
+    if timeout "${EQUIV_TIMEOUT:-900}" "$root/scripts/mutants_equiv.sh" "$root" "$copy" "$file" \
+         > "$copy/equiv.log" 2>&1; then
+      echo "$id: proved equivalent"
+      proved=$((proved + 1))
+      rm -rf "$copy"
+    else
+      echo "$id: FAIL equivalence not proved (see $copy/equiv.log)"
+      broken=$((broken + 1))
+    fi
+    continue
+  fi
+
   # A wall-clock time-out is no kill, so every test needs its own cycle watchdog.
   if timeout "${MUTANT_TIMEOUT:-300}" make -C "$copy" "$test" BUILD="$copy/build" \
        > "$copy/run.log" 2>&1; then
@@ -67,5 +83,5 @@ PY
   fi
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $broken without a verdict"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $broken without a verdict"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
