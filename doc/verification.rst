@@ -864,54 +864,54 @@ the detector block       simulator records no hits inside them, so the calling l
                          carry the coverage
 =======================  ===================================================================
 
-The figures of the last run are listed below. The timing and alignment units
-are reached only by the smoke tests, because the timing unit testbench does not
-build in Verilator: it calls ``$abs``, which Verilator does not provide. The
-reference model self-test contains no RTL and is not part of the run. The top
-files of both builds and the one-read one-write RAM wrapper contain only
-instances and continuous assignments, which carry no coverage points.
+The figures of the last run (``make coverage`` in the continuous-integration
+run) are listed below. Every unit testbench builds and passes in Verilator,
+the tracking and capture units included. The reference model self-test
+contains no RTL and is not part of the run. The top files of both builds and
+the one-read one-write RAM wrapper contain only instances and continuous
+assignments, which carry no coverage points.
 
-=======================  ==========  ============  =====================================
-File                     Lines       Branches      Reached by
-=======================  ==========  ============  =====================================
-urn_adapt.sv             97.6%       97.3%         adapt, smoke
-urn_adapt_grad.sv        100%        100%          adapt, smoke
-urn_align.sv             97.4%       97.1%         smoke
-urn_align_cordic.sv      100%        100%          smoke
-urn_align_corr.sv        98.6%       93.8%         smoke
-urn_comb.sv              98.2%       96.9%         comb, adapt, smoke
-urn_fe.sv                98.9%       98.1%         fe, smoke
-urn_inreg.sv             97.9%       96.5%         smoke
-urn_interp.sv            100%        100%          interp, smoke
-urn_interp_bank.sv       100%        100%          interp, smoke
-urn_interp_lane.sv       100%        100%          interp, smoke
-urn_mon.sv               100%        100%          regs, smoke
-urn_obuf.sv              100%        99.1%         obuf, smoke
-urn_obuf_pack.sv         100%        100%          obuf, smoke
-urn_pdet.sv              100%        96.1%         pdet, smoke
-urn_pdet_acs.sv          98.1%       96.6%         pdet, smoke
-urn_pdet_block.sv        100%        100%          pdet, smoke
-urn_pdet_bm.sv           100%        100%          pdet, smoke
-urn_pdet_half.sv         100%        100%          pdet, smoke
-urn_pdet_ref.sv          97.5%       95.7%         pdet, smoke
-urn_ram_1p.sv            100%        100%          regs, smoke
-urn_regs.sv              99.0%       98.8%         regs, smoke
-urn_rst_sync.sv          100%        100%          smoke
-urn_seq.sv               100%        100%          seq, smoke
-urn_skew.sv              100%        100%          interp, smoke
-urn_tdmr_core.sv         100%        100%          smoke
-urn_timing.sv            99.1%       92.6%         smoke
-urn_zone.sv              100%        100%          regs, smoke
-Total                    99.0%       98.2%
-=======================  ==========  ============  =====================================
+===================  ==========  ============
+File                 Lines       Branches
+===================  ==========  ============
+urn_adapt.sv         99.1%       98.9%
+urn_adapt_grad.sv    100.0%      100.0%
+urn_align.sv         97.4%       96.5%
+urn_align_cordic.sv  100.0%      100.0%
+urn_align_corr.sv    100.0%      100.0%
+urn_align_est.sv     97.9%       97.5%
+urn_align_track.sv   99.2%       98.7%
+urn_comb.sv          98.2%       96.9%
+urn_fe.sv            98.8%       98.1%
+urn_inreg.sv         100.0%      100.0%
+urn_interp.sv        100.0%      100.0%
+urn_interp_bank.sv   100.0%      100.0%
+urn_interp_lane.sv   100.0%      100.0%
+urn_mon.sv           100.0%      100.0%
+urn_mon_cap.sv       100.0%      100.0%
+urn_obuf.sv          100.0%      99.1%
+urn_obuf_pack.sv     100.0%      100.0%
+urn_pdet.sv          100.0%      96.1%
+urn_pdet_acs.sv      98.1%       96.6%
+urn_pdet_block.sv    100.0%      100.0%
+urn_pdet_bm.sv       100.0%      100.0%
+urn_pdet_half.sv     100.0%      100.0%
+urn_pdet_ref.sv      97.5%       95.7%
+urn_ram_1p.sv        100.0%      100.0%
+urn_regs.sv          99.6%       99.3%
+urn_rst_sync.sv      100.0%      100.0%
+urn_seq.sv           100.0%      100.0%
+urn_skew.sv          100.0%      100.0%
+urn_tdmr_core.sv     100.0%      100.0%
+urn_timing.sv        99.1%       97.7%
+urn_zone.sv          98.7%       98.8%
+Total                99.1%       98.6%
+===================  ==========  ============
 
-Every file meets the target. The run still fails it, because the timing unit
-testbench does not build. Of the 41 user cover points of the RTL (per instance),
-24 were hit. Those never hit include the start of thermal asperity handling
-and a dead reader in the front end, coefficient and target saturation in the
-adaptation engine, and a commit on the cycle of a sector start. The
-cover points of the test plan (section 14.6) are counted by the testbench
-itself and are not part of these figures.
+Every file meets the target. All 21 user cover points of the RTL are hit by
+some test (35 of their 59 instances). The cover points of the test plan
+(section 14.6) are counted by the testbench itself and are not part of these
+figures.
 
 ``make coverage`` builds and runs every testbench, merges the results and
 prints the table with a PASS or FAIL line. It takes under ten minutes. The
