@@ -41,6 +41,7 @@ module urn_inreg
   urn_mark_t           mark_d;
   logic                rise;
   logic                start_ok;
+  logic                start_now;
   logic                zone_late_d;
   logic                refuse;
 
@@ -48,9 +49,10 @@ module urn_inreg
   assign rise     = enable_i && rd_gate_i && !rd_gate_q;
   assign start_ok = rd_gate_i && !servo_gate_i && enable_i && zone_ready_i
                     && (clear_cnt_q == '0);
+  assign start_now = (pending_q || rise) && start_ok;
 
   // an entry never committed since reset refuses the start
-  assign refuse   = !in_sector_q && (pending_q || rise) && start_ok && !zone_valid_i;
+  assign refuse   = !in_sector_q && start_now && !zone_valid_i;
 
   always_comb begin
     mark_d       = '0;
@@ -80,7 +82,7 @@ module urn_inreg
 
       if (refuse) begin
         pending_d = 1'b0;
-      end else if ((pending_q || rise) && start_ok) begin
+      end else if (start_now) begin
         mark_d.sos       = 1'b1;
         mark_d.in_sector = 1'b1;
         in_sector_d      = 1'b1;
