@@ -27,6 +27,7 @@
 #define NCO_CYCLES         8
 #define MARGIN             64
 #define FREEZE_COEF_TARGET 0x30
+#define FREEZE_DC_GAIN     0x03
 #define PI                 3.141592653589793
 
 /* budget rows of the datasheet, as fractions of the MMSE */
@@ -36,16 +37,17 @@
 #define ROW_OUTPUT         0.010
 #define ROW_JITTER         0.020
 #define ROW_DELAY          0.020
+#define ROW_LOOPS          0.002
 
-enum { LMS, COEF, SAMPLE, OUTPUT, JITTER, DELAY, SHARES };
+enum { LMS, COEF, SAMPLE, OUTPUT, JITTER, DELAY, LOOPS, SHARES };
 
 static const char *const share_name[SHARES] = {
     "LMS misadjustment and lag", "Coefficient and target quantization",
     "Sample quantization after the ADC", "Output rounding", "Timing jitter",
-    "Residual reader delay"
+    "Residual reader delay", "DC and gain loops"
 };
 static const double share_row[SHARES] = {
-    ROW_LMS, ROW_COEF, ROW_SAMPLE, ROW_OUTPUT, ROW_JITTER, ROW_DELAY
+    ROW_LMS, ROW_COEF, ROW_SAMPLE, ROW_OUTPUT, ROW_JITTER, ROW_DELAY, ROW_LOOPS
 };
 
 static int failures;
@@ -179,8 +181,8 @@ static void *make_channel(const setting_t *s)
 }
 
 /* Programs the zone as the accuracy test does. With a solution given, the
- * presets come from it and adaptation is frozen. */
-static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, run_t *run,
+ * presets come from it, and freeze holds the loops of the CTRL mask. */
+static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, int freeze, run_t *run,
                      void **gen_out, int *sector_out)
 {
     void *model = urn_model_create(READERS);
@@ -214,7 +216,7 @@ static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, run_t 
     urn_prog_zone_write(zone);
     urn_prog_preset_write(0);
     urn_prog_int_enable(0x00ffffff);
-    urn_prog_ctrl(1, fixed ? FREEZE_COEF_TARGET : 0, 8);
+    urn_prog_ctrl(1, freeze, 8);
     urn_prog_commit();
     flush_prog(model, g, run);
     for (int i = 0; i < 24; i++) {
@@ -235,11 +237,11 @@ static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, run_t 
     return run->sync_found && run->closed && run->data_samples == DATA_BITS;
 }
 
-/* Output MSE over the second half of the data, after a least-squares gain at
- * the best lag, relative to a main tap of 1, as the accuracy test scores it. */
-static double output_mse(void *g, int sector, const run_t *run)
+/* Output MSE over the second half of the data against the target of the
+ * run's preset, after a least-squares gain at the best lag, relative to a main
+ * tap of 1, as the accuracy test scores it. */
+static double output_mse(void *g, int sector, const run_t *run, const urn_gen_solution_t *sol)
 {
-    const urn_gen_solution_t *sol = &((urn_gen_t *)g)->solution;
     int64_t bit0 = urn_gen_sector_bit(g, sector, URN_GEN_SEC_DATA) + DATA_BITS / 2;
     const int8_t *o = run->out + run->data_first + DATA_BITS / 2;
     double power = 0.0, best = 1.0e30;
@@ -580,6 +582,7 @@ typedef struct {
     double mmse;
     double output;
     double frozen;
+    double held;
     double share[SHARES];
     double gain_mean;
     double gain_rms;
@@ -591,24 +594,31 @@ static result_t measure(const setting_t *s)
     result_t res;
     run_t *adaptive = (run_t *)malloc(sizeof(run_t));
     run_t *frozen = (run_t *)malloc(sizeof(run_t));
-    void *g, *g_frozen;
-    int sector, sector_frozen;
+    run_t *held = (run_t *)malloc(sizeof(run_t));
+    void *g, *g_frozen, *g_held;
+    int sector, sector_frozen, sector_held;
     memset(&res, 0, sizeof(res));
 
-    /* accuracy test's run, then the MMSE on its scored bits */
-    int ok = run_model(s, NULL, adaptive, &g, &sector);
+    /* accuracy test's run, scored against its preset's target, then the MMSE
+     * on its scored bits */
+    int ok = run_model(s, NULL, 0, adaptive, &g, &sector);
+    urn_gen_solution_t preset = ((urn_gen_t *)g)->solution;
     res.mmse = urn_gen_solve_sector(g, sector, TAPS, TARGET_LEN);
     urn_gen_solution_t sol = ((urn_gen_t *)g)->solution;
     int64_t data = urn_gen_sector_bit(g, sector, URN_GEN_SEC_DATA);
     int64_t first = data + DATA_BITS / 2;
     int nbits = DATA_BITS / 2;
-    res.output = ok ? output_mse(g, sector, adaptive) : 1.0;
+    res.output = ok ? output_mse(g, sector, adaptive, &preset) : 1.0;
 
     /* the same channel with the solver's taps as frozen presets */
-    ok &= run_model(s, &sol, frozen, &g_frozen, &sector_frozen);
-    ((urn_gen_t *)g_frozen)->solution = sol;
-    res.frozen = ok ? output_mse(g_frozen, sector_frozen, frozen) : 1.0;
+    ok &= run_model(s, &sol, FREEZE_COEF_TARGET, frozen, &g_frozen, &sector_frozen);
+    res.frozen = ok ? output_mse(g_frozen, sector_frozen, frozen, &sol) : 1.0;
     res.share[LMS] = (res.output - res.frozen) / res.mmse;
+
+    /* and with the front end's DC and gain held at their load values */
+    ok &= run_model(s, &sol, FREEZE_COEF_TARGET | FREEZE_DC_GAIN, held, &g_held, &sector_held);
+    res.held = ok ? output_mse(g_held, sector_held, held, &sol) : 1.0;
+    res.share[LOOPS] = (res.frozen - res.held) / res.mmse;
 
     /* word lengths of the combiner and the output */
     span_t sp;
@@ -683,8 +693,10 @@ static result_t measure(const setting_t *s)
     res.ok = ok;
     urn_gen_free(g);
     urn_gen_free(g_frozen);
+    urn_gen_free(g_held);
     free(adaptive);
     free(frozen);
+    free(held);
     return res;
 }
 
@@ -714,7 +726,8 @@ int main(void)
 
     for (int i = 0; i < 3; i++) {
         double mean[SHARES] = {0.0};
-        double mmse_db = 0.0, gap_db = 0.0, frozen_db = 0.0, jitter = 0.0, offset_rms = 0.0;
+        double mmse_db = 0.0, gap_db = 0.0, frozen_db = 0.0, held_db = 0.0, jitter = 0.0;
+        double offset_rms = 0.0;
         int ok = 1;
         for (int j = 0; j < 5; j++) {
             setting_t s;
@@ -724,10 +737,11 @@ int main(void)
             s.seed = 132 + 5 * i + j;
             result_t res = measure(&s);
             ok &= res.ok;
-            printf("     %s skew %d: MMSE %.2f dB, output %+.2f dB, frozen %+.2f dB, gain %.3f "
-                   "(%.3f RMS), jitter %.3f bit RMS, offsets %.3f %.3f bit RMS, shares",
-                   label[i], j, 10.0 * log10(res.mmse), 10.0 * log10(res.output / res.mmse),
-                   10.0 * log10(res.frozen / res.mmse), res.gain_mean, res.gain_rms,
+            printf("     %s skew %d: MMSE %.2f dB, output %+.2f dB, frozen %+.2f dB, held %+.2f "
+                   "dB, gain %.3f (%.3f RMS), jitter %.3f bit RMS, offsets %.3f %.3f bit RMS, "
+                   "shares", label[i], j, 10.0 * log10(res.mmse),
+                   10.0 * log10(res.output / res.mmse), 10.0 * log10(res.frozen / res.mmse),
+                   10.0 * log10(res.held / res.mmse), res.gain_mean, res.gain_rms,
                    res.loops.jitter_rms, res.loops.offset_rms[1], res.loops.offset_rms[2]);
             for (int k = 0; k < SHARES; k++) {
                 printf(" %.2f%%", 100.0 * res.share[k]);
@@ -737,15 +751,25 @@ int main(void)
             mmse_db += 10.0 * log10(res.mmse) / 5.0;
             gap_db += 10.0 * log10(res.output / res.mmse) / 5.0;
             frozen_db += 10.0 * log10(res.frozen / res.mmse) / 5.0;
+            held_db += 10.0 * log10(res.held / res.mmse) / 5.0;
             jitter += res.loops.jitter_rms / 5.0;
             offset_rms += 0.5 * (res.loops.offset_rms[1] + res.loops.offset_rms[2]) / 5.0;
         }
         snprintf(what, sizeof(what), "%s: every run held lock, matched one NCO instant to every "
                  "scored bit and reproduced the solver's MSE and samples", label[i]);
         check(ok, what);
-        printf("     %s: MMSE %.2f dB, gap %.2f dB adapted and %.2f dB frozen, jitter %.3f bit "
-               "RMS, reader offset error %.3f bit RMS\n", label[i], mmse_db, gap_db, frozen_db,
-               jitter, offset_rms);
+        printf("     %s: MMSE %.2f dB, gap %.2f dB adapted, %.2f dB frozen and %.2f dB with DC "
+               "and gain held, jitter %.3f bit RMS, reader offset error %.3f bit RMS\n", label[i],
+               mmse_db, gap_db, frozen_db, held_db, jitter, offset_rms);
+
+        /* what the rows on the frozen run leave unexplained */
+        double rows = 0.0;
+        for (int k = COEF; k < SHARES; k++) {
+            rows += mean[k];
+        }
+        printf("     %s: the rows from coefficient quantization to the DC and gain loops add to "
+               "%.2f%% (%.3f dB) of the frozen run's %.2f dB\n", label[i], 100.0 * rows,
+               db_of(rows), frozen_db);
         for (int k = 0; k < SHARES; k++) {
             snprintf(what, sizeof(what), "%-8s %-36s %5.2f%% (%.3f dB), budget %.1f%%", label[i],
                      share_name[k], 100.0 * mean[k], db_of(mean[k]), 100.0 * share_row[k]);
