@@ -1,0 +1,299 @@
+/* ============================================================================
+ * urn_accuracy.c
+ * Accuracy test settings on the reference model alone
+ * ============================================================================
+ */
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "urn_gen.h"
+#include "urn_gen_int.h"
+#include "../model/urn_model.h"
+#include "../tb/urn_prog.h"
+
+#define DATA_BITS    8192
+#define MAX_SAMPLES  (DATA_BITS + 4096)
+#define MAX_BEATS    16384
+#define TAPS         16
+#define TARGET_LEN   3
+#define FE_GAIN      4.0
+#define LIMIT_DB     0.5
+#define SEEDS        3
+#define RATES        3
+#define SKEWS        5
+
+static const double rates[RATES] = {0.40, 0.70, 0.97};
+static const double skews[SKEWS][3] = {
+    {0.0, 0.0, 0.0}, {0.0, 6.3, 12.7}, {0.0, 18.4, 35.1}, {0.0, 31.6, 9.2}, {0.0, 47.5, 24.8}
+};
+
+/* ============================================================================
+ * One sector on the model
+ * ============================================================================
+ */
+
+typedef struct {
+    int8_t out[MAX_SAMPLES];
+    int    out_len;
+    int    started;
+    int    sync_found;
+    int    data_first;
+    int    data_samples;
+    int    in_data;
+    int    closed;
+    int    zone;
+} run_t;
+
+static void cycle(void *model, void *gen, int readers, run_t *run, int traffic)
+{
+    int64_t sample[3] = {0, 0, 0};
+    int valid = 0, overload = 0, gate = 0;
+    if (traffic) {
+        urn_gen_step(gen);
+        for (int r = 0; r < readers; r++) {
+            sample[r] = urn_gen_sample(gen, r);
+            valid |= urn_gen_valid(gen, r) << r;
+            overload |= urn_gen_overload(gen, r) << r;
+        }
+        gate = urn_gen_gate(gen);
+    }
+    urn_model_cycle(model, sample[0], sample[1], sample[2], valid, overload, gate, 0, run->zone, 1);
+
+    int64_t tdata;
+    int tkeep, tuser, tlast;
+    while (urn_model_out(model, &tdata, &tkeep, &tuser, &tlast)) {
+        int n = __builtin_popcount((unsigned)tkeep);
+        if (tuser & 1) {
+            run->started = 1;
+        }
+        if (!run->started || run->closed) {
+            continue;
+        }
+        if (tuser & 2) {
+            run->sync_found = 1;
+            run->data_first = run->out_len;
+            run->in_data = 1;
+        }
+        if (run->in_data) {
+            run->data_samples += n;
+        }
+        if (tlast) {
+            run->closed = 1;
+            run->in_data = 0;
+        }
+        for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
+            run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
+        }
+    }
+}
+
+static void flush_prog(void *model, void *gen, int readers, run_t *run)
+{
+    int op, addr, data, strb, expect_err;
+    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
+        cycle(model, gen, readers, run, 0);
+        if (op == URN_PROG_WRITE) {
+            urn_model_apb_write(model, addr, data, strb);
+        }
+        cycle(model, gen, readers, run, 0);
+    }
+}
+
+typedef struct {
+    int    readers;
+    int    seed;
+    int    rate;
+    int    skew;
+} setting_t;
+
+typedef struct {
+    int    locked;
+    double mmse_db;
+    double output_db;
+    int    lag;
+} result_t;
+
+/* The channel, zone and generator seed of the accuracy test's setting,
+ * including the seed's offset of the testbench. */
+static void *make_channel(const setting_t *s)
+{
+    int zone = 1 + SKEWS * s->rate + s->skew;
+    void *g = urn_gen_create(s->readers, 131 + zone + 7919 * (s->seed - 1));
+    urn_gen_set_channel(g, rates[s->rate], 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_amplitude(g, 18.0);
+    urn_gen_set_noise(g, 0.8, 0.02);
+    urn_gen_set_filter(g, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
+    for (int r = 0; r < s->readers; r++) {
+        double w_side = 0.06 + 0.08 * r;
+        urn_gen_set_reader(g, r, skews[s->skew][r], 0.0, r == 1 ? 0.04 : w_side,
+                           1.0 - 0.05 * r, r == 1 ? w_side : 0.04);
+    }
+    return g;
+}
+
+/* Output MSE over the second half of the data against the preset's target on
+ * the written bits, after a least-squares gain at the best lag, relative to a
+ * main tap of 1. The testbench scores the sector the same way. */
+static double output_mse(void *g, int sector, const run_t *run, const double *target, int *lag_out)
+{
+    int64_t bit0 = urn_gen_sector_bit(g, sector, URN_GEN_SEC_DATA) + DATA_BITS / 2;
+    const int8_t *o = run->out + run->data_first + DATA_BITS / 2;
+    double power = 0.0, best = 1.0e30;
+    for (int j = 0; j < TARGET_LEN; j++) {
+        power += target[j] * target[j];
+    }
+    for (int lag = -4; lag <= 24; lag++) {
+        double oo = 0.0, oy = 0.0, yy = 0.0;
+        for (int k = 0; k < DATA_BITS / 2; k++) {
+            double y = 0.0;
+            for (int j = 0; j < TARGET_LEN; j++) {
+                y += target[j] * (urn_gen_bit(g, bit0 + k - lag - j) ? 1.0 : -1.0);
+            }
+            oo += (double)o[k] * o[k];
+            oy += (double)o[k] * y;
+            yy += y * y;
+        }
+        if (yy > 0.0 && oy > 0.0) {
+            double gain = oy / yy;
+            double mse = (oo - gain * oy) / (gain * gain * yy);
+            if (mse < best) {
+                best = mse;
+                *lag_out = lag;
+            }
+        }
+    }
+    return best * power;
+}
+
+static result_t run_setting(const setting_t *s)
+{
+    static run_t run;
+    result_t res = {0, 0.0, 0.0, 0};
+    void *model = urn_model_create(s->readers);
+    void *g = make_channel(s);
+    int zone = 1 + SKEWS * s->rate + s->skew;
+    double target[TARGET_LEN];
+
+    memset(&run, 0, sizeof(run));
+    run.zone = zone;
+    urn_prog_clear();
+    for (int i = 0; i < 6; i++) {
+        urn_model_reset(model);
+    }
+    for (int i = 0; i < 4; i++) {
+        cycle(model, g, s->readers, &run, 0);
+    }
+
+    /* zone programming of the test */
+    urn_prog_sector_fmt(160, 0x000b4c73, 20, 2, 64, DATA_BITS);
+    urn_prog_zone_defaults(zone, rates[s->rate], s->readers);
+    for (int r = 0; r < s->readers; r++) {
+        urn_prog_zone_delay(zone, r, skews[s->skew][r]);
+    }
+    urn_gen_solve(g, TAPS, TARGET_LEN, 6000);
+    for (int j = 0; j < TARGET_LEN; j++) {
+        target[j] = urn_gen_solve_target(g, j);
+    }
+    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
+                        (int)floor(FE_GAIN * urn_gen_solve_mean_abs(g) + 0.5));
+    urn_prog_preset_from_solver(g, zone % 4, zone, FE_GAIN);
+    urn_prog_zone_write(zone);
+    urn_prog_preset_write(zone % 4);
+    urn_prog_int_enable(0x00ffffff);
+    urn_prog_ctrl(1, 0, 8);
+    urn_prog_commit();
+    flush_prog(model, g, s->readers, &run);
+    for (int i = 0; i < 24; i++) {
+        cycle(model, g, s->readers, &run, 0);
+    }
+
+    /* one sector, then the drain */
+    int sector = urn_gen_add_sector(g, 16, 160, 0x000b4c73, 20, DATA_BITS);
+    int fall = urn_gen_sector_beat(g, sector, URN_GEN_SEC_FALL);
+    while (urn_gen_beat(g) < fall + 400 && urn_gen_beat(g) < MAX_BEATS - 1) {
+        cycle(model, g, s->readers, &run, 1);
+    }
+    for (int i = 0; i < 2000 && urn_model_probe(model, URN_PROBE_FIFO_LEVEL) != 0; i++) {
+        cycle(model, g, s->readers, &run, 0);
+    }
+
+    res.locked = run.sync_found && run.closed && run.data_samples == DATA_BITS;
+    res.mmse_db = 10.0 * log10(urn_gen_solve_sector(g, sector, TAPS, TARGET_LEN));
+    if (res.locked) {
+        res.output_db = 10.0 * log10(output_mse(g, sector, &run, target, &res.lag));
+    }
+    urn_model_free(model);
+    urn_gen_free(g);
+    return res;
+}
+
+/* ============================================================================
+ * Main: every seed and reader count, or the one given
+ * ============================================================================
+ */
+
+int main(int argc, char **argv)
+{
+    int seed_lo = 1, seed_hi = SEEDS;
+    int builds[2] = {3, 2}, nbuilds = 2;
+    int failures = 0;
+    double gap[2][SEEDS][RATES][SKEWS];
+
+    if (argc > 1) {
+        seed_lo = seed_hi = atoi(argv[1]);
+    }
+    if (argc > 2) {
+        builds[0] = atoi(argv[2]);
+        nbuilds = 1;
+    }
+    if (seed_lo < 1 || seed_hi > SEEDS || (builds[0] != 2 && builds[0] != 3)) {
+        fprintf(stderr, "usage: urn_accuracy [seed 1 to %d [readers 2 or 3]]\n", SEEDS);
+        return 2;
+    }
+
+    for (int b = 0; b < nbuilds; b++) {
+        for (int seed = seed_lo; seed <= seed_hi; seed++) {
+            for (int i = 0; i < RATES; i++) {
+                for (int j = 0; j < SKEWS; j++) {
+                    setting_t s = {builds[b], seed, i, j};
+                    result_t res = run_setting(&s);
+                    double d = res.output_db - res.mmse_db;
+                    int ok = res.locked && d <= LIMIT_DB;
+                    gap[b][seed - 1][i][j] = res.locked ? d : 99.0;
+                    printf("%s urn_tdmr%d seed %d rate %2.0f%% skew %d: solver %.2f dB, output "
+                           "%.2f dB, gap %.2f dB%s\n", ok ? "ok  " : "FAIL", builds[b], seed,
+                           100.0 * rates[i], j, res.mmse_db, res.output_db, d,
+                           res.locked ? "" : ", lock or sample count lost");
+                    failures += !ok;
+                }
+            }
+        }
+    }
+
+    /* gap table, one column per build and seed */
+    printf("     gap in dB, second half of %d data bits\n     rate  skew", DATA_BITS);
+    for (int b = 0; b < nbuilds; b++) {
+        for (int seed = seed_lo; seed <= seed_hi; seed++) {
+            printf("  r%d/s%d", builds[b], seed);
+        }
+    }
+    printf("\n");
+    for (int i = 0; i < RATES; i++) {
+        for (int j = 0; j < SKEWS; j++) {
+            double skew = fmax(skews[j][1], skews[j][2]);
+            printf("     %3.0f%%  %4.1f", 100.0 * rates[i], skew);
+            for (int b = 0; b < nbuilds; b++) {
+                for (int seed = seed_lo; seed <= seed_hi; seed++) {
+                    printf("  %5.2f", gap[b][seed - 1][i][j]);
+                }
+            }
+            printf("\n");
+        }
+    }
+    printf("%s urn_accuracy: %d failures\n", failures ? "FAIL" : "PASS", failures);
+    return failures ? 1 : 0;
+}
