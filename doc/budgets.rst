@@ -171,23 +171,27 @@ Sample quantization after the ADC           1.0%      0.04 dB   ``make test-gen-
 Output rounding, main tap of 24 LSBs        1.0%      0.04 dB   ``make test-gen-budget``
 Timing jitter of the timing loop            2.0%      0.09 dB   ``make test-gen-budget``
 Residual reader delay after alignment       2.0%      0.09 dB   ``make test-gen-budget``
-Total                                       12.0%     0.49 dB   ``make test-top-accuracy``
+DC and gain loops of the front end          0.2%      0.01 dB   ``make test-gen-budget``
+Total                                       12.2%     0.50 dB   ``make test-top-accuracy``
 ==========================================  ========  ========  ==============================
 
 Output rounding to 8 bits with a main tap of 24 LSBs adds 1/12 LSB squared,
-which is 0.9% of the MMSE at 40%.
+which is 0.9% of the MMSE at 40%. The DC and gain loops have only the 0.2%
+that the other rows leave.
 
-``make test-gen-budget`` measures the rows from LMS misadjustment to residual
-reader delay on the model alone. It runs the channel, zone programming and
+``make test-gen-budget`` measures the rows from LMS misadjustment to the DC
+and gain loops on the model alone. It runs the channel, zone programming and
 8,192-bit sector of the accuracy test at 40%, 70% and 97% + 1% with the five
 skews of that test, and takes every share over the second half of the data
-against the solver's MMSE for the same bits. The shares are isolated as
-follows:
+against the solver's MMSE for the same bits. Every run is scored as the
+accuracy test scores it, against the target of the run's own preset, which for
+the accuracy test is the target of the solver's fit before the sector. The
+shares are isolated as follows:
 
 * LMS misadjustment and lag is the output MSE of the model run as in the
   accuracy test, less that of a second run on the same samples whose presets
   are the solver's taps for the scored bits, with coefficients and target
-  frozen. Both are scored as the accuracy test scores them.
+  frozen.
 * Coefficient and target quantization compares the solver's combiner in double
   precision with the same combiner whose taps are rounded to the preset and
   target word lengths.
@@ -204,6 +208,9 @@ follows:
 * Residual reader delay is the solver refitted with the samples of every
   reader moved by the model's offset error on each beat, which is 0.005, 0.011
   and 0.009 bit RMS at the three rates.
+* The DC and gain loops are the second run less a third one that also holds
+  the DC and gain loops of every reader (``freeze.dc`` and ``freeze.gain``) at
+  their load values of section 3.6, D = 0 and a gain of 4.0.
 
 The table gives the mean share over the five skews at each rate. A rate fails
 when the mean exceeds the share of the row.
@@ -211,26 +218,37 @@ when the mean exceeds the share of the row.
 =====================================  =========  =========  =========
 Cause                                  40%        70%        97% + 1%
 =====================================  =========  =========  =========
-LMS misadjustment and lag              5.45%      4.03%      3.08%
+LMS misadjustment and lag              1.21%      1.94%      2.76%
 Coefficient and target quantization    0.01%      0.01%      0.01%
 Sample quantization after the ADC      0.85%      0.55%      0.50%
 Output rounding                        0.77%      0.59%      0.60%
 Timing jitter                          1.17%      1.61%      1.23%
 Residual reader delay                  0.04%      0.09%      0.06%
+DC and gain loops                      5.28%      1.40%      0.66%
 =====================================  =========  =========  =========
 
-LMS misadjustment and lag exceeds its share of 4.5% at 40% (0.23 dB), and
-``make test-gen-budget`` fails there. The excess comes from two of the five
-skews, 6.8% at 31.6 samples and 13.0% at 47.5 samples. In both the adapted
-output lies above the frozen run in every 512-bit block of the second half, by
-0.16 to 0.38 dB and by 0.24 to 0.70 dB, so the excess is steady and not a lag
-of convergence. No step schedule of the zone brings the share inside its row,
-because the share stays between 5.3% and 5.7% for every schedule tried,
-including one that holds adaptation off (section 14.3). Every other share
-holds at every rate. The frozen run itself lies 0.37, 0.20 and 0.23 dB above
-the MMSE at the three rates, while the interpolation row and the other
-measured rows add up to at most 0.17 dB. About 0.2 dB at 40%, and less than
-0.1 dB at the other rates, is therefore not isolated by any row of the table.
+The DC and gain loops exceed their row at every rate, by the most at 40%
+(0.22 dB), so ``make test-gen-budget`` fails. Every other row holds at every
+rate. The frozen run lies 0.37, 0.20 and 0.23 dB above the MMSE at the
+three rates, and 0.16, 0.14 and 0.20 dB with the loops held as well. The
+measured rows on the frozen run add to 0.34, 0.18 and 0.13 dB, so with the
+interpolation row the table accounts for the gap at every rate within
+0.06 dB.
+
+Both loops form their step with an arithmetic right shift (sections 3.4 and
+3.5), which rounds toward minus infinity, so every step is biased by half an
+LSB of its state. At 40% the DC state stays at 0.002 ADC LSB on average,
+with 0.003 LSB RMS, which is the edge of a quarter-LSB step of the correction
+D >>> 10, so the correction changes between two codes while the sector runs.
+
+Scored against the target of the solver's fit to the scored bits instead of
+the preset's, the LMS share at 40% would be 5.45%. The adapted run keeps the
+preset's target, because the target steps of the zones move it by less than
+0.005 in a sector at 40%, and at that rate the target of the fit before the
+sector and that of the fit to the scored bits are up to 0.035 apart. With
+coefficients and target frozen after the preset load the LMS share at 40% is
+1.28%, and with steps four times larger than those of section 14.3 it is
+1.28% as well.
 
 ``make test-gen-interp`` runs the model's interpolator on the accuracy test's
 channel at 97% + 1% with the five skews of the test and compares it with the
