@@ -105,9 +105,20 @@ Stage  Work
 ===========
 
 The DC loop integrates the mean of the corrected samples u. For beat b the
-stage-2 sum is S = sum of u over the eight lanes (s12). The step is
-dD = (S x 128) >>> dc_mu, registered at the end of stage 2. In stage 3 the
-state becomes D = sat_18(D + dD) when the beat is active, valid, not held by TA
+stage-2 sum is S = sum of u over the eight lanes (s12). The step is S x 128
+(s19) shifted right by ``dc_mu`` and rounded to nearest, with halves rounded up:
+
+    dD = (S x 128 + 2^(dc_mu-1)) >>> dc_mu (s19)
+
+When ``dc_mu`` is 0 no rounding term is added and dD = S x 128. The step is
+rounded because a shift alone biases every step by half an LSB of D toward
+minus infinity, which holds the DC state off zero and lets the correction
+D >>> 10 change between two codes while a sector runs. The correction itself
+is not rounded. The rounded step equals (S x 128) >>> dc_mu plus bit
+dc_mu - 1 of S x 128, which is zero for ``dc_mu`` up to 7. That bit is
+registered with the step at the end of stage 2 and enters the state addition
+of stage 3 as its carry-in, so the rounding needs no adder of its own. In
+stage 3 the state becomes D = sat_18(D + dD) when the beat is active, valid, not held by TA
 (section 3.7) and ``freeze.dc`` is clear. The update is written at the end of
 cycle c+2, so beat b+3 is the first beat whose u uses it.
 
@@ -117,8 +128,16 @@ cycle c+2, so beat b+3 is the first beat whose u uses it.
 The gain loop drives the mean absolute value of w_g toward ``gain_target``. For
 beat b the stage-4 error is E = sum over the eight lanes of
 (gain_target - abs(w_g)) (s12, with gain_target unsigned). The step is
-dGA = (E x 256) >>> mu, registered at the end of stage 4, where mu is
-``gain_mu_acq`` for beats of the preamble and ``gain_mu_trk`` after it. In
+E x 256 (s20) shifted right by mu and rounded to nearest in the same way as
+the DC step:
+
+    dGA = (E x 256 + 2^(mu-1)) >>> mu (s20)
+
+Here mu is ``gain_mu_acq`` for beats of the preamble and ``gain_mu_trk`` after
+it, and no rounding term is added when mu is 0. The rounding removes the same
+half-LSB bias from the gain state. The rounding term is bit mu - 1 of
+E x 256, zero for mu up to 8, and it is registered with the truncated step at
+the end of stage 4 and enters the state addition of stage 5 as its carry-in. In
 stage 5 the state becomes GA = GA + dGA, clamped to 0 to 2^20 - 1, when the
 beat is active, valid, not in TA and ``freeze.gain`` is clear. The update is
 written at the end of cycle c+4. The product p of beat b+4 is the first to use
