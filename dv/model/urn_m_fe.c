@@ -94,7 +94,7 @@ void urn_m_fe_cycle(urn_model_t *m, int r)
         }
         st.sum    = sum;
         st.level  = mag >> 3;
-        st.d_step = (int32_t)urn_asr((int64_t)sum * 128, st.cfg.dc_mu);
+        st.d_step = (int32_t)urn_round_half_up((int64_t)sum * 128, st.cfg.dc_mu);
         lp  = st.mark.sos ? 0 : pf->lp;
         ovl = st.mark.sos ? 0 : pf->ovl;
         if (st.active && st.valid) {
@@ -199,8 +199,8 @@ void urn_m_fe_cycle(urn_model_t *m, int r)
         int32_t err = 0;
         for (k = 0; k < LANES; k++)
             err += (int32_t)st.cfg.gain_target - iabs(st.wg[k]);
-        st.ga_step = (int32_t)urn_asr((int64_t)err * 256,
-                                      st.pre ? st.cfg.gain_mu_acq : st.cfg.gain_mu_trk);
+        st.ga_step = (int32_t)urn_round_half_up((int64_t)err * 256,
+                                                st.pre ? st.cfg.gain_mu_acq : st.cfg.gain_mu_trk);
     }
     nf->r[3] = st;
 

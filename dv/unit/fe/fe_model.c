@@ -53,6 +53,14 @@ static int64_t asr(int64_t value, int shift)
     return q;
 }
 
+static int64_t step_round(int64_t value, int shift)
+{
+    if (shift == 0) {
+        return value;
+    }
+    return asr(value + ((int64_t)1 << (shift - 1)), shift);
+}
+
 static int sat8(int64_t v)
 {
     return v > 127 ? 127 : (v < -128 ? -128 : (int)v);
@@ -234,7 +242,7 @@ void fe_model_step(int valid, int overload, int in_sector, int sos, int servo, i
     /* DC loop */
     if (run && !cfg.freeze_dc && (!beat_ta || expired) && dc_count < PENDING) {
         dc_pending[dc_count].beat = beat_no + 3;
-        dc_pending[dc_count].delta = asr(sum * 128, cfg.dc_mu);
+        dc_pending[dc_count].delta = step_round(sum * 128, cfg.dc_mu);
         dc_count++;
     }
 
@@ -248,7 +256,7 @@ void fe_model_step(int valid, int overload, int in_sector, int sos, int servo, i
     }
     if (run && !cfg.freeze_gain && !beat_ta && ga_count < PENDING) {
         ga_pending[ga_count].beat = beat_no + 4;
-        ga_pending[ga_count].delta = asr(err * 256, acq ? cfg.gain_mu_acq : cfg.gain_mu_trk);
+        ga_pending[ga_count].delta = step_round(err * 256, acq ? cfg.gain_mu_acq : cfg.gain_mu_trk);
         ga_count++;
     }
 
