@@ -198,7 +198,7 @@ shares are isolated as follows:
 * Sample quantization after the ADC is the error of the front-end rounding, at
   the gain the model held on each beat, and of the rounding of the
   interpolated sample to two fractional bits, taken through the solver's
-  combiner. The gain loop held the gain 0.7% to 1.9% below 4.0, where the
+  combiner. The gain loop held the gain 0.5% to 1.5% below 4.0, where the
   front-end rounding is not exact.
 * Output rounding compares the solver's combiner on the integer datapath of
   section 7 before and after the rounding of section 7.5.
@@ -218,37 +218,41 @@ when the mean exceeds the share of the row.
 =====================================  =========  =========  =========
 Cause                                  40%        70%        97% + 1%
 =====================================  =========  =========  =========
-LMS misadjustment and lag              1.21%      1.94%      2.76%
+LMS misadjustment and lag              2.47%      1.94%      2.93%
 Coefficient and target quantization    0.01%      0.01%      0.01%
-Sample quantization after the ADC      0.85%      0.55%      0.50%
+Sample quantization after the ADC      0.81%      0.52%      0.41%
 Output rounding                        0.77%      0.59%      0.60%
-Timing jitter                          1.17%      1.61%      1.23%
-Residual reader delay                  0.04%      0.09%      0.06%
-DC and gain loops                      5.28%      1.40%      0.66%
+Timing jitter                          1.19%      1.64%      1.23%
+Residual reader delay                  0.06%      0.09%      0.05%
+DC and gain loops                      1.55%     -0.52%     -0.19%
 =====================================  =========  =========  =========
 
-The DC and gain loops exceed their row at every rate, by the most at 40%
-(0.22 dB), so ``make test-gen-budget`` fails. Every other row holds at every
-rate. The frozen run lies 0.37, 0.20 and 0.23 dB above the MMSE at the
-three rates, and 0.16, 0.14 and 0.20 dB with the loops held as well. The
-measured rows on the frozen run add to 0.34, 0.18 and 0.13 dB, so with the
+The DC and gain loops exceed their row at 40% (1.55%, 0.07 dB), so
+``make test-gen-budget`` fails. At 70% and 97% + 1% holding the loops raises
+the MSE, so their share there is negative. Every other row holds at every
+rate. The frozen run lies 0.22, 0.12 and 0.19 dB above the MMSE at the three
+rates, and 0.16, 0.14 and 0.20 dB with the loops held as well. The measured
+rows on the frozen run add to 0.19, 0.10 and 0.09 dB, so with the
 interpolation row the table accounts for the gap at every rate within
-0.06 dB.
+0.06 dB. The adapted run lies 0.32, 0.20 and 0.31 dB above the MMSE.
 
-Both loops form their step with an arithmetic right shift (sections 3.4 and
-3.5), which rounds toward minus infinity, so every step is biased by half an
-LSB of its state. At 40% the DC state stays at 0.002 ADC LSB on average,
-with 0.003 LSB RMS, which is the edge of a quarter-LSB step of the correction
-D >>> 10, so the correction changes between two codes while the sector runs.
+Both loops round their step to nearest (sections 3.4 and 3.5). With steps
+that rounded toward minus infinity, the DC and gain loops took 5.28%, 1.40%
+and 0.66% at the three rates and the frozen run lay 0.37 dB above the MMSE at
+40%, because the DC correction D >>> 10 changed between two codes while the
+sector ran. The share that remains at 40% is the gain loop's. With the third
+run's freeze mask reduced to one loop, holding the gain loop alone gives
+1.53% at 40% and holding the DC loop alone 0.02%. At 40% the gain loop
+settles 0.9% to 1.5% below the gain of 4.0 that the presets assume.
 
 Scored against the target of the solver's fit to the scored bits instead of
-the preset's, the LMS share at 40% would be 5.45%. The adapted run keeps the
+the preset's, the LMS share at 40% would be 6.97%. The adapted run keeps the
 preset's target, because the target steps of the zones move it by less than
 0.005 in a sector at 40%, and at that rate the target of the fit before the
 sector and that of the fit to the scored bits are up to 0.035 apart. With
 coefficients and target frozen after the preset load the LMS share at 40% is
-1.28%, and with steps four times larger than those of section 14.3 it is
-1.28% as well.
+2.70%, and with steps four times larger than those of section 14.3 it is
+2.76%.
 
 ``make test-gen-interp`` runs the model's interpolator on the accuracy test's
 channel at 97% + 1% with the five skews of the test and compares it with the
