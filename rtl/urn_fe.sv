@@ -156,7 +156,9 @@ module urn_fe
   p_t      [LANES-1:0] p_d;
   usum_t               usum;
   usum_t               abs_sum;
+  dcstep_t             dc_prod;
   dcstep_t             dc_step_d;
+  logic                dc_round_d;
   logic                run_s1;
 
   assign run_s1 = active_s1_q && valid_s1_q;
@@ -169,7 +171,11 @@ module urn_fe
       usum    = usum + usum_t'(u_s1_q[i]);
       abs_sum = abs_sum + ((u_s1_q[i] < 0) ? -usum_t'(u_s1_q[i]) : usum_t'(u_s1_q[i]));
     end
-    dc_step_d = (dcstep_t'(usum) <<< 7) >>> dc_mu_q;
+
+    // round to nearest: bit dc_mu - 1 of the product is the state add's carry-in
+    dc_prod    = dcstep_t'(usum) <<< 7;
+    dc_step_d  = dc_prod >>> dc_mu_q;
+    dc_round_d = (dc_mu_q != '0) && dc_prod[5'(dc_mu_q)-5'd1];
   end
 
   // low-passed sum and overload count, cleared by the first beat of a sector
@@ -221,6 +227,7 @@ module urn_fe
 
   p_t        [LANES-1:0] p_s2_q;
   dcstep_t               dc_step_q;
+  logic                  dc_round_q;
   level_t                level_s2_q;
   urn_mark_t             mark_s2_q;
   logic                  valid_s2_q;
@@ -232,6 +239,7 @@ module urn_fe
   always_ff @(posedge clk_i) begin
     p_s2_q     <= p_d;
     dc_step_q  <= dc_step_d;
+    dc_round_q <= dc_round_d;
     level_s2_q <= level_t'(abs_sum >>> 3);
   end
 
@@ -399,7 +407,7 @@ module urn_fe
 
   logic signed [DC_W+1:0] dc_sum;
 
-  assign dc_sum = (DC_W + 2)'(dc_q) + (DC_W + 2)'(dc_step_q);
+  assign dc_sum = (DC_W + 2)'(dc_q) + (DC_W + 2)'(dc_step_q) + (DC_W + 2)'(dc_round_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -475,7 +483,10 @@ module urn_fe
 
   m_t     [LANES-1:0] m_d;
   usum_t              gain_err;
+  gstep_t             gain_prod;
   gstep_t             gain_step_d;
+  logic               gain_round_d;
+  logic [3:0]         gain_mu;
 
   always_comb begin
     gain_err = usum_t'(0);
@@ -484,12 +495,18 @@ module urn_fe
       gain_err = gain_err + usum_t'({1'b0, gain_target_q})
                  - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
     end
-    gain_step_d = (gstep_t'(gain_err) <<< 8) >>> (acq_s3_q ? gain_mu_acq_q : gain_mu_trk_q);
+
+    // rounded as the DC step
+    gain_mu      = acq_s3_q ? gain_mu_acq_q : gain_mu_trk_q;
+    gain_prod    = gstep_t'(gain_err) <<< 8;
+    gain_step_d  = gain_prod >>> gain_mu;
+    gain_round_d = (gain_mu != '0) && gain_prod[5'(gain_mu)-5'd1];
   end
 
   m_t         [LANES-1:0] m_s4_q;
   fe_sample_t [LANES-1:0] wg_s4_q;
   gstep_t                 gain_step_q;
+  logic                   gain_round_q;
   urn_mark_t              mark_s4_q;
   logic                   erase_s4_q;
   logic                   ta_start_s4_q;
@@ -497,9 +514,10 @@ module urn_fe
   logic                   gain_en_s4_q;
 
   always_ff @(posedge clk_i) begin
-    m_s4_q      <= m_d;
-    wg_s4_q     <= wg_s3_q;
-    gain_step_q <= gain_step_d;
+    m_s4_q       <= m_d;
+    wg_s4_q      <= wg_s3_q;
+    gain_step_q  <= gain_step_d;
+    gain_round_q <= gain_round_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,7 +553,8 @@ module urn_fe
 
   logic signed [GA_W+1:0] ga_sum;
 
-  assign ga_sum = (GA_W + 2)'($signed({1'b0, ga_q})) + (GA_W + 2)'(gain_step_q);
+  assign ga_sum = (GA_W + 2)'($signed({1'b0, ga_q})) + (GA_W + 2)'(gain_step_q)
+                  + (GA_W + 2)'(gain_round_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
