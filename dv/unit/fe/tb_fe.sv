@@ -227,9 +227,9 @@ module tb_fe;
 
   // sector configuration on the ports and in the model
   task automatic set_cfg(input int kind);
-    cfg.zone.dc_mu        = 4'(rand_range(3, 8));
-    cfg.zone.gain_mu_acq  = 4'(rand_range(4, 8));
-    cfg.zone.gain_mu_trk  = 4'(rand_range(6, 12));
+    cfg.zone.dc_mu        = 4'(rand_range(3, 12));
+    cfg.zone.gain_mu_acq  = 4'(rand_range(4, 11));
+    cfg.zone.gain_mu_trk  = 4'(rand_range(6, 14));
     cfg.zone.gain_target  = 8'(rand_range(16, 48));
     cfg.zone.asym[Reader] = 8'(rand_range(-60, 60));
     cfg.zone.ta_sum_thr   = 10'(rand_range(250, 500));
