@@ -6,8 +6,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements gave six
 more cases (S1 to S6). A later revision of the acquisition, the capture buffer
-and the accuracy reference was reviewed once more in the same way (A1 to A5).
-The table keeps each finding with its severity, the fix
+and the accuracy reference was reviewed once more in the same way (A1 to A5),
+and so was the revision of the offset tracking, the lock margin and the
+closing of the clock (B1 to B4). The table keeps each finding with its severity, the fix
 or the reason for none, and the test or run that covers it. The results of
 those tests are in the README, whose known-issues list names every one that
 fails.
@@ -203,3 +204,48 @@ fails.
        schedule that settles before the measured half of the data, and an
        explicit 0.5 dB budget (sections 4, 8 and 13).
      - ``test-gen-interp``, ``test-top-accuracy``
+   * - B1
+     - A Mueller-Muller difference of a reader against the reference settles
+       on equal errors, not equal delays: with the reference at 10 dB and
+       reader r at 0 dB signal-to-interference and the common phase 0.25 bit
+       off, reader r settles 0.08 bit away, and a weak reference gives no
+       equilibrium at all.
+     - Serious
+     - Each reader's bit response is estimated by correlation with the deep
+       decisions, and the offset is driven by the slope of the
+       cross-correlation of the reader's and the anchor's responses, which
+       neither gain, pulse width nor uncorrelated interference moves
+       (section 6.10). The area and first-moment form of the fix was built
+       first and dropped, because the bit response of the test channel has no
+       usable area.
+     - ``test-top-mixed``, ``test-unit-track``
+   * - B2
+     - The gain and sign of a Mueller-Muller rule follow the adaptive target:
+       a 5-tap target reverses the sign, so aligned readers are an unstable
+       point.
+     - Serious
+     - The decision-correlation estimator of B1, which does not depend on the
+       target (section 6.10).
+     - ``test-top-dstep`` (3-tap and 5-tap targets, one reader's delay stepped
+       by 0.2 bit in the data)
+   * - B3
+     - Acquisition held the strongest reader and tracking the lowest-numbered
+       clean reader, so the offsets crept together from sector to sector
+       until one reached the skew buffer's limit.
+     - Serious
+     - One anchor reader for both phases, chosen by signal quality on a
+       zone's first sector and handed over only on mask, death or TA, and the
+       OFS_LIMIT event when an offset comes within one sample of a limit
+       (sections 6.6 and 6.10).
+     - ``test-top-anchor`` (200 sectors), ``test-gen-anchor`` (5,000 sectors on
+       the model)
+   * - B4
+     - A registered copy of the live coefficients beside the combiner applies
+       each update a beat late, so every sample after the first update
+       differs from the model and the LMS gains a beat of delay.
+     - Serious
+     - The coefficients and the target are duplicated at their source, every
+       copy taking the same next value as the master, and the beat on which
+       an update first takes effect is stated (section 8.7).
+     - Every top-level test (bit-exact with the model), ``test-unit-adapt``
+       (update delay measured)
