@@ -128,6 +128,7 @@ module urn_adapt
   // sector fields, registered on the start cycle
   tap_mask_t [NUM_READERS-1:0] tap_en_q;
   logic      [            2:0] target_len_q;
+  logic      [            2:0] target_len_d;
   shift_t                      coef_mu_q;
   shift_t                      target_mu_q;
   shift_t                      coef_mu_trk_q;
@@ -146,6 +147,7 @@ module urn_adapt
   assign coef_mu_trk_d   = sector_start ? cfg_i.zone.coef_mu_trk : coef_mu_trk_q;
   assign target_mu_trk_d = sector_start ? cfg_i.zone.target_mu_trk : target_mu_trk_q;
   assign mu_switch_d     = sector_start ? cfg_i.zone.mu_switch : mu_switch_q;
+  assign target_len_d    = sector_start ? cfg_i.zone.target_len : target_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,11 +166,11 @@ module urn_adapt
       coef_mu_trk_q   <= coef_mu_trk_d;
       target_mu_trk_q <= target_mu_trk_d;
       mu_switch_q     <= mu_switch_d;
+      target_len_q    <= target_len_d;
       if (sector_start) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           tap_en_q[r] <= fir_window(cfg_i.zone.fir_taps[r]);
         end
-        target_len_q    <= cfg_i.zone.target_len;
         freeze_coef_q   <= cfg_i.glb.freeze.coef;
         freeze_target_q <= cfg_i.glb.freeze.target;
       end
@@ -280,7 +282,9 @@ module urn_adapt
     end
   end
 
-  // error against the target on the decisions
+  // error against the target on the decisions, from its own target copy
+  (* keep *) tap_t [TARGET_TAPS-1:0] target_err_q;
+
   err_sample_t [LANES-1:0] err;
   logic        [LANES-1:0] lane_erase;
   logic        [LANES-1:0] lane_upd;
@@ -296,9 +300,9 @@ module urn_adapt
       level = ediff_t'(0);
       for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
         if (dseq[DEC_HIST+k-j]) begin
-          level = level + ediff_t'(target_o[j]);
+          level = level + ediff_t'(target_err_q[j]);
         end else begin
-          level = level - ediff_t'(target_o[j]);
+          level = level - ediff_t'(target_err_q[j]);
         end
       end
       diff = ediff_t'(comb_d.sample[k]) - level;
@@ -367,7 +371,7 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stages 1 and 2: coefficient gradients, target sums
+  // Stages 1 to 3: coefficient gradients, target sums
   // ===========================================================================
 
   grad_t [NUM_READERS-1:0][FIR_TAPS-1:0] grad_q;
@@ -388,12 +392,16 @@ module urn_adapt
   tsum_t [TARGET_TAPS-1:1][PAIRS-1:0] tpair_q;
   tsum_t [TARGET_TAPS-1:1]            tsum_d;
   tsum_t [TARGET_TAPS-1:1]            tsum_s2_q;
+  tsum_t [TARGET_TAPS-1:1]            tsum_s3_q;
   logic  [NUM_READERS-1:0]            branch_en_s1_q;
   logic  [NUM_READERS-1:0]            branch_en_s2_q;
+  logic  [NUM_READERS-1:0]            branch_en_s3_q;
   lcount_t                            lanes_s1_q;
   lcount_t                            lanes_s2_q;
+  lcount_t                            lanes_s3_q;
   logic                               gen_s1_q;
   logic                               gen_s2_q;
+  logic                               gen_s3_q;
 
   always_comb begin
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
@@ -417,23 +425,30 @@ module urn_adapt
   always_ff @(posedge clk_i) begin
     tpair_q   <= tpair_d;
     tsum_s2_q <= tsum_d;
+    tsum_s3_q <= tsum_s2_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       branch_en_s1_q <= '0;
       branch_en_s2_q <= '0;
+      branch_en_s3_q <= '0;
       lanes_s1_q     <= '0;
       lanes_s2_q     <= '0;
+      lanes_s3_q     <= '0;
       gen_s1_q       <= 1'b0;
       gen_s2_q       <= 1'b0;
+      gen_s3_q       <= 1'b0;
     end else begin
       branch_en_s1_q <= branch_en_e_q;
       branch_en_s2_q <= branch_en_s1_q;
+      branch_en_s3_q <= branch_en_s2_q;
       lanes_s1_q     <= lanes_e_q;
       lanes_s2_q     <= lanes_s1_q;
+      lanes_s3_q     <= lanes_s2_q;
       gen_s1_q       <= gen_e_q;
       gen_s2_q       <= gen_s1_q;
+      gen_s3_q       <= gen_s2_q;
     end
   end
 
@@ -443,6 +458,9 @@ module urn_adapt
 
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_TAPS = FIR_TAPS / GROUPS;
+
+  // coefficients of the accumulators, for the moment only
+  coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef;
 
   // first moment about tap 8 of the active taps in one group
   function automatic moment_t moment(input coef_t [FIR_TAPS-1:0] taps, input tap_mask_t active,
@@ -462,6 +480,7 @@ module urn_adapt
   moment_t [NUM_READERS-1:0][  GROUPS-1:0] moment_part_q;
   moment_t [NUM_READERS-1:0]               moment_sum;
   moment_t [NUM_READERS-1:0]               moment_q;
+  corr_t   [NUM_READERS-1:0]               moment_diff_q;
   corr_t   [NUM_READERS-1:0][FIR_TAPS-1:0] corr_q;
   logic    [            1:0]               ref_take_q;
 
@@ -480,6 +499,7 @@ module urn_adapt
       moment_ref_q  <= '0;
       moment_part_q <= '0;
       moment_q      <= '0;
+      moment_diff_q <= '0;
       corr_q        <= '0;
     end else begin
       ref_take_q <= {ref_take_q[0], load};
@@ -488,37 +508,48 @@ module urn_adapt
           moment_ref_q[r] <= moment_sum[r];
         end
         for (int unsigned g = 0; g < GROUPS; g++) begin
-          moment_part_q[r][g] <= moment(coef_o[r], tap_en_q[r], g * GROUP_TAPS, GROUP_TAPS);
+          moment_part_q[r][g] <= moment(coef[r], tap_en_q[r], g * GROUP_TAPS, GROUP_TAPS);
         end
-        moment_q[r] <= moment_sum[r];
+        moment_q[r]      <= moment_sum[r];
+        moment_diff_q[r] <= corr_t'(moment_q[r]) - corr_t'(moment_ref_q[r]);
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          corr_q[r][t] <= ((corr_t'(moment_q[r]) - corr_t'(moment_ref_q[r]))
-                           * (corr_t'(t) - corr_t'(FIR_TAPS / 2))) <<< 1;
+          corr_q[r][t] <= (moment_diff_q[r] * (corr_t'(t) - corr_t'(FIR_TAPS / 2))) <<< 1;
         end
       end
     end
   end
 
   // ===========================================================================
-  // Stage 3: step-size shifts and centroid correction
+  // Stage 4: step-size shifts and centroid correction
   // ===========================================================================
 
-  // shifts of the schedule, chosen from the adapted-bit count of stage 4
-  shift_t coef_shift_q;
-  shift_t target_shift_q;
+  // Every tap has its own copy of the coefficient shift, chosen from the
+  // adapted-bit count of stage 5. One shared register drove 48 shifters and
+  // was the longest path of the unit.
+  (* keep *) shift_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shift_q;
+  shift_t                                            target_shift_q;
 
   step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
   tstep_t  [TARGET_TAPS-1:1]               tap_step_q;
-  logic    [NUM_READERS-1:0]               branch_en_s3_q;
-  logic    [TARGET_TAPS-1:1]               tap_en_s3_q;
-  lcount_t                                 lanes_s3_q;
-  logic                                    gen_s3_q;
+  lcount_t                                 lanes_s4_q;
+  logic                                    gen_s4_q;
+
+  logic    [NUM_READERS-1:0]               branch_en_s4_q;
+
+  // Whether stage 5 writes the count and the target is decided a cycle
+  // ahead. The next cycle's sector start is already in the marker delay line,
+  // so the discard of section 8.3 stays off those paths.
+  logic                                    upd_ok_d;
+  logic                                    upd_ok_q;
+  logic    [TARGET_TAPS-1:0]               tap_upd_q;
+
+  assign upd_ok_d = (gen_s3_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
-        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q) + rawstep_t'(corr_q[r][t]);
+        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q[r][t]) + rawstep_t'(corr_q[r][t]);
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -531,51 +562,60 @@ module urn_adapt
       end
     end
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-      tap_step_q[j] <= (tstep_t'(tsum_s2_q[j]) <<< 8) >>> target_shift_q;
+      tap_step_q[j] <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      branch_en_s3_q <= '0;
-      tap_en_s3_q    <= '0;
-      lanes_s3_q     <= '0;
-      gen_s3_q       <= 1'b0;
+      lanes_s4_q <= '0;
+      gen_s4_q   <= 1'b0;
+      upd_ok_q       <= 1'b1;
+      branch_en_s4_q <= '0;
+      tap_upd_q      <= '0;
     end else begin
-      branch_en_s3_q <= branch_en_s2_q;
-      lanes_s3_q     <= lanes_s2_q;
+      lanes_s4_q     <= lanes_s3_q;
+      gen_s4_q       <= gen_s3_q;
+      upd_ok_q       <= upd_ok_d;
+      branch_en_s4_q <= branch_en_s3_q;
+      // the main tap never adapts
+      tap_upd_q[0] <= 1'b0;
       for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-        tap_en_s3_q[j] <= !freeze_target_q && (3'(j) < target_len_q);
+        tap_upd_q[j] <= upd_ok_d && !freeze_target_q && (3'(j) < target_len_q);
       end
-      gen_s3_q <= gen_s2_q;
     end
   end
 
   // ===========================================================================
-  // Stage 4: accumulate and clamp
+  // Stage 5: accumulate and clamp
   // ===========================================================================
 
+  coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_d;
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_q;
+  tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_d;
   tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_q;
+  logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_d;
+  logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_q;
+  logic      [TARGET_TAPS-1:0]               tap_clamp_d;
+  logic      [TARGET_TAPS-1:0]               tap_clamp_q;
   logic                                      upd_ok;
 
-  logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_q;
-  logic      [TARGET_TAPS-1:0]               tap_clamp_q;
-
   // a sector start discards the updates of earlier beats
-  assign upd_ok = (gen_s3_q == gen_d);
+  assign upd_ok = (gen_s4_q == gen_d);
 
   // adapted bits of the zone, saturating, and the shifts they select
   bits_t            bits_q;
   bits_t            bits_d;
   logic  [BITS_W:0] bits_sum;
+  logic             tracking_d;
 
-  assign bits_sum = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s3_q);
+  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s4_q);
+  assign tracking_d = (bits_d >= mu_switch_d);
 
   always_comb begin
     if (load) begin
       bits_d = '0;
-    end else if (upd_ok) begin
+    end else if (upd_ok_q) begin
       bits_d = bits_sum[BITS_W] ? '1 : bits_sum[BITS_W-1:0];
     end else begin
       bits_d = bits_q;
@@ -588,40 +628,61 @@ module urn_adapt
       coef_shift_q   <= '0;
       target_shift_q <= '0;
     end else begin
-      bits_q <= bits_d;
-      if (bits_d >= mu_switch_d) begin
-        coef_shift_q   <= coef_mu_trk_d;
-        target_shift_q <= target_mu_trk_d;
-      end else begin
-        coef_shift_q   <= coef_mu_d;
-        target_shift_q <= target_mu_d;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_acc_q <= '0;
-      clamp_q    <= '0;
-    end else begin
-      clamp_q <= '0;
+      bits_q         <= bits_d;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          coef_sum_t sum;
-          sum = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
-          if (load) begin
-            coef_acc_q[r][t] <= $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
-          end else if (upd_ok && branch_en_s3_q[r] && tap_en_q[r][t]) begin
-            if (sum > CoefAccMax) begin
-              coef_acc_q[r][t] <= coef_acc_t'(CoefAccMax);
-              clamp_q[r][t]    <= 1'b1;
-            end else if (sum < CoefAccMin) begin
-              coef_acc_q[r][t] <= coef_acc_t'(CoefAccMin);
-              clamp_q[r][t]    <= 1'b1;
-            end else begin
-              coef_acc_q[r][t] <= coef_acc_t'(sum);
-            end
+          coef_shift_q[r][t] <= tracking_d ? coef_mu_trk_d : coef_mu_d;
+        end
+      end
+      target_shift_q <= tracking_d ? target_mu_trk_d : target_mu_d;
+    end
+  end
+
+  always_comb begin
+    coef_acc_d = coef_acc_q;
+    clamp_d    = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        coef_sum_t sum;
+        sum = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
+        if (load) begin
+          coef_acc_d[r][t] = $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
+        end else if (upd_ok && branch_en_s4_q[r] && tap_en_q[r][t]) begin
+          if (sum > CoefAccMax) begin
+            coef_acc_d[r][t] = coef_acc_t'(CoefAccMax);
+            clamp_d[r][t]    = 1'b1;
+          end else if (sum < CoefAccMin) begin
+            coef_acc_d[r][t] = coef_acc_t'(CoefAccMin);
+            clamp_d[r][t]    = 1'b1;
+          end else begin
+            coef_acc_d[r][t] = coef_acc_t'(sum);
           end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    tap_acc_d   = tap_acc_q;
+    tap_clamp_d = '0;
+    for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+      tap_sum_t sum;
+      sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
+      if (load) begin
+        if (3'(j) < cfg_i.zone.target_len) begin
+          tap_acc_d[j] = $signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)});
+        end else begin
+          tap_acc_d[j] = '0;
+        end
+      end else if (tap_upd_q[j]) begin
+        if (sum > TapAccMax) begin
+          tap_acc_d[j]   = tap_acc_t'(TapAccMax);
+          tap_clamp_d[j] = 1'b1;
+        end else if (sum < TapAccMin) begin
+          tap_acc_d[j]   = tap_acc_t'(TapAccMin);
+          tap_clamp_d[j] = 1'b1;
+        end else begin
+          tap_acc_d[j] = tap_acc_t'(sum);
         end
       end
     end
@@ -629,31 +690,54 @@ module urn_adapt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      coef_acc_q  <= '0;
       tap_acc_q   <= '0;
+      clamp_q     <= '0;
       tap_clamp_q <= '0;
     end else begin
-      tap_clamp_q <= '0;
-      for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
-        if (load) begin
-          if (3'(j) < cfg_i.zone.target_len) begin
-            tap_acc_q[j] <= $signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)});
-          end else begin
-            tap_acc_q[j] <= '0;
-          end
-        end else if ((j != 0) && upd_ok && tap_en_s3_q[j]) begin
-          tap_sum_t sum;
-          sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
-          if (sum > TapAccMax) begin
-            tap_acc_q[j]   <= tap_acc_t'(TapAccMax);
-            tap_clamp_q[j] <= 1'b1;
-          end else if (sum < TapAccMin) begin
-            tap_acc_q[j]   <= tap_acc_t'(TapAccMin);
-            tap_clamp_q[j] <= 1'b1;
-          end else begin
-            tap_acc_q[j] <= tap_acc_t'(sum);
-          end
+      coef_acc_q  <= coef_acc_d;
+      tap_acc_q   <= tap_acc_d;
+      clamp_q     <= clamp_d;
+      tap_clamp_q <= tap_clamp_d;
+    end
+  end
+
+  // ===========================================================================
+  // Live copies, one beside each load
+  // ===========================================================================
+
+  // Each load of the live values has its own register, which takes the next
+  // value of the accumulators on the same edge as they do. The keep attribute
+  // stops synthesis from merging the copies into the accumulators.
+  (* keep *) coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_q;
+  (* keep *) tap_t  [TARGET_TAPS-1:0]               target_live_q;
+  tap_t             [TARGET_TAPS-1:0]               target_d;
+
+  // the target length changes with the sector fields
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        coef[r][t] = coef_acc_q[r][t][COEF_ACC_W-1-:COEF_W];
+      end
+    end
+    for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+      target_d[j] = (3'(j) < target_len_d) ? tap_acc_d[j][TAP_ACC_W-1-:TAP_W] : tap_t'(0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_live_q   <= '0;
+      target_live_q <= '0;
+      target_err_q  <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+          coef_live_q[r][t] <= coef_acc_d[r][t][COEF_ACC_W-1-:COEF_W];
         end
       end
+      target_live_q <= target_d;
+      target_err_q  <= target_d;
     end
   end
 
@@ -674,17 +758,8 @@ module urn_adapt
     end
   end
 
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        coef_o[r][t] = coef_acc_q[r][t][COEF_ACC_W-1-:COEF_W];
-      end
-    end
-    for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
-      target_o[j] = (3'(j) < target_len_q) ? tap_acc_q[j][TAP_ACC_W-1-:TAP_W] : tap_t'(0);
-    end
-  end
-
+  assign coef_o   = coef_live_q;
+  assign target_o = target_live_q;
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -701,7 +776,7 @@ module urn_adapt
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t exact;
         exact = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
-        if (!load && upd_ok && branch_en_s3_q[r] && tap_en_q[r][t]
+        if (!load && upd_ok && branch_en_s4_q[r] && tap_en_q[r][t]
             && (exact != coef_sum_t'(coef_acc_t'(exact)))) begin
           coef_overflow[r] = 1'b1;
         end
@@ -710,8 +785,24 @@ module urn_adapt
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
       tap_sum_t exact;
       exact = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
-      if (!load && upd_ok && tap_en_s3_q[j] && (exact != tap_sum_t'(tap_acc_t'(exact)))) begin
+      if (!load && tap_upd_q[j] && (exact != tap_sum_t'(tap_acc_t'(exact)))) begin
         tap_overflow = 1'b1;
+      end
+    end
+  end
+
+  // target as the accumulators give it, and copies of the shift that differ
+  tap_t [TARGET_TAPS-1:0] target_master;
+  logic                   shift_split;
+
+  always_comb begin
+    for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+      target_master[j] = (3'(j) < target_len_q) ? tap_acc_q[j][TAP_ACC_W-1-:TAP_W] : tap_t'(0);
+    end
+    shift_split = 1'b0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        shift_split = shift_split || (coef_shift_q[r][t] != coef_shift_q[0][0]);
       end
     end
   end
@@ -724,6 +815,10 @@ module urn_adapt
   `URN_ASSERT(coef_clamp_flagged_a, coef_sat_o == $past(coef_overflow, 2))
   `URN_ASSERT(target_clamp_flagged_a, target_sat_o == $past(tap_overflow, 2))
   `URN_ASSERT(bits_only_grow_a, $past(load) || (bits_q >= $past(bits_q)))
+  `URN_ASSERT(discard_ahead_a, upd_ok_q == upd_ok)
+  `URN_ASSERT(coef_copy_a, coef_o == coef)
+  `URN_ASSERT(target_copies_a, (target_o == target_master) && (target_err_q == target_master))
+  `URN_ASSERT(shift_copies_a, !shift_split)
   `URN_ASSERT_KNOWN(coef_known_a, coef_o)
   `URN_ASSERT_KNOWN(target_known_a, target_o)
   `URN_COVER(coef_sat_c, |coef_sat_o)

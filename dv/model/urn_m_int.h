@@ -418,7 +418,7 @@ typedef struct {
  * ============================================================================
  */
 
-#define ADAPT_UPD_LAT   4
+#define ADAPT_UPD_LAT   5
 
 typedef struct {
     uint8_t  valid;

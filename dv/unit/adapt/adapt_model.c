@@ -12,7 +12,7 @@
 #define TTAPS     5
 #define DELAY_X   10   /* LAT_COMB + LAT_PDET_DEEP */
 #define DELAY_C   7    /* LAT_PDET_DEEP */
-#define STAGES    4
+#define STAGES    5    /* stages 1 to 5 after stage E */
 #define COEF_MAX  ((1 << 23) - 1)
 #define COEF_MIN  (-(1 << 23))
 #define TAP_MAX   ((1 << 21) - 1)
@@ -66,6 +66,7 @@ static int xhist[READERS][15];
 static int dhist[4];
 static update_t pipe[STAGES];
 static int64_t moment_ref[READERS], moment_reg[READERS], moment_part[READERS];
+static int64_t moment_diff[READERS];
 static int64_t corr[READERS][TAPS];
 
 /* registered outputs */
@@ -101,6 +102,7 @@ void adapt_model_reset(void)
     memset(moment_ref, 0, sizeof(moment_ref));
     memset(moment_reg, 0, sizeof(moment_reg));
     memset(moment_part, 0, sizeof(moment_part));
+    memset(moment_diff, 0, sizeof(moment_diff));
     memset(corr, 0, sizeof(corr));
     memset(out_err, 0, sizeof(out_err));
     memset(out_sample, 0, sizeof(out_sample));
@@ -234,13 +236,13 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     }
     memcpy(dhist, new_d, sizeof(dhist));
 
-    /* stage 4 of the oldest update */
+    /* stage 5 of the oldest update */
     update_t land = pipe[STAGES - 1];
     for (int s = STAGES - 1; s > 0; s--) {
         pipe[s] = pipe[s - 1];
     }
     pipe[0] = upd;
-    /* stage 3: shifts of the schedule by the count so far, and the centroid
+    /* stage 4: shifts of the schedule by the count so far, and the centroid
        correction registered a cycle earlier */
     int tracking = bits >= mu_switch;
     int mu_c = tracking ? coef_mu_trk : coef_mu;
@@ -257,8 +259,9 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     /* centroid registers, from the coefficients before this edge */
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
-            corr[r][t] = (moment_reg[r] - moment_ref[r]) * (t - 8) * 2;
+            corr[r][t] = moment_diff[r] * (t - 8) * 2;
         }
+        moment_diff[r] = moment_reg[r] - moment_ref[r];
         moment_reg[r] = moment_part[r];
         moment_part[r] = moment_of(r, tap_en[r], 0);
     }

@@ -85,6 +85,7 @@ module tb_adapt;
   localparam real DriftPerSector = 0.02;  // centroid drift, taps per sector
   localparam real DriftMax = 0.25;  // centroid excursion from the first sector, taps
   localparam int unsigned LongSector = 1200;  // beats of each sector of the group
+  localparam int UpdateDelay = 6;  // decisions on cycle D to new values from cycle D + 6
 
   // ===========================================================================
   // DUT: combiner and adaptation engine, detector replaced by the true bits
@@ -236,6 +237,17 @@ module tb_adapt;
   real                              mse_acc;
   int                               mse_count;
 
+  // update delay, from the first contributing beat after a preset load
+  int                                                  cyc;
+  int                                                  delay_from;
+  int                                                  delays_measured;
+  int                                                  delay_worst;
+  logic                                                delay_armed;
+  logic                                                delay_sector;
+  logic                                                seq_data_q;
+  logic [Readers-1:0][FIR_TAPS-1:0][COEF_ACC_W-1:0]    acc_last;
+  logic [TARGET_TAPS-1:0][TAP_ACC_W-1:0]               tacc_last;
+
   function automatic int rand_range(input int low, input int high);
     return low + int'($urandom_range(0, high - low));
   endfunction
@@ -247,6 +259,51 @@ module tb_adapt;
     for (int i = 0; i < 4; i++) sum += rand_range(-1000, 1000);
     return (sum * sigma) / 1155;
   endfunction
+
+  // every tap's copy of the coefficient shift
+  function automatic bit coef_shifts_agree(input int expected);
+    coef_shifts_agree = 1'b1;
+    for (int r = 0; r < Readers; r++) begin
+      for (int t = 0; t < FIR_TAPS; t++) begin
+        if (int'(u_dut.coef_shift_q[r][t]) != expected) coef_shifts_agree = 1'b0;
+      end
+    end
+  endfunction
+
+  // Beat D is the first beat of the sector whose error shows a contributing
+  // lane, and the delay runs to the first cycle on which any accumulator, and
+  // so coef_o and target_o, can show a new value. Nothing may move before it.
+  // Beats of the previous sector still in the pipeline are discarded, so D is
+  // taken only after the sos beat has shown on err_o.
+  task automatic measure_delay();
+    logic moved;
+    cyc++;
+    moved = (u_dut.coef_acc_q != acc_last) || (u_dut.tap_acc_q != tacc_last);
+    if (delay_armed && delay_from < 0 && moved) begin
+      errors++;
+      $display("%0t accumulators moved before any contributing beat", $time);
+      delay_armed = 1'b0;
+    end
+    if (delay_armed && delay_from >= 0 && moved) begin
+      if (cyc - delay_from != UpdateDelay) begin
+        errors++;
+        $display("%0t update delay %0d cycles, expected %0d", $time, cyc - delay_from,
+                 UpdateDelay);
+      end
+      if (cyc - delay_from > delay_worst) delay_worst = cyc - delay_from;
+      delays_measured++;
+      delay_armed = 1'b0;
+    end
+    if (delay_armed && err.ctl.mark.sos) delay_sector = 1'b1;
+    if (delay_armed && delay_sector && delay_from < 0 && seq_data_q && err.ctl.mark.in_sector) begin
+      for (int k = 0; k < int'(err.ctl.n); k++) begin
+        if (!err.erase[k]) delay_from = cyc - 1;
+      end
+    end
+    acc_last   = u_dut.coef_acc_q;
+    tacc_last  = u_dut.tap_acc_q;
+    seq_data_q = (seq_state == SEQ_DATA);
+  endtask
 
   task automatic check_outputs();
     for (int r = 0; r < Readers; r++) begin
@@ -278,13 +335,12 @@ module tb_adapt;
       if (errors < 10) $display("%0t target_sat %b", $time, target_sat);
     end
     if (target_sat) target_sats++;
-    if (int'(u_dut.bits_q) != adapt_model_bits()
-        || int'(u_dut.coef_shift_q) != adapt_model_shift_c()
+    if (int'(u_dut.bits_q) != adapt_model_bits() || !coef_shifts_agree(adapt_model_shift_c())
         || int'(u_dut.target_shift_q) != adapt_model_shift_t()) begin
       errors++;
       if (errors < 10) begin
         $display("%0t count %0d shifts %0d %0d, expected %0d %0d %0d", $time, u_dut.bits_q,
-                 u_dut.coef_shift_q, u_dut.target_shift_q, adapt_model_bits(),
+                 u_dut.coef_shift_q[0][0], u_dut.target_shift_q, adapt_model_bits(),
                  adapt_model_shift_c(), adapt_model_shift_t());
       end
     end
@@ -344,6 +400,7 @@ module tb_adapt;
   task automatic cycle(input logic sos, input logic in_sector, input int n, input logic erase_beat);
     @(negedge clk);
     check_outputs();
+    measure_delay();
 
     // centroid drift of every branch against the zero preset of the first sector
     cur_beat++;
@@ -458,6 +515,15 @@ module tb_adapt;
     cur_beat     = 0;
     max_drift    = 0;
     mse_count    = 0;
+    cyc             = 0;
+    delay_from      = -1;
+    delays_measured = 0;
+    delay_worst     = 0;
+    delay_armed     = 1'b0;
+    delay_sector    = 1'b0;
+    seq_data_q      = 1'b0;
+    acc_last        = '0;
+    tacc_last       = '0;
     switches         = 0;
     restarts         = 0;
     carried_tracking = 0;
@@ -545,6 +611,13 @@ module tb_adapt;
         if (p == 6 && b == 100) reset_pulse();
         // the preset is live from the cycle the sos beat enters
         if (b == int'(Ahead) + 1 && cfg.load_preset) zone_target0 = 400;
+        // the load has landed, and no beat of the sector can adapt yet
+        if (b == int'(Ahead) + 2 && cfg.load_preset
+            && !(cfg.glb.freeze.coef && cfg.glb.freeze.target)) begin
+          delay_armed  = 1'b1;
+          delay_sector = 1'b0;
+          delay_from   = -1;
+        end
         // the configuration may change once the start has passed every stage
         if (b == 20) cfg.zone.fir_taps = '0;
       end
@@ -607,7 +680,9 @@ module tb_adapt;
              switches, restarts, carried_tracking, saturated);
     $display("tb_adapt: centroid drift %0.4f tap per sector, excursion %0.4f tap", centroid_rate,
              centroid_max);
-    if (errors == 0 && coef_sats > 0 && target_sats > 0 && mse_last * 20.0 < mse_first
+    $display("tb_adapt: update delay %0d cycles from the decisions, worst of %0d loads",
+             delay_worst, delays_measured);
+    if (errors == 0 && delays_measured >= 4 && coef_sats > 0 && target_sats > 0 && mse_last * 20.0 < mse_first
         && max_drift <= MaxDrift && switches >= 3 && restarts >= 1 && carried_tracking >= 2
         && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
