@@ -21,7 +21,8 @@ the offset tracking (section 6.10), which arrive on ``step_i``.
 6.1 Ports
 =========
 
-The table lists the ports. Every output is registered.
+The table lists the ports. Every output other than ``ofs_limit_o`` is
+registered, and ``ofs_limit_o`` compares the offset registers with ``mask_i``.
 
 ==============  ====  ==========================  ==============================================
 Port            Dir   Type                        Meaning
@@ -36,6 +37,10 @@ ofs_o           out   ofs_t [reader]              Reader offset d to the skew bu
 acq_load_o      out   logic                       One-cycle pulse, estimates valid
 acq_phase_o     out   phase_t                     Zero phase for timing recovery, Q5.22
 acq_period_o    out   period_t                    Period estimate, Q2.22
+anchor_load_o   out   logic                       One-cycle pulse on cycle L + 13 of a load
+anchor_o        out   logic [READER_W]            Acquisition anchor p, valid with ``anchor_load_o``
+home_o          out   logic [READER_W]            Anchor of the zone, ``home`` (section 6.6)
+ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
 ==============  ====  ==========================  ==============================================
 
 Cycles in this section are counted from the cycle in which the sector-start
@@ -72,6 +77,13 @@ on ``step_i`` in cycle t is on ``ofs_o`` in cycle t + 1. No step is added from
 the sector-start cycle until cycle L + 14 of that sector, and none after reset
 until the first sector reaches its cycle L + 14. A sector whose estimator finds
 no clean reader still starts the steps on that cycle.
+
+``ofs_limit_o`` is high on every cycle on which some reader with ``mask_i``
+high has an offset on ``ofs_o`` below -4096 (-1 sample) or above 51 x 4096
+(51 samples), which is within one sample of a clamp limit. It is the OFS_LIMIT
+event of the register block (interface, section 2.4), which sets its status
+bit on the cycle after, so clearing the bit while the condition holds has no
+lasting effect.
 
 6.3 Schedule in bits
 ====================
@@ -263,9 +275,26 @@ product a conj(b) = (a_re b_re + a_im b_im) + j (a_im b_re - a_re b_im):
 
 S is normalized and its angle e (s16) is taken as in section 6.5. The rate
 error is epsilon = e / (6.75 x 2^16), because a sub-window of 27 bits holds
-6.75 preamble cycles. The estimator reader is the clean reader with the largest
-mag, the lowest number on a tie. Its offset is held, and it is called reader p
-below. The estimates are formed in the order below, each value exact before the
+6.75 preamble cycles.
+
+One clean reader, the acquisition anchor p, keeps its offset and gives the zero
+phase. The zone's anchor is held in the register ``home`` (a reader index,
+zero after reset), and p is chosen as follows.
+
+* On a sector with ``cfg_i.load_preset`` set (the first sector of a zone or a
+  software request), p is the clean reader with the largest mag, the lowest
+  number on a tie.
+* On every other sector, p is the first clean reader in the cyclic order
+  ``home``, ``home`` + 1, ..., NUM_READERS - 1, 0, ...
+
+On a sector with a load, ``home`` takes p on cycle L + 13, the cycle on which
+the new offsets are formed, so it holds p from cycle L + 14 on. When no reader
+is clean there is no load and ``home`` keeps its value. Keeping the anchor of
+the zone from sector to sector keeps the offsets from creeping together, which
+they would if acquisition and tracking held different readers. The offset
+tracking starts from the same reader (section 6.10.3).
+
+The estimates are formed in the order below, each value exact before the
 shift that the line gives.
 
 ========  ==============================================================  =========
@@ -343,11 +372,11 @@ t      Action
 8      psi2 of every reader
 9      psi and mag of every reader, strength and pairwise magnitude
        comparisons formed
-10     e leaves the frequency CORDIC, clean flags and estimator reader,
-       p1, e6, kd and X formed
+10     e leaves the frequency CORDIC, clean flags and acquisition
+       anchor p, p1, e6, kd and X formed
 11     u, rel, T_lin and p2 formed
 12     phase, T_est and corr formed
-13     New offsets formed
+13     New offsets formed, ``home`` and the tracking anchor take p
 14     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
        ``acq_phase_o`` and ``acq_period_o`` on the ports
 17     Apply beat A = L + 9 at the interpolator input
@@ -416,36 +445,30 @@ sum, which weights each reader by its signal power.
 6.10 Offset tracking
 ====================
 
-In the data phase every reader offset other than the reference follows an LMS
-loop (``urn_align_track``) that drives the reader's delay against the
-reference reader to zero. On every beat the unit correlates each reader's
-interpolated samples with those of the reference one bit earlier and one bit
-later, sums the difference over the valid lanes, and turns it into a signed
-step in offset LSBs. The alignment estimator adds the step to that reader's
-offset register. The reference reader is held, so the common delay of all
-readers stays with timing recovery.
+In the data phase every reader offset other than that of the tracking anchor
+follows a decision-directed loop (``urn_align_track``). On every beat the unit
+correlates each reader's interpolated samples with the deep decisions at eight
+lags, and over a block of 31 data beats it adds these correlations up. At the
+end of the block it compares the lag centre of each reader with that of the
+anchor and turns the difference into a signed step in offset LSBs, which the
+alignment estimator adds to the reader's offset. The anchor is held, so the
+common delay of all readers stays with timing recovery.
 
-For two readers that see the same track, the product of reader r at one
-instant with the reference at the next instant, minus the product of reader r
-at the next instant with the reference at the first, has a mean of about
-2 A_r A_p R'(1) Delta, where Delta is the delay error of reader r against the
-reference in bits, A_r A_p the product of their gains and R the
-autocorrelation of the readback in bits. R falls from its peak over the first
-bit, so R'(1) is negative, and a reader whose applied offset exceeds its true
-delay (positive Delta) gets a negative step. No negation is applied anywhere
-in the path. A delay that is common to every reader, such as a timing error,
-moves neither product against the other and gives no step.
-
-The error of the equalizer against the deep decisions does not steer the
-offsets. It sees only the weighted mean delay error of the readers, which the
-timing loop also acts on, so a difference between two offsets would go
-uncorrected. The error beat still sets the lanes, the erasures and the beat
-boundaries of the sum.
+The correlation of the decisions with a reader's samples follows the reader's
+pulse as seen through the aligned stream, and its centre in lags moves with
+the reader's delay error. An offset above the true delay places the reader's
+pulse later in the aligned stream, which lowers its lag centre, so the
+comparison with the anchor is negative and so is the step. No negation is
+applied anywhere in the path. A delay that is common to every reader, such as
+a timing error, moves the anchor's centre with the others and gives no step.
+Each reader is compared with the decisions rather than with another reader's
+noisy samples, and the block sums keep the two divisions of a centroid off the
+path by comparing cross products.
 
 6.10.1 Ports
 ------------
 
-The table lists the ports. ``step_o`` is registered.
+The table lists the ports. ``step_o`` and ``anchor_o`` are registered.
 
 ================  ====  ============================  ==================================================
 Port              Dir   Type                          Meaning
@@ -455,141 +478,154 @@ mask_i            in    logic [reader]                Reader enabled and not dea
 ta_i              in    logic [reader]                Reader in TA, as at the front-end output
 fe_sos_i          in    logic                         Sector-start marker at the front-end output
 seq_state_i       in    urn_seq_state_e               Sequencer state
-interp_ctl_i      in    urn_baud_ctl_t                Marker and count n of the beat on ``interp_i``
-interp_i          in    interp_sample_t [reader][8]   Interpolated samples at the combiner input (section 4.2)
-err_i             in    urn_err_beat_t                Error beat of the adaptation engine (section 8.4)
+deep_i            in    urn_deep_dec_t                Deep decisions (section 9)
+x_deep_i          in    interp_sample_t [reader][8]   Interpolated samples of the beat on ``deep_i``
+anchor_load_i     in    logic                         Load pulse of the acquisition anchor, cycle L + 13
+anchor_i          in    logic [READER_W]              Acquisition anchor p, valid with ``anchor_load_i``
 step_o            out   ofs_t [reader]                Offset step, s19 in units of 2^-12 sample
+anchor_o          out   logic [READER_W]              Tracking anchor a
 ================  ====  ============================  ==================================================
 
 In the core, ``mask_i``, ``ta_i`` and ``seq_state_i`` are the nets that the
 combiner, the alignment estimator and the adaptation engine receive,
-``fe_sos_i`` is the ``sos`` bit of the front end's marker output,
-``interp_i`` and ``interp_ctl_i`` are ``sample_o`` and ``ctl_o`` of the
-interpolator, and ``err_i`` is ``err_o`` of the adaptation engine. Only the
-control word and the erasure flags of ``err_i`` are used.
+``fe_sos_i`` is the ``sos`` bit of the front end's marker output, ``deep_i``
+is the net of deep decisions that the adaptation engine receives, and
+``x_deep_i`` is the output ``x_deep_o`` of the adaptation engine, the
+interpolated samples that it delays to meet the deep decisions (section 8).
+``anchor_load_i`` and ``anchor_i`` come from the alignment estimator, and
+``anchor_o`` is read as ``STATUS.TRACK_ANCHOR``.
 
-6.10.2 Lane and beat alignment
+6.10.2 Beats and history
+------------------------
+
+Cycle D is the cycle on which a beat's decisions are on ``deep_i``. On that
+cycle lane k of ``x_deep_i[r]`` is the interpolated sample x_r[k] of reader r
+at the baud instant of ``deep_i.bits[k]``, and n is ``deep_i.ctl.n``. The unit
+keeps no other copy of the samples.
+
+Each reader has a history h_r[0] to h_r[9] of the ten newest samples before
+the beat, h_r[9] the newest. The sequence of the beat is
+
+* s_r[j] = h_r[j] for j from 0 to 9,
+* s_r[10 + k] = x_r[k] for lanes k below n.
+
+On an ``sos`` beat (``deep_i.ctl.mark.sos``) the history is taken as zero in
+this sequence. At the end of cycle D of every beat the history takes s_r[n]
+to s_r[n + 9]. After reset the history is zero.
+
+6.10.3 Tracking anchor
+----------------------
+
+A reader is clean on cycle c when ``mask_i`` is high, ``ta_i`` is low and it
+has not been in TA in the sector so far. The unit keeps a flag per reader, set
+by ``ta_i``. On a cycle with ``fe_sos_i`` high it takes ``ta_i`` of that
+cycle, and on every other cycle it takes its old value OR ``ta_i``. The flags
+and the marker are both as at the front-end output, so the flag covers every
+beat of the sector from its first. The clean test of cycle c uses the flag as
+it stands on that cycle, before its update. The flags are zero after reset.
+
+The tracking anchor a is a register (zero after reset) that changes at the
+end of a cycle as follows.
+
+* On a cycle with ``anchor_load_i`` high, a takes ``anchor_i``, the
+  acquisition anchor p of the sector (section 6.6), so a is p from cycle
+  L + 14 on.
+* On any other cycle on which a is not clean, a takes the first clean reader
+  after it in the cyclic order a + 1, ..., NUM_READERS - 1, 0, ... When no
+  reader is clean, a is kept.
+
+The new anchor keeps the reader for the rest of the sector, also when the old
+anchor is clean again, and the anchor goes back to the zone's anchor only
+through the acquisition of the next sector. Nothing is written to any offset at
+a handover, so no offset jumps, and the new anchor keeps the offset it has.
+A reader that was in TA during the preamble keeps its offset through
+acquisition, so its offset may be stale, and the flag keeps it from becoming
+the anchor for the rest of the sector.
+
+6.10.4 Correlations and blocks
 ------------------------------
 
-A beat is on ``interp_i`` on cycle I, the cycle it enters the combiner. Its
-error is on ``err_i`` on cycle E = I + LAT_COMB + LAT_PDET_DEEP + 1 = I + 11
-(section 8.4). The unit delays ``interp_i`` and ``interp_ctl_i`` by exactly
-11 cycles, so on cycle E lane k of the delayed beat and lane k of ``err_i``
-belong to the same baud instant, and the delayed control word equals
-``err_i.ctl``. The count n, the marker and the erasure flags of the beat are
-taken from ``err_i``.
+In this section sN is an N-bit signed integer and ``>>>`` an arithmetic right
+shift (floor). Lane k contributes on cycle D when all of the following hold:
 
-Let x_r[k] be the delayed interpolated sample of reader r in lane k. The
-predecessor of lane k is lane k - 1 of the same beat for k from 1 to n - 1.
-The predecessor of lane 0 is the last valid lane of the most recent earlier
-beat with n above zero, held in a history register that holds x_r of every
-reader, the erasure flag of that lane and a valid bit.
+* k is below n,
+* ``deep_i.erase[k]`` is clear,
+* ``deep_i.ctl.mark.in_sector`` is set,
+* ``seq_state_i`` is SEQ_DATA on cycle D, as for the adaptation engine
+  (section 8.5),
+* the beat is not an ``sos`` beat.
 
-* At the end of cycle E of a beat with n above zero, the history takes x_r[n -
-  1] of every reader and ``err_i.erase[n - 1]``, and its valid bit is set.
-* At the end of cycle E of an ``sos`` beat (``err_i.ctl.mark.sos``) with n of
-  zero, the valid bit is cleared.
+With sigma_k = +1 when ``deep_i.bits[k]`` is 1 and -1 otherwise, the beat
+gives for every reader r and lag i from 3 to 10
 
-After reset the history is zero and its valid bit is clear. Below, x_r[k - 1]
-of lane 0 is the history value.
+* p_r(i) = sum over the contributing lanes k of sigma_k x s_r[10 + k - i],
+  exact, s14.
 
-6.10.3 Reference reader and handover
-------------------------------------
+The lags are centred on 6.5 because the FIR centre tap is tap 8 and the
+target's centroid lies about 1.5 bits into it.
 
-A reader is clean on cycle c when ``mask_i`` is high and it has not been in TA
-in the sector so far. The unit keeps a flag per reader, set by ``ta_i``. On a
-cycle with ``fe_sos_i`` high it takes ``ta_i`` of that cycle, and on every
-other cycle it takes its old value OR ``ta_i``. The flags and the marker are
-both as at the front-end output, so the flag covers every beat of the sector
-from its first. A reader is clean on cycle E when ``mask_i[r]`` is high, and
-``ta_i[r]`` and the flag (before the update of cycle E) are low. The flags are
+A block counter of five bits counts the data beats, the cycles on which
+``deep_i.ctl.mark.in_sector`` is set and ``seq_state_i`` is SEQ_DATA. Each
+reader has an accumulator per lag that adds p_r(i) of every data beat. The
+data beat on which the counter reaches 31 closes the block. Its sums
+including that beat are the block results R_r(i) (s20), and the counter and
+the accumulators start again from zero with the next beat. A beat that is not
+a data beat changes neither. An ``sos`` beat adds nothing, closes no block and
+clears the counter and the accumulators. The counter and the accumulators are
 zero after reset.
 
-The reference p of the beat is the lowest-numbered clean reader on cycle E.
-It is chosen afresh for every beat, and its step is zero. When no reader is
-clean, there is no reference and every step is zero.
-
-A reader that was in TA during the preamble keeps its offset through
-acquisition (section 6.6), so its offset may be stale, and it must not become
-the reference that the other readers are pulled toward. The flag keeps it out
-for the rest of the sector, and it is tracked against the reference like any
-other reader once its TA is over.
-
-When the reference reader is masked, dies or enters a TA, the next clean
-reader becomes the reference on the next beat and keeps the offset it has,
-because a reference only stops receiving steps. Nothing is written to any
-offset at a handover, so no offset jumps, and the other readers are then
-tracked against the new reference. While any active reader is in TA every step
-is zero anyway (section 6.10.5). A reader that was masked and returns in the
-same sector becomes the reference again if it is the lowest-numbered clean
-reader, and the reader that stood in for it resumes tracking from the offset
-it holds.
-
-6.10.4 Gradient
----------------
-
-In this section sN is an N-bit signed integer and ``>>>`` an arithmetic right
-shift. Lane k contributes on cycle E when all of the following hold:
-
-* k is below n (``err_i.ctl.n``),
-* ``err_i.erase[k]`` is clear,
-* the predecessor exists and its erasure flag is clear (for k = 0 the history
-  valid bit is set and its erasure flag is clear),
-* ``err_i.ctl.mark.in_sector`` is set,
-* ``seq_state_i`` was SEQ_DATA on cycle E - 1, the cycle on which the
-  adaptation engine had the beat's decisions (section 8.5).
-
-The erasure flag of ``err_i`` is the OR over every active reader, so a lane
-of a beat in which any active reader is in TA or has valid low never
-contributes. The table gives the values formed for reader r against the
-reference p of the beat.
+At a block close the unit forms for every reader, each value exact before its
+shift:
 
 ==========  ======  ==============================================================
 Value       Format  Definition
 ==========  ======  ==============================================================
-c_r[k]      s20     x_r[k - 1] x_p[k] - x_r[k] x_p[k - 1] for a contributing
-                    lane, zero otherwise, exact
-g_r         s23     sum of c_r[k] over k = 0 to 7, exact
+A_r         s23     sum of R_r(i) over i = 3 to 10
+M_r         s25     sum of (2i - 13) x R_r(i) over i = 3 to 10
+A'_r        s17     A_r >>> 6
+M'_r        s19     M_r >>> 6
 ==========  ======  ==============================================================
 
-The bounds are exact: interpolated samples lie in -512 to 511, so each product
-lies in -261,632 to 262,144, the magnitude of c_r[k] is at most 523,776 and
-that of g_r at most 4,190,208. g_p of the reference is zero, and so is every
-g_r when there is no reference.
+M_r / A_r is the lag centre of reader r less 6.5, in half lags.
 
 6.10.5 Step and residue
 -----------------------
 
-Each reader has a residue register R_r (u15), the part of its scaled gradient
-that has not yet reached the offset. With the shift h = ``align_mu`` (0 to
-15):
+Each reader has a residue register Res_r (u15), the part of its scaled
+comparison that has not yet reached the offset. With a the tracking anchor on
+the closing cycle and the shift h = ``align_mu`` (0 to 15):
 
-* t_r = g_r + R_r, s24,
-* q_r = t_r >>> h (floor),
+* P_r = M'_r x A'_a - M'_a x A'_r, s37, exact,
+* t_r = P_r + Res_r, s38,
+* q_r = t_r >>> h,
 * the new residue is t_r - q_r x 2^h, the low h bits of t_r (0 to 2^h - 1),
 * the step is q_r clamped to -256 to 255 and sign-extended to s19.
 
 Because the residue carries what the floor drops, the steps add up to the
-scaled gradient over many beats, with no bias and no dead zone. The clamp
-limits one beat's step to 1/16 sample and leaves the residue as computed.
+scaled comparison over many blocks, with no bias and no dead zone. The clamp
+limits one block's step to 1/16 sample and leaves the residue as computed.
 
-Reader r is enabled for the beat when all of the following hold on cycle E:
+Reader r is enabled at a block close when all of the following hold, all on
+the closing cycle D:
 
 * ``mask_i[r]`` is high,
-* r is not the reference,
-* ``ta_i[o]`` is low for every reader o with ``mask_i[o]`` high.
+* r is not the tracking anchor a,
+* a is clean (section 6.10.3),
+* ``ta_i[o]`` is low for every reader o with ``mask_i[o]`` high,
+* ``glb.freeze.align`` is clear,
 
-The step of reader r for the beat is the clamped q_r when the reader is
-enabled and ``glb.freeze.align`` is clear, and zero otherwise. The residue
-takes its new value only when the step is formed, and holds otherwise. A beat
-with no contributing lane has g_r = 0, so it gives a step of zero and leaves
-R_r unchanged.
+and A'_r and A'_a of the block are both above zero. An enabled reader takes its
+step and its new residue. Every other reader has a step of zero and keeps its
+residue, and every step is zero when no block closes.
 
-On an ``sos`` beat every step is zero and every residue is cleared. The
-fields ``align_mu`` and ``glb.freeze.align`` in force for a beat are those of
-the sector the beat belongs to. They are taken from ``cfg_i`` on cycle E + 2
-of the ``sos`` beat and apply from that beat on. After reset every residue is
-zero, the shift is 0 and the freeze bit is clear, and ``step_o`` is zero.
+On an ``sos`` beat every residue is cleared. Blocks, steps and the clear act in
+the order of the beats, so a block that closed before an ``sos`` beat still
+gives its step and sets its residues, and the first block of the new sector
+starts from zero residues. The fields ``align_mu`` and ``glb.freeze.align`` in
+force for a beat are those of the sector the beat belongs to. They are taken
+from ``cfg_i`` on cycle D of the ``sos`` beat and apply from that beat on.
+After reset every residue is zero, the shift is 0, the freeze bit is clear and
+``step_o`` is zero.
 
 6.10.6 Offsets and clamp
 ------------------------
@@ -601,136 +637,30 @@ the acquired offsets of a sector are on ``ofs_o`` up to the cycle before the
 next sector start (section 6.2). Steps on other cycles are ignored.
 Offsets carry over into the next sector as section 6.2 states, so the tracked
 offsets are the starting point of the next sector of the same zone, where
-acquisition measures the relative offsets again.
+acquisition measures the offsets against the zone's anchor again.
 
 6.10.7 Pipeline and latency
 ---------------------------
 
-The table gives the register stages, counted from the cycle E on which the
-beat's error is on ``err_i``.
+The table gives the register stages, counted from the cycle D on which the
+closing beat is on ``deep_i``. The steps of the block are on ``step_o`` on
+cycle D + 6 for that one cycle, and ``step_o`` is zero on every other cycle.
 
 ======  ================================================================
 Cycle   Action
 ======  ================================================================
-E - 11  Beat on ``interp_i``, enters the 11-cycle delay
-E       Reference, reader enables, lane conditions and the terms
-        c_r[k] registered, history updated
-E + 1   Gradient g_r registered
-E + 2   Residue add, shift, clamp and gating, ``step_o`` and R_r
-        registered
-E + 3   Step on ``step_o``
-E + 4   New offset on ``ofs_o``, applied by the skew buffer to the
-        front-end beat that enters it on this cycle
+D       Beat on ``deep_i`` and ``x_deep_i``, p_r(i), block counter,
+        anchor and enables registered, history updated
+D + 1   Accumulators updated, R_r(i) registered at the close
+D + 2   Partial sums of A_r and M_r
+D + 3   A'_r and M'_r registered
+D + 4   Products M'_r A'_a and M'_a A'_r registered
+D + 5   Difference, residue add, shift, clamp and gating, ``step_o``
+        and Res_r registered
+D + 6   Steps on ``step_o``
+D + 7   New offsets on ``ofs_o``
 ======  ================================================================
 
-An error beat on ``err_i`` therefore changes the offset at the skew buffer four
-cycles later. The front-end beat that the skew buffer takes on cycle E + 4
-reaches the combiner input LAT_SKEW + LAT_INTERP = 5 cycles later and has its
-error on ``err_i`` 11 cycles after that, on cycle E + 20, so the tracking loop
-has a delay of 20 beats.
-
-6.10.8 Loop gain and step size
-------------------------------
-
-With n = 8 / T lanes per beat, a delay error of Delta offset LSBs (Delta /
-(4096 T) bits) gives a mean step per beat of about
-
-   16 A_r A_p abs(R'(1)) Delta / (4096 T^2 2^h) offset LSBs,
-
-with A_r and A_p the gains of the two readers in quarter LSBs per unit of the
-normalized readback. The gain grows with the square of the rate, so the shift
-is chosen per rate band. In runs of the reference model alone with this rule
-(the ``make gen-tune`` program with a reader drift added) on the readback
-generator's default channel (three readers at 0, 13.4 and 29.8
-samples, readers 1 and 2 drifting by +0.4 and -0.3 sample per 1,000 beats,
-8,192 data bits), the loop became unstable at h = 9 at 97% plus 1% and at h =
-8 at 70%, and was stable at h = 8 at 40% minus 1%. The table gives the
-recommended ``align_mu``, one step above the lowest stable value at the top of
-each band, and the RMS offset error over the data phase of those runs.
-
-.. table:: Recommended step size
-
-   ===================  ========  =================================
-   Rate band            align_mu  Offset error, RMS (readers 1, 2)
-   ===================  ========  =================================
-   40% to below 56%     9         0.013, 0.011 bit at 40% - 1%
-   56% to below 79%     10        0.016, 0.015 bit at 70%
-   79% to 97%           11        0.017, 0.019 bit at 97% + 1%
-   ===================  ========  =================================
-
-With ``align_mu`` of 10 at every rate the runs gave 0.013 to 0.021 bit RMS,
-but 97% plus 1% is then one step from instability.
-
-6.10.9 Synthesis and verification
----------------------------------
-
-The unit was synthesized alone with three readers at the slow corner for the
-1,739 ps clock (``make syn-unit UNIT=urn_align_track``). The table gives the
-result as estimated by synthesis before layout.
-
-==============================  ==================================
-Measure                         Value
-==============================  ==================================
-Cells                           19,578
-Registers                       3,310
-Slack at 1,739 ps               +5 ps
-Worst path                      ``ta_i`` through the reference
-                                select to the term register
-==============================  ==================================
-
-In the core ``ta_i`` and ``mask_i`` come from registers, while the unit
-constraints give every input 40% of the period as external delay.
-
-The unit test (``dv/unit/track``, ``make test-unit-track``) drives a
-three-reader and a two-reader instance with the same beats and compares
-``step_o`` of both on every cycle with a C model written from this section. The
-beats come from a double-precision channel of band-limited 1 + D pulses of
-about 100 quarter LSBs, with reader gains of 1.0, 0.8 and 0.9, independent
-noise of 12 quarter LSBs per reader and a bit period of 1.25 samples, in which
-each reader is sampled early by its delay error. The loop is closed in the
-testbench, which adds the steps to the offsets with the latency of the core,
-and ``align_mu`` is 10. The table lists the runs and the results with seed 1.
-Seeds 2 to 4 also pass. The delay errors against the reference are averaged over
-the last 800 beats of each run, against limits of 0.01 sample for the mean and
-0.03 for the RMS.
-
-==============================================  ==========================================
-Run                                             Result
-==============================================  ==========================================
-Two readers, delay error +0.3 sample            Offset falls from the first beats (-1,205
-                                                LSB in 300 beats), error +0.003 mean,
-                                                0.010 RMS
-Delay error -0.25 sample, 3% of lanes erased    Error +0.003 mean, 0.015 RMS
-Freeze bit set                                  No step in 800 beats
-TA of the reference                             No step on any reader in 500 beats
-TA of a masked reader                           Tracking goes on
-Sequencer outside SEQ_DATA                      No step in 400 beats
-Rest of the sector after the TA of reader 0     Reader 1 held (reference), reader 0
-                                                error against it -0.003 mean
-Three readers, errors +0.2 and -0.2 sample      Errors -0.003 and 0.000 mean
-Reader 0 masked, reader 2 moved 0.15 sample     Reader 1 held (reference), reader 2
-                                                error +0.001 mean
-Reader 0 back, reader 1 moved 0.1 sample        Reader 0 held, errors -0.002 and 0.000
-Every reader moved by 0.3 sample                Readers 1 and 2 move by -51 and -41 LSB
-                                                (limit 205)
-Shift h = 0 with errors of 0.5 sample           Steps at the clamp
-Steps against the C model                       Equal on all 20,920 cycles
-==============================================  ==========================================
-
-The test also builds in Verilator, where it passes and reaches 99.2% of the
-lines and 98.7% of the branches of the unit. The sign of the terms, the TA
-gate, the flag of TA since the sector start and its clearing, the data-phase
-gate, the freeze bit, the residue, the shift, the clamp and the erasure of the
-history lane were each changed by hand in a copy of the unit, and the test
-failed on every copy. Dropping the reference from the enable rule changes
-no step, because the terms of the reference against itself are zero.
-
-The same test drives two skew buffers and the interpolator with offsets
-ramping at 7 and 5 offset LSBs per beat through 5 samples and through 0, while
-a sum of three tones up to 0.11 cycle per sample runs. Every lane is compared
-with a double-precision Farrow interpolator with the coefficients of section
-4.3 at the position 8b + x - SKEW_BASE - d formed from the offset itself, not
-from its integer and complement. Over 51,470 lanes and 12 integer crossings
-the worst error is 0.158 LSB, and 0.148 LSB within ten beats of a crossing,
-against the bound of 0.3 LSB. The integer shift and the complement therefore change on the same
-beat, and the delay seen by the combiner moves only by the step of the offset.
+A front-end beat that the skew buffer takes with the new offsets has its
+decisions on ``deep_i`` about 16 cycles later, which is within the next block
+of 31 beats, so the block after the next is the first to see the step in full.

@@ -206,6 +206,8 @@ STATUS           7      ENABLED          0      Committed enable bit
 STATUS           12:8   COPY_ZONE        0      Zone number of the prefetched copy
 STATUS           20:16  ACTIVE_ZONE      0      Zone number of the active sector
 STATUS           24     PRESET_PENDING   0      A preset request waits for a start
+STATUS           29:28  ANCHOR           0      Anchor reader of the zone (section 6.6)
+STATUS           31:30  TRACK_ANCHOR     0      Tracking anchor (section 6.10.3)
 STAGE            4:0    STAGE_ZONE       0      Entry of the staged words
 STAGE            31:16  STAGE_MASK       0      Bit w set when word w is staged
 SECTOR_FMT       11:0   PREAMBLE_LEN     0      Preamble length in bits
@@ -264,6 +266,7 @@ Bit    Name          Set by
 14:12  COEF_SAT[r]   A coefficient update of branch r was clamped
 18:16  DEAD[r]       Reader r was declared dead
 22:20  TA[r]         A thermal asperity started on reader r
+23     OFS_LIMIT     An active offset came within one sample of the clamp
 =====  ============  ==============================================================
 
 INT_ENABLE has one enable bit at each position of INT_STATUS and resets to
@@ -551,8 +554,9 @@ Coefficient or target update clamped           Flag per branch or for the target
                                                                                                 TARGET_SAT
 Thermal asperity on a reader                   Erasure on affected beats, loops hold            TA[r],
                                                                                                 TA_COUNTr
-Reader dead                                    Reader masked, reference handover. With no       DEAD[r],
+Reader dead                                    Reader masked, anchor handover. With no          DEAD[r],
                                                reader left the sector ends as ABORT             ABORT
+Offset within one sample of the clamp          Flag only, the offsets keep tracking             OFS_LIMIT
 Zone copy stale or late at read-gate rise      Sector start waits for the prefetch              ZONE_LATE
 Entry never committed since reset              Sector start refused until the next rise         ZONE_INVALID
 APB unmapped address or read-only write        ``pslverr_o``, no state change                   none

@@ -97,6 +97,22 @@ package urn_tdmr_pkg;
   localparam int unsigned OFS_W      = 19;
   localparam int unsigned DELAY_W    = 12;
 
+  // reader index: acquisition and tracking anchors
+  localparam int unsigned READER_W = 2;
+
+  // offset limits of the OFS_LIMIT event, one sample inside the clamp
+  localparam int          OFS_LIMIT_LOW  = -(1 << OFS_FRAC_W);
+  localparam int          OFS_LIMIT_HIGH = 51 * (1 << OFS_FRAC_W);
+
+  // decision-directed offset tracking
+  localparam int unsigned TRACK_HIST      = 10;  // history samples per reader
+  localparam int unsigned TRACK_LAG_FIRST = 3;   // lags 3 to 10
+  localparam int unsigned TRACK_LAGS      = 8;
+  localparam int unsigned TRACK_BLOCK     = 31;  // data beats per block
+  localparam int unsigned TRACK_BLOCK_W   = 5;
+  localparam int unsigned TRACK_SUM_SHIFT = 6;   // A and M to A' and M'
+  localparam int unsigned TRACK_STEP_LAT  = 6;   // closing beat on deep_i to step_o
+
   // interpolator window: samples WIN_FIRST to WIN_FIRST + WIN_LEN - 1 of the beat
   localparam int          WIN_FIRST = -11;
   localparam int unsigned WIN_LEN   = 30;
@@ -358,6 +374,7 @@ package urn_tdmr_pkg;
     logic        [MAX_READERS-1:0]          dead;
     logic        [MAX_READERS-1:0]          coef_sat;
     logic                                   target_sat;
+    logic                                   ofs_limit;    // an active offset near the clamp
   } urn_event_t;
 
   // monitor results
@@ -376,7 +393,7 @@ package urn_tdmr_pkg;
   localparam int unsigned CAP_ADDR_W = 11;
   localparam int unsigned CAP_W      = 156;  // four 39-bit macros side by side
   localparam int unsigned CAP_SEL_W  = 5;
-  localparam int unsigned EVENT_W    = 23;   // bits of STICKY and INT_STATUS
+  localparam int unsigned EVENT_W    = 24;   // bits of STICKY and INT_STATUS
 
   typedef enum logic [1:0] {
     CAP_IDLE    = 2'd0,

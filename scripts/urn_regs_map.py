@@ -41,6 +41,8 @@ REGISTERS = [
         ("COPY_ZONE", 12, 8),
         ("ACTIVE_ZONE", 20, 16),
         ("PRESET_PENDING", 24, 24),
+        ("ANCHOR", 29, 28),
+        ("TRACK_ANCHOR", 31, 30),
     ]),
     ("STICKY", 0x010, "W1C", "EVENTS"),
     ("INT_STATUS", 0x014, "W1C", "EVENTS"),
@@ -108,6 +110,7 @@ EVENTS = [
     ("COEF_SAT", 14, 12),
     ("DEAD", 18, 16),
     ("TA", 22, 20),
+    ("OFS_LIMIT", 23, 23),
 ]
 
 RANGES = [

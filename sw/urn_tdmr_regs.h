@@ -126,6 +126,10 @@
 #define URN_STATUS_ACTIVE_ZONE_MASK                  0x001F0000u
 #define URN_STATUS_PRESET_PENDING_SHIFT              24u
 #define URN_STATUS_PRESET_PENDING_MASK               0x01000000u
+#define URN_STATUS_ANCHOR_SHIFT                      28u
+#define URN_STATUS_ANCHOR_MASK                       0x30000000u
+#define URN_STATUS_TRACK_ANCHOR_SHIFT                30u
+#define URN_STATUS_TRACK_ANCHOR_MASK                 0xC0000000u
 #define URN_STAGE_STAGE_ZONE_SHIFT                   0u
 #define URN_STAGE_STAGE_ZONE_MASK                    0x0000001Fu
 #define URN_STAGE_STAGE_MASK_SHIFT                   16u
@@ -232,6 +236,8 @@
 #define URN_EV_DEAD_MASK                             0x00070000u
 #define URN_EV_TA_SHIFT                              20u
 #define URN_EV_TA_MASK                               0x00700000u
+#define URN_EV_OFS_LIMIT_SHIFT                       23u
+#define URN_EV_OFS_LIMIT_MASK                        0x00800000u
 
 /* ==========================================================================
  * Coefficient pair words (PRESET, COEF_SNAP, TARGET_SNAP)
