@@ -29,6 +29,7 @@ module urn_adapt
   output coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_o,
   output tap_t            [TARGET_TAPS-1:0]               target_o,
   output urn_err_beat_t                                   err_o,
+  output interp_sample_t  [NUM_READERS-1:0][   LANES-1:0] x_deep_o,
   output logic            [NUM_READERS-1:0]               coef_sat_o,
   output logic                                            target_sat_o
 );
@@ -216,6 +217,7 @@ module urn_adapt
   logic                                        gen_e;
 
   assign x_lanes = x_pipe_q[DELAY_X-1];
+  assign x_deep_o = x_pipe_q[DELAY_X-1];
   assign x_ctl   = xctl_pipe_q[DELAY_X-1];
   assign gen_e   = gen_pipe_q[DELAY_X-1];
   assign comb_d  = comb_pipe_q[DELAY_C-1];

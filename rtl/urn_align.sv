@@ -24,7 +24,11 @@ module urn_align
   output ofs_t          [NUM_READERS-1:0]             ofs_o,
   output logic                                        acq_load_o,
   output phase_t                                      acq_phase_o,
-  output period_t                                     acq_period_o
+  output period_t                                     acq_period_o,
+  output logic                                        anchor_load_o,
+  output logic          [READER_W-1:0]                anchor_o,
+  output logic          [READER_W-1:0]                home_o,
+  output logic                                        ofs_limit_o
 );
 
   // ===========================================================================
@@ -120,6 +124,7 @@ module urn_align
   period_t                          period_q;
   logic    [11:0]                   thr_q;
   logic signed [11:0]               zero_q;
+  logic                             preset_q;
   ofs_t    [NUM_READERS-1:0]        ofs_q;
   ofs_t    [NUM_READERS-1:0]        ofs_new_q;
   shift_t  [NUM_READERS-1:0]        shift_q;
@@ -131,6 +136,7 @@ module urn_align
       period_q  <= '0;
       thr_q     <= '0;
       zero_q    <= '0;
+      preset_q  <= 1'b0;
       ofs_new_q <= '0;
       shift_q   <= '0;
       comp_q    <= '0;
@@ -139,6 +145,7 @@ module urn_align
       period_q <= cfg_i.zone.period;
       thr_q    <= cfg_i.zone.corr_thr;
       zero_q   <= cfg_i.zone.zero_phase;
+      preset_q <= cfg_i.load_preset;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         ofs_t                  offset;
         logic                  under;
@@ -530,6 +537,7 @@ module urn_align
     .period_i  (period_q),
     .thr_i     (thr_q),
     .zero_i    (zero_q),
+    .preset_i  (preset_q),
     .ofs_i     (ofs_new_q),
     .shift_i   (shift_q),
     .comp_i    (comp_q),
@@ -546,8 +554,12 @@ module urn_align
     .phase_o   (est_phase),
     .period_o  (est_period),
     .move_o    (est_move),
-    .ofs_o     (est_ofs)
+    .ofs_o     (est_ofs),
+    .anchor_o  (anchor_o),
+    .home_o    (home_o)
   );
+
+  assign anchor_load_o = est_load;
 
   // ===========================================================================
   // Offset registers
@@ -644,6 +656,20 @@ module urn_align
   assign ofs_o = ofs_q;
 
   // ===========================================================================
+  // Offsets near the clamp
+  // ===========================================================================
+
+  always_comb begin
+    ofs_limit_o = 1'b0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      if (mask_i[r] && ($signed(ofs_q[r]) < $signed(ofs_t'(OFS_LIMIT_LOW))
+                        || $signed(ofs_q[r]) > $signed(ofs_t'(OFS_LIMIT_HIGH)))) begin
+        ofs_limit_o = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -651,6 +677,8 @@ module urn_align
   `URN_ASSERT_KNOWN(ofs_known, ofs_o)
   `URN_ASSERT(one_last_beat, $onehot0(event_q))
   `URN_ASSERT_IMPLY(no_step_in_acquisition, event_now[13], !track_q)
+  `URN_ASSERT_IMPLY(anchor_with_offsets, anchor_load_o, event_now[13])
+  `URN_ASSERT_KNOWN(ofs_limit_known, ofs_limit_o)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_ofs_assert
     `URN_ASSERT(offset_range, $signed(ofs_o[r]) >= $signed(OfsMin)

@@ -19,6 +19,7 @@ module urn_align_est
   input  period_t                                 period_i,
   input  logic        [11:0]                      thr_i,
   input  logic signed [11:0]                      zero_i,
+  input  logic                                    preset_i,  // load_preset of the sector
   input  ofs_t        [NUM_READERS-1:0]           ofs_i,     // offsets formed on cycle 0
   input  logic        [NUM_READERS-1:0][5:0]      shift_i,   // D
   input  frac_t       [NUM_READERS-1:0]           comp_i,    // c
@@ -37,7 +38,9 @@ module urn_align_est
   output phase_t                                  phase_o,
   output period_t                                 period_o,
   output logic        [NUM_READERS-1:0]           move_o,    // with ofs_o, on cycle L + 13
-  output ofs_t        [NUM_READERS-1:0]           ofs_o
+  output ofs_t        [NUM_READERS-1:0]           ofs_o,
+  output logic        [READER_W-1:0]              anchor_o,  // p, on cycle L + 13
+  output logic        [READER_W-1:0]              home_o
 );
 
   localparam int unsigned SIXTH    = 38836;   // 2^18 / 6.75
@@ -129,42 +132,68 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Clean readers and the estimator reader (L + 10)
+  // Clean readers and the acquisition anchor (L + 10)
   // ===========================================================================
+
+  typedef logic [READER_W-1:0] reader_t;
 
   logic [NUM_READERS-1:0] clean_q;
   logic [NUM_READERS-1:0] pick_q;
   logic                   any_q;
+  reader_t                anchor_q;
+  reader_t                home_q;
   logic [NUM_READERS-1:0] clean_d;
+  logic [NUM_READERS-1:0] strongest;
+  logic [NUM_READERS-1:0] after_home;
   logic [NUM_READERS-1:0] pick_d;
+  reader_t                anchor_d;
 
-  // the largest magnitude wins, the lowest number on a tie
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       clean_d[r] = member_i[r] && !late_ta_i[r] && strength_q[r] >= 17'(thr_i);
     end
+
+    // the largest magnitude, the lowest number on a tie
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      pick_d[r] = clean_d[r];
+      strongest[r] = clean_d[r];
       for (int unsigned q = 0; q < NUM_READERS; q++) begin
         if (q < r && clean_d[q] && !bigger_q[r][q]) begin
-          pick_d[r] = 1'b0;
+          strongest[r] = 1'b0;
         end
         if (q > r && clean_d[q] && bigger_q[q][r]) begin
-          pick_d[r] = 1'b0;
+          strongest[r] = 1'b0;
         end
+      end
+    end
+
+    // first clean reader from home on in cyclic order
+    after_home = '0;
+    for (int unsigned step = 0; step < NUM_READERS; step++) begin
+      if (clean_d[(32'(home_q) + step) % NUM_READERS] && after_home == '0) begin
+        after_home[(32'(home_q) + step) % NUM_READERS] = 1'b1;
+      end
+    end
+
+    pick_d   = preset_i ? strongest : after_home;
+    anchor_d = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      if (pick_d[r]) begin
+        anchor_d = reader_t'(r);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_q <= '0;
-      pick_q  <= '0;
-      any_q   <= 1'b0;
+      clean_q  <= '0;
+      pick_q   <= '0;
+      any_q    <= 1'b0;
+      anchor_q <= '0;
     end else begin
-      clean_q <= clean_d;
-      pick_q  <= pick_d;
-      any_q   <= |clean_d;
+      clean_q  <= clean_d;
+      pick_q   <= pick_d;
+      any_q    <= |clean_d;
+      anchor_q <= anchor_d;
     end
   end
 
@@ -311,6 +340,23 @@ module urn_align_est
     end
   end
 
+  // the zone's anchor follows every load
+  reader_t [1:0] anchor_late_q;   // L + 12, L + 13
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_late_q <= '0;
+      home_q        <= '0;
+    end else begin
+      anchor_late_q <= {anchor_late_q[0], anchor_q};
+      if (load_q) begin
+        home_q <= anchor_late_q[1];
+      end
+    end
+  end
+
+  assign anchor_o = anchor_late_q[1];
+  assign home_o   = home_q;
   assign load_o   = load_q;
   assign phase_o  = phase_q;
   assign period_o = period_q;
@@ -325,5 +371,10 @@ module urn_align_est
   `URN_ASSERT(one_estimator, $onehot0(pick_q))
   `URN_ASSERT_IMPLY(estimator_clean, any_q, (pick_q & ~clean_q) == '0 && pick_q != '0)
   `URN_ASSERT_KNOWN(load_known, load_o)
+  `URN_ASSERT(home_range, home_q < reader_t'(NUM_READERS))
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_anchor_assert
+    `URN_ASSERT_IMPLY(anchor_is_pick, any_q && anchor_q == reader_t'(r), pick_q[r])
+  end
 
 endmodule

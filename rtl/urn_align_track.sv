@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_align_track.sv
-// LMS tracking of the reader offsets
+// Decision-directed tracking of the reader offsets
 // =============================================================================
 
 `include "urn_assert.svh"
@@ -20,69 +20,64 @@ module urn_align_track
   input  logic          [NUM_READERS-1:0]             ta_i,
   input  logic                                        fe_sos_i,
   input  urn_seq_state_e                              seq_state_i,
-  input  urn_baud_ctl_t                               interp_ctl_i,
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0] interp_i,
-  // only the control word and the erasure flags of the error beat are used
+  // the end-of-sector markers are not used
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_err_beat_t                               err_i,
+  input  urn_deep_dec_t                               deep_i,
   // verilator lint_on UNUSEDSIGNAL
-  output ofs_t          [NUM_READERS-1:0]             step_o
+  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_deep_i,
+  input  logic                                        anchor_load_i,
+  input  logic          [READER_W-1:0]                anchor_i,
+  output ofs_t          [NUM_READERS-1:0]             step_o,
+  output logic          [READER_W-1:0]                anchor_o
 );
 
   // ===========================================================================
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned LAT_ERR  = LAT_COMB + LAT_PDET_DEEP + 1;  // interp_i to err_i
-  localparam int unsigned PROD_W   = 2 * INTERP_W;
-  localparam int unsigned TERM_W   = 20;
-  localparam int unsigned GRAD_W   = 23;
-  localparam int unsigned TOTAL_W  = 24;
+  localparam int unsigned SEQ_LEN  = TRACK_HIST + LANES;
+  localparam int unsigned BEAT_W   = 14;   // p_r(i)
+  localparam int unsigned BLOCK_W  = 20;   // R_r(i)
+  localparam int unsigned HALF_W   = 22;   // four lags of A
+  localparam int unsigned PART_W   = 25;   // two pairs of M
+  localparam int unsigned SUM_W    = 23;   // A
+  localparam int unsigned MOM_W    = 25;   // M
+  localparam int unsigned ASH_W    = SUM_W - TRACK_SUM_SHIFT;
+  localparam int unsigned MSH_W    = MOM_W - TRACK_SUM_SHIFT;
+  localparam int unsigned PROD_W   = ASH_W + MSH_W;
+  localparam int unsigned CROSS_W  = PROD_W + 1;   // P, s37
+  localparam int unsigned TOTAL_W  = CROSS_W + 1;  // t, s38
   localparam int unsigned RES_W    = 15;
   localparam int unsigned SHIFT_W  = 4;
   localparam ofs_t        STEP_MAX = ofs_t'(255);
   localparam ofs_t        STEP_MIN = ofs_t'(-256);
 
+  typedef logic signed [BEAT_W-1:0]  beat_t;
+  typedef logic signed [BLOCK_W-1:0] block_t;
+  typedef logic signed [HALF_W-1:0]  half_t;
+  typedef logic signed [PART_W-1:0]  part_t;
+  typedef logic signed [SUM_W-1:0]   sum_t;
+  typedef logic signed [MOM_W-1:0]   mom_t;
+  typedef logic signed [ASH_W-1:0]   ash_t;
+  typedef logic signed [MSH_W-1:0]   msh_t;
   typedef logic signed [PROD_W-1:0]  prod_t;
-  typedef logic signed [TERM_W-1:0]  term_t;
-  typedef logic signed [GRAD_W-1:0]  grad_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic        [RES_W-1:0]   res_t;
   typedef logic        [SHIFT_W-1:0] shift_t;
+  typedef logic        [READER_W-1:0] reader_t;
+  typedef logic        [TRACK_BLOCK_W-1:0] count_t;
 
   // ===========================================================================
-  // Interpolated beats toward their errors
+  // Clean readers and the tracking anchor
   // ===========================================================================
 
-  interp_sample_t [LAT_ERR-1:0][NUM_READERS-1:0][LANES-1:0] sample_q;
-  urn_baud_ctl_t  [LAT_ERR-1:0]                            ctl_q;
-  interp_sample_t [NUM_READERS-1:0][LANES-1:0]              sample;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sample_q <= '0;
-      ctl_q    <= '0;
-    end else begin
-      sample_q[0] <= interp_i;
-      ctl_q[0]    <= interp_ctl_i;
-      for (int unsigned stage = 1; stage < LAT_ERR; stage++) begin
-        sample_q[stage] <= sample_q[stage-1];
-        ctl_q[stage]    <= ctl_q[stage-1];
-      end
-    end
-  end
-
-  assign sample = sample_q[LAT_ERR-1];
-
-  // ===========================================================================
-  // Reader enables and reference
-  // ===========================================================================
-
-  logic [NUM_READERS-1:0] reference;
-  logic [NUM_READERS-1:0] enable;
-  logic [NUM_READERS-1:0] clean;
-  logic [NUM_READERS-1:0] ta_seen_q;
-  logic                   any_ta;
+  logic    [NUM_READERS-1:0] ta_seen_q;
+  logic    [NUM_READERS-1:0] clean;
+  reader_t                   anchor_q;
+  reader_t                   anchor_d;
+  logic                      anchor_clean;
+  logic                      any_ta;
 
   // TA since the sector start, the flags and the marker both as at the
   // front-end output
@@ -96,187 +91,372 @@ module urn_align_track
     end
   end
 
-  // lowest-numbered active reader free of TA since the sector start
+  assign clean  = mask_i & ~ta_i & ~ta_seen_q;
+  assign any_ta = |(mask_i & ta_i);
+
+  always_comb begin
+    anchor_clean = 1'b0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      if (reader_t'(r) == anchor_q) begin
+        anchor_clean = clean[r];
+      end
+    end
+  end
+
+  // first clean reader after the anchor in cyclic order
   always_comb begin
     logic found;
-    found     = 1'b0;
-    reference = '0;
-    clean     = mask_i & ~ta_i & ~ta_seen_q;
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      if (clean[r] && !found) begin
-        reference[r] = 1'b1;
-        found        = 1'b1;
-      end
-    end
-    any_ta = |(mask_i & ta_i);
-    enable = any_ta ? '0 : (mask_i & ~reference);
-  end
-
-  // ===========================================================================
-  // Cross products against the reference
-  // ===========================================================================
-
-  logic                                          data_q;
-  interp_sample_t [NUM_READERS-1:0]              hist_x_q;
-  logic                                          hist_e_q;
-  logic                                          hist_v_q;
-  logic           [LANES-1:0]                    lane_valid;
-  logic           [LANES-1:0]                    lane_on;
-  logic           [LANES-1:0]                    pred_erase;
-  interp_sample_t [NUM_READERS-1:0][LANES-1:0]   pred_x;
-  interp_sample_t [LANES-1:0]                    ref_x;
-  interp_sample_t [LANES-1:0]                    ref_pred;
-  prod_t          [NUM_READERS-1:0][LANES-1:0]   late_prod;
-  prod_t          [NUM_READERS-1:0][LANES-1:0]   early_prod;
-  term_t          [NUM_READERS-1:0][LANES-1:0]   term_d;
-  term_t          [NUM_READERS-1:0][LANES-1:0]   term_q;
-  interp_sample_t [NUM_READERS-1:0]              last_x;
-  logic                                          last_e;
-  logic                                          beat_on;
-
-  assign beat_on = err_i.ctl.mark.in_sector && data_q;
-
-  always_comb begin
-    for (int unsigned k = 0; k < LANES; k++) begin
-      lane_valid[k] = cnt_t'(k) < err_i.ctl.n;
-      if (k == 0) begin
-        pred_erase[k] = hist_e_q || !hist_v_q;
-      end else begin
-        pred_erase[k] = err_i.erase[k-1];
-      end
-      lane_on[k] = beat_on && lane_valid[k] && !err_i.erase[k] && !pred_erase[k];
-    end
-
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned k = 0; k < LANES; k++) begin
-        pred_x[r][k] = (k == 0) ? hist_x_q[r] : sample[r][(k+LANES-1)%LANES];
-      end
-    end
-
-    // reference samples, selected by the one-hot reference
-    ref_x    = '0;
-    ref_pred = '0;
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      if (reference[r]) begin
-        ref_x    = sample[r];
-        ref_pred = pred_x[r];
-      end
-    end
-
-    // reader late against the reference minus reader early against it
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned k = 0; k < LANES; k++) begin
-        late_prod[r][k]  = prod_t'(pred_x[r][k]) * prod_t'(ref_x[k]);
-        early_prod[r][k] = prod_t'(sample[r][k]) * prod_t'(ref_pred[k]);
-        term_d[r][k]     = '0;
-        if (lane_on[k]) begin
-          term_d[r][k] = term_t'(late_prod[r][k]) - term_t'(early_prod[r][k]);
+    found    = 1'b0;
+    anchor_d = anchor_q;
+    if (anchor_load_i) begin
+      anchor_d = anchor_i;
+    end else if (!anchor_clean) begin
+      for (int unsigned step = 1; step < NUM_READERS; step++) begin
+        if (clean[(32'(anchor_q) + step) % NUM_READERS] && !found) begin
+          anchor_d = reader_t'((32'(anchor_q) + step) % NUM_READERS);
+          found    = 1'b1;
         end
       end
     end
   end
-
-  // last valid lane, chosen by the lane flags
-  always_comb begin
-    last_e = err_i.erase[0];
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      last_x[r] = sample[r][0];
-    end
-    for (int unsigned k = 1; k < LANES; k++) begin
-      if (lane_valid[k]) begin
-        last_e = err_i.erase[k];
-        for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          last_x[r] = sample[r][k];
-        end
-      end
-    end
-  end
-
-  logic [NUM_READERS-1:0] enable_q;
-  logic                   sos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_q   <= 1'b0;
-      term_q   <= '0;
-      hist_x_q <= '0;
-      hist_e_q <= 1'b0;
-      hist_v_q <= 1'b0;
-      enable_q <= '0;
-      sos_q    <= 1'b0;
+      anchor_q <= '0;
     end else begin
-      data_q   <= seq_state_i == SEQ_DATA;
-      term_q   <= term_d;
-      enable_q <= enable;
-      sos_q    <= err_i.ctl.mark.sos;
-
-      // last valid lane of the beat
-      if (err_i.ctl.n != '0) begin
-        hist_x_q <= last_x;
-        hist_e_q <= last_e;
-        hist_v_q <= 1'b1;
-      end else if (err_i.ctl.mark.sos) begin
-        hist_v_q <= 1'b0;
-      end
+      anchor_q <= anchor_d;
     end
   end
 
-  // ===========================================================================
-  // Gradient
-  // ===========================================================================
-
-  grad_t [NUM_READERS-1:0] grad_q;
-  logic  [NUM_READERS-1:0] enable2_q;
-  logic                    sos2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grad_q    <= '0;
-      enable2_q <= '0;
-      sos2_q    <= 1'b0;
-    end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        grad_t sum;
-        sum = '0;
-        for (int unsigned k = 0; k < LANES; k++) begin
-          sum = sum + grad_t'(term_q[r][k]);
-        end
-        grad_q[r] <= sum;
-      end
-      enable2_q <= enable_q;
-      sos2_q    <= sos_q;
-    end
-  end
+  assign anchor_o = anchor_q;
 
   // ===========================================================================
-  // Step size, residue and clamp
+  // Sector fields, blocks and reader enables (D)
   // ===========================================================================
 
-  logic                    freeze_q;
-  shift_t                  shift_q;
-  logic                    freeze;
-  shift_t                  shift;
-  res_t   [NUM_READERS-1:0] res_q;
-  res_t   [NUM_READERS-1:0] res_d;
-  ofs_t   [NUM_READERS-1:0] step_d;
+  logic                   sos;
+  logic                   data_beat;
+  logic                   close;
+  logic                   freeze_q;
+  shift_t                 shift_q;
+  logic                   freeze;
+  shift_t                 shift;
+  count_t                 count_q;
+  logic [NUM_READERS-1:0] enable;
+
+  assign sos       = deep_i.ctl.mark.sos;
+  assign data_beat = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos;
+  assign close     = data_beat && (count_q == count_t'(TRACK_BLOCK - 1));
 
   // the sector's fields apply from its own sos beat on
-  assign freeze = sos2_q ? cfg_i.glb.freeze.align : freeze_q;
-  assign shift  = sos2_q ? shift_t'(cfg_i.zone.align_mu) : shift_q;
+  assign freeze = sos ? cfg_i.glb.freeze.align : freeze_q;
+  assign shift  = sos ? shift_t'(cfg_i.zone.align_mu) : shift_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta
+                  && !freeze;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeze_q <= 1'b0;
+      shift_q  <= '0;
+      count_q  <= '0;
+    end else begin
+      freeze_q <= freeze;
+      shift_q  <= shift;
+      if (sos || close) begin
+        count_q <= '0;
+      end else if (data_beat) begin
+        count_q <= count_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Beat correlations and history (D)
+  // ===========================================================================
+
+  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
+  interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
+  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
+  logic           [LANES-1:0]                       lane_on;
+  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_d;
+  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned j = 0; j < TRACK_HIST; j++) begin
+        seq[r][j] = sos ? interp_sample_t'(0) : hist_q[r][j];
+      end
+      for (int unsigned k = 0; k < LANES; k++) begin
+        seq[r][TRACK_HIST+k] = x_deep_i[r][k];
+      end
+    end
+
+    for (int unsigned k = 0; k < LANES; k++) begin
+      lane_on[k] = data_beat && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
+    end
+
+    // sample at lag i of lane k is seq[10 + k - i]
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+        beat_t sum;
+        sum = '0;
+        for (int unsigned k = 0; k < LANES; k++) begin
+          beat_t sample;
+          sample = beat_t'(seq[r][TRACK_HIST+k-TRACK_LAG_FIRST-lag]);
+          if (lane_on[k]) begin
+            sum = deep_i.bits[k] ? sum + sample : sum - sample;
+          end
+        end
+        beat_d[r][lag] = sum;
+      end
+    end
+
+    // newest ten samples after the beat
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned j = 0; j < TRACK_HIST; j++) begin
+        hist_d[r][j] = seq[r][j];
+        for (int unsigned n = 1; n <= LANES; n++) begin
+          if (deep_i.ctl.n == cnt_t'(n)) begin
+            hist_d[r][j] = seq[r][j+n];
+          end
+        end
+      end
+    end
+  end
+
+  logic                   close1_q;
+  logic                   sos1_q;
+  logic [NUM_READERS-1:0] enable1_q;
+  shift_t                 shift1_q;
+  reader_t                anchor1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q    <= '0;
+      beat_q    <= '0;
+      close1_q  <= 1'b0;
+      sos1_q    <= 1'b0;
+      enable1_q <= '0;
+      shift1_q  <= '0;
+      anchor1_q <= '0;
+    end else begin
+      hist_q    <= hist_d;
+      beat_q    <= beat_d;
+      close1_q  <= close;
+      sos1_q    <= sos;
+      enable1_q <= enable;
+      shift1_q  <= shift;
+      anchor1_q <= anchor_q;
+    end
+  end
+
+  // ===========================================================================
+  // Block accumulators (D + 1)
+  // ===========================================================================
+
+  // The accumulators hold the block results R_r(i) on the cycle after the
+  // close and restart from the next beat's sums, so no separate result
+  // register is needed.
+  block_t [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
+  logic                                     close2_q;
+  logic                                     sos2_q;
+  logic   [NUM_READERS-1:0]                 enable2_q;
+  shift_t                                   shift2_q;
+  reader_t                                  anchor2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q     <= '0;
+      close2_q  <= 1'b0;
+      sos2_q    <= 1'b0;
+      enable2_q <= '0;
+      shift2_q  <= '0;
+      anchor2_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+          block_t base;
+          base = (sos1_q || close2_q) ? block_t'(0) : acc_q[r][lag];
+          acc_q[r][lag] <= base + block_t'(beat_q[r][lag]);
+        end
+      end
+      close2_q  <= close1_q;
+      sos2_q    <= sos1_q;
+      enable2_q <= enable1_q;
+      shift2_q  <= shift1_q;
+      anchor2_q <= anchor1_q;
+    end
+  end
+
+  // ===========================================================================
+  // Sum and moment, partial (D + 2)
+  // ===========================================================================
+
+  // lag i sits at index i - 3, weight 2i - 13 runs -7, -5, ..., 7
+  half_t  [NUM_READERS-1:0] early_q;
+  half_t  [NUM_READERS-1:0] late_q;
+  part_t  [NUM_READERS-1:0] outer_q;
+  part_t  [NUM_READERS-1:0] inner_q;
+  logic                     close3_q;
+  logic                     sos3_q;
+  logic   [NUM_READERS-1:0] enable3_q;
+  shift_t                   shift3_q;
+  reader_t                  anchor3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q   <= '0;
+      late_q    <= '0;
+      outer_q   <= '0;
+      inner_q   <= '0;
+      close3_q  <= 1'b0;
+      sos3_q    <= 1'b0;
+      enable3_q <= '0;
+      shift3_q  <= '0;
+      anchor3_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        part_t d7;
+        part_t d5;
+        part_t d3;
+        part_t d1;
+        early_q[r] <= half_t'(acc_q[r][0]) + half_t'(acc_q[r][1]) + half_t'(acc_q[r][2])
+                      + half_t'(acc_q[r][3]);
+        late_q[r]  <= half_t'(acc_q[r][4]) + half_t'(acc_q[r][5]) + half_t'(acc_q[r][6])
+                      + half_t'(acc_q[r][7]);
+        d7 = part_t'(acc_q[r][7]) - part_t'(acc_q[r][0]);
+        d5 = part_t'(acc_q[r][6]) - part_t'(acc_q[r][1]);
+        d3 = part_t'(acc_q[r][5]) - part_t'(acc_q[r][2]);
+        d1 = part_t'(acc_q[r][4]) - part_t'(acc_q[r][3]);
+        outer_q[r] <= (d7 <<< 3) - d7 + d1;
+        inner_q[r] <= (d5 <<< 2) + d5 + (d3 <<< 1) + d3;
+      end
+      close3_q  <= close2_q;
+      sos3_q    <= sos2_q;
+      enable3_q <= enable2_q;
+      shift3_q  <= shift2_q;
+      anchor3_q <= anchor2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Scaled sum and moment, anchor values (D + 3)
+  // ===========================================================================
+
+  ash_t   [NUM_READERS-1:0] sum_d;
+  msh_t   [NUM_READERS-1:0] mom_d;
+  ash_t   [NUM_READERS-1:0] sum_q;
+  msh_t   [NUM_READERS-1:0] mom_q;
+  ash_t                     anchor_sum_q;
+  msh_t                     anchor_mom_q;
+  logic   [NUM_READERS-1:0] positive_q;
+  logic                     close4_q;
+  logic                     sos4_q;
+  logic   [NUM_READERS-1:0] enable4_q;
+  shift_t                   shift4_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      sum_t whole;
+      mom_t moment;
+      whole    = sum_t'(early_q[r]) + sum_t'(late_q[r]);
+      moment   = mom_t'(outer_q[r]) + mom_t'(inner_q[r]);
+      sum_d[r] = ash_t'(whole >>> TRACK_SUM_SHIFT);
+      mom_d[r] = msh_t'(moment >>> TRACK_SUM_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q        <= '0;
+      mom_q        <= '0;
+      anchor_sum_q <= '0;
+      anchor_mom_q <= '0;
+      positive_q   <= '0;
+      close4_q     <= 1'b0;
+      sos4_q       <= 1'b0;
+      enable4_q    <= '0;
+      shift4_q     <= '0;
+    end else begin
+      logic anchor_positive;
+      anchor_positive = 1'b0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (reader_t'(r) == anchor3_q) begin
+          anchor_sum_q    <= sum_d[r];
+          anchor_mom_q    <= mom_d[r];
+          anchor_positive = sum_d[r] > ash_t'(0);
+        end
+      end
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        positive_q[r] <= sum_d[r] > ash_t'(0) && anchor_positive;
+      end
+      sum_q     <= sum_d;
+      mom_q     <= mom_d;
+      close4_q  <= close3_q;
+      sos4_q    <= sos3_q;
+      enable4_q <= enable3_q;
+      shift4_q  <= shift3_q;
+    end
+  end
+
+  // ===========================================================================
+  // Cross products (D + 4)
+  // ===========================================================================
+
+  prod_t  [NUM_READERS-1:0] lead_q;   // M'_r A'_a
+  prod_t  [NUM_READERS-1:0] lag_q;    // M'_a A'_r
+  logic                     close5_q;
+  logic                     sos5_q;
+  logic   [NUM_READERS-1:0] enable5_q;
+  shift_t                   shift5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q    <= '0;
+      lag_q     <= '0;
+      close5_q  <= 1'b0;
+      sos5_q    <= 1'b0;
+      enable5_q <= '0;
+      shift5_q  <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        lead_q[r] <= prod_t'(mom_q[r]) * prod_t'(anchor_sum_q);
+        lag_q[r]  <= prod_t'(anchor_mom_q) * prod_t'(sum_q[r]);
+      end
+      close5_q  <= close4_q;
+      sos5_q    <= sos4_q;
+      enable5_q <= enable4_q & positive_q;
+      shift5_q  <= shift4_q;
+    end
+  end
+
+  // ===========================================================================
+  // Residue, shift and clamp (D + 5)
+  // ===========================================================================
+
+  res_t [NUM_READERS-1:0] res_q;
+  res_t [NUM_READERS-1:0] res_d;
+  ofs_t [NUM_READERS-1:0] step_d;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       total_t total;
       total_t quot;
       total_t low_mask;
-      total    = total_t'(grad_q[r]) + total_t'($signed({1'b0, res_q[r]}));
-      quot     = total >>> shift;
-      low_mask = ~(total_t'(-1) << shift);
-      res_d[r] = res_q[r];
+      total    = total_t'(cross_t'(lead_q[r]) - cross_t'(lag_q[r]))
+                 + total_t'($signed({1'b0, res_q[r]}));
+      quot     = total >>> shift5_q;
+      low_mask = ~(total_t'(-1) << shift5_q);
+      res_d[r]  = res_q[r];
       step_d[r] = '0;
-      if (sos2_q) begin
+      if (sos5_q) begin
         res_d[r] = '0;
-      end else if (enable2_q[r] && !freeze) begin
+      end else if (close5_q && enable5_q[r]) begin
         res_d[r] = res_t'(total & low_mask);
         if (quot > total_t'(STEP_MAX)) begin
           step_d[r] = STEP_MAX;
@@ -291,15 +471,11 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freeze_q <= 1'b0;
-      shift_q  <= '0;
-      res_q    <= '0;
-      step_o   <= '0;
+      res_q  <= '0;
+      step_o <= '0;
     end else begin
-      freeze_q <= freeze;
-      shift_q  <= shift;
-      res_q    <= res_d;
-      step_o   <= step_d;
+      res_q  <= res_d;
+      step_o <= step_d;
     end
   end
 
@@ -307,11 +483,26 @@ module urn_align_track
   // Assertions
   // ===========================================================================
 
-  // the delayed interpolated beat is the beat whose error is on err_i
-  `URN_ASSERT(samples_meet_error, ctl_q[LAT_ERR-1] == err_i.ctl)
-  `URN_ASSERT(one_reference, $onehot0(reference))
-  `URN_ASSERT(reference_held, (reference & enable) == '0)
+  `URN_STATIC_ASSERT(reader_index_fits, NUM_READERS <= (1 << READER_W))
+  `URN_STATIC_ASSERT(block_count_fits, TRACK_BLOCK < (1 << TRACK_BLOCK_W))
+  `URN_STATIC_ASSERT(lags_in_history, TRACK_LAG_FIRST + TRACK_LAGS <= TRACK_HIST + 1)
+  `URN_ASSERT(anchor_range, anchor_q < reader_t'(NUM_READERS))
+  `URN_ASSERT_IMPLY(anchor_load_range, anchor_load_i, anchor_i < reader_t'(NUM_READERS))
+  `URN_ASSERT(lane_count_range, deep_i.ctl.n <= cnt_t'(LANES))
+  `URN_ASSERT(count_range, count_q < count_t'(TRACK_BLOCK))
+  `URN_ASSERT(close_not_sos, !(close5_q && sos5_q))
+  `URN_ASSERT_IMPLY(step_only_at_close, !close5_q, step_d == '0)
+  `URN_ASSERT_IMPLY(handover_to_clean, !anchor_load_i && !anchor_clean && (clean != '0),
+                    anchor_d != anchor_q)
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_anchor_assert
+    `URN_ASSERT_IMPLY(anchor_held, anchor1_q == reader_t'(r), !enable1_q[r])
+    `URN_ASSERT_IMPLY(handover_clean, anchor_d == reader_t'(r) && anchor_d != anchor_q
+                      && !anchor_load_i, clean[r])
+  end
+  `URN_ASSERT_IMPLY(step_after_close, step_o != '0, $past(close, TRACK_STEP_LAT))
   `URN_ASSERT_KNOWN(step_known, step_o)
+  `URN_ASSERT_KNOWN(anchor_known, anchor_o)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_step_assert
     `URN_ASSERT(step_range, step_o[r] >= STEP_MIN && step_o[r] <= STEP_MAX)

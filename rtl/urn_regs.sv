@@ -32,6 +32,8 @@ module urn_regs
   input  coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
   input  tap_t           [TARGET_TAPS-1:0]              target_i,
   input  ofs_t           [NUM_READERS-1:0]              ofs_i,
+  input  logic           [READER_W-1:0]                 home_i,
+  input  logic           [READER_W-1:0]                 track_anchor_i,
   input  urn_cap_status_t                               cap_status_i,
   input  logic           [CAP_W-1:0]                    cap_rdata_i,
   output urn_cap_ctl_t                                  cap_ctl_o,
@@ -110,12 +112,14 @@ module urn_regs
   localparam int unsigned   EvCoefSat      = 12;
   localparam int unsigned   EvDead         = 16;
   localparam int unsigned   EvTa           = 20;
-  localparam int unsigned   EvW            = 23;
+  localparam int unsigned   EvOfsLimit     = 23;
+  localparam int unsigned   EvW            = 24;
 
   localparam logic [NUM_READERS-1:0] AllReaders = '1;
   localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
   localparam logic [EvW-1:0] IntMask    = (ReaderBits << EvTa) | (ReaderBits << EvDead)
-                                          | (ReaderBits << EvCoefSat) | EvW'(12'hFFF);
+                                          | (ReaderBits << EvCoefSat) | EvW'(12'hFFF)
+                                          | (EvW'(1'b1) << EvOfsLimit);
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned   TaCountW       = 16;
@@ -250,7 +254,7 @@ module urn_regs
   assign fmt_image  = {3'd0, shadow_q.sync_tol, 2'd0, shadow_q.sync_len, 4'd0,
                        shadow_q.preamble_len};
 
-  assign status_image = {7'd0, preset_pending_q, 3'd0, active_q.zone_idx, 3'd0, copy_zone,
+  assign status_image = {track_anchor_i, home_i, 3'd0, preset_pending_q, 3'd0, active_q.zone_idx, 3'd0, copy_zone,
                          glb_q.enable, rd_gate_i, copy_valid, zone_ready_o, 1'b0, seq_state_i};
 
   assign cap_ctrl_image   = {8'd0, cap_cfg_q.stop_en, 2'd0, cap_cfg_q.stop_sel, cap_cfg_q.start_en,
@@ -691,6 +695,7 @@ module urn_regs
     event_bits[EvCoefSat+:NUM_READERS]    = events_i.coef_sat[NUM_READERS-1:0];
     event_bits[EvDead+:NUM_READERS]       = events_i.dead[NUM_READERS-1:0];
     event_bits[EvTa+:NUM_READERS]         = events_i.ta_start[NUM_READERS-1:0];
+    event_bits[EvOfsLimit]                = events_i.ofs_limit;
   end
 
   // an event wins over a clear in the same cycle
@@ -793,5 +798,8 @@ module urn_regs
   `URN_ASSERT_KNOWN(irq_known, irq_o)
   `URN_COVER(commit_in_start, commit_fire && sos_i)
   `URN_COVER(clear_meets_event, |(sticky_clear & event_bits))
+  `URN_ASSERT(anchors_in_range, home_i < (READER_W)'(NUM_READERS)
+              && track_anchor_i < (READER_W)'(NUM_READERS))
+  `URN_ASSERT_IMPLY(ofs_limit_sticks, events_i.ofs_limit, ##1 sticky_q[EvOfsLimit])
 
 endmodule

@@ -96,14 +96,15 @@ module urn_tdmr_core
   interp_sample_t  [NUM_READERS-1:0][LANES-1:0] interp_sample;
   logic            [NUM_READERS-1:0]         interp_erase;
   urn_comb_beat_t                            comb_beat;
-  // The offset tracking works on the interpolated samples, so the branch
-  // outputs of the combiner have no load.
+  // The offset tracking works on the deep decisions, so the branch outputs of
+  // the combiner have no load.
   // verilator lint_off UNUSEDSIGNAL
   comb_sample_t    [NUM_READERS-1:0][LANES-1:0] branch_sample;
   // verilator lint_on UNUSEDSIGNAL
   logic                                      comb_sat;
   urn_fast_dec_t                             fast_dec;
   urn_deep_dec_t                             deep_dec;
+  interp_sample_t  [NUM_READERS-1:0][LANES-1:0] x_deep;
   urn_err_beat_t                             err_beat;
   urn_out_beat_t                             out_beat;
   urn_seq_state_e                            seq_state;
@@ -116,6 +117,11 @@ module urn_tdmr_core
   logic                                      acq_load;
   phase_t                                    acq_phase;
   period_t                                   acq_period;
+  logic                                      anchor_load;
+  logic            [READER_W-1:0]            acq_anchor;
+  logic            [READER_W-1:0]            home;
+  logic            [READER_W-1:0]            track_anchor;
+  logic                                      ofs_limit;
 
   // sequencer and output events
   logic                                      ev_sync_found;
@@ -169,6 +175,7 @@ module urn_tdmr_core
     events.ta_start[NUM_READERS-1:0] = fe_ta_start;
     events.dead[NUM_READERS-1:0]     = fe_dead;
     events.coef_sat[NUM_READERS-1:0] = coef_sat;
+    events.ofs_limit                 = ofs_limit;
   end
 
   urn_regs #(
@@ -196,6 +203,8 @@ module urn_tdmr_core
     .coef_i         (coef),
     .target_i       (target),
     .ofs_i          (reader_ofs),
+    .home_i         (home),
+    .track_anchor_i (track_anchor),
     .cap_status_i   (cap_status),
     .cap_rdata_i    (cap_rdata),
     .cap_ctl_o      (cap_ctl),
@@ -262,34 +271,40 @@ module urn_tdmr_core
   urn_align_track #(
     .NUM_READERS (NUM_READERS)
   ) u_align_track (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .cfg_i        (sector_cfg),
-    .mask_i       (reader_mask),
-    .ta_i         (fe_ta),
-    .fe_sos_i     (fe_mark[0].sos),
-    .seq_state_i  (seq_state),
-    .interp_ctl_i (interp_ctl),
-    .interp_i     (interp_sample),
-    .err_i        (err_beat),
-    .step_o       (align_step)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .cfg_i         (sector_cfg),
+    .mask_i        (reader_mask),
+    .ta_i          (fe_ta),
+    .fe_sos_i      (fe_mark[0].sos),
+    .seq_state_i   (seq_state),
+    .deep_i        (deep_dec),
+    .x_deep_i      (x_deep),
+    .anchor_load_i (anchor_load),
+    .anchor_i      (acq_anchor),
+    .step_o        (align_step),
+    .anchor_o      (track_anchor)
   );
 
   urn_align #(
     .NUM_READERS (NUM_READERS)
   ) u_align (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .adc_i        (adc_q),
-    .mark_i       (mark_in),
-    .cfg_i        (sector_cfg),
-    .ta_i         (fe_ta),
-    .mask_i       (reader_mask),
-    .step_i       (align_step),
-    .ofs_o        (reader_ofs),
-    .acq_load_o   (acq_load),
-    .acq_phase_o  (acq_phase),
-    .acq_period_o (acq_period)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .adc_i         (adc_q),
+    .mark_i        (mark_in),
+    .cfg_i         (sector_cfg),
+    .ta_i          (fe_ta),
+    .mask_i        (reader_mask),
+    .step_i        (align_step),
+    .ofs_o         (reader_ofs),
+    .acq_load_o    (acq_load),
+    .acq_phase_o   (acq_phase),
+    .acq_period_o  (acq_period),
+    .anchor_load_o (anchor_load),
+    .anchor_o      (acq_anchor),
+    .home_o        (home),
+    .ofs_limit_o   (ofs_limit)
   );
 
   // ===========================================================================
@@ -370,6 +385,7 @@ module urn_tdmr_core
     .coef_o         (coef),
     .target_o       (target),
     .err_o          (err_beat),
+    .x_deep_o       (x_deep),
     .coef_sat_o     (coef_sat),
     .target_sat_o   (target_sat)
   );
