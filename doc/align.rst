@@ -510,8 +510,8 @@ the beat, h_r[9] the newest. The sequence of the beat is
 * s_r[10 + k] = x_r[k] for lanes k below n.
 
 On an ``sos`` beat (``deep_i.ctl.mark.sos``) the history is taken as zero in
-this sequence. At the end of cycle D of every beat the history takes s_r[n]
-to s_r[n + 9]. After reset the history is zero.
+this sequence. After every beat the history takes s_r[n] to s_r[n + 9].
+After reset the history is zero.
 
 6.10.3 Tracking anchor
 ----------------------
@@ -649,11 +649,12 @@ cycle D + 6 for that one cycle, and ``step_o`` is zero on every other cycle.
 ======  ================================================================
 Cycle   Action
 ======  ================================================================
-D       Beat on ``deep_i`` and ``x_deep_i``, p_r(i), block counter,
-        anchor and enables registered, history updated
-D + 1   Accumulators updated, R_r(i) registered at the close
-D + 2   Partial sums of A_r and M_r
-D + 3   A'_r and M'_r registered
+D       Beat on ``deep_i`` and ``x_deep_i``, registered with its lane
+        conditions, block counter, anchor and reader enables
+D + 1   p_r(i) registered, history updated
+D + 2   Accumulators updated, holding R_r(i) on cycle D + 3 after a
+        close
+D + 3   A'_r and M'_r of every reader and of the anchor registered
 D + 4   Products M'_r A'_a and M'_a A'_r registered
 D + 5   Difference, residue add, shift, clamp and gating, ``step_o``
         and Res_r registered

@@ -38,8 +38,6 @@ module urn_align_track
   localparam int unsigned SEQ_LEN  = TRACK_HIST + LANES;
   localparam int unsigned BEAT_W   = 14;   // p_r(i)
   localparam int unsigned BLOCK_W  = 20;   // R_r(i)
-  localparam int unsigned HALF_W   = 22;   // four lags of A
-  localparam int unsigned PART_W   = 25;   // two pairs of M
   localparam int unsigned SUM_W    = 23;   // A
   localparam int unsigned MOM_W    = 25;   // M
   localparam int unsigned ASH_W    = SUM_W - TRACK_SUM_SHIFT;
@@ -54,8 +52,6 @@ module urn_align_track
 
   typedef logic signed [BEAT_W-1:0]  beat_t;
   typedef logic signed [BLOCK_W-1:0] block_t;
-  typedef logic signed [HALF_W-1:0]  half_t;
-  typedef logic signed [PART_W-1:0]  part_t;
   typedef logic signed [SUM_W-1:0]   sum_t;
   typedef logic signed [MOM_W-1:0]   mom_t;
   typedef logic signed [ASH_W-1:0]   ash_t;
@@ -143,6 +139,7 @@ module urn_align_track
   shift_t                 shift;
   count_t                 count_q;
   logic [NUM_READERS-1:0] enable;
+  logic [LANES-1:0]       lane_on;
 
   assign sos       = deep_i.ctl.mark.sos;
   assign data_beat = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos;
@@ -156,6 +153,9 @@ module urn_align_track
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta
                   && !freeze;
+    end
+    for (int unsigned k = 0; k < LANES; k++) begin
+      lane_on[k] = data_beat && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
     end
   end
 
@@ -175,29 +175,60 @@ module urn_align_track
     end
   end
 
+  // The beat is registered as it arrives, because the decisions come from
+  // the far side of the core.
+  interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_q;
+  logic           [LANES-1:0]                  lane_on_q;
+  logic           [LANES-1:0]                  bits_q;
+  cnt_t                                        count_n_q;
+  logic                                        close1_q;
+  logic                                        sos1_q;
+  logic           [NUM_READERS-1:0]            enable1_q;
+  shift_t                                      shift1_q;
+  reader_t                                     anchor1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_q       <= '0;
+      lane_on_q <= '0;
+      bits_q    <= '0;
+      count_n_q <= '0;
+      close1_q  <= 1'b0;
+      sos1_q    <= 1'b0;
+      enable1_q <= '0;
+      shift1_q  <= '0;
+      anchor1_q <= '0;
+    end else begin
+      x_q       <= x_deep_i;
+      lane_on_q <= lane_on;
+      bits_q    <= deep_i.bits;
+      count_n_q <= deep_i.ctl.n;
+      close1_q  <= close;
+      sos1_q    <= sos;
+      enable1_q <= enable;
+      shift1_q  <= shift;
+      anchor1_q <= anchor_q;
+    end
+  end
+
   // ===========================================================================
-  // Beat correlations and history (D)
+  // Beat correlations and history (D + 1)
   // ===========================================================================
 
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
   interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
-  logic           [LANES-1:0]                       lane_on;
   beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_d;
   beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned j = 0; j < TRACK_HIST; j++) begin
-        seq[r][j] = sos ? interp_sample_t'(0) : hist_q[r][j];
+        seq[r][j] = sos1_q ? interp_sample_t'(0) : hist_q[r][j];
       end
       for (int unsigned k = 0; k < LANES; k++) begin
-        seq[r][TRACK_HIST+k] = x_deep_i[r][k];
+        seq[r][TRACK_HIST+k] = x_q[r][k];
       end
-    end
-
-    for (int unsigned k = 0; k < LANES; k++) begin
-      lane_on[k] = data_beat && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
     end
 
     // sample at lag i of lane k is seq[10 + k - i]
@@ -208,8 +239,8 @@ module urn_align_track
         for (int unsigned k = 0; k < LANES; k++) begin
           beat_t sample;
           sample = beat_t'(seq[r][TRACK_HIST+k-TRACK_LAG_FIRST-lag]);
-          if (lane_on[k]) begin
-            sum = deep_i.bits[k] ? sum + sample : sum - sample;
+          if (lane_on_q[k]) begin
+            sum = bits_q[k] ? sum + sample : sum - sample;
           end
         end
         beat_d[r][lag] = sum;
@@ -221,7 +252,7 @@ module urn_align_track
       for (int unsigned j = 0; j < TRACK_HIST; j++) begin
         hist_d[r][j] = seq[r][j];
         for (int unsigned n = 1; n <= LANES; n++) begin
-          if (deep_i.ctl.n == cnt_t'(n)) begin
+          if (count_n_q == cnt_t'(n)) begin
             hist_d[r][j] = seq[r][j+n];
           end
         end
@@ -229,62 +260,24 @@ module urn_align_track
     end
   end
 
-  logic                   close1_q;
-  logic                   sos1_q;
-  logic [NUM_READERS-1:0] enable1_q;
-  shift_t                 shift1_q;
-  reader_t                anchor1_q;
+  logic                   close2_q;
+  logic                   sos2_q;
+  logic [NUM_READERS-1:0] enable2_q;
+  shift_t                 shift2_q;
+  reader_t                anchor2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_q    <= '0;
       beat_q    <= '0;
-      close1_q  <= 1'b0;
-      sos1_q    <= 1'b0;
-      enable1_q <= '0;
-      shift1_q  <= '0;
-      anchor1_q <= '0;
-    end else begin
-      hist_q    <= hist_d;
-      beat_q    <= beat_d;
-      close1_q  <= close;
-      sos1_q    <= sos;
-      enable1_q <= enable;
-      shift1_q  <= shift;
-      anchor1_q <= anchor_q;
-    end
-  end
-
-  // ===========================================================================
-  // Block accumulators (D + 1)
-  // ===========================================================================
-
-  // The accumulators hold the block results R_r(i) on the cycle after the
-  // close and restart from the next beat's sums, so no separate result
-  // register is needed.
-  block_t [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
-  logic                                     close2_q;
-  logic                                     sos2_q;
-  logic   [NUM_READERS-1:0]                 enable2_q;
-  shift_t                                   shift2_q;
-  reader_t                                  anchor2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_q     <= '0;
       close2_q  <= 1'b0;
       sos2_q    <= 1'b0;
       enable2_q <= '0;
       shift2_q  <= '0;
       anchor2_q <= '0;
     end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-          block_t base;
-          base = (sos1_q || close2_q) ? block_t'(0) : acc_q[r][lag];
-          acc_q[r][lag] <= base + block_t'(beat_q[r][lag]);
-        end
-      end
+      hist_q    <= hist_d;
+      beat_q    <= beat_d;
       close2_q  <= close1_q;
       sos2_q    <= sos1_q;
       enable2_q <= enable1_q;
@@ -294,26 +287,22 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Sum and moment, partial (D + 2)
+  // Block accumulators (D + 2)
   // ===========================================================================
 
-  // lag i sits at index i - 3, weight 2i - 13 runs -7, -5, ..., 7
-  half_t  [NUM_READERS-1:0] early_q;
-  half_t  [NUM_READERS-1:0] late_q;
-  part_t  [NUM_READERS-1:0] outer_q;
-  part_t  [NUM_READERS-1:0] inner_q;
-  logic                     close3_q;
-  logic                     sos3_q;
-  logic   [NUM_READERS-1:0] enable3_q;
-  shift_t                   shift3_q;
-  reader_t                  anchor3_q;
+  // The accumulators hold the block results R_r(i) on the cycle after the
+  // close and restart from the next beat's sums, so no separate result
+  // register is needed.
+  block_t [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
+  logic                                     close3_q;
+  logic                                     sos3_q;
+  logic   [NUM_READERS-1:0]                 enable3_q;
+  shift_t                                   shift3_q;
+  reader_t                                  anchor3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_q   <= '0;
-      late_q    <= '0;
-      outer_q   <= '0;
-      inner_q   <= '0;
+      acc_q     <= '0;
       close3_q  <= 1'b0;
       sos3_q    <= 1'b0;
       enable3_q <= '0;
@@ -321,20 +310,11 @@ module urn_align_track
       anchor3_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        part_t d7;
-        part_t d5;
-        part_t d3;
-        part_t d1;
-        early_q[r] <= half_t'(acc_q[r][0]) + half_t'(acc_q[r][1]) + half_t'(acc_q[r][2])
-                      + half_t'(acc_q[r][3]);
-        late_q[r]  <= half_t'(acc_q[r][4]) + half_t'(acc_q[r][5]) + half_t'(acc_q[r][6])
-                      + half_t'(acc_q[r][7]);
-        d7 = part_t'(acc_q[r][7]) - part_t'(acc_q[r][0]);
-        d5 = part_t'(acc_q[r][6]) - part_t'(acc_q[r][1]);
-        d3 = part_t'(acc_q[r][5]) - part_t'(acc_q[r][2]);
-        d1 = part_t'(acc_q[r][4]) - part_t'(acc_q[r][3]);
-        outer_q[r] <= (d7 <<< 3) - d7 + d1;
-        inner_q[r] <= (d5 <<< 2) + d5 + (d3 <<< 1) + d3;
+        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+          block_t base;
+          base = (sos2_q || close3_q) ? block_t'(0) : acc_q[r][lag];
+          acc_q[r][lag] <= base + block_t'(beat_q[r][lag]);
+        end
       end
       close3_q  <= close2_q;
       sos3_q    <= sos2_q;
@@ -348,6 +328,7 @@ module urn_align_track
   // Scaled sum and moment, anchor values (D + 3)
   // ===========================================================================
 
+  // lag i sits at index i - 3, weight 2i - 13 runs -7, -5, ..., 7
   ash_t   [NUM_READERS-1:0] sum_d;
   msh_t   [NUM_READERS-1:0] mom_d;
   ash_t   [NUM_READERS-1:0] sum_q;
@@ -364,8 +345,17 @@ module urn_align_track
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       sum_t whole;
       mom_t moment;
-      whole    = sum_t'(early_q[r]) + sum_t'(late_q[r]);
-      moment   = mom_t'(outer_q[r]) + mom_t'(inner_q[r]);
+      mom_t outer;
+      mom_t inner;
+      whole = '0;
+      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+        whole = whole + sum_t'(acc_q[r][lag]);
+      end
+      outer    = 7 * (mom_t'(acc_q[r][7]) - mom_t'(acc_q[r][0]))
+                 + (mom_t'(acc_q[r][4]) - mom_t'(acc_q[r][3]));
+      inner    = 5 * (mom_t'(acc_q[r][6]) - mom_t'(acc_q[r][1]))
+                 + 3 * (mom_t'(acc_q[r][5]) - mom_t'(acc_q[r][2]));
+      moment   = outer + inner;
       sum_d[r] = ash_t'(whole >>> TRACK_SUM_SHIFT);
       mom_d[r] = msh_t'(moment >>> TRACK_SUM_SHIFT);
     end
