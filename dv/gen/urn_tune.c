@@ -34,7 +34,9 @@ typedef struct {
     double amp;
     double pw50;
     double side;
+    int    shape;
     double delay[TUNE_READERS_MAX];
+    double drift[TUNE_READERS_MAX];
     int    preamble_len;
     int    sync_tol;
     int    sync_window;
@@ -67,6 +69,13 @@ static int           stream_len;
 static tune_sector_t rec[64];
 static int           rec_count;
 static int           in_data;
+
+/* offset error against the tracking anchor in the data phase, samples */
+static double        ofs_sum[TUNE_READERS_MAX];
+static double        ofs_sq[TUNE_READERS_MAX];
+static double        ofs_worst[TUNE_READERS_MAX];
+static long          ofs_count;
+static int           ofs_near_limit;
 
 /* ============================================================================
  * Model stepping
@@ -197,12 +206,12 @@ static void data_mse(void *g, int s, int gen_sector, int target_len)
 static void make_channel(void *g, const tune_cfg_t *c)
 {
     double ratio = c->ratio * (1.0 + c->offset);
-    urn_gen_set_channel(g, ratio, c->pw50, URN_GEN_LORENTZ);
+    urn_gen_set_channel(g, ratio, c->pw50, c->shape);
     urn_gen_set_amplitude(g, c->amp);
     urn_gen_set_noise(g, c->sigma, c->jitter);
     for (int r = 0; r < c->readers; r++) {
         double w_side = 0.06 + 0.08 * r;
-        urn_gen_set_reader(g, r, c->delay[r], 0.0, c->side * (r == 1 ? 0.04 : w_side),
+        urn_gen_set_reader(g, r, c->delay[r], c->drift[r], c->side * (r == 1 ? 0.04 : w_side),
                            1.0 - 0.05 * r, c->side * (r == 1 ? w_side : 0.04));
     }
 }
@@ -220,6 +229,11 @@ static int run(const tune_cfg_t *c, double *solver_db)
     stream_len = 0;
     rec_count = 0;
     in_data = 0;
+    memset(ofs_sum, 0, sizeof(ofs_sum));
+    memset(ofs_sq, 0, sizeof(ofs_sq));
+    memset(ofs_worst, 0, sizeof(ofs_worst));
+    ofs_count = 0;
+    ofs_near_limit = 0;
     urn_prog_clear();
     for (int i = 0; i < 6; i++) {
         urn_model_reset(m);
@@ -263,6 +277,21 @@ static int run(const tune_cfg_t *c, double *solver_db)
     int fall = urn_gen_sector_beat(g, gen_sec[c->sectors - 1], URN_GEN_SEC_FALL);
     while (urn_gen_beat(g) < fall + 400) {
         cycle(m, g, 1);
+        if (urn_model_probe(m, URN_PROBE_SEQ_STATE) == 3) {
+            int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
+            double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
+            for (int r = 0; r < c->readers; r++) {
+                double ofs = (double)urn_model_probe(m, URN_PROBE_OFFSET | (r << 8)) / 4096.0;
+                double e = (ofs - ofs_a) - (urn_gen_delay(g, r) - urn_gen_delay(g, a));
+                ofs_sum[r] += e;
+                ofs_sq[r] += e * e;
+                if (fabs(e) > ofs_worst[r])
+                    ofs_worst[r] = fabs(e);
+                if (ofs < -1.0 || ofs > 51.0)
+                    ofs_near_limit = 1;
+            }
+            ofs_count++;
+        }
         if (c->trace && urn_gen_beat(g) % c->trace == 0) {
             double truth = 4194304.0 / (c->ratio * (1.0 + c->offset));
             printf("   beat %ld state %ld period %ld (%.1f ppm) phase %.4f ofs %.3f %.3f %.3f "
@@ -303,6 +332,16 @@ static int run(const tune_cfg_t *c, double *solver_db)
     urn_model_free(m);
     urn_gen_free(g);
     return found;
+}
+
+/* align_mu of the run, the last override of its field */
+static int mu_of(const tune_cfg_t *c)
+{
+    int mu = -1;
+    for (int i = 0; i < c->overrides; i++)
+        if (c->ovr_field[i] == URN_PROG_ZF_ALIGN_MU)
+            mu = c->ovr_value[i];
+    return mu;
 }
 
 /* ============================================================================
@@ -350,8 +389,17 @@ int main(int argc, char **argv)
         else if (!strcmp(key, "amp")) c.amp = v;
         else if (!strcmp(key, "side")) c.side = v;
         else if (!strcmp(key, "pw50")) c.pw50 = v;
+        else if (!strcmp(key, "shape")) c.shape = (int)v;
         else if (!strcmp(key, "d1")) c.delay[1] = v;
         else if (!strcmp(key, "d2")) c.delay[2] = v;
+        else if (!strcmp(key, "mu") && c.overrides < TUNE_MAX_OVERRIDE) {
+            c.ovr_field[c.overrides] = URN_PROG_ZF_ALIGN_MU;
+            c.ovr_arg[c.overrides] = 0;
+            c.ovr_value[c.overrides] = (int)v;
+            c.overrides++;
+        }
+        else if (!strcmp(key, "dr1")) c.drift[1] = v;
+        else if (!strcmp(key, "dr2")) c.drift[2] = v;
         else if (!strcmp(key, "preamble")) c.preamble_len = (int)v;
         else if (!strcmp(key, "tol")) c.sync_tol = (int)v;
         else if (!strcmp(key, "window")) c.sync_window = (int)v;
@@ -419,6 +467,18 @@ int main(int argc, char **argv)
                "run and %.2f dB on the scored bits, output %.2f dB\n",
                cs.ratio * (1.0 + cs.offset), seed, f, cs.sectors, solver_db,
                n_mse ? sum_solver : 999.0, n_mse ? sum_mse : 999.0);
+        if (ofs_count) {
+            double bits = cs.ratio * (1.0 + cs.offset);
+            printf("OFS ratio %.4f seed %d mu %d: %ld data cycles%s", bits, seed, mu_of(&cs),
+                   ofs_count, ofs_near_limit ? ", near the clamp" : "");
+            for (int r = 0; r < cs.readers; r++) {
+                double mean = ofs_sum[r] / ofs_count;
+                double rms = sqrt(ofs_sq[r] / ofs_count);
+                printf(" | r%d mean %+.4f rms %.4f worst %.3f sample, rms %.4f bit", r, mean, rms,
+                       ofs_worst[r], rms * bits);
+            }
+            printf("\n");
+        }
         total += cs.sectors;
         found += f;
     }

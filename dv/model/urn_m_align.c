@@ -151,7 +151,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         }
         str = (int64_t)((mag[r] * (uint64_t)(rr >> 12)) >> 21);
         clean[r] = !pa->not_member[r] && !pa->not_clean[r] && str >= (int64_t)pa->corr_thr;
-        if (clean[r] && (p < 0 || mag[r] > mag[p]))
+        if (pa->load_preset && clean[r] && (p < 0 || mag[r] > mag[p]))
             p = r;
 
         /* sub-window products of the members */
@@ -168,8 +168,17 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         }
     }
 
+    /* without a preset load, the first clean reader from home on */
+    if (!pa->load_preset) {
+        for (k = 0; k < m->readers && p < 0; k++) {
+            r = (pa->home + k) % m->readers;
+            if (clean[r])
+                p = r;
+        }
+    }
     if (p < 0)
         return;
+    na->anchor_est = (uint8_t)p;
 
     /* frequency: normalized sum through its CORDIC */
     {
@@ -232,6 +241,7 @@ void urn_m_align_cycle(urn_model_t *m)
     int r, k;
 
     na->acq_load = 0;
+    na->anchor_load = 0;
 
     /* ---- tracking steps, cycle L + 14 to the next sector start ---- */
     if (pa->steps_on && !mk->sos) {
@@ -274,6 +284,7 @@ void urn_m_align_cycle(urn_model_t *m)
         na->per = cfg->zone.period;
         na->zero_phase = cfg->zone.zero_phase;
         na->corr_thr = cfg->zone.corr_thr;
+        na->load_preset = cfg->load_preset;
         na->run = 1;
         na->steps_on = 0;
         na->cyc = 0;
@@ -319,11 +330,15 @@ void urn_m_align_cycle(urn_model_t *m)
     }
 
     /* ---- estimates on L + 12, offsets and steps on L + 14, load on L + 11 + LAT_SKEW ---- */
-    if (cyc == last + CYC_EST)
+    if (cyc == last + CYC_EST) {
         estimate(m, na, na);
+        na->anchor_load = na->est_vld;
+    }
     if (cyc == last + CYC_OFS) {
         if (na->est_vld)
             memcpy(na->ofs, na->ofs_est, sizeof(na->ofs));
+        if (na->est_vld && na->load_preset)
+            na->home = na->anchor_est;
         na->steps_on = 1;
     }
     if (cyc == last + CYC_LOAD)

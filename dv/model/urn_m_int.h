@@ -224,6 +224,7 @@ typedef struct {
     uint8_t dead[MAX_READERS];
     uint8_t coef_sat[MAX_READERS];
     uint8_t target_sat;
+    uint8_t ofs_limit;
 } urn_event_t;
 
 /* ============================================================================

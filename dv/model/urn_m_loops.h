@@ -74,6 +74,10 @@ typedef struct {
     uint8_t  acq_load;
     int64_t  acq_phase;
     uint32_t acq_period;
+    uint8_t  load_preset;             /* of the running sector */
+    uint8_t  anchor_est;              /* acquisition anchor p, anchor_o */
+    uint8_t  anchor_load;             /* anchor_load_o, cycle L + 13 */
+    uint8_t  home;
 } urn_align_t;
 
 /* ============================================================================
@@ -81,31 +85,22 @@ typedef struct {
  * ============================================================================
  */
 
-#define TRACK_DLY       (LAT_COMB + LAT_PDET_DEEP + 1)
+#define TRACK_HIST      10
+#define TRACK_LAG_FIRST 3
+#define TRACK_LAGS      8
+#define TRACK_STEP_LAT  6
 
 typedef struct {
-    int16_t  x[MAX_READERS][LANES];
-} urn_track_beat_t;
-
-typedef struct {
-    int64_t  g[MAX_READERS];
-    uint8_t  en[MAX_READERS];
-    uint8_t  sos;
-} urn_track_stage_t;
-
-typedef struct {
-    urn_track_beat_t  dly[TRACK_DLY];
-    uint8_t           data_q;         /* seq_state_i was SEQ_DATA last cycle */
-    uint8_t           ta_seen[MAX_READERS];  /* TA since the sector start */
-    int16_t           hist_x[MAX_READERS];
-    uint8_t           hist_erase;
-    uint8_t           hist_valid;
-    urn_track_stage_t s1;             /* terms, end of cycle E */
-    urn_track_stage_t s2;             /* gradient, end of cycle E + 1 */
-    uint8_t           align_mu;
-    uint8_t           freeze;
-    uint32_t          residue[MAX_READERS];
-    int32_t           step[MAX_READERS];  /* step_o */
+    int16_t  hist[MAX_READERS][TRACK_HIST];    /* h_r[0..9], newest last */
+    int64_t  acc[MAX_READERS][TRACK_LAGS];     /* R_r(i) of the open block */
+    uint8_t  count;                            /* data-phase beats of the block */
+    uint8_t  ta_seen[MAX_READERS];             /* TA since the sector start */
+    uint8_t  anchor;                           /* tracking anchor a */
+    uint8_t  align_mu;
+    uint8_t  freeze;
+    int64_t  residue[MAX_READERS];
+    int32_t  pend[TRACK_STEP_LAT - 1][MAX_READERS];
+    int32_t  step[MAX_READERS];                /* step_o */
 } urn_track_t;
 
 #endif

@@ -47,8 +47,8 @@
 #define CAP_CTRL_MASK   0x009F9F73u
 #define CAP_ADDR_MASK   0x000007FFu
 #define FMT_MASK        0x1F3F0FFFu
-#define INT_MASK        0x00777FFFu
-#define STICKY_MASK     0x00777FF0u
+#define INT_MASK        0x00F77FFFu
+#define STICKY_MASK     0x00F77FF0u
 
 #define ST_ABORT        (1u << 4)
 #define ST_SERVO        (1u << 5)
@@ -61,6 +61,7 @@
 #define ST_COEF_SAT(r)  (1u << (12 + (r)))
 #define ST_DEAD(r)      (1u << (16 + (r)))
 #define ST_TA(r)        (1u << (20 + (r)))
+#define ST_OFS_LIMIT    (1u << 23)
 
 #define PF_DONE         18
 
@@ -366,6 +367,7 @@ void urn_m_regs_cycle(urn_model_t *m)
     if (ev->target_sat) ev_bits |= ST_TARGET_SAT;
     if (ev->comb_sat)   ev_bits |= ST_COMB_SAT;
     if (ev->zone_invalid) ev_bits |= ST_ZONE_INVALID;
+    if (ev->ofs_limit)  ev_bits |= ST_OFS_LIMIT;
     if (ev->sector_start) ev_bits |= 1u << 0;
     if (ev->sync_found)   ev_bits |= 1u << 1;
     if (ev->sector_done)  ev_bits |= 1u << 2;
@@ -437,6 +439,8 @@ int urn_m_regs_read(const urn_model_t *m, uint32_t addr, uint32_t *data)
         d |= (uint32_t)(g->pf_tag & 31u) << 8;
         d |= (uint32_t)(g->active.zone_idx & 31u) << 16;
         d |= (uint32_t)(g->preset_pending != 0) << 24;
+        d |= (uint32_t)(s->align.home & 3u) << 28;
+        d |= (uint32_t)(s->track.anchor & 3u) << 30;
         break;
     case A_STICKY:       d = g->sticky & STICKY_MASK; break;
     case A_INT_STATUS:   d = g->int_status & INT_MASK; break;

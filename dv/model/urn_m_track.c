@@ -1,6 +1,6 @@
 /* ============================================================================
  * urn_m_track.c
- * Offset tracking against the reference reader, section 6.10
+ * Decision-directed offset tracking and the anchor, section 6.10
  * ============================================================================
  */
 
@@ -9,99 +9,141 @@
 #define SEQ_DATA        3
 #define STEP_MAX        255
 #define STEP_MIN        (-256)
+#define BLOCK_BEATS     31
+#define MOMENT_SHIFT    6
 
 void urn_m_track_reset(urn_track_t *t)
 {
-    /* shift 0, freeze clear */
+    /* anchor 0, shift 0, freeze clear */
     memset(t, 0, sizeof(*t));
+}
+
+/* steps of one block close, residues updated in place */
+static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_READERS][TRACK_LAGS],
+                        int a, const uint8_t *clean, uint8_t mask, uint8_t any_ta, int32_t *step)
+{
+    const urn_track_t *pt = &m->p.track;
+    int64_t am[MAX_READERS], mm[MAX_READERS];
+    int h = pt->align_mu;
+    int r, i;
+
+    /* zeroth and first lag moments, scaled */
+    for (r = 0; r < m->readers; r++) {
+        int64_t sa = 0, sm = 0;
+        for (i = 0; i < TRACK_LAGS; i++) {
+            int lag = TRACK_LAG_FIRST + i;
+            sa += acc[r][i];
+            sm += (int64_t)(2 * lag - 13) * acc[r][i];
+        }
+        am[r] = urn_asr(sa, MOMENT_SHIFT);
+        mm[r] = urn_asr(sm, MOMENT_SHIFT);
+    }
+
+    for (r = 0; r < m->readers; r++) {
+        int64_t pr, t, q;
+        uint8_t en = ((mask >> r) & 1) && r != a && clean[a] && am[r] > 0 && am[a] > 0 &&
+                     !any_ta && !pt->freeze;
+        if (!en)
+            continue;
+        pr = mm[r] * am[a] - mm[a] * am[r];
+        t = pr + pt->residue[r];
+        q = urn_asr(t, h);
+        nt->residue[r] = t - q * ((int64_t)1 << h);
+        step[r] = (int32_t)urn_clamp(q, STEP_MIN, STEP_MAX);
+    }
 }
 
 void urn_m_track_cycle(urn_model_t *m)
 {
     const urn_track_t *pt = &m->p.track;
     urn_track_t *nt = &m->s.track;
-    const urn_err_beat_t *eb = &m->p.adapt.err_q;
-    const urn_track_beat_t *xb = &pt->dly[TRACK_DLY - 1];
+    const urn_deep_dec_t *deep = &m->p.pdet.deep[LAT_PDET_DEEP - 3];
+    const urn_adapt_in_t *xb = &m->p.adapt.in_dly[LAT_COMB + LAT_PDET_DEEP - 1];
     const urn_sector_cfg_t *cfg = &m->p.regs.active;
     uint8_t mask = urn_m_mask(&m->p, m->readers);
-    uint8_t any_ta = 0, sos = eb->ctl.mark.sos;
     uint8_t fe_sos = m->p.fe[0].r[LAT_FE - 1].mark.sos;
-    int n = eb->ctl.n > LANES ? LANES : eb->ctl.n;
-    int r, k, ref = -1;
-    uint8_t contrib[LANES];
+    uint8_t sos = deep->ctl.mark.sos;
+    uint8_t data = deep->ctl.mark.in_sector && m->p.seq.r[2].state == SEQ_DATA;
+    uint8_t clean[MAX_READERS], any_ta = 0;
+    int32_t step[MAX_READERS];
+    int64_t seq[MAX_READERS][TRACK_HIST + LANES];
+    int64_t prod[MAX_READERS][TRACK_LAGS];
+    int n = deep->ctl.n > LANES ? LANES : deep->ctl.n;
+    int a = pt->anchor;
+    int r, k, i;
 
-    /* ---- interpolated beats delayed to meet their error ---- */
-    for (k = TRACK_DLY - 1; k > 0; k--)
-        nt->dly[k] = pt->dly[k - 1];
-    memcpy(nt->dly[0].x, m->p.interp.r[LAT_INTERP - 1].sample, sizeof(nt->dly[0].x));
+    memset(clean, 0, sizeof(clean));
+    memset(step, 0, sizeof(step));
 
-    /* seq_state_i one cycle back */
-    nt->data_q = m->p.seq.r[2].state == SEQ_DATA;
-
-    /* ---- cycle E: reference among the clean readers, reader enables ---- */
+    /* ---- clean readers and the TA flags ---- */
     for (r = 0; r < m->readers; r++) {
         uint8_t ta = m->p.fe[r].r[LAT_FE - 1].erase;
-        if (((mask >> r) & 1) && ta)
+        uint8_t on = (mask >> r) & 1;
+        if (on && ta)
             any_ta = 1;
-        if (ref < 0 && ((mask >> r) & 1) && !ta && !pt->ta_seen[r])
-            ref = r;
+        clean[r] = on && !ta && !pt->ta_seen[r];
         nt->ta_seen[r] = fe_sos ? ta : (uint8_t)(pt->ta_seen[r] | ta);
     }
 
-    /* lane conditions */
-    for (k = 0; k < LANES; k++) {
-        uint8_t pred = k == 0 ? pt->hist_valid && !pt->hist_erase : !eb->erase[k - 1];
-        contrib[k] = k < n && !eb->erase[k] && pred && eb->ctl.mark.in_sector && pt->data_q;
-    }
-
-    /* terms against the reference, summed at once since every sum is exact */
+    /* ---- sequence of the beat and its lag products ---- */
     for (r = 0; r < MAX_READERS; r++) {
-        int64_t g = 0;
-        if (ref >= 0 && r < m->readers) {
+        for (i = 0; i < TRACK_HIST; i++)
+            seq[r][i] = sos ? 0 : pt->hist[r][i];
+        for (k = 0; k < LANES; k++)
+            seq[r][TRACK_HIST + k] = k < n ? xb->sample[r][k] : 0;
+        for (i = 0; i < TRACK_LAGS; i++) {
+            int lag = TRACK_LAG_FIRST + i;
+            int64_t p = 0;
             for (k = 0; k < n; k++) {
-                int64_t xr0 = k == 0 ? pt->hist_x[r] : xb->x[r][k - 1];
-                int64_t xp0 = k == 0 ? pt->hist_x[ref] : xb->x[ref][k - 1];
-                if (contrib[k])
-                    g += xr0 * xb->x[ref][k] - (int64_t)xb->x[r][k] * xp0;
+                if (deep->erase[k] || !data)
+                    continue;
+                p += (deep->bits[k] & 1) ? seq[r][TRACK_HIST + k - lag]
+                                         : -seq[r][TRACK_HIST + k - lag];
             }
+            prod[r][i] = p;
         }
-        nt->s1.g[r] = g;
-        nt->s1.en[r] = r < m->readers && ((mask >> r) & 1) && r != ref && !any_ta;
-    }
-    nt->s1.sos = sos;
-
-    /* history of the last valid lane */
-    if (n > 0) {
-        for (r = 0; r < MAX_READERS; r++)
-            nt->hist_x[r] = xb->x[r][n - 1];
-        nt->hist_erase = eb->erase[n - 1];
-        nt->hist_valid = 1;
-    } else if (sos) {
-        nt->hist_valid = 0;
+        for (i = 0; i < TRACK_HIST; i++)
+            nt->hist[r][i] = (int16_t)seq[r][n + i];
     }
 
-    /* ---- cycle E + 1: gradient ---- */
-    nt->s2 = pt->s1;
-
-    /* ---- cycle E + 2: residue, shift, clamp and gating ---- */
-    if (pt->s2.sos) {
+    /* ---- block sums, counter and close ---- */
+    if (sos) {
+        memset(nt->acc, 0, sizeof(nt->acc));
+        memset(nt->residue, 0, sizeof(nt->residue));
+        nt->count = 0;
         nt->align_mu = cfg->zone.align_mu;
         nt->freeze = cfg->glb.freeze.align;
-        for (r = 0; r < MAX_READERS; r++) {
-            nt->step[r] = 0;
-            nt->residue[r] = 0;
-        }
-        return;
-    }
-    for (r = 0; r < MAX_READERS; r++) {
-        int h = pt->align_mu;
-        int64_t tt = pt->s2.g[r] + pt->residue[r];
-        int64_t q = urn_asr(tt, h);
-        if (pt->s2.en[r] && !pt->freeze) {
-            nt->step[r] = (int32_t)urn_clamp(q, STEP_MIN, STEP_MAX);
-            nt->residue[r] = (uint32_t)(tt - q * ((int64_t)1 << h));
+    } else if (data) {
+        int64_t sum[MAX_READERS][TRACK_LAGS];
+        for (r = 0; r < MAX_READERS; r++)
+            for (i = 0; i < TRACK_LAGS; i++)
+                sum[r][i] = pt->acc[r][i] + prod[r][i];
+        if (pt->count + 1 == BLOCK_BEATS) {
+            block_close(m, nt, (const int64_t (*)[TRACK_LAGS])sum, a, clean, mask, any_ta, step);
+            memset(nt->acc, 0, sizeof(nt->acc));
+            nt->count = 0;
         } else {
-            nt->step[r] = 0;
+            memcpy(nt->acc, sum, sizeof(nt->acc));
+            nt->count = (uint8_t)(pt->count + 1);
+        }
+    }
+
+    /* ---- steps to step_o on cycle D + 6 ---- */
+    for (k = TRACK_STEP_LAT - 2; k > 0; k--)
+        memcpy(nt->pend[k], pt->pend[k - 1], sizeof(nt->pend[k]));
+    memcpy(nt->pend[0], step, sizeof(nt->pend[0]));
+    memcpy(nt->step, pt->pend[TRACK_STEP_LAT - 2], sizeof(nt->step));
+
+    /* ---- tracking anchor: acquisition load, else handover ---- */
+    if (m->p.align.anchor_load) {
+        nt->anchor = m->p.align.anchor_est;
+    } else if (!clean[a]) {
+        for (k = 1; k < m->readers; k++) {
+            r = (a + k) % m->readers;
+            if (clean[r]) {
+                nt->anchor = (uint8_t)r;
+                break;
+            }
         }
     }
 }

@@ -9,6 +9,9 @@
 #include "urn_model.h"
 #include "urn_m_int.h"
 
+#define OFS_LIMIT_LO    (-1 * 4096)
+#define OFS_LIMIT_HI    (51 * 4096)
+
 /* ============================================================================
  * Reset state
  * ============================================================================
@@ -267,6 +270,15 @@ void urn_model_cycle(void *h, int64_t rdr0, int64_t rdr1, int64_t rdr2,
             ev->coef_sat[r] = m->s.adapt.coef_sat_q[r];
         }
         ev->target_sat = m->s.adapt.target_sat_q;
+
+        /* offsets on ofs_o within one sample of the clamp */
+        {
+            uint8_t mask = urn_m_mask(&m->s, m->readers);
+            for (r = 0; r < m->readers; r++)
+                if (((mask >> r) & 1) && (m->s.align.ofs[r] < OFS_LIMIT_LO ||
+                                          m->s.align.ofs[r] > OFS_LIMIT_HI))
+                    ev->ofs_limit = 1;
+        }
     }
 
     if (m->s.in.start_now)
@@ -346,6 +358,8 @@ int64_t urn_model_probe(void *h, int what)
             ta |= (int64_t)(s->fe[r].r[LAT_FE - 1].ta & 1) << r;
         return ta;
     }
+    case URN_PROBE_ANCHOR:
+        return (int64_t)(s->track.anchor & 3u) | (int64_t)(s->align.home & 3u) << 2;
     default:
         return 0;
     }
