@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_track.sv
-// Offset tracking loop and integer wrap of the delay
+// Decision-directed offset tracking loop and integer wrap of the delay
 // =============================================================================
 
 module tb_track;
@@ -23,27 +23,29 @@ module tb_track;
     input  int ta,
     input  int fe_sos,
     input  int seq_data,
-    input  int x_in[24],
     input  int in_sector,
     input  int sos,
     input  int n,
     input  int erase,
-    output int step[3]
+    input  int bits,
+    input  int x_in[24],
+    input  int anchor_load,
+    input  int anchor_in,
+    output int step[3],
+    output int anchor_out
   );
   import "DPI-C" function void chan_seed(input int seed);
+  import "DPI-C" function int chan_bit(input longint k);
   import "DPI-C" function void chan_instant(
     input  longint k,
-    input  real    period,
     input  real    amp,
-    input  real    sigma,
-    input  real    main_tap,
     input  real    gain[3],
-    input  real    weight[3],
+    input  real    width[3],
+    input  real    noise[3],
     input  real    eps[3],
-    input  int     readers,
-    output int     x[3],
-    output int     err
+    output int     x[3]
   );
+  import "DPI-C" function int chan_erase(input int pct);
   import "DPI-C" function void src_set(
     input int  q,
     input real amp,
@@ -67,27 +69,30 @@ module tb_track;
   localparam int ONE     = 1 << OFS_FRAC_W;
   localparam int READERS = 3;
   localparam int RING    = 64;
-  localparam int LAT_ERR = int'(LAT_COMB + LAT_PDET_DEEP) + 1;
 
-  // skew buffer input to interpolator output of the same beat, in cycles
-  localparam int LAT_SAMPLE = int'(LAT_SKEW + LAT_INTERP);
+  // offset on ofs_o to the decisions of the beat it was applied to
+  localparam int LOOP_LAT = int'(LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP);
 
   // Fixed-point error of the interpolator against a double-precision Farrow
   // on the same samples (section 4.7 gives 0.254 LSB).
   localparam real WRAP_BOUND = 0.3;
 
-  // channel of the tracking runs: 1 + D pulses of about 100 quarter LSBs,
-  // noise of 12 per reader, bit period 1.25 samples
-  localparam real AMP       = 100.0;
-  localparam real SIGMA     = 12.0;
-  localparam real MAIN_TAP  = 384.0;
-  localparam real PERIOD    = 1.25;
-  localparam int  ALIGN_MU  = 10;
+  // channel: Gaussian pulses of 100 LSBs, noise of 8 per reader, bit period
+  // 1.25 samples
+  localparam real AMP      = 100.0;
+  localparam real NOISE    = 8.0;
+  localparam real PERIOD   = 1.25;
+  localparam int  ALIGN_MU = 12;
 
-  // mean and RMS delay error over the last 800 beats of a run, in samples
+  // mean and RMS delay error over the last 4,000 beats of a run, in samples
   localparam real CONVERGED_MEAN = 0.01;
   localparam real CONVERGED_RMS  = 0.03;
-  localparam int  AVERAGE_BEATS  = 800;
+  localparam int  AVERAGE_BEATS  = 4000;
+  localparam int  CONVERGE_BEATS = 8000;
+
+  // a change reaches every step after the open block, the next one and the
+  // latency to step_o
+  localparam int SETTLE = 2 * int'(TRACK_BLOCK) + LOOP_LAT + int'(TRACK_STEP_LAT);
 
   // ===========================================================================
   // Clock, reset and DUTs
@@ -101,48 +106,59 @@ module tb_track;
     forever #1 clk = ~clk;
   end
 
-  // tracking units for three and two readers
+  // tracking units for three and two readers on the same beats
   urn_sector_cfg_t                            cfg;
   logic           [READERS-1:0]               mask;
   logic           [READERS-1:0]               ta;
   logic                                       fe_sos;
   urn_seq_state_e                             seq_state;
-  urn_baud_ctl_t                              interp_ctl;
-  interp_sample_t [READERS-1:0][LANES-1:0]    interp;
-  urn_err_beat_t                              err_beat;
+  urn_deep_dec_t                              deep;
+  interp_sample_t [READERS-1:0][LANES-1:0]    x_deep;
+  logic                                       anchor_load;
+  logic           [READER_W-1:0]              anchor_in;
+  logic           [READER_W-1:0]              anchor_in2;
   ofs_t           [READERS-1:0]               step3;
   ofs_t           [1:0]                       step2;
+  logic           [READER_W-1:0]              anchor3;
+  logic           [READER_W-1:0]              anchor2;
 
   urn_align_track #(
     .NUM_READERS(3)
   ) u_track3 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .cfg_i       (cfg),
-    .mask_i      (mask),
-    .ta_i        (ta),
-    .fe_sos_i    (fe_sos),
-    .seq_state_i (seq_state),
-    .interp_ctl_i(interp_ctl),
-    .interp_i    (interp),
-    .err_i       (err_beat),
-    .step_o      (step3)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .mask_i       (mask),
+    .ta_i         (ta),
+    .fe_sos_i     (fe_sos),
+    .seq_state_i  (seq_state),
+    .deep_i       (deep),
+    .x_deep_i     (x_deep),
+    .anchor_load_i(anchor_load),
+    .anchor_i     (anchor_in),
+    .step_o       (step3),
+    .anchor_o     (anchor3)
   );
+
+  // the two-reader unit takes reader 1 where the test loads reader 2
+  assign anchor_in2 = (anchor_in > 2'd1) ? 2'd1 : anchor_in;
 
   urn_align_track #(
     .NUM_READERS(2)
   ) u_track2 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .cfg_i       (cfg),
-    .mask_i      (mask[1:0]),
-    .ta_i        (ta[1:0]),
-    .fe_sos_i    (fe_sos),
-    .seq_state_i (seq_state),
-    .interp_ctl_i(interp_ctl),
-    .interp_i    (interp[1:0]),
-    .err_i       (err_beat),
-    .step_o      (step2)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .mask_i       (mask[1:0]),
+    .ta_i         (ta[1:0]),
+    .fe_sos_i     (fe_sos),
+    .seq_state_i  (seq_state),
+    .deep_i       (deep),
+    .x_deep_i     (x_deep[1:0]),
+    .anchor_load_i(anchor_load),
+    .anchor_i     (anchor_in2),
+    .step_o       (step2),
+    .anchor_o     (anchor2)
   );
 
   // skew buffers and interpolator for the wrap test
@@ -186,72 +202,80 @@ module tb_track;
   int  cycles;
   int  exp_step3 [3];
   int  exp_step2 [3];
+  int  exp_anchor3;
+  int  exp_anchor2;
   int  compared;
   int  clamped;
+  int  closes;
 
   // ===========================================================================
   // Tracking stimulus
   // ===========================================================================
 
   // channel and loop
-  int            ofs       [READERS];   // offsets as the alignment estimator holds them
-  int            truth     [READERS];   // true delays, offset LSBs
-  int            ofs_hist  [RING][READERS];
-  real           weight    [READERS];
-  real           gain      [READERS];
-  longint        bit_index;
-  real           nco_phase;
-  urn_err_beat_t err_ring  [RING];
-  int            stim_cyc;
+  int     ofs       [READERS];   // offsets on ofs_o of the alignment estimator
+  int     truth     [READERS];   // true delays, offset LSBs
+  int     ofs_hist  [RING][READERS];
+  real    gain      [READERS];
+  real    width     [READERS];
+  real    noise     [READERS];
+  longint bit_index;
+  real    nco_phase;
+  int     stim_cyc;
 
   // scenario controls
-  logic          in_sector;
-  logic          sos_next;
-  int            erase_pct;
-  int            step_sum  [READERS];
-  int            step_count[READERS];
-  int            track_ref;  // reader the delay errors are taken against
-  real           eps_sum   [READERS];
-  real           eps_sq    [READERS];
-  int            eps_count;
+  logic   in_sector;
+  logic   sos_next;
+  int     erase_pct;
+  int     step_sum  [READERS];
+  int     step_count[READERS];
+  real    eps_sum   [READERS];
+  real    eps_sq    [READERS];
+  int     eps_count;
 
   function automatic real eps_of(input int r);
     return real'(ofs[r] - truth[r]) / real'(ONE);
   endfunction
 
-  // beat on interp_i this cycle and its error LAT_ERR cycles later
+  // new offsets or delays: the history the beats see takes them at once
+  task automatic settle_offsets();
+    for (int s = 0; s < RING; s++) begin
+      ofs_hist[s] = ofs;
+    end
+  endtask
+
+  // beat on deep_i and x_deep_i of this cycle, sampled with the offsets that
+  // the skew buffers applied LOOP_LAT cycles earlier
   task automatic make_beat();
-    urn_err_beat_t e;
+    urn_deep_dec_t d;
     int            n = 0;
-    real           eps       [3];
-    int            xs        [3];
-    int            er;
-    int            slot_old = (stim_cyc - LAT_SAMPLE + RING) % RING;
+    real           eps [3];
+    int            xs  [3];
+    int            slot = (stim_cyc - LOOP_LAT + RING) % RING;
 
     for (int r = 0; r < READERS; r++) begin
-      eps[r] = real'(ofs_hist[slot_old][r] - truth[r]) / real'(ONE);
+      eps[r] = real'(ofs_hist[slot][r] - truth[r]) / real'(ONE) / PERIOD;
     end
 
-    interp = '0;
-    e      = '0;
+    x_deep = '0;
+    d      = '0;
     while (n < NLANES && nco_phase + n * PERIOD < 8.0) begin
-      chan_instant(bit_index, PERIOD, AMP, SIGMA, MAIN_TAP, gain, weight, eps, READERS, xs, er);
+      chan_instant(bit_index, AMP, gain, width, noise, eps, xs);
       for (int r = 0; r < READERS; r++) begin
-        interp[r][n] = interp_sample_t'(xs[r]);
+        x_deep[r][n] = interp_sample_t'(xs[r]);
       end
-      e.err[n]   = err_sample_t'(er);
-      e.erase[n] = 1'(int'($urandom_range(99)) < erase_pct);
+      d.bits[n]  = 1'(chan_bit(bit_index));
+      d.erase[n] = 1'(chan_erase(erase_pct));
       bit_index++;
       n++;
     end
     nco_phase = nco_phase + n * PERIOD - 8.0;
 
-    e.ctl.n              = cnt_t'(n);
-    e.ctl.mark.in_sector = in_sector;
-    e.ctl.mark.sos       = sos_next;
+    d.ctl.n              = cnt_t'(n);
+    d.ctl.mark.in_sector = in_sector;
+    d.ctl.mark.sos       = sos_next;
     sos_next             = 1'b0;
-    interp_ctl           = e.ctl;
-    err_ring[(stim_cyc+LAT_ERR)%RING] = e;
+    deep                 = d;
   endtask
 
   // ===========================================================================
@@ -356,33 +380,34 @@ module tb_track;
   task automatic cycle();
     int x_flat   [24];
     int step_tmp [3];
-    int mask_bits;
-    int ta_bits;
+    int anchor_tmp;
+    int track_anchor;
 
     // the model takes the inputs that the units sample on this edge
     @(posedge clk);
     for (int r = 0; r < READERS; r++) begin
       for (int k = 0; k < NLANES; k++) begin
-        x_flat[r*NLANES+k] = int'(interp[r][k]);
+        x_flat[r*NLANES+k] = int'(x_deep[r][k]);
       end
     end
-    mask_bits = int'(mask);
-    ta_bits   = int'(ta);
-    trk_cycle(0, int'(cfg.zone.align_mu), int'(cfg.glb.freeze.align), mask_bits, ta_bits,
-              int'(fe_sos), int'(seq_state == SEQ_DATA), x_flat, int'(err_beat.ctl.mark.in_sector),
-              int'(err_beat.ctl.mark.sos), int'(err_beat.ctl.n), int'(err_beat.erase), step_tmp);
-    exp_step3 = step_tmp;
-    trk_cycle(1, int'(cfg.zone.align_mu), int'(cfg.glb.freeze.align), mask_bits & 3,
-              ta_bits & 3, int'(fe_sos), int'(seq_state == SEQ_DATA), x_flat,
-              int'(err_beat.ctl.mark.in_sector), int'(err_beat.ctl.mark.sos),
-              int'(err_beat.ctl.n), int'(err_beat.erase), step_tmp);
-    exp_step2 = step_tmp;
-
+    trk_cycle(0, int'(cfg.zone.align_mu), int'(cfg.glb.freeze.align), int'(mask), int'(ta),
+              int'(fe_sos), int'(seq_state == SEQ_DATA), int'(deep.ctl.mark.in_sector),
+              int'(deep.ctl.mark.sos), int'(deep.ctl.n), int'(deep.erase), int'(deep.bits),
+              x_flat, int'(anchor_load), int'(anchor_in), step_tmp, anchor_tmp);
+    exp_step3   = step_tmp;
+    exp_anchor3 = anchor_tmp;
+    trk_cycle(1, int'(cfg.zone.align_mu), int'(cfg.glb.freeze.align), int'(mask) & 3,
+              int'(ta) & 3, int'(fe_sos), int'(seq_state == SEQ_DATA),
+              int'(deep.ctl.mark.in_sector), int'(deep.ctl.mark.sos), int'(deep.ctl.n),
+              int'(deep.erase), int'(deep.bits), x_flat, int'(anchor_load), int'(anchor_in2),
+              step_tmp, anchor_tmp);
+    exp_step2   = step_tmp;
+    exp_anchor2 = anchor_tmp;
 
     @(negedge clk);
     cycles++;
 
-    // steps of the cycle against the model
+    // steps and anchors of the cycle against the model
     for (int r = 0; r < READERS; r++) begin
       if (int'(step3[r]) != exp_step3[r]) begin
         if (errors < 20) begin
@@ -406,16 +431,27 @@ module tb_track;
         clamped++;
       end
     end
+    if (int'(anchor3) != exp_anchor3 || int'(anchor2) != exp_anchor2) begin
+      if (errors < 20) begin
+        $error("cycle %0d: anchors %0d and %0d, model %0d and %0d", cycles, anchor3, anchor2,
+               exp_anchor3, exp_anchor2);
+      end
+      errors++;
+    end
+    if (step3 != '0) begin
+      closes++;
+    end
     compared++;
 
     // the alignment estimator adds the step at the end of the cycle
+    track_anchor = int'(anchor3);
     for (int r = 0; r < READERS; r++) begin
       ofs[r] += int'(step3[r]);
-      ofs_hist[stim_cyc%RING][r] = ofs[r];
-      eps_sum[r] += eps_of(r) - eps_of(track_ref);
-      eps_sq[r]  += (eps_of(r) - eps_of(track_ref)) * (eps_of(r) - eps_of(track_ref));
+      eps_sum[r] += eps_of(r) - eps_of(track_anchor);
+      eps_sq[r]  += (eps_of(r) - eps_of(track_anchor)) * (eps_of(r) - eps_of(track_anchor));
     end
     eps_count++;
+    ofs_hist[(stim_cyc+1)%RING] = ofs;
 
     // interpolated beat leaving, then the beats entering
     if (wrap_on) begin
@@ -426,30 +462,33 @@ module tb_track;
       wrap_beat++;
     end
 
-    make_beat();
-    err_beat = err_ring[stim_cyc%RING];
-    err_ring[stim_cyc%RING] = '0;
-
     stim_cyc++;
+    make_beat();
   endtask
 
   task automatic run(input int count);
     repeat (count) cycle();
   endtask
 
-  // sector boundary: a few beats outside, then a start with new fields
-  task automatic new_sector(input int mu, input logic freeze);
+  // sector boundary: beats outside a sector, the front-end marker, the sos
+  // beat on deep_i and the load of the acquisition anchor
+  task automatic new_sector(input int mu, input logic freeze, input int anchor);
     in_sector = 1'b0;
-    run(LAT_ERR + 6);
-    cfg.zone.align_mu      = 4'(mu);
-    cfg.glb.freeze.align   = freeze;
-    fe_sos                 = 1'b1;
+    run(LOOP_LAT + 8);
+    cfg.zone.align_mu    = 4'(mu);
+    cfg.glb.freeze.align = freeze;
+    fe_sos               = 1'b1;
     run(1);
-    fe_sos                 = 1'b0;
-    run(LAT_SAMPLE - 1);
-    in_sector              = 1'b1;
-    sos_next               = 1'b1;
+    fe_sos               = 1'b0;
+    run(LOOP_LAT - 1);
+    in_sector            = 1'b1;
+    sos_next             = 1'b1;
+    run(4);
+    anchor_in            = READER_W'(anchor);
+    anchor_load          = 1'b1;
     run(1);
+    anchor_load          = 1'b0;
+    anchor_in            = '0;
   endtask
 
   task automatic clear_counts();
@@ -457,6 +496,7 @@ module tb_track;
       step_sum[r]   = 0;
       step_count[r] = 0;
     end
+    clamped = 0;
   endtask
 
   // converge, then average the delay error over the last beats
@@ -473,8 +513,8 @@ module tb_track;
   task automatic expect_converged(input string what, input int r);
     real mean = eps_sum[r] / real'(eps_count);
     real rms = $sqrt(eps_sq[r] / real'(eps_count));
-    $display("%s: reader %0d delay error against reader %0d %0.4f sample mean, %0.4f RMS, %0d steps, sum %0d",
-             what, r, track_ref, mean, rms, step_count[r], step_sum[r]);
+    $display("%s: reader %0d delay error against anchor %0d %0.4f sample mean, %0.4f RMS, %0d steps, sum %0d",
+             what, r, anchor3, mean, rms, step_count[r], step_sum[r]);
     if (mean > CONVERGED_MEAN || mean < -CONVERGED_MEAN || rms > CONVERGED_RMS) begin
       $error("%s: reader %0d did not converge, delay error %0.4f mean, %0.4f RMS", what, r,
              mean, rms);
@@ -489,51 +529,61 @@ module tb_track;
     end
   endtask
 
+  task automatic expect_anchor(input string what, input int a);
+    $display("%s: anchor %0d", what, anchor3);
+    if (int'(anchor3) != a) begin
+      $error("%s: anchor is %0d, expected %0d", what, anchor3, a);
+      errors++;
+    end
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
 
   initial begin
-    int ofs_before;
+    int ofs_before [READERS];
+    int steps_before;
 
-    errors     = 0;
-    cycles     = 0;
-    compared   = 0;
-    clamped    = 0;
-    eps_count  = 0;
-    eps_sum    = '{default: 0.0};
-    eps_sq     = '{default: 0.0};
-    exp_step3  = '{default: 0};
-    exp_step2  = '{default: 0};
+    errors      = 0;
+    cycles      = 0;
+    compared    = 0;
+    clamped     = 0;
+    closes      = 0;
+    eps_count   = 0;
+    eps_sum     = '{default: 0.0};
+    eps_sq      = '{default: 0.0};
+    exp_step3   = '{default: 0};
+    exp_step2   = '{default: 0};
+    exp_anchor3 = 0;
+    exp_anchor2 = 0;
     trk_reset(0, 3);
     trk_reset(1, 2);
-    chan_seed(7);
+    chan_seed(int'($urandom_range(1 << 20)));
 
-    cfg        = '0;
-    mask       = 3'b011;
-    ta         = '0;
-    fe_sos     = 1'b0;
-    track_ref  = 0;
-    seq_state  = SEQ_DATA;
-    interp     = '0;
-    interp_ctl = '0;
-    err_beat   = '0;
-    in_sector  = 1'b0;
-    sos_next   = 1'b0;
-    erase_pct  = 0;
-    bit_index  = 0;
-    nco_phase  = 0.0;
-    stim_cyc   = 0;
+    cfg         = '0;
+    mask        = 3'b011;
+    ta          = '0;
+    fe_sos      = 1'b0;
+    seq_state   = SEQ_DATA;
+    deep        = '0;
+    x_deep      = '0;
+    anchor_load = 1'b0;
+    anchor_in   = '0;
+    in_sector   = 1'b0;
+    sos_next    = 1'b0;
+    erase_pct   = 0;
+    bit_index   = 0;
+    nco_phase   = 0.0;
+    stim_cyc    = 0;
     for (int r = 0; r < READERS; r++) begin
       ofs[r]   = 0;
       truth[r] = 0;
     end
-    weight    = '{0.5, 0.5, 0.0};
-    gain      = '{1.0, 0.8, 0.9};
-    for (int s = 0; s < RING; s++) begin
-      err_ring[s] = '0;
-      ofs_hist[s] = '{default: 0};
-    end
+    gain  = '{1.0, 0.8, 0.9};
+    width = '{0.9, 1.2, 0.75};
+    noise = '{NOISE, NOISE, NOISE};
+    settle_offsets();
 
     fe             = '0;
     wofs           = '0;
@@ -580,26 +630,30 @@ module tb_track;
       $error("wrap: only %0d integer crossings", wrap_crossings);
       errors++;
     end
+    clear_counts();
+    if (closes != 0) begin
+      $error("wrap: %0d steps outside a sector", closes);
+      errors++;
+    end
 
     // -------------------------------------------------------------------------
     // Two readers, positive delay error: the offset falls and converges
     // -------------------------------------------------------------------------
 
     ofs[1] = ONE * 3 / 10;
-    for (int s = 0; s < RING; s++) begin
-      ofs_hist[s] = ofs;
-    end
-    new_sector(ALIGN_MU, 1'b0);
+    settle_offsets();
+    new_sector(ALIGN_MU, 1'b0, 0);
+    expect_anchor("two readers", 0);
     clear_counts();
-    run(300);
-    $display("sign: reader 1 error +0.3 sample, first 300 beats moved it by %0d", step_sum[1]);
+    run(400);
+    $display("sign: reader 1 error +0.3 sample, first 400 beats moved it by %0d", step_sum[1]);
     if (step_sum[1] >= 0) begin
       $error("sign: a positive delay error raised the offset by %0d", step_sum[1]);
       errors++;
     end
-    run_converge(1700);
+    run_converge(CONVERGE_BEATS);
     expect_converged("positive error", 1);
-    expect_held("positive error, reference", 0);
+    expect_held("positive error, anchor", 0);
     expect_held("positive error, masked", 2);
 
     // -------------------------------------------------------------------------
@@ -607,113 +661,184 @@ module tb_track;
     // -------------------------------------------------------------------------
 
     ofs[1]    = -ONE / 4;
-    erase_pct = 3;
-    new_sector(ALIGN_MU, 1'b0);
+    erase_pct = 5;
+    settle_offsets();
+    new_sector(ALIGN_MU, 1'b0, 0);
     clear_counts();
-    run(300);
+    run(400);
     if (step_sum[1] <= 0) begin
       $error("sign: a negative delay error lowered the offset by %0d", -step_sum[1]);
       errors++;
     end
-    run_converge(1700);
+    run_converge(CONVERGE_BEATS);
     erase_pct = 0;
-    expect_converged("negative error", 1);
-    expect_held("negative error, reference", 0);
+    expect_converged("negative error, 5% of lanes erased", 1);
+    expect_held("negative error, anchor", 0);
+
+    // every lane erased: no block gives a step
+    erase_pct = 100;
+    ofs[1] += ONE / 5;
+    settle_offsets();
+    run(SETTLE);
+    clear_counts();
+    run(600);
+    erase_pct = 0;
+    expect_held("every lane erased", 1);
+    ofs[1] -= ONE / 5;
+    settle_offsets();
 
     // -------------------------------------------------------------------------
-    // Freeze bit
+    // Freeze bit, and beats outside the data phase
     // -------------------------------------------------------------------------
 
     ofs[1] = ONE / 5;
-    new_sector(ALIGN_MU, 1'b1);
+    settle_offsets();
+    new_sector(ALIGN_MU, 1'b1, 0);
     clear_counts();
     run(800);
     expect_held("freeze", 1);
 
+    new_sector(ALIGN_MU, 1'b0, 0);
+    seq_state = SEQ_SYNC_SEARCH;
+    clear_counts();
+    run(600);
+    expect_held("sync search", 1);
+    seq_state = SEQ_DATA;
+    in_sector = 1'b0;
+    run(600);
+    expect_held("outside the sector", 1);
+    in_sector = 1'b1;
+    run(400);
+    if (step_count[1] == 0) begin
+      $error("data phase: no step after the sector resumed");
+      errors++;
+    end
+
     // -------------------------------------------------------------------------
-    // TA of the reference: no step during it, and reader 1 takes over as the
-    // reference for the rest of the sector, so reader 0 is tracked against it
+    // Three readers with reader 2 as the acquisition anchor
     // -------------------------------------------------------------------------
 
-    new_sector(ALIGN_MU, 1'b0);
+    mask   = 3'b111;
+    ofs[0] = ONE / 5;
+    ofs[1] = -ONE / 5;
+    ofs[2] = 0;
+    settle_offsets();
+    new_sector(ALIGN_MU, 1'b0, 2);
+    expect_anchor("three readers", 2);
     clear_counts();
-    ta[0] = 1'b1;
-    run(500);
-    expect_held("TA of the reference", 0);
-    expect_held("TA of the reference", 1);
-    ta[0] = 1'b0;
+    run_converge(CONVERGE_BEATS);
+    expect_converged("three readers, anchor 2", 0);
+    expect_converged("three readers, anchor 2", 1);
+    expect_held("three readers, anchor", 2);
+
+    // anchor masked: reader 0 follows in the cyclic order and keeps its offset
+    mask = 3'b011;
+    truth[1] += ONE * 3 / 20;
+    run(3);
+    expect_anchor("anchor masked", 0);
+    ofs_before = ofs;
+    clear_counts();
+    run_converge(CONVERGE_BEATS);
+    expect_held("anchor masked, new anchor", 0);
+    expect_held("anchor masked, masked reader", 2);
+    expect_converged("anchor masked", 1);
+    if (ofs[0] != ofs_before[0]) begin
+      $error("handover: reader 0 moved from %0d to %0d", ofs_before[0], ofs[0]);
+      errors++;
+    end
+
+    // reader 2 back: no hand-back within the sector, it is tracked instead
+    mask = 3'b111;
+    truth[2] -= ONE / 10;
+    run(3);
+    clear_counts();
+    run_converge(CONVERGE_BEATS);
+    expect_anchor("old anchor back", 0);
+    expect_held("old anchor back, anchor", 0);
+    expect_converged("old anchor back", 1);
+    expect_converged("old anchor back", 2);
+
+    // next sector start: the acquisition hands the anchor back
+    new_sector(ALIGN_MU, 1'b0, 2);
+    expect_anchor("hand-back at the sector start", 2);
+    clear_counts();
+    run(1000);
+    expect_held("hand-back, anchor", 2);
+
+    // -------------------------------------------------------------------------
+    // TA of the anchor: no step during it, reader 0 takes over and keeps the
+    // anchor after the TA, and reader 2 is tracked against it
+    // -------------------------------------------------------------------------
+
+    truth[2] += ONE / 8;
+    settle_offsets();
+    clear_counts();
     ta[2] = 1'b1;
-    track_ref = 1;
-    run(200);
-    $display("TA of a masked reader: reader 0 took %0d steps", step_count[0]);
-    if (step_count[0] == 0) begin
+    run(3);
+    expect_anchor("TA of the anchor", 0);
+    run(600);
+    expect_held("TA of the anchor", 0);
+    expect_held("TA of the anchor", 1);
+    expect_held("TA of the anchor", 2);
+    ta[2] = 1'b0;
+    clear_counts();
+    run_converge(CONVERGE_BEATS);
+    expect_anchor("after the TA", 0);
+    expect_held("after the TA, anchor", 0);
+    expect_converged("after the TA", 2);
+
+    // TA of a masked reader holds nothing
+    mask = 3'b011;
+    ta[2] = 1'b1;
+    clear_counts();
+    run(600);
+    $display("TA of a masked reader: reader 1 took %0d steps", step_count[1]);
+    if (step_count[1] == 0) begin
       $error("TA of a masked reader held the tracking");
       errors++;
     end
     ta[2] = 1'b0;
-    seq_state = SEQ_SYNC_SEARCH;
-    run(10);
-    clear_counts();
-    run(400);
-    expect_held("sync search", 0);
-    seq_state = SEQ_DATA;
-    run_converge(1600);
-    expect_converged("after TA of reader 0", 0);
-    expect_held("after TA of reader 0, new reference", 1);
-    track_ref = 0;
+    mask  = 3'b111;
 
     // -------------------------------------------------------------------------
-    // Three readers, then reader 0 masked: reader 1 takes over as reference
+    // Readers without signal: A' of zero or below never moves them
     // -------------------------------------------------------------------------
 
-    mask   = 3'b111;
-    weight = '{1.0 / 3.0, 1.0 / 3.0, 1.0 / 3.0};
-    ofs[1] = ONE / 5;
-    ofs[2] = -ONE / 5;
-    new_sector(ALIGN_MU, 1'b0);
+    new_sector(ALIGN_MU, 1'b0, 0);
+    gain[1]  = 0.0;
+    noise[1] = 0.0;
+    gain[2]  = -0.9;
+    ofs[1]  += ONE / 5;
+    ofs[2]  += ONE / 5;
+    settle_offsets();
+    run(SETTLE);
     clear_counts();
-    run_converge(2500);
-    expect_converged("three readers", 1);
-    expect_converged("three readers", 2);
-    expect_held("three readers, reference", 0);
+    run(1500);
+    expect_held("no signal", 1);
+    expect_held("inverted signal", 2);
 
-    // steps already in the pipeline when the mask changes still land
-    track_ref  = 1;
-    mask       = 3'b110;
-    weight     = '{0.0, 0.5, 0.5};
-    truth[2]  += ONE * 3 / 20;
-    run(3);
-    ofs_before = ofs[1];
+    // anchor without signal: nobody moves
+    gain  = '{0.0, 0.8, 0.9};
+    noise = '{0.0, NOISE, NOISE};
+    run(SETTLE);
     clear_counts();
-    run_converge(2500);
-    expect_held("handover, new reference", 1);
-    expect_held("handover, masked", 0);
-    expect_converged("handover", 2);
-    if (ofs[1] != ofs_before) begin
-      $error("handover: reader 1 moved from %0d to %0d", ofs_before, ofs[1]);
-      errors++;
-    end
-
-    // reader 0 returns and is the reference again
-    track_ref = 0;
-    mask   = 3'b111;
-    weight = '{1.0 / 3.0, 1.0 / 3.0, 1.0 / 3.0};
-    truth[1] -= ONE / 10;
-    run(3);
-    clear_counts();
-    run_converge(2500);
-    expect_held("return, reference", 0);
-    expect_converged("return", 1);
-    expect_converged("return", 2);
+    run(1000);
+    expect_held("anchor without signal", 1);
+    expect_held("anchor without signal", 2);
+    gain  = '{1.0, 0.8, 0.9};
+    noise = '{NOISE, NOISE, NOISE};
 
     // -------------------------------------------------------------------------
-    // Common shift of every reader, as a timing error would give: the
-    // offsets hold, because only delays against the reference count
+    // Common shift of every reader: only delays against the anchor count
     // -------------------------------------------------------------------------
 
+    ofs   = truth;
+    settle_offsets();
+    new_sector(ALIGN_MU, 1'b0, 0);
     for (int r = 0; r < READERS; r++) begin
       truth[r] -= ONE * 3 / 10;
     end
+    settle_offsets();
     clear_counts();
     run(1500);
     for (int r = 1; r < READERS; r++) begin
@@ -725,26 +850,43 @@ module tb_track;
     end
 
     // -------------------------------------------------------------------------
-    // Smallest shift and a large error: steps reach their clamp
+    // Residue with the largest shift, then shift 0 with large errors
     // -------------------------------------------------------------------------
 
-    ofs[1] = ONE / 2;
-    ofs[2] = -ONE / 2;
-    new_sector(0, 1'b0);
-    clamped = 0;
-    run(60);
-    $display("clamp: %0d steps at the limit", clamped);
-    if (clamped == 0) begin
-      $error("clamp: no step reached its limit");
+    ofs[0] = truth[0];
+    ofs[1] = truth[1] + ONE / 4;
+    ofs[2] = truth[2] - ONE / 4;
+    settle_offsets();
+    new_sector(15, 1'b0, 0);
+    clear_counts();
+    run(2000);
+    $display("shift 15: readers 1 and 2 moved by %0d and %0d in %0d and %0d steps", step_sum[1],
+             step_sum[2], step_count[1], step_count[2]);
+    if (step_sum[1] >= 0 || step_sum[2] <= 0) begin
+      $error("shift 15: the residues gave no net step toward the anchor");
       errors++;
     end
+
+    ofs[0] = truth[0];
+    ofs[1] = truth[1] + ONE / 2;
+    ofs[2] = truth[2] - ONE / 2;
+    settle_offsets();
+    new_sector(0, 1'b0, 0);
+    clear_counts();
+    run(100);
+    $display("shift 0: %0d steps at the clamp", clamped);
+    if (clamped == 0) begin
+      $error("shift 0: no step reached its limit");
+      errors++;
+    end
+    run(1500);
 
     // -------------------------------------------------------------------------
     // Result
     // -------------------------------------------------------------------------
 
-    $display("RESULT cycles %0d, steps compared on %0d cycles, wrap worst %0.3f LSB", cycles,
-             compared, worst_wrap);
+    $display("RESULT cycles %0d, steps and anchors compared on %0d cycles, %0d step cycles, wrap worst %0.3f LSB",
+             cycles, compared, closes, worst_wrap);
     if (errors == 0) begin
       $display("PASS tb_track");
     end else begin

@@ -15,8 +15,13 @@
 
 #define READERS   3
 #define LANES     8
-#define LAT_ERR   11
 #define INSTANCES 2
+#define HIST      10
+#define LAG_FIRST 3
+#define LAGS      8
+#define BLOCK     31
+#define SUM_SHIFT 6
+#define STEP_LAT  6
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
@@ -24,41 +29,19 @@
 
 typedef struct {
   int     readers;
-
-  /* interpolated samples toward their errors */
-  int     sample_q[LAT_ERR][READERS][LANES];
-
-  /* TA since the sector start */
-  int     ta_seen;
-
-  /* stage E */
-  int     data_q;
-  int     hist_x[READERS];
-  int     hist_e;
-  int     hist_v;
-  int64_t prod_q[READERS][LANES];
-  int     enable_q[READERS];
-  int     sos_q;
-
-  /* stage E + 1 */
-  int64_t grad_q[READERS];
-  int     enable2_q[READERS];
-  int     sos2_q;
-
-  /* stage E + 2 */
-  int     freeze_q;
-  int     shift_q;
-  int64_t res_q[READERS];
-  int     step_q[READERS];
+  int     ta_flag;                  /* TA since the sector start, bit per reader */
+  int     anchor;
+  int     hist[READERS][HIST];      /* oldest first */
+  int64_t acc[READERS][LAGS];
+  int     count;
+  int     shift;
+  int     freeze;
+  int64_t res[READERS];
+  int     pipe[STEP_LAT][READERS];  /* pipe[j] formed j cycles ago */
 } track_t;
 
 static track_t trk[INSTANCES];
 
-static int sat_range(int64_t v, int64_t lo, int64_t hi) {
-  return (int)(v < lo ? lo : (v > hi ? hi : v));
-}
-
-/* floor division by 2^h for any sign */
 static int64_t floor_shift(int64_t v, int h) {
   int64_t d = (int64_t)1 << h;
   int64_t q = v / d;
@@ -75,123 +58,138 @@ void trk_reset(int inst, int readers) {
 }
 
 /*
- * Inputs of one cycle: interpolated samples x_in[r * 8 + k], and the control
- * word and erasure flags of the error beat. On return step[] holds step_o
- * after the clock edge.
+ * Inputs of one cycle D: the deep beat (control, erase and bit masks), the
+ * samples x_in[r * 8 + k] on x_deep_i and the side inputs. On return step[]
+ * and *anchor_out hold step_o and anchor_o after the clock edge.
  */
 void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int fe_sos,
-               int seq_data, const int x_in[READERS * LANES], int in_sector, int sos, int n,
-               int erase, int step[READERS]) {
+               int seq_data, int in_sector, int sos, int n, int erase, int bits,
+               const int x_in[READERS * LANES], int anchor_load, int anchor_in,
+               int step[READERS], int *anchor_out) {
   track_t *t = &trk[inst];
-  int      nr = t->readers;
   track_t  nx = *t;
+  int      nr = t->readers;
+  int      clean[READERS] = {0, 0, 0};
+  int      ta_any = 0;
+  int      formed[READERS] = {0, 0, 0};
+  int      a = t->anchor;
+  int      data = in_sector && seq_data;
 
-  /* delayed interpolated beat meets the error beat */
-  int (*x)[LANES] = t->sample_q[LAT_ERR - 1];
+  if (n > LANES) {
+    n = LANES;
+  }
 
-  /* reference and enables on cycle E */
-  int ref = -1;
-  int any_ta = 0;
+  /* clean readers, flag before its update */
   for (int r = 0; r < nr; r++) {
-    int m = (mask >> r) & 1;
-    int a = (ta >> r) & 1;
-    if (m && !a && !((t->ta_seen >> r) & 1) && ref < 0) {
-      ref = r;
+    int on = (mask >> r) & 1;
+    int in_ta = (ta >> r) & 1;
+    clean[r] = on && !in_ta && !((t->ta_flag >> r) & 1);
+    if (on && in_ta) {
+      ta_any = 1;
     }
-    if (m && a) {
-      any_ta = 1;
-    }
   }
-  for (int r = 0; r < nr; r++) {
-    nx.enable_q[r] = !any_ta && ((mask >> r) & 1) && r != ref;
-  }
+  nx.ta_flag = fe_sos ? ta : (t->ta_flag | ta);
 
-  /* lane conditions and products */
-  int on[LANES];
-  for (int k = 0; k < LANES; k++) {
-    int valid = k < n;
-    int er = (erase >> k) & 1;
-    int pred_bad = (k == 0) ? (t->hist_e || !t->hist_v) : ((erase >> (k - 1)) & 1);
-    on[k] = in_sector && t->data_q && valid && !er && !pred_bad;
-  }
-  /* reader late against the reference minus reader early against it */
+  /* sequence s_r[0..17] and the lag products of the beat */
+  int64_t p[READERS][LAGS];
   for (int r = 0; r < nr; r++) {
+    int s[HIST + LANES];
+    for (int j = 0; j < HIST; j++) {
+      s[j] = sos ? 0 : t->hist[r][j];
+    }
     for (int k = 0; k < LANES; k++) {
-      int64_t term = 0;
-      if (on[k] && ref >= 0) {
-        int pr = (k == 0) ? t->hist_x[r] : x[r][k - 1];
-        int pp = (k == 0) ? t->hist_x[ref] : x[ref][k - 1];
-        term = (int64_t)pr * x[ref][k] - (int64_t)x[r][k] * pp;
+      s[HIST + k] = k < n ? x_in[r * LANES + k] : 0;
+    }
+    for (int i = 0; i < LAGS; i++) {
+      int lag = LAG_FIRST + i;
+      p[r][i] = 0;
+      for (int k = 0; k < n; k++) {
+        if (((erase >> k) & 1) || !data || sos) {
+          continue;
+        }
+        int sigma = ((bits >> k) & 1) ? 1 : -1;
+        p[r][i] += sigma * s[HIST + k - lag];
       }
-      nx.prod_q[r][k] = term;
+    }
+    for (int j = 0; j < HIST; j++) {
+      nx.hist[r][j] = s[n + j];
     }
   }
 
-  /* history */
-  if (n > 0) {
+  /* blocks */
+  if (sos) {
+    memset(nx.acc, 0, sizeof(nx.acc));
+    memset(nx.res, 0, sizeof(nx.res));
+    nx.count = 0;
+    nx.shift = align_mu;
+    nx.freeze = freeze_align;
+  } else if (data) {
+    int closes = t->count == BLOCK - 1;
+    int64_t big_a[READERS], big_m[READERS];
     for (int r = 0; r < nr; r++) {
-      nx.hist_x[r] = x[r][n - 1];
+      big_a[r] = 0;
+      big_m[r] = 0;
+      for (int i = 0; i < LAGS; i++) {
+        int64_t sum = t->acc[r][i] + p[r][i];
+        nx.acc[r][i] = closes ? 0 : sum;
+        big_a[r] += sum;
+        big_m[r] += (int64_t)(2 * (LAG_FIRST + i) - 13) * sum;
+      }
+      big_a[r] = floor_shift(big_a[r], SUM_SHIFT);
+      big_m[r] = floor_shift(big_m[r], SUM_SHIFT);
     }
-    nx.hist_e = (erase >> (n - 1)) & 1;
-    nx.hist_v = 1;
-  } else if (sos) {
-    nx.hist_v = 0;
-  }
-  nx.sos_q = sos;
-  nx.data_q = seq_data;
-  nx.ta_seen = fe_sos ? ta : (t->ta_seen | ta);
-
-  /* stage E + 1 */
-  for (int r = 0; r < nr; r++) {
-    int64_t sum = 0;
-    for (int k = 0; k < LANES; k++) {
-      sum += t->prod_q[r][k];
-    }
-    nx.grad_q[r] = sum;
-    nx.enable2_q[r] = t->enable_q[r];
-  }
-  nx.sos2_q = t->sos_q;
-
-  /* stage E + 2 */
-  int freeze = t->sos2_q ? freeze_align : t->freeze_q;
-  int h = t->sos2_q ? align_mu : t->shift_q;
-  for (int r = 0; r < nr; r++) {
-    nx.step_q[r] = 0;
-    if (t->sos2_q) {
-      nx.res_q[r] = 0;
-    } else if (t->enable2_q[r] && !freeze) {
-      int64_t total = t->grad_q[r] + t->res_q[r];
-      int64_t q = floor_shift(total, h);
-      nx.res_q[r] = total - q * ((int64_t)1 << h);
-      nx.step_q[r] = sat_range(q, -256, 255);
+    nx.count = closes ? 0 : t->count + 1;
+    if (closes) {
+      for (int r = 0; r < nr; r++) {
+        int on = (mask >> r) & 1;
+        if (!on || r == a || !clean[a] || ta_any || t->freeze || big_a[r] <= 0 || big_a[a] <= 0) {
+          continue;
+        }
+        int64_t cross = big_m[r] * big_a[a] - big_m[a] * big_a[r];
+        int64_t total = cross + t->res[r];
+        int64_t q = floor_shift(total, t->shift);
+        nx.res[r] = total - q * ((int64_t)1 << t->shift);
+        formed[r] = (int)(q < -256 ? -256 : (q > 255 ? 255 : q));
+      }
     }
   }
-  nx.freeze_q = freeze;
-  nx.shift_q = h;
 
-  /* sample delay line */
-  for (int s = LAT_ERR - 1; s > 0; s--) {
-    memcpy(nx.sample_q[s], t->sample_q[s - 1], sizeof(nx.sample_q[s]));
+  /* six cycles to step_o */
+  for (int j = STEP_LAT - 1; j > 0; j--) {
+    memcpy(nx.pipe[j], t->pipe[j - 1], sizeof(nx.pipe[j]));
   }
-  for (int r = 0; r < nr; r++) {
-    for (int k = 0; k < LANES; k++) {
-      nx.sample_q[0][r][k] = x_in[r * LANES + k];
+  memcpy(nx.pipe[0], formed, sizeof(nx.pipe[0]));
+
+  /* anchor: load, else handover to the next clean reader */
+  if (anchor_load) {
+    nx.anchor = anchor_in;
+  } else if (!clean[a]) {
+    for (int j = 1; j < nr; j++) {
+      int c = (a + j) % nr;
+      if (clean[c]) {
+        nx.anchor = c;
+        break;
+      }
     }
   }
 
   *t = nx;
   for (int r = 0; r < READERS; r++) {
-    step[r] = r < nr ? t->step_q[r] : 0;
+    step[r] = r < nr ? t->pipe[STEP_LAT - 1][r] : 0;
   }
+  *anchor_out = t->anchor;
 }
 
 /* ============================================================================
- * Channel: band-limited readback on a 1 + D target, per reader a delay error,
- * a gain and its own noise, in double precision
+ * Channel: band-limited pulses per reader with their own gain, width, delay
+ * error and noise, and the true bits as decisions, in double precision
  * ========================================================================== */
 
-#define SPAN      24
-#define BITS_MAX  (1 << 20)
+#define SPAN      12
+#define BITS_MAX  (1 << 22)
+
+/* the decision of a lane is the bit DECIDE_LAG instants before its sample */
+#define DECIDE_LAG 7
 
 static int8_t   bits[BITS_MAX];
 static int64_t  bit_count;
@@ -206,15 +204,6 @@ static double grand(void) {
   double u = urand() + 1e-300;
   double v = urand();
   return sqrt(-2.0 * log(u)) * cos(2.0 * M_PI * v);
-}
-
-static double sinc(double x) {
-  return fabs(x) < 1e-12 ? 1.0 : sin(M_PI * x) / (M_PI * x);
-}
-
-/* pulse of the 1 + D target at time t bits after the bit */
-static double pulse(double t) {
-  return sinc(t) + sinc(t - 1.0);
 }
 
 void chan_seed(int seed) {
@@ -232,41 +221,37 @@ static int bit_at(int64_t k) {
   return bits[k];
 }
 
-/* signal at bit instant k, sampled shift bits late */
-static double signal_at(int64_t k, double shift) {
-  double y = 0.0;
-  for (int64_t j = k - SPAN; j <= k + SPAN; j++) {
-    y += bit_at(j) * pulse((double)(k - j) + shift);
-  }
-  return y;
-}
-
 static int round_sat(double v, int lo, int hi) {
   double r = floor(v + 0.5);
   return r < lo ? lo : (r > hi ? hi : (int)r);
 }
 
+/* decision for the lane that holds instant k: 1 or 0 */
+int chan_bit(int64_t k) {
+  return bit_at(k - DECIDE_LAG) > 0;
+}
+
 /*
- * Interpolated samples and error of the instant k. eps[r] is the delay error
- * of reader r in samples and period the bit period in samples: a positive
- * delay error samples the reader early. gain[r] scales the reader's samples
- * and weight[r] its share of the combined sample, whose error against the
- * target only serves the gating.
+ * Samples of instant k. Bit j has a Gaussian pulse of RMS width width[r]
+ * bits centred eps[r] + 0.5 bits after instant j, so the correlation with the
+ * decisions peaks at lag 6.5 - eps[r]. A positive eps, an offset above the
+ * true delay, places the pulse later. noise[r] is the RMS noise in LSBs.
  */
-void chan_instant(int64_t k, double period, double amp, double sigma, double main_tap,
-                  const double gain[READERS], const double weight[READERS],
-                  const double eps[READERS], int readers, int x[READERS], int *err) {
-  double comb = 0.0;
+void chan_instant(int64_t k, double amp, const double gain[READERS], const double width[READERS],
+                  const double noise[READERS], const double eps[READERS], int x[READERS]) {
   for (int r = 0; r < READERS; r++) {
-    x[r] = 0;
+    double v = 0.0;
+    for (int64_t j = k - SPAN; j <= k + SPAN; j++) {
+      double tt = (double)(k - j) - 0.5 - eps[r];
+      v += bit_at(j) * exp(-0.5 * tt * tt / (width[r] * width[r]));
+    }
+    x[r] = round_sat(gain[r] * amp * v + noise[r] * grand(), -512, 511);
   }
-  for (int r = 0; r < readers; r++) {
-    double v = signal_at(k, -eps[r] / period);
-    x[r] = round_sat(gain[r] * amp * v + sigma * grand(), -512, 511);
-    comb += weight[r] * main_tap * v;
-  }
-  double ref = main_tap * (bit_at(k) + bit_at(k - 1));
-  *err = round_sat(comb - ref, -4096, 4095);
+}
+
+/* erasure draw with probability pct percent */
+int chan_erase(int pct) {
+  return urand() * 100.0 < (double)pct;
 }
 
 /* ============================================================================
