@@ -164,7 +164,7 @@ to their accumulator range. The step s is limited to -2^25 to
 2^25 - 1 before the subtraction, which never changes the result, because any
 larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
 branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
-first shows on the outputs (cycle D + 6). The register block keeps them as the
+first shows on the outputs (cycle D + 7). The register block keeps them as the
 sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never goes unreported.
 A coefficient that does not update this beat (section 8.5) receives no
 centroid correction either.
@@ -174,21 +174,21 @@ holds the number of bits that have adapted since the last preset load. The
 beat whose decisions arrive on cycle D carries L, the number of its
 contributing lanes (section 8.5, 0 to 8) when at least one of the registered
 freeze bits (section 8.3) is clear on cycle D, and L = 0 when both are set.
-When the beat reaches stage 4 on cycle D + 4 and is not discarded by a sector
+When the beat reaches stage 5 on cycle D + 5 and is not discarded by a sector
 start (section 8.3), B becomes min(B + L, 65535) at the end of that cycle, so
 B saturates and never wraps. B is cleared by a preset load on cycle S and by
 reset, and it carries over across sectors without ``load_preset``, so the
 later sectors of a zone keep the tracking steps.
 
-Stage 3 of the update on cycle D + 3 uses
+Stage 4 of the update on cycle D + 4 uses
 
 * mu_c = ``coef_mu`` and mu_t = ``target_mu`` when B < ``mu_switch``, and
 * mu_c = ``coef_mu_trk`` and mu_t = ``target_mu_trk`` when B >= ``mu_switch``,
 
-where B is the count at the start of cycle D + 3, after every update written
-up to the end of cycle D + 2, and the fields are those registered at the last
-sector start. A beat's own bits therefore count only for updates whose stage 3
-runs after its own stage 4. With ``mu_switch`` = 0 the tracking steps apply
+where B is the count at the start of cycle D + 4, after every update written
+up to the end of cycle D + 3, and the fields are those registered at the last
+sector start. A beat's own bits therefore count only for updates whose stage 4
+runs after its own stage 5. With ``mu_switch`` = 0 the tracking steps apply
 from the start. A beat with a TA or an erasure on any active reader, a beat
 outside the data phase and a beat with no contributing lane add nothing to B.
 Freezing only the coefficients or only the target still counts the bits, since
@@ -197,27 +197,66 @@ the other part adapts on them.
 8.7 Pipeline and update latency
 ===============================
 
-The update is pipelined over five stages, given below.
+The update is pipelined over six stages, given below.
 
 =====  ========  ==========================================================
 Stage  Cycle     Work
 =====  ========  ==========================================================
 E      D         Reference level, error, lane conditions, input window,
                  operand registers of the multipliers
-1      D + 1     384 gradient products, summed in lane pairs, and the
-                 lane-pair sums of h
-2      D + 2     Sums of the four lane pairs, g and h
-3      D + 3     Step-size shifts by the schedule, centroid correction,
+1      D + 1     Products of the upper and lower halves of every sample,
+                 each half summed over a lane pair, and the lane-pair sums
+                 of h
+2      D + 2     Halves joined, two lane pairs per sum
+3      D + 3     Sums of the two, g and h
+4      D + 4     Step-size shifts by the schedule, centroid correction,
                  step limit
-4      D + 4     Accumulate and clamp, count B
+5      D + 5     Accumulate and clamp, count B, live copies
 =====  ========  ==========================================================
 
 The new values of coefficients and target are on ``coef_o`` and ``target_o``
-from cycle D + 5, four cycles after the beat's error is on ``err_o``. A beat
-entering the combiner on cycle D + 5 is the first one filtered with them. With
-the current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made from a
+from cycle D + 6, five cycles after the beat's error is on ``err_o``. This
+LMS update delay is ADAPT_UPD_LAT = 5 in the reference model. A beat entering
+the combiner on cycle D + 6 is the first one filtered with them. With the
+current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made from a
 beat entering the combiner on cycle I first acts on the beat entering on cycle
-I + 15.
+I + 16, and the error of that beat is on ``err_o`` on cycle I + 27.
+
+Every load of the live values has a register of its own beside it: one per
+combiner branch (``coef_o[r]``), one for the detector's reference levels
+(``target_o``) and one for the error of section 8.4. Each copy takes the
+accumulators' next value on the same clock edge as the accumulators, so all
+loads see an update from the same beat, cycle D + 6. The register block reads
+the same ``coef_o`` and ``target_o`` for its snapshot. ``target_o`` is zero at
+and above the registered ``target_len``, so the copies are written with the
+next sector's length on cycle S.
+
+The extra stage lengthens two loops by one cycle. A mode that an update
+scales by 1 - k, with the update written at the end of cycle n from the state
+of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The LMS
+update written at the end of cycle D + 5 comes from the beat that entered the
+combiner on cycle D - 10, so d = 15 and the limit is 0.101 (0.108 with the
+former d = 14). The step sizes of a zone must keep the fastest mode's gain
+below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
+contributing lanes and P the summed mean square of the FIR input samples over
+every active tap of every branch, in interpolated-sample LSB squared.
+
+On the zones of the accuracy test, ``make test-gen-budget`` (section 13.4)
+gives the LMS share of the MMSE below, from the same sources with either
+delay. The longer loop changes the share by less than 0.1% of the MMSE. The
+share is above its budget of 4.5% at 40% and 70% with either delay.
+
+================  ==========  ==========  ==========
+ADAPT_UPD_LAT     40%         70%         97% + 1%
+================  ==========  ==========  ==========
+4 (former)        5.31%       5.00%       3.09%
+5                 5.34%       4.91%       3.10%
+================  ==========  ==========  ==========
+
+The centroid correction of section 8.8 is formed from M_r of cycle D and
+written at the end of cycle D + 5, so d = 5. Its largest gain,
+2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.285 (0.347 for
+the former d = 4).
 
 8.8 Branch centroid constraint
 ==============================
@@ -236,12 +275,13 @@ between. It is zero after reset and carries over with the coefficients.
 Every update subtracts 2 x (t - 8) x (M_r - R_r) from the accumulator of tap t (section 8.6), which moves M_r back toward R_r by about
 2 x Q x (M_r - R_r) / 4096 coefficient LSB per update, where Q is the sum of
 (t - 8)^2 over the active window (44 for 8 taps, 344 for 16). The gain stays
-below the stability limit of the five-cycle loop for every window.
+below the stability limit of the loop for every window (section 8.7).
 
 The moment used by the update of the beat on cycle D is M_r(D), formed from
 ``coef_o`` on cycle D. It is summed in groups of four taps on cycle D, the
-groups are added on cycle D + 1, and the correction 2 x (t - 8) x (M_r - R_r)
-is formed on cycle D + 2 for stage 3 on cycle D + 3.
+groups are added on cycle D + 1, M_r - R_r is formed on cycle D + 2, and the
+correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 3 for stage 4 on
+cycle D + 4.
 
 The constraint is soft. While the equalizer converges, M_r settles at a small
 offset from R_r that is proportional to the rate at which the error pushes the
@@ -272,27 +312,39 @@ as estimated by synthesis before layout.
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           160,515
-Registers                       17,833
-Slack at 1,739 ps               +3 ps
-Worst path                      step-size shift register to step
+Cells                           176,455
+Registers                       24,517
+Slack at 1,739 ps               +1 ps
+Slack at 1,539 ps               -2 ps
+Worst path at 1,539 ps          coefficient accumulator and clamp
 ==============================  =======================================
 
-Synthesis spends spare time on smaller cells, so the slack above stays small
-whatever the logic depth. Built for a clock shortened by 50 ps (1,689 ps) the
-unit missed by 13 ps on the ripple-carry accumulator of stage 4, so the margin
-at 1,739 ps is about 37 ps.
+Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
+small whatever the logic depth. The margin is therefore measured by the same
+target with the clock of ``syn/urn_tdmr.sdc`` shortened by 200 ps in a copy,
+the port delays kept at 40% of 1,739 ps. The unit missed that clock by
+2 ps, so its margin at 1,739 ps is about 198 ps.
 
-Three choices in the update path come from timing. The products of a lane pair
-are summed in the multiplier stage, because a single eight-input lane sum in
-stage 2 missed the clock by 23 ps. Every multiplier pair takes its two samples
-from its own register, and every branch takes the error from its own register,
-written in stage E. With one shared window register the sample fanned out to
-eight products, and the path from it was the longest of the unit before
-buffer repair (-288 ps against -120 ps with the copies, at the cost of about
-3,500 registers). The clamp flags leave a cycle after the clamp because the
-sixteen-input OR behind the accumulator add missed by 2 ps. The gradient
-products and lane sums are in ``urn_adapt_grad``.
+Several choices in the update path come from timing. Each sample is split into
+a signed upper and an unsigned lower half of five bits, and stage 1 forms the
+products of each half summed over a lane pair. The full products summed in
+pairs missed the shortened clock by 81 ps. Stage 2 joins the halves of two
+lane pairs, and stage 3 adds the two sums, because a single eight-input lane
+sum missed the full clock by 23 ps. Every multiplier pair takes its two samples
+from its own register, and every eight taps of a branch take the error from
+their own register, written in stage E. With one shared window register the
+sample fanned out to eight products, and the path from it was the longest of
+the unit before buffer repair (-288 ps against -120 ps with the copies, at the
+cost of about 3,500 registers). With one error register per branch, stage 1
+missed the shortened clock by 30 ps. Every tap has its own register of the coefficient shift,
+which a single register drove into 48 shifters. The discard of the target and
+count updates is decided a cycle ahead from the marker delay line. The clamp
+flags leave a cycle after the clamp because the sixteen-input OR behind the
+accumulator add missed by 2 ps. The gradient products and lane sums are in
+``urn_adapt_grad``. The offset tracker takes the delayed FIR input samples
+(``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
+copies and the split products cost about 6,700 registers over the five-stage
+update, which had 160,515 cells and 17,833 registers.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
@@ -321,11 +373,17 @@ count.
 The run also checks that the error power falls by more than 13 dB between the
 start of the first sector and the end of the twelfth, that the first moment of
 every branch stays within 200 coefficient LSB x taps of the zero reference
-(112 to 141 on three seeds), and the drift rule of section 8.8 on the centroid
-over the twelve sectors (0.003 to 0.014 tap per sector and at most 0.15 tap on
+(112 to 139 on four seeds), and the drift rule of section 8.8 on the centroid
+over the twelve sectors (0.004 to 0.015 tap per sector and at most 0.17 tap on
+four seeds). The run measures the update delay of section 8.7 after every
+preset load that leaves something to adapt. Cycle D is that of the first beat
+of the sector whose error shows a contributing lane. No accumulator may change
+before cycle D + 6, and one must change on it. The run fails unless at least
+four loads are measured and every one gives six cycles (five loads on each of
 four seeds). The main target tap is checked against the zone's value on every
-cycle after the first load, and assertions in the unit check that every clamp
-raises its flag two cycles later and that the main tap changes only on a load.
+cycle after the first load. Assertions in the unit check that every clamp
+raises its flag two cycles later, that the main tap changes only on a load,
+and that every copy of the live values and of the shift equals its master.
 A reset in the middle of a sector checks that every output is zero in reset,
 and the model restarts with the unit. The two-reader configuration is not
 simulated, and the reader offset of section 8.8 is not part of this unit.

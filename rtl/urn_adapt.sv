@@ -219,10 +219,19 @@ module urn_adapt
   logic                                        gen_e;
 
   assign x_lanes = x_pipe_q[DELAY_X-1];
-  assign x_deep_o = x_pipe_q[DELAY_X-1];
   assign x_ctl   = xctl_pipe_q[DELAY_X-1];
   assign gen_e   = gen_pipe_q[DELAY_X-1];
   assign comb_d  = comb_pipe_q[DELAY_C-1];
+
+  // The offset tracker takes the delayed samples from a register of its own,
+  // so the cross-unit wire does not load the window of stage E.
+  (* keep *) interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_deep_q;
+
+  always_ff @(posedge clk_i) begin
+    x_deep_q <= x_pipe_q[DELAY_X-2];
+  end
+
+  assign x_deep_o = x_deep_q;
 
   // ===========================================================================
   // Stage E: input window, decisions, error
@@ -533,10 +542,9 @@ module urn_adapt
 
   step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
   tstep_t  [TARGET_TAPS-1:1]               tap_step_q;
+  logic    [NUM_READERS-1:0]               branch_en_s4_q;
   lcount_t                                 lanes_s4_q;
   logic                                    gen_s4_q;
-
-  logic    [NUM_READERS-1:0]               branch_en_s4_q;
 
   // Whether stage 5 writes the count and the target is decided a cycle
   // ahead. The next cycle's sector start is already in the marker delay line,
@@ -570,16 +578,16 @@ module urn_adapt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lanes_s4_q <= '0;
-      gen_s4_q   <= 1'b0;
-      upd_ok_q       <= 1'b1;
       branch_en_s4_q <= '0;
+      lanes_s4_q     <= '0;
+      gen_s4_q       <= 1'b0;
+      upd_ok_q       <= 1'b1;
       tap_upd_q      <= '0;
     end else begin
+      branch_en_s4_q <= branch_en_s3_q;
       lanes_s4_q     <= lanes_s3_q;
       gen_s4_q       <= gen_s3_q;
       upd_ok_q       <= upd_ok_d;
-      branch_en_s4_q <= branch_en_s3_q;
       // the main tap never adapts
       tap_upd_q[0] <= 1'b0;
       for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
@@ -818,6 +826,7 @@ module urn_adapt
   `URN_ASSERT(target_clamp_flagged_a, target_sat_o == $past(tap_overflow, 2))
   `URN_ASSERT(bits_only_grow_a, $past(load) || (bits_q >= $past(bits_q)))
   `URN_ASSERT(discard_ahead_a, upd_ok_q == upd_ok)
+  `URN_ASSERT(x_deep_copy_a, x_deep_o == x_lanes)
   `URN_ASSERT(coef_copy_a, coef_o == coef)
   `URN_ASSERT(target_copies_a, (target_o == target_master) && (target_err_q == target_master))
   `URN_ASSERT(shift_copies_a, !shift_split)
@@ -827,7 +836,7 @@ module urn_adapt
   `URN_COVER(target_sat_c, target_sat_o)
   `URN_COVER(bits_saturated_c, bits_q == '1)
   `URN_COVER(tracking_c, (bits_q >= mu_switch_q) && (mu_switch_q != '0))
-  `URN_STATIC_ASSERT(delay_depth_a, (DELAY_X >= 1) && (DELAY_C >= 1))
+  `URN_STATIC_ASSERT(delay_depth_a, (DELAY_X >= 2) && (DELAY_C >= 1))
   `URN_STATIC_ASSERT(mark_ahead_depth_a, AHEAD >= 2)
 
 endmodule

@@ -26,6 +26,8 @@ module urn_adapt_grad
   localparam int unsigned HIST_LEN = FIR_TAPS - 1;
   localparam int unsigned PAIRS    = LANES / 2;
   localparam int unsigned HALVES   = 2;
+  localparam int unsigned ERR_COPY = 2;
+  localparam int unsigned COPY_TAPS = FIR_TAPS / ERR_COPY;
   localparam int unsigned LO_W     = INTERP_W / 2;
   localparam int unsigned HI_W     = INTERP_W - LO_W;
   localparam int unsigned PART_W   = ERR_W + HI_W + 1;
@@ -43,16 +45,18 @@ module urn_adapt_grad
   // ===========================================================================
 
   // Every pair of multipliers gets its own copy of its two samples, and every
-  // branch its own copy of the error. A shared window register fans out to
-  // eight products and the recoders behind them, which was the longest path
-  // of the unit before the buffers. The keep attribute stops synthesis from
-  // merging the equal copies back into one register.
+  // eight taps of a branch their own copy of the error. A shared window
+  // register fans out to eight products and the recoders behind them, which
+  // was the longest path of the unit before the buffers. The keep attribute
+  // stops synthesis from merging the equal copies back into one register.
   (* keep *) interp_sample_t [NUM_READERS-1:0][FIR_TAPS-1:0][PAIRS-1:0][1:0] xop_q;
-  (* keep *) err_sample_t    [NUM_READERS-1:0][   LANES-1:0]                err_q;
+  (* keep *) err_sample_t    [NUM_READERS-1:0][ ERR_COPY-1:0][LANES-1:0]    err_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      err_q[r] <= err_i;
+      for (int unsigned c = 0; c < ERR_COPY; c++) begin
+        err_q[r][c] <= err_i;
+      end
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         for (int unsigned m = 0; m < PAIRS; m++) begin
           xop_q[r][t][m][0] <= xseq_i[r][HIST_LEN+2*m-t];
@@ -82,10 +86,10 @@ module urn_adapt_grad
           hi1 = xop_q[r][t][m][1][INTERP_W-1-:HI_W];
           lo0 = $signed({1'b0, xop_q[r][t][m][0][LO_W-1:0]});
           lo1 = $signed({1'b0, xop_q[r][t][m][1][LO_W-1:0]});
-          part_hi_q[r][t][m] <= part_t'(err_q[r][2*m]) * part_t'(hi0)
-                              + part_t'(err_q[r][2*m+1]) * part_t'(hi1);
-          part_lo_q[r][t][m] <= part_t'(err_q[r][2*m]) * part_t'(lo0)
-                              + part_t'(err_q[r][2*m+1]) * part_t'(lo1);
+          part_hi_q[r][t][m] <= part_t'(err_q[r][t/COPY_TAPS][2*m]) * part_t'(hi0)
+                              + part_t'(err_q[r][t/COPY_TAPS][2*m+1]) * part_t'(hi1);
+          part_lo_q[r][t][m] <= part_t'(err_q[r][t/COPY_TAPS][2*m]) * part_t'(lo0)
+                              + part_t'(err_q[r][t/COPY_TAPS][2*m+1]) * part_t'(lo1);
         end
       end
     end
