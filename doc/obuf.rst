@@ -191,18 +191,27 @@ status already holds.
 11.6 Synthesis and verification
 ===============================
 
-The unit was synthesized alone at the slow corner for the 1,739 ps clock, with
-the unit constraints that give every input 40% of the period as external
-delay. The table gives the result as estimated by synthesis before layout.
+The unit was synthesized alone at the slow corner for the 1,739 ps clock
+(``make syn-unit UNIT=urn_obuf``), with the unit constraints that give every
+input 40% of the period as external delay. The table gives the result as
+estimated by synthesis before layout.
 
 ==============================  ==============================
 Measure                         Value
 ==============================  ==============================
-Cells                           7,974
-Registers                       1,969
-Slack at 1,739 ps               +6 ps
+Cells                           8,018
+Registers                       1,970
+Slack at 1,739 ps               +24 ps
+Slack at 1,539 ps               +21 ps
 Worst path                      out_i to the packer registers
 ==============================  ==============================
+
+Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
+small. The margin is measured by the same target with the clock shortened by
+200 ps in a copy of the constraints, the port delays kept at 40% of 1,739 ps.
+The unit met that clock, so its margin is more than 200 ps. Every output
+leaves a register or the FIFO macro. ``drop_o`` is registered from the next
+drop count.
 
 The unit testbench (``dv/unit/obuf``) checks the stream against a packer model
 written from section 11.2 that works one sample at a time. It runs 400 random

@@ -272,7 +272,14 @@ module urn_obuf
     end
   end
 
-  assign drop_o = drop_cnt_q != '0;
+  // drop flag registered from the next count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_o <= 1'b0;
+    end else begin
+      drop_o <= drop_cnt_d != '0;
+    end
+  end
 
   // ===========================================================================
   // AXI4-Stream
@@ -309,6 +316,7 @@ module urn_obuf
                     admit_cnt == 2'd1 && admit[0] == marker)
   `URN_ASSERT(a_owed_no_wrap, owed_q != '1)
   `URN_ASSERT(a_drop_no_wrap, drop_cnt_q != '1)
+  `URN_ASSERT(a_drop_follows_count, drop_o == (drop_cnt_q != '0))
   `URN_ASSERT_IMPLY(a_keep_packed, m_axis_tvalid_o,
                     ((m_axis_tkeep_o + 8'd1) & m_axis_tkeep_o) == '0)
 
