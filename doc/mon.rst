@@ -241,12 +241,39 @@ wrapped captures of both sources, every error shift, a stop while armed with
 the start event on the cycle before, an arm together with a stop, a re-arm
 while running, the same start and stop event, an event position that holds no
 event, and a reset in mid-capture followed by reads of the kept beats. With
-seed 1, ``make test-unit-mon_cap`` checks 643,187 values, reads back 4,690
-beats and runs 84 captures, and Verilator measures 100% of the lines and
-branches of ``urn_mon_cap.sv``.
+seed 1, ``make test-unit-mon_cap`` checks 638,445 values, reads back 4,688
+beats and runs 84 captures. Verilator measured 100% of the lines and branches
+of ``urn_mon_cap.sv`` (``make coverage``) before OLDEST was registered, and
+coverage was not measured again.
 
 The register testbench (``dv/unit/regs``) reaches the capture through APB.
 It checks the cycle of the first and last stored beat for an arm and a stop
 command and for start and stop events, the output record at three error
 shifts, a wrapped capture read around OLDEST, the refused data reads in ARMED
 and RUNNING and the beats kept through a reset.
+
+12.9 Synthesis
+==============
+
+The monitor was synthesized alone with three readers at the slow corner for
+the 1,739 ps clock (``make syn-unit UNIT=urn_mon``), with the unit constraints
+that give every input 40% of the period as external delay. The capture
+macros are black boxes timed by their Liberty models. The table gives the
+result as estimated by synthesis before layout.
+
+==============================  ==================================
+Measure                         Value
+==============================  ==================================
+Cells                           9,576
+Registers                       2,147
+Slack at 1,739 ps               +19 ps
+Slack at 1,539 ps               +13 ps
+Worst path                      adder tree, level 1 to level 2
+==============================  ==================================
+
+Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
+small. The margin is measured by the same target with the clock shortened by
+200 ps in a copy of the constraints, the port delays kept at 40% of 1,739 ps.
+The unit met that clock, so its margin is more than 200 ps. Every output
+leaves a register or a capture macro. OLDEST is registered from the next
+address and wrap flag, so it changes on the same cycle as before.

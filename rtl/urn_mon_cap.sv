@@ -196,10 +196,21 @@ module urn_mon_cap
     end
   end
 
+  // oldest entry registered from the next address
+  logic [CAP_ADDR_W-1:0] oldest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_q <= '0;
+    end else begin
+      oldest_q <= wrapped_d ? addr_d : '0;
+    end
+  end
+
   assign status_o.state   = state_q;
   assign status_o.wrapped = wrapped_q;
   assign status_o.count   = count_q;
-  assign status_o.oldest  = wrapped_q ? addr_q : '0;
+  assign status_o.oldest  = oldest_q;
 
   // ===========================================================================
   // Buffer RAM
@@ -232,6 +243,7 @@ module urn_mon_cap
                                 && (state_q == CAP_IDLE || state_q == CAP_STOPPED))
   `URN_ASSERT(count_bound, count_q <= Full)
   `URN_ASSERT(wrapped_full, wrapped_q |-> (count_q == Full) && cfg_q.wrap)
+  `URN_ASSERT(oldest_follows_addr, oldest_q == (wrapped_q ? addr_q : '0))
   `URN_ASSERT(addr_follows_count, !wrapped_q |-> addr_q == count_q[CAP_ADDR_W-1:0])
   `URN_ASSERT(idle_empty, state_q == CAP_IDLE |-> count_q == '0)
   `URN_ASSERT(running_not_empty, state_q == CAP_RUNNING |-> count_q != '0)
