@@ -116,8 +116,16 @@ module urn_zone
     end
   end
 
+  // last word of the burst, registered from the word before it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_last_o <= 1'b0;
+    end else begin
+      burst_last_o <= !burst_start_i && burst_q && (burst_word_q == WORD_W'(ZONE_WORDS - 2));
+    end
+  end
+
   assign burst_busy_o = burst_q;
-  assign burst_last_o = burst_q && (burst_word_q == WORD_W'(ZONE_WORDS - 1));
 
   // ===========================================================================
   // Entries committed since reset
@@ -332,6 +340,8 @@ module urn_zone
   // Assertions
   // ===========================================================================
 
+  `URN_STATIC_ASSERT(burst_words_a, ZONE_WORDS >= 2)
+  `URN_ASSERT(burst_last_word, burst_last_o == (burst_q && (burst_word_q == WORD_W'(ZONE_WORDS - 1))))
   `URN_ASSERT(burst_alone, burst_q |-> !apb_rd_i && !stage_we_i && !burst_start_i)
   `URN_ASSERT(stage_one_zone, stage_we_i && (stage_mask_q != '0) |-> stage_zone_i == stage_zone_q)
   `URN_ASSERT(valid_not_busy, copy_valid_q |-> !fill_busy_q)
