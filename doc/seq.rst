@@ -178,20 +178,27 @@ Every sector sends exactly one close, either on a sample or on a beat with n =
 10.9 Synthesis and verification
 ===============================
 
-The unit was synthesized alone at the slow corner for the 1,739 ps clock, with
-the unit constraints that give every input 40% of the period as external
-delay. In the core ``deep_i`` comes straight from a register of the detector,
-so the worst path below has more room there. The table gives the result as
-estimated by synthesis before layout.
+The unit was synthesized alone at the slow corner for the 1,739 ps clock
+(``make syn-unit UNIT=urn_seq``), with the unit constraints that give every
+input 40% of the period as external delay. In the core ``deep_i`` comes
+straight from a register of the detector, so the worst path below has more
+room there. The table gives the result as estimated by synthesis before
+layout.
 
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           4,486
+Cells                           4,492
 Registers                       1,519
-Slack at 1,739 ps               +8 ps
+Slack at 1,739 ps               +4 ps
+Slack at 1,539 ps               +12 ps
 Worst path                      deep_i to the window counters
 ==============================  ==================================
+
+Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
+small. The margin is measured by the same target with the clock shortened by
+200 ps in a copy of the constraints, the port delays kept at 40% of 1,739 ps.
+The unit met that clock, so its margin is more than 200 ps.
 
 The unit testbench (``dv/unit/seq``) compares every output beat, event and
 state with a model written from this section that shifts decisions in one at a
