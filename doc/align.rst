@@ -665,3 +665,35 @@ D + 7   New offsets on ``ofs_o``
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` about 16 cycles later, which is within the next block
 of 31 beats, so the block after the next is the first to see the step in full.
+
+6.10.8 Step size
+----------------
+
+The shift ``align_mu`` was searched with the reference model alone, using the
+``make gen-tune`` program with reader drift, on the readback generator's
+default channel: three readers at 0, 13.4 and 29.8 samples, readers 1 and 2
+drifting by +0.4 and -0.3 sample per 1,000 beats, two sectors of 8,192 data
+bits, seed 11. No shift from 4 to 14 tracked the drift at any rate. The table
+gives the RMS offset error of readers 1 and 2 against the anchor over the data
+phase, with the tracking frozen (``CTRL.FREEZE_ALIGN``) and at three shifts.
+
+.. table:: Offset error in bits RMS, readers 1 and 2
+
+   ==========  ============  ============  ============  ============
+   Rate        Frozen        align_mu 6    align_mu 10   align_mu 14
+   ==========  ============  ============  ============  ============
+   40% - 1%    0.250, 0.179  0.264, 0.147  0.251, 0.177  0.251, 0.179
+   70%         0.245, 0.225  0.536, 0.286  0.272, 0.231  0.247, 0.225
+   97% + 1%    0.250, 0.191  0.250, 0.191  0.250, 0.191  0.250, 0.191
+   ==========  ============  ============  ============  ============
+
+The block results explain it. The readback is the response to transitions,
+while the decisions are NRZ bits, so R_r(i) is a dipulse whose sum over the
+lags is close to zero (at 70%, for example, R_0(3) to R_0(10) of one block
+are -7,055, -11,679, 13,440, 3,746, -1,402, 1,022, 1,147 and -96). A'_r then
+changes sign from block to block, and M_r / A_r is not a lag centre. The
+response also moves with the rate. It lies at lags 3 to 6 at 40% and 70%, and
+at lags 8 to 10 at 97% plus 1%, where A'_r is below zero in every block, so no
+reader is ever enabled there. Smaller shifts only add noise to the offsets, so
+no step size is recommended, and the zone tables keep ``align_mu`` at 10 below
+79% and 11 above.
