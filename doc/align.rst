@@ -205,8 +205,8 @@ The outputs are the phase z (u16) and the magnitude x (about 1.647 times the
 input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s24, 26-bit x
 and y) and gives psi[r] and mag[r] (u26). The last sub-window's CORDIC takes
 I[r][2] and Q[r][2] (s22, 24-bit x and y) and gives psi2[r], whose magnitude is
-not used. The reader CORDICs make two iterations in each of five register
-stages. The frequency CORDIC makes three in each of its first two stages and
+not used. The reader CORDICs register the prerotation on its own and then
+make two iterations in each of five register stages. The frequency CORDIC makes three in each of its first two stages and
 two in the other two, so its result leaves a cycle earlier. With the
 correlator signs of section 6.4, a sample stream
 x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
@@ -369,12 +369,12 @@ t      Action
        CORDICs start
 5      Normalization of S
 6      Frequency CORDIC starts
-8      psi2 of every reader
-9      psi and mag of every reader, strength and pairwise magnitude
-       comparisons formed
-10     e leaves the frequency CORDIC, clean flags and acquisition
-       anchor p, p1, e6, kd and X formed
-11     u, rel, T_lin and p2 formed
+9      psi2 of every reader
+10     psi and mag of every reader, strength and pairwise magnitude
+       comparisons formed, e leaves the frequency CORDIC, p1, e6, kd
+       and X formed
+11     Clean flags and acquisition anchor p, and with them u, rel,
+       T_lin and p2 formed
 12     phase, T_est and corr formed
 13     New offsets formed, ``home`` and the tracking anchor take p
 14     Offsets on ``ofs_o``, steps start, ``acq_load_o``,

@@ -415,7 +415,8 @@ module urn_align
     );
 
     urn_align_cordic #(
-      .IN_W (WHOLE_W)
+      .IN_W    (WHOLE_W),
+      .PRE_REG (1'b1)
     ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -431,7 +432,8 @@ module urn_align
     // verilator lint_on UNUSEDSIGNAL
 
     urn_align_cordic #(
-      .IN_W (SUB_W)
+      .IN_W    (SUB_W),
+      .PRE_REG (1'b1)
     ) u_last_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

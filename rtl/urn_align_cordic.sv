@@ -9,7 +9,8 @@ module urn_align_cordic
   import urn_tdmr_pkg::*;
 #(
   parameter int unsigned IN_W   = 24,
-  parameter int unsigned STAGES = 5    // 4 puts three iterations in the first two stages
+  parameter int unsigned STAGES = 5,   // 4 puts three iterations in the first two stages
+  parameter bit          PRE_REG = 1'b0  // register the prerotation on its own
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -69,9 +70,23 @@ module urn_align_cordic
   // verilator lint_on UNUSEDSIGNAL
   angle_t [STAGES:0] z_q;
 
-  assign x_q[0] = x_in;
-  assign y_q[0] = y_in;
-  assign z_q[0] = z_in;
+  if (PRE_REG) begin : g_pre_reg
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        x_q[0] <= '0;
+        y_q[0] <= '0;
+        z_q[0] <= '0;
+      end else begin
+        x_q[0] <= x_in;
+        y_q[0] <= y_in;
+        z_q[0] <= z_in;
+      end
+    end
+  end else begin : g_pre_comb
+    assign x_q[0] = x_in;
+    assign y_q[0] = y_in;
+    assign z_q[0] = z_in;
+  end
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     xy_t    x_d;

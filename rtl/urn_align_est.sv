@@ -26,7 +26,7 @@ module urn_align_est
   input  logic        [BEAT_W-1:0]                last_i,    // L, stable from cycle L + 1
   input  logic                                    load_cycle_i,  // L + 12
   input  logic                                    write_cycle_i, // L + 13
-  // reader CORDICs, valid on cycle L + 9 (last sub-window L + 8)
+  // reader CORDICs, valid on cycle L + 10 (last sub-window L + 9)
   input  logic        [NUM_READERS-1:0][15:0]     psi_i,
   input  logic        [NUM_READERS-1:0][15:0]     psi_last_i,
   input  logic        [NUM_READERS-1:0][MAG_W-1:0] mag_i,
@@ -105,7 +105,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Strength, magnitude order and phases (L + 9)
+  // Strength, magnitude order and phases (L + 10)
   // ===========================================================================
 
   angle_t [NUM_READERS-1:0]               adj_q;
@@ -132,7 +132,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Clean readers and the acquisition anchor (L + 10)
+  // Clean readers and the acquisition anchor (L + 11)
   // ===========================================================================
 
   typedef logic [READER_W-1:0] reader_t;
@@ -206,8 +206,6 @@ module urn_align_est
   logic signed [15:0]                     e6_q;
   angle_t [NUM_READERS-1:0]               kd_q;
   logic   [NUM_READERS-1:0][31:0]         cross_q;   // X, low 32 bits
-  ofs_t   [NUM_READERS-1:0]               base_ofs_q;
-  logic   [NUM_READERS-1:0]               move_q;
 
   assign advance = sangle_t'(advance_i);
 
@@ -217,27 +215,12 @@ module urn_align_est
       e6_q       <= '0;
       kd_q       <= '0;
       cross_q    <= '0;
-      base_ofs_q <= '0;
-      move_q     <= '0;
     end else begin
-      ofs_t  ofs_pick;
-      logic [5:0] shift_pick;
-      ofs_pick   = '0;
-      shift_pick = '0;
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (pick_q[r]) begin
-          ofs_pick   = ofs_i[r];
-          shift_pick = shift_i[r];
-        end
-      end
       p1_q <= 22'((42'(signed'({1'b0, p6_q})) * 42'(advance)) >>> 16);
       e6_q <= 16'((34'(advance) * signed'(34'(SIXTH))) >>> 18);
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         kd_q[r]       <= angle_t'((32'(lever6_q[r]) * 32'(advance)) >>> 8);
         cross_q[r]    <= 32'(unsigned'(36'(signed'({1'b0, g6_q[r]})) * 36'(advance)));
-        base_ofs_q[r] <= ofs_pick + ofs_t'((signed'(ofs_t'(shift_i[r]))
-                                            - signed'(ofs_t'(shift_pick))) <<< OFS_FRAC_W);
-        move_q[r]     <= any_q && clean_q[r] && !pick_q[r];
       end
     end
   end
@@ -267,7 +250,7 @@ module urn_align_est
       adj_pick   = '0;
       cross_pick = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (pick_q[r]) begin
+        if (pick_d[r]) begin
           base_pick  = base_q[r];
           kd_pick    = kd_q[r];
           adj_pick   = adj_q[r];
@@ -297,17 +280,29 @@ module urn_align_est
   period_t                                period_q;
   corr_t  [NUM_READERS-1:0]               corr_q;
   ofs_t   [NUM_READERS-1:0]               ofs_q;
-  logic   [NUM_READERS-1:0]               move2_q;
+  ofs_t   [NUM_READERS-1:0]               base_ofs_q;
+  logic   [NUM_READERS-1:0]               move_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q   <= 1'b0;
       phase_q  <= '0;
       period_q <= '0;
-      corr_q   <= '0;
-      move2_q  <= '0;
+      corr_q     <= '0;
+      base_ofs_q <= '0;
+      move_q     <= '0;
     end else begin
       logic signed [25:0] period_sum;
+      ofs_t               ofs_pick;
+      logic [5:0]         shift_pick;
+      ofs_pick   = '0;
+      shift_pick = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (pick_q[r]) begin
+          ofs_pick   = ofs_i[r];
+          shift_pick = shift_i[r];
+        end
+      end
       load_q     <= load_cycle_i && any_q;
       phase_q    <= phase_t'((32'(t_lin_q[PERIOD_W-1:8]) * 32'(frac_q)) >> 8);
       period_sum = signed'({2'b00, t_lin_q}) + 26'(p2_q);
@@ -321,7 +316,11 @@ module urn_align_est
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         corr_q[r] <= 18'((33'(signed'({1'b0, t_lin_q[PERIOD_W-1:8]})) * 33'(rel_q[r])) >>> 16);
       end
-      move2_q <= move_q;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        base_ofs_q[r] <= ofs_pick + ofs_t'((signed'(ofs_t'(shift_i[r]))
+                                            - signed'(ofs_t'(shift_pick))) <<< OFS_FRAC_W);
+        move_q[r]     <= any_q && clean_q[r] && !pick_q[r];
+      end
     end
   end
 
@@ -341,26 +340,26 @@ module urn_align_est
   end
 
   // the zone's anchor follows every load
-  reader_t [1:0] anchor_late_q;   // L + 12, L + 13
+  reader_t anchor_late_q;   // L + 13
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_late_q <= '0;
       home_q        <= '0;
     end else begin
-      anchor_late_q <= {anchor_late_q[0], anchor_q};
+      anchor_late_q <= anchor_q;
       if (load_q) begin
-        home_q <= anchor_late_q[1];
+        home_q <= anchor_late_q;
       end
     end
   end
 
-  assign anchor_o = anchor_late_q[1];
+  assign anchor_o = anchor_late_q;
   assign home_o   = home_q;
   assign load_o   = load_q;
   assign phase_o  = phase_q;
   assign period_o = period_q;
-  assign move_o   = move2_q & {NUM_READERS{write_cycle_i}};
+  assign move_o   = move_q & {NUM_READERS{write_cycle_i}};
   assign ofs_o    = ofs_q;
 
   // ===========================================================================
