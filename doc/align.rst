@@ -461,6 +461,8 @@ pulse later in the aligned stream, which lowers its lag centre, so the
 comparison with the anchor is negative and so is the step. No negation is
 applied anywhere in the path. A delay that is common to every reader, such as
 a timing error, moves the anchor's centre with the others and gives no step.
+This holds when the correlation is one pulse of one sign inside the eight
+lags, which the readback generator's channel does not give (section 6.10.8).
 Each reader is compared with the decisions rather than with another reader's
 noisy samples, and the block sums keep the two divisions of a centroid off the
 path by comparing cross products.
