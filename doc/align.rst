@@ -699,3 +699,35 @@ at lags 8 to 10 at 97% plus 1%, where A'_r is below zero in every block, so no
 reader is ever enabled there. Smaller shifts only add noise to the offsets, so
 no step size is recommended, and the zone tables keep ``align_mu`` at 10 below
 79% and 11 above.
+
+6.10.9 Synthesis and verification
+---------------------------------
+
+The tracking unit and the alignment estimator were each synthesized alone
+with three readers at the slow corner for the 1,739 ps clock (``make syn-unit
+UNIT=urn_align_track`` and ``make syn-unit UNIT=urn_align``). The table gives
+the results as estimated by synthesis before layout.
+
+==================  ==========================  ==========================
+Measure             urn_align_track             urn_align
+==================  ==========================  ==========================
+Cells               17,958                      70,011
+Registers           1,873                       5,672
+Slack at 1,739 ps   +28 ps                      -53 ps
+Worst path          Anchor sum to the product   ``step_i`` port to the
+                    register                    offset register
+==================  ==========================  ==========================
+
+Synthesis spends spare time on area, and for the tracking unit it estimates
+617 ps of slack in a build for speed. The unit constraints give every input
+40% of the period as external delay, while ``step_i`` comes from the
+register ``step_o`` of the tracking unit in the core. With the prerotation
+registered, no CORDIC path of the alignment estimator is the worst one.
+
+The unit test (``dv/unit/track``, ``make test-unit-track``) compares
+``step_o`` and ``anchor_o`` with a C model written from this section on every
+cycle, and closes the loop in the testbench with band-limited pulses of one
+sign. With seed 1 it passes on 66,511 cycles with 1,744 step cycles. A reader
+with a delay error of +0.3 sample moves by -617 offset LSBs in its first 400
+beats, which confirms the sign of section 6.10, and the delay errors settle
+within 0.005 sample mean and 0.007 sample RMS in every run of the test.
