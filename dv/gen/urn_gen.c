@@ -131,13 +131,19 @@ static void noise_cov(const urn_gen_ctf_t *f, int stationary,
     }
 }
 
-static double pulse_raw(const urn_gen_t *g, double dx)
+/* PW50 of reader r, or of the channel for r < 0 */
+static double pw50_of(const urn_gen_t *g, int r)
+{
+    return r >= 0 && g->reader_pw50[r] > 0.0 ? g->reader_pw50[r] : g->pw50;
+}
+
+static double pulse_raw(const urn_gen_t *g, double pw50, double dx)
 {
     double T = 1.0 / g->ratio;
     if (g->shape == URN_GEN_ERF) {
-        return erf(2.0 * sqrt(log(2.0)) / (g->pw50 * T) * dx);
+        return erf(2.0 * sqrt(log(2.0)) / (pw50 * T) * dx);
     }
-    double u = dx * 2.0 / (g->pw50 * T);
+    double u = dx * 2.0 / (pw50 * T);
     return 1.0 / (1.0 + u * u);
 }
 
@@ -161,6 +167,10 @@ void urn_gen_ctf_update(urn_gen_t *g)
     f->dirty = 0;
     free(f->table);
     f->table = NULL;
+    for (int r = 0; r < URN_GEN_READERS; r++) {
+        free(f->reader_table[r]);
+        f->reader_table[r] = NULL;
+    }
     f->table_len = 0;
     memset(f->noise_live, 0, sizeof(f->noise_live));
     int base = g->shape == URN_GEN_ERF ? 10 : 28;
@@ -219,16 +229,27 @@ void urn_gen_ctf_update(urn_gen_t *g)
         double w = (m == 0 || m == taps) ? 1.0 : ((m & 1) ? 4.0 : 2.0);
         h[m] = w * step / 3.0 * ctf_impulse(f, m * step);
     }
-    for (int q = 0; q < len + taps + 1; q++) {
-        in[q] = pulse_raw(g, f->table_t0 + f->advance + (double)(q - taps) * step);
-    }
-    f->table = (double *)malloc(sizeof(double) * (size_t)len);
-    for (int i = 0; i < len; i++) {
-        double acc = 0.0;
-        for (int m = 0; m <= taps; m++) {
-            acc += h[m] * in[i - m + taps];
+    for (int sel = -1; sel < g->num_readers; sel++) {
+        double pw50 = pw50_of(g, sel);
+        if (sel >= 0 && pw50 == g->pw50) {
+            continue;
         }
-        f->table[i] = acc;
+        for (int q = 0; q < len + taps + 1; q++) {
+            in[q] = pulse_raw(g, pw50, f->table_t0 + f->advance + (double)(q - taps) * step);
+        }
+        double *table = (double *)malloc(sizeof(double) * (size_t)len);
+        for (int i = 0; i < len; i++) {
+            double acc = 0.0;
+            for (int m = 0; m <= taps; m++) {
+                acc += h[m] * in[i - m + taps];
+            }
+            table[i] = acc;
+        }
+        if (sel < 0) {
+            f->table = table;
+        } else {
+            f->reader_table[sel] = table;
+        }
     }
     f->table_len = len;
     free(h);
@@ -253,20 +274,22 @@ void urn_gen_ctf_update(urn_gen_t *g)
     chol_factor(c, n, f->start_chol);
 }
 
-/* transition response at dx samples after the transition, through the filter */
-static double pulse(const urn_gen_t *g, double dx)
+/* transition response at dx samples after the transition, through the filter,
+ * with the PW50 of reader r (the channel's for r < 0) */
+static double pulse(const urn_gen_t *g, int r, double dx)
 {
     const urn_gen_ctf_t *f = &g->ctf;
-    if (f->table == NULL) {
-        return pulse_raw(g, dx);
+    const double *table = r >= 0 && f->reader_table[r] != NULL ? f->reader_table[r] : f->table;
+    if (table == NULL) {
+        return pulse_raw(g, pw50_of(g, r), dx);
     }
     double u = (dx - f->table_t0) * URN_GEN_CTF_STEP;
     int i = (int)floor(u);
     if (i < 1 || i + 2 >= f->table_len) {
-        return pulse_raw(g, dx);
+        return pulse_raw(g, pw50_of(g, r), dx);
     }
     double x = u - i;
-    const double *y = f->table + i - 1;
+    const double *y = table + i - 1;
     return y[1] + x * (0.5 * (y[2] - y[0]) +
                        x * (y[0] - 2.5 * y[1] + 2.0 * y[2] - 0.5 * y[3] +
                             x * (1.5 * (y[1] - y[2]) + 0.5 * (y[3] - y[0]))));
@@ -418,8 +441,9 @@ static inline double bipolar(const urn_gen_track_t *t, int64_t k)
     return t->bit[k] ? 1.0 : -1.0;
 }
 
-/* noiseless readback of one track at medium time x (samples), filtered */
-double urn_gen_track_value(urn_gen_t *g, int trk, double x)
+/* noiseless readback of one track at medium time x (samples), filtered, as
+ * reader r sees it (the channel's pulse for r < 0) */
+static double track_value(urn_gen_t *g, int trk, int r, double x)
 {
     urn_gen_track_t *t = &g->track[trk];
     double T = 1.0 / g->ratio;
@@ -439,10 +463,15 @@ double urn_gen_track_value(urn_gen_t *g, int trk, double x)
         double c = 0.5 * (bipolar(t, k) - bipolar(t, k - 1));
         if (c != 0.0) {
             double dx = x - g->phase - t->offset - (k + (k >= 0 ? t->jit[k] : 0.0)) * T;
-            sum += c * pulse(g, dx);
+            sum += c * pulse(g, r, dx);
         }
     }
     return sum;
+}
+
+double urn_gen_track_value(urn_gen_t *g, int trk, double x)
+{
+    return track_value(g, trk, -1, x);
 }
 
 /* noiseless readback of reader r at medium time x */
@@ -451,7 +480,7 @@ double urn_gen_reader_value(urn_gen_t *g, int r, double x)
     double v = 0.0;
     for (int trk = 0; trk < 3; trk++) {
         if (g->weight[r][trk] != 0.0) {
-            v += g->weight[r][trk] * urn_gen_track_value(g, trk, x);
+            v += g->weight[r][trk] * track_value(g, trk, r, x);
         }
     }
     return v;
@@ -506,6 +535,7 @@ void urn_gen_copy_channel(urn_gen_t *dst, const urn_gen_t *src)
     memcpy(dst->delay, src->delay, sizeof(dst->delay));
     memcpy(dst->drift, src->drift, sizeof(dst->drift));
     memcpy(dst->weight, src->weight, sizeof(dst->weight));
+    memcpy(dst->reader_pw50, src->reader_pw50, sizeof(dst->reader_pw50));
     dst->ctf.order = src->ctf.order;
     dst->ctf.cutoff = src->ctf.cutoff;
     dst->ctf.cap = src->ctf.cap;
@@ -530,6 +560,9 @@ void urn_gen_free(void *vg)
         free(g->adc[r]);
     }
     free(g->ctf.table);
+    for (int r = 0; r < URN_GEN_READERS; r++) {
+        free(g->ctf.reader_table[r]);
+    }
     free(g->seg);
     free(g);
 }
@@ -564,6 +597,36 @@ void urn_gen_set_reader(void *vg, int r, double delay, double drift,
     g->weight[r][0] = w_left;
     g->weight[r][1] = w_centre;
     g->weight[r][2] = w_right;
+}
+
+void urn_gen_set_reader_pw50(void *vg, int r, double pw50)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    g->reader_pw50[r] = pw50;
+    g->ctf.dirty = 1;
+}
+
+/* The side tracks keep their proportion and are scaled together. A reader
+ * with no side track gets equal ones. */
+void urn_gen_set_reader_sir(void *vg, int r, double sir_db)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    double side = sqrt(g->weight[r][0] * g->weight[r][0] + g->weight[r][2] * g->weight[r][2]);
+    double want = fabs(g->weight[r][1]) * pow(10.0, -sir_db / 20.0);
+    if (side == 0.0) {
+        g->weight[r][0] = want / sqrt(2.0);
+        g->weight[r][2] = want / sqrt(2.0);
+    } else {
+        g->weight[r][0] *= want / side;
+        g->weight[r][2] *= want / side;
+    }
+}
+
+void urn_gen_set_delay_step(void *vg, int r, int beat, double step)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    g->step_beat[r] = beat;
+    g->step[r] = step;
 }
 
 void urn_gen_add_ta(void *vg, int r, int beat, double amp_lsb, double tau_beats)
@@ -764,7 +827,11 @@ double urn_gen_ta_value(const urn_gen_t *g, int r, double m)
 
 double urn_gen_delay_at(const urn_gen_t *g, int r, double m)
 {
-    return g->delay[r] + g->drift[r] * (m / URN_GEN_LANES) / 1000.0;
+    double d = g->delay[r] + g->drift[r] * (m / URN_GEN_LANES) / 1000.0;
+    if (g->step[r] != 0.0 && m >= (double)(g->step_beat[r] * URN_GEN_LANES)) {
+        d += g->step[r];
+    }
+    return d;
 }
 
 void urn_gen_step(void *vg)

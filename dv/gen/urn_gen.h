@@ -18,7 +18,7 @@ extern "C" {
 #define URN_GEN_ADC_MAX      31
 #define URN_GEN_ADC_MIN      (-32)
 #define URN_GEN_MAX_TA       8
-#define URN_GEN_MAX_SECTORS  64
+#define URN_GEN_MAX_SECTORS  256
 #define URN_GEN_FIR_TAPS     16
 #define URN_GEN_TARGET_TAPS  5
 
@@ -78,6 +78,12 @@ double  urn_gen_filter_noise_rms(void *g);
 /* reader r: delay in samples, drift in samples per 1000 beats, track weights */
 void    urn_gen_set_reader(void *g, int r, double delay, double drift,
                            double w_left, double w_centre, double w_right);
+/* reader r: a PW50 of its own in bits (0 for the channel's), the power of its
+ * centre track over that of both side tracks in dB, and a delay step of
+ * step samples from beat on */
+void    urn_gen_set_reader_pw50(void *g, int r, double pw50);
+void    urn_gen_set_reader_sir(void *g, int r, double sir_db);
+void    urn_gen_set_delay_step(void *g, int r, int beat, double step);
 void    urn_gen_add_ta(void *g, int r, int beat, double amp_lsb,
                        double tau_beats);
 void    urn_gen_set_dead(void *g, int r, int beat, int mode);

@@ -572,6 +572,107 @@ static void check_drift(void)
     urn_gen_free(g);
 }
 
+/* a reader with a PW50 of its own reads exactly what a channel of that PW50
+ * gives it, and the other readers keep the channel's */
+static void check_reader_pw50(void)
+{
+    void *g[3];
+    double pw50[3] = {1.0, 1.18, 1.0};
+    for (int i = 0; i < 3; i++) {
+        g[i] = urn_gen_create(2, 83);
+        urn_gen_set_channel(g[i], 0.7, pw50[i], URN_GEN_LORENTZ);
+        urn_gen_set_noise(g[i], 0.0, 0.0);
+        urn_gen_set_reader(g[i], 1, 5.3, 0.0, 0.1, 0.9, 0.2);
+        urn_gen_add_sector(g[i], 16, 160, 0x5a5a5, 20, 2000);
+    }
+    urn_gen_set_reader_pw50(g[2], 1, 1.18);
+    int same0 = 1;
+    int same1 = 1;
+    int differ = 0;
+    for (int beat = 0; beat < 400; beat++) {
+        for (int i = 0; i < 3; i++) {
+            urn_gen_step(g[i]);
+        }
+        same0 &= urn_gen_sample(g[2], 0) == urn_gen_sample(g[0], 0);
+        same1 &= urn_gen_sample(g[2], 1) == urn_gen_sample(g[1], 1);
+        differ |= urn_gen_sample(g[2], 1) != urn_gen_sample(g[0], 1);
+    }
+    check(same0 && same1 && differ, "a reader PW50 of 1.18 bit gives that reader the samples of a "
+          "1.18 bit channel and leaves reader 0 at 1.0 bit");
+    for (int i = 0; i < 3; i++) {
+        urn_gen_free(g[i]);
+    }
+}
+
+/* centre over side power of the readback, measured on the noiseless tracks */
+static void check_reader_sir(void)
+{
+    void *g = urn_gen_create(3, 89);
+    urn_gen_t *s = (urn_gen_t *)g;
+    double want[3] = {0.0, 10.0, 20.0};
+    urn_gen_set_channel(g, 0.7, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_reader(g, 0, 0.0, 0.0, 0.3, 0.8, 0.1);
+    urn_gen_set_reader(g, 1, 0.0, 0.0, 0.0, 1.0, 0.0);
+    urn_gen_set_reader(g, 2, 0.0, 0.0, 0.05, 0.85, 0.15);
+    for (int r = 0; r < 3; r++) {
+        urn_gen_set_reader_sir(g, r, want[r]);
+    }
+    urn_gen_add_sector(g, 0, 0, 0, 0, 20000);
+    int ok = fabs(s->weight[0][0] / s->weight[0][2] - 3.0) < 1e-12 &&
+             fabs(s->weight[2][2] / s->weight[2][0] - 3.0) < 1e-12 &&
+             fabs(s->weight[1][0] - s->weight[1][2]) < 1e-12;
+    for (int r = 0; r < 3; r++) {
+        double pc = 0.0, ps = 0.0;
+        for (int m = 2000; m < 12000; m++) {
+            double c = s->weight[r][1] * urn_gen_track_value(s, 1, m);
+            double v = s->weight[r][0] * urn_gen_track_value(s, 0, m) +
+                       s->weight[r][2] * urn_gen_track_value(s, 2, m);
+            pc += c * c;
+            ps += v * v;
+        }
+        char what[120];
+        snprintf(what, sizeof(what), "reader %d signal to interference %.2f dB, set %.1f dB", r,
+                 10.0 * log10(pc / ps), want[r]);
+        check(ok && fabs(10.0 * log10(pc / ps) - want[r]) < 0.3, what);
+    }
+    urn_gen_free(g);
+}
+
+/* a delay step: the samples before it are those of the old delay and the
+ * samples after it those of the new one */
+static void check_delay_step(void)
+{
+    void *g[3];
+    double d[3] = {7.0, 9.3, 7.0};
+    for (int i = 0; i < 3; i++) {
+        g[i] = urn_gen_create(2, 97);
+        urn_gen_set_channel(g[i], 0.7, 1.0, URN_GEN_LORENTZ);
+        urn_gen_set_noise(g[i], 0.0, 0.0);
+        urn_gen_set_reader(g[i], 1, d[i], 0.0, 0.1, 0.9, 0.2);
+        urn_gen_add_sector(g[i], 16, 160, 0x5a5a5, 20, 2000);
+    }
+    urn_gen_set_delay_step(g[2], 1, 300, 2.3);
+    int before = 1;
+    int after = 1;
+    int reported = 1;
+    for (int beat = 0; beat < 500; beat++) {
+        for (int i = 0; i < 3; i++) {
+            urn_gen_step(g[i]);
+        }
+        if (beat < 300) {
+            before &= urn_gen_sample(g[2], 1) == urn_gen_sample(g[0], 1);
+        } else {
+            after &= urn_gen_sample(g[2], 1) == urn_gen_sample(g[1], 1);
+        }
+        reported &= fabs(urn_gen_delay(g[2], 1) - (beat < 300 ? 7.0 : 9.3)) < 1e-12;
+    }
+    check(before && after && reported, "a delay step of 2.3 samples on beat 300 switches reader 1 "
+          "from the samples of delay 7.0 to those of delay 9.3");
+    for (int i = 0; i < 3; i++) {
+        urn_gen_free(g[i]);
+    }
+}
+
 int main(void)
 {
     check_determinism();
@@ -586,6 +687,9 @@ int main(void)
     check_solver_known();
     check_solver_reach();
     check_drift();
+    check_reader_pw50();
+    check_reader_sir();
+    check_delay_step();
     printf("%s urn_gen_check: %d failures\n", failures ? "FAIL" : "PASS", failures);
     return failures ? 1 : 0;
 }

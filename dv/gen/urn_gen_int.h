@@ -66,8 +66,10 @@ typedef struct {
     double          ring;         /* impulse response length kept, samples */
     int             window;       /* transitions summed either side, bits */
 
-    /* transition response through the filter, URN_GEN_CTF_STEP points a sample */
+    /* transition response through the filter, URN_GEN_CTF_STEP points a sample,
+     * for the channel's PW50 and for every reader with a PW50 of its own */
     double         *table;
+    double         *reader_table[URN_GEN_READERS];
     int             table_len;
     double          table_t0;
 
@@ -105,6 +107,9 @@ typedef struct {
     double            phase;
     double            delay[URN_GEN_READERS];
     double            drift[URN_GEN_READERS];
+    double            reader_pw50[URN_GEN_READERS];  /* 0: the channel's PW50 */
+    int64_t           step_beat[URN_GEN_READERS];
+    double            step[URN_GEN_READERS];         /* delay step from step_beat on */
     double            weight[URN_GEN_READERS][3];
     int               dead_beat[URN_GEN_READERS];
     int               dead_mode[URN_GEN_READERS];

@@ -65,6 +65,22 @@ package urn_gen_dpi_pkg;
     input real    w_centre,
     input real    w_right
   );
+  import "DPI-C" function void urn_gen_set_reader_pw50(
+    input chandle g,
+    input int     r,
+    input real    pw50
+  );
+  import "DPI-C" function void urn_gen_set_reader_sir(
+    input chandle g,
+    input int     r,
+    input real    sir_db
+  );
+  import "DPI-C" function void urn_gen_set_delay_step(
+    input chandle g,
+    input int     r,
+    input int     beat,
+    input real    step
+  );
   import "DPI-C" function void urn_gen_set_filter(
     input chandle g,
     input int     order,
