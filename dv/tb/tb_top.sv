@@ -11,6 +11,7 @@ module tb_top;
   import urn_tb_pkg::*;
   import urn_tests_pkg::*;
   import urn_tests_rdr_pkg::*;
+  import urn_tests_trk_pkg::*;
 
 `ifdef URN_TDMR2
   localparam int NumReaders = 2;
@@ -215,6 +216,9 @@ module tb_top;
     test       = urn_test_create(name, env);
     if (test == null) begin
       test = urn_rdr_test_create(name, env);
+    end
+    if (test == null) begin
+      test = urn_trk_test_create(name, env);
     end
     if (test == null) begin
       $display("FAIL %s: no such test", name);

@@ -1,0 +1,391 @@
+// =============================================================================
+// urn_tests_trk_pkg.sv
+// Offset tracking and anchor reader tests
+// =============================================================================
+
+package urn_tests_trk_pkg;
+
+  import urn_tdmr_pkg::*;
+  import urn_model_dpi_pkg::*;
+  import urn_gen_dpi_pkg::*;
+  import urn_prog_dpi_pkg::*;
+  import urn_tb_pkg::*;
+  import urn_tests_pkg::*;
+  import urn_tests_rdr_pkg::*;
+
+  // STATUS and event fields of the anchor rules
+  localparam int  AnchorLsb      = 28;
+  localparam int  TrackAnchorLsb = 30;
+  localparam int  OfsLimitBit    = 23;
+
+  // offsets must stay one sample inside the clamp limits of -2 and 52
+  localparam real OfsLow         = -1.0;
+  localparam real OfsHigh        = 51.0;
+  localparam real BitLimit       = 1.0 / 16.0;
+
+  // ===========================================================================
+  // Base: every reader pair against the generator's delays
+  // ===========================================================================
+
+  class urn_trk_test extends urn_rdr_track_test;
+    real pair_sq;
+    int  pair_n;
+    real pair_max;
+    string pair_worst;
+    int  limit_hits;
+
+    function new(urn_env env);
+      super.new(env);
+    endfunction
+
+    // zone entry and presets from the solver for a target of tlen taps
+    function void program_zone_len(int zone, int preset_set, int tlen);
+      real mse;
+      urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
+      urn_prog_zone_field(zone, ZF_TARGET_LEN, 0, tlen);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_delay(zone, r, delay[r] + delay_error[r]);
+      end
+      mse     = urn_gen_solve(env.gen, 16, tlen, 6000);
+      fe_gain = 4.0;
+      urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(
+                          fe_gain * urn_gen_solve_mean_abs(env.gen) + 0.5)));
+      urn_prog_preset_from_solver(env.gen, preset_set, zone, fe_gain);
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(preset_set);
+      cur_preset = preset_set;
+      log.info($sformatf("zone %0d: ratio %.4f, %0d-tap target, MMSE %.2f dB, centre %0d", zone,
+                         ratio(), tlen, 10.0 * $log10(mse), urn_gen_solve_centre(env.gen)));
+    endfunction
+
+    // reader r with its own PW50, centre weight and signal-to-interference ratio
+    function void shape_reader(int r, real pw50_r, real centre, real sir_db, real drift = 0.0);
+      urn_gen_set_reader(env.gen, r, delay[r], drift, 0.5, centre, 0.5);
+      urn_gen_set_reader_sir(env.gen, r, sir_db);
+      urn_gen_set_reader_pw50(env.gen, r, pw50_r);
+    endfunction
+
+    // Every offset as OFFSETr reads it, and the relative delay of every
+    // reader pair against the generator's, in bits. The reads are compared
+    // with the model by the APB master.
+    task measure_pairs(string where, output real worst, input bit count = 1'b1);
+      real ofs[MaxReaders];
+      worst = 0.0;
+      for (int r = 0; r < num_readers; r++) begin
+        read_offset(r, ofs[r]);
+        if (ofs[r] < OfsLow || ofs[r] > OfsHigh) begin
+          limit_hits++;
+          log.error($sformatf("%s: OFFSET%0d %.4f sample, within one sample of a clamp limit",
+                              where, r, ofs[r]));
+        end
+      end
+      for (int q = 0; q < num_readers; q++) begin
+        for (int r = q + 1; r < num_readers; r++) begin
+          real truth = urn_gen_delay(env.gen, r) - urn_gen_delay(env.gen, q);
+          real e = (ofs[r] - ofs[q] - truth) * ratio();
+          real a = e < 0 ? -e : e;
+          worst = a > worst ? a : worst;
+          if (count) begin
+            pair_sq += e * e;
+            pair_n++;
+            if (a > pair_max) begin
+              pair_max   = a;
+              pair_worst = $sformatf("%s, readers %0d-%0d", where, q, r);
+            end
+          end
+          log.info($sformatf("%s, readers %0d-%0d: offset %.4f, true %.4f, error %.4f bit", where,
+                             q, r, ofs[r] - ofs[q], truth, e));
+        end
+      end
+    endtask
+
+    function void judge_pairs(string what);
+      if (pair_n == 0) begin
+        log.error($sformatf("%s: no pair was measured", what), 1'b1);
+        return;
+      end
+      notes.push_back($sformatf("%s: %.4f bit RMS, %.4f bit worst (%s), %0d pair readings", what,
+                                $sqrt(pair_sq / pair_n), pair_max, pair_worst, pair_n));
+      if (pair_max >= BitLimit) begin
+        log.error($sformatf("%s: worst pair error %.4f bit at %s, limit %.4f", what, pair_max,
+                            pair_worst, BitLimit), 1'b1);
+      end
+    endfunction
+
+    // STATUS.ANCHOR and STATUS.TRACK_ANCHOR against the expected reader
+    task check_anchor(string where, int home, int track = -1);
+      logic [31:0] v;
+      rd("STATUS", 0, v);
+      if (int'(v[AnchorLsb+:2]) != home) begin
+        log.error($sformatf("%s: STATUS %08h, ANCHOR %0d, expected reader %0d", where, v,
+                            v[AnchorLsb+:2], home));
+      end
+      if (track >= 0 && int'(v[TrackAnchorLsb+:2]) != track) begin
+        log.error($sformatf("%s: STATUS %08h, TRACK_ANCHOR %0d, expected reader %0d", where, v,
+                            v[TrackAnchorLsb+:2], track));
+      end
+    endtask
+
+    task check_no_ofs_limit(string where);
+      logic [31:0] v;
+      rd("STICKY", 0, v);
+      if (v[OfsLimitBit]) begin
+        log.error($sformatf("%s: STICKY %08h, OFS_LIMIT set", where, v), 1'b1);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // mixed: readers of different pulse widths and interference levels, every
+  // pair checked through 64 kbit data fields
+  // ===========================================================================
+
+  class urn_test_mixed extends urn_trk_test;
+    localparam int Readings = 16;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 65536;
+    endfunction
+
+    virtual task run();
+      real rates[4] = '{0.70, 0.97, 0.70, 0.40};
+      real pw50s[4][3] = '{
+          '{0.94, 1.18, 0.94},
+          '{1.18, 0.94, 1.18},
+          '{0.94, 1.18, 1.18},
+          '{1.18, 0.94, 0.94}
+      };
+      real sirs[4][3] = '{
+          '{10.0, 10.0, 10.0},
+          '{10.0, 0.0, 10.0},
+          '{0.0, 10.0, 0.0},
+          '{10.0, 0.0, 10.0}
+      };
+      // reader 0 attenuated by 5 dB in the last two cases
+      real atten[4] = '{0.0, 0.0, 5.0, 5.0};
+      real sets[4][3] = '{
+          '{0.0, 13.4, 29.8},
+          '{0.0, 31.2, 7.9},
+          '{0.0, 22.6, 41.1},
+          '{0.0, 6.5, 18.3}
+      };
+      bring_up(301, 0);
+      for (int c = 0; c < 4; c++) begin
+        int    s;
+        int    zone = 1 + c;
+        bit    found;
+        real   worst;
+        string where;
+        ratio_nominal = rates[c];
+        offset        = 0.0;
+        for (int r = 0; r < MaxReaders; r++) begin
+          delay[r]       = sets[c][r];
+          delay_error[r] = r == 0 ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+        end
+        make_channel(301 + zone);
+        for (int r = 0; r < num_readers; r++) begin
+          real centre = r == 0 ? $pow(10.0, -atten[c] / 20.0) : 1.0;
+          shape_reader(r, pw50s[c][r], centre, sirs[c][r]);
+        end
+        notes.push_back($sformatf(
+                        "case %0d: rate %.2f, PW50 %.2f %.2f %.2f bit, SIR %.0f %.0f %.0f dB, reader 0 at -%.0f dB",
+                        c, ratio(), pw50s[c][0], pw50s[c][1], pw50s[c][2], sirs[c][0], sirs[c][1],
+                        sirs[c][2], atten[c]));
+        program_zone(zone, zone % 4);
+        enter_zone(zone);
+        s = add_sector(data_len, OutDone);
+        wait_data(s, found);
+        if (found) begin
+          // the acquisition's own residual, reported and not judged here
+          measure_pairs($sformatf("case %0d, sync", c), worst, 1'b0);
+          for (int b = 1; b <= Readings; b++) begin
+            int bit_at = b * (data_len / Readings) - 64;
+            wait_beat(bit_beat(s, SEC_DATA, bit_at));
+            where = $sformatf("case %0d, data bit %0d", c, bit_at);
+            measure_pairs(where, worst);
+          end
+        end else begin
+          log.error($sformatf("case %0d: the sector never reached the data", c), 1'b1);
+        end
+        wait_beat(sector_end_beat(s) + 200);
+      end
+      drain();
+      judge_pairs("reader pairs through the data");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // dstep: one reader's delay steps by 0.2 bit in the data of zones with a
+  // 3-tap and a 5-tap target, and its offset must come back
+  // ===========================================================================
+
+  class urn_test_dstep extends urn_trk_test;
+    localparam int  Readings = 32;
+    localparam real StepBits = 0.2;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 16384;
+    endfunction
+
+    virtual task run();
+      int  tlens[2] = '{3, 5};
+      real rates[2] = '{0.70, 0.97};
+      real signs[2] = '{1.0, -1.0};
+      real sets[2][3] = '{'{0.0, 13.4, 29.8}, '{0.0, 27.3, 9.6}};
+      bring_up(331, 0);
+      for (int c = 0; c < 2; c++) begin
+        int  s, zone, step_reader, step_beat, settle;
+        bit  found;
+        real worst, step;
+        zone          = 1 + c;
+        ratio_nominal = rates[c];
+        offset        = 0.0;
+        for (int r = 0; r < MaxReaders; r++) begin
+          delay[r]       = sets[c][r];
+          delay_error[r] = r == 0 ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+        end
+
+        // identical readers: one pulse, one centre weight and 10 dB of interference
+        make_channel(331 + zone);
+        for (int r = 0; r < num_readers; r++) begin
+          shape_reader(r, pw50, 1.0, 10.0);
+        end
+        program_zone_len(zone, zone % 4, tlens[c]);
+        enter_zone(zone);
+        s = add_sector(data_len, OutDone);
+
+        // the step a quarter into the data, on reader 1 and then on reader 0
+        step_reader = 1 - c;
+        step        = signs[c] * StepBits / ratio();
+        step_beat   = bit_beat(s, SEC_DATA, data_len / 4);
+        urn_gen_set_delay_step(env.gen, step_reader, step_beat, step);
+        notes.push_back($sformatf(
+                        "case %0d: %0d-tap target at rate %.2f, reader %0d steps %+.4f sample on beat %0d",
+                        c, tlens[c], ratio(), step_reader, step, step_beat));
+
+        wait_data(s, found);
+        settle = -1;
+        if (found) begin
+          for (int b = 1; b <= Readings; b++) begin
+            int    bit_at = b * (data_len / Readings) - 64;
+            string where = $sformatf("case %0d, data bit %0d", c, bit_at);
+            wait_beat(bit_beat(s, SEC_DATA, bit_at));
+            // before the step, and at the end of the field, every pair is judged
+            measure_pairs(where, worst, bit_at < data_len / 4 || b == Readings);
+            if (bit_at > data_len / 4 && settle < 0 && worst < BitLimit) begin
+              settle = bit_at - data_len / 4;
+            end
+            if (bit_at > data_len / 4 && worst >= BitLimit) begin
+              settle = -1;
+            end
+          end
+          if (settle < 0) begin
+            log.error($sformatf("case %0d: the offsets never came back within %.4f bit", c,
+                                BitLimit), 1'b1);
+          end else begin
+            notes.push_back($sformatf(
+                            "case %0d: every pair within %.4f bit from %0d bits after the step on",
+                            c, BitLimit, settle));
+          end
+        end else begin
+          log.error($sformatf("case %0d: the sector never reached the data", c), 1'b1);
+        end
+        wait_beat(sector_end_beat(s) + 200);
+      end
+      drain();
+      judge_pairs("reader pairs before the step and at the end of the field");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // anchor: 200 sectors in one zone with the strongest reader not the
+  // lowest-numbered one
+  // ===========================================================================
+
+  class urn_test_anchor extends urn_trk_test;
+    int sectors;
+    int strongest;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len  = 1024;
+      sectors   = 200;
+      strongest = 1;
+      // +URN_SECTORS shortens or lengthens the run for a diagnosis
+      void'($value$plusargs("URN_SECTORS=%d", sectors));
+    endfunction
+
+    virtual task run();
+      int  s[$];
+      real worst;
+      real sets[3] = '{4.0, 17.3, 38.6};
+      ratio_nominal = 0.70;
+      offset        = 0.0;
+      for (int r = 0; r < MaxReaders; r++) begin
+        delay[r] = sets[r];
+        // the anchor's zone delay is exact, the others are off by up to 0.4 sample
+        delay_error[r] = r == strongest ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+      end
+      bring_up(361, 0);
+
+      // reader 1 strongest, the others 3 dB down
+      make_channel(362);
+      for (int r = 0; r < num_readers; r++) begin
+        shape_reader(r, pw50, r == strongest ? 1.0 : $pow(10.0, -3.0 / 20.0), 12.0);
+      end
+      program_zone(1, 1);
+      enter_zone(1);
+      clear_sticky();
+
+      s.push_back(add_sector(data_len, OutDone));
+      for (int i = 1; i < sectors; i++) begin
+        s.push_back(add_sector_after(40, data_len, OutDone));
+      end
+
+      // offsets and anchor near the end of every sector's data
+      for (int i = 0; i < sectors; i++) begin
+        string where = $sformatf("sector %0d", i);
+        wait_beat(bit_beat(s[i], SEC_END, -160));
+        measure_pairs(where, worst);
+        check_anchor(where, strongest, strongest);
+        if (i % 20 == 19) begin
+          check_no_ofs_limit(where);
+        end
+      end
+      run_sectors();
+      drain();
+      check_no_ofs_limit("end of the run");
+      notes.push_back($sformatf("%0d sectors, reader %0d strongest, %0d offsets near a limit",
+                                sectors, strongest, limit_hits));
+      judge_pairs("reader pairs at the end of every sector");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test by name
+  // ===========================================================================
+
+  function automatic urn_test urn_trk_test_create(string name, urn_env env);
+    urn_test_mixed  t_mixed;
+    urn_test_dstep  t_dstep;
+    urn_test_anchor t_anchor;
+    case (name)
+      "mixed": begin
+        t_mixed = new(env);
+        return t_mixed;
+      end
+      "dstep": begin
+        t_dstep = new(env);
+        return t_dstep;
+      end
+      "anchor": begin
+        t_anchor = new(env);
+        return t_anchor;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
