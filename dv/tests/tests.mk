@@ -9,7 +9,8 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-budget gen-tune vl-top $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: test-top test-gen test-gen-interp test-gen-budget gen-tune test-gen-anchor \
+        test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
 # Self-check of the readback generator and the solver
@@ -45,6 +46,18 @@ gen-tune:
 	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
 	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
 
+# Long run of one zone on the model alone, outside the test target: 5,000
+# sectors of both reader counts
+ANCHOR_SECTORS ?= 5000
+
+test-gen-anchor:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_anchor $(URN_ROOT)/dv/gen/urn_anchor.c \
+	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(BUILD)/gen/urn_anchor readers=3 sectors=$(ANCHOR_SECTORS)
+	$(BUILD)/gen/urn_anchor readers=2 sectors=$(ANCHOR_SECTORS)
+
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
 # =============================================================================
@@ -78,6 +91,15 @@ KNOWN_ISSUES ?= $(URN_ROOT)/dv/tests/known_issues.txt
 test-top:
 	$(URN_ROOT)/dv/tests/run_top.sh $(firstword $(MAKEFILE_LIST)) $(BUILD) $(TOP_JOBS) \
 	  $(KNOWN_ISSUES) "$(TOP_TESTS)" "$(TOP_BUILDS)"
+
+# accuracy at three seeds on both builds, outside the test target; seed 1 is
+# the run of make test-top
+ACC_SEEDS ?= 1 2 3
+ACC_JOBS  ?= 2
+
+test-top-accuracy-seeds:
+	$(URN_ROOT)/dv/tests/accuracy_seeds.sh $(firstword $(MAKEFILE_LIST)) $(BUILD) $(ACC_JOBS) \
+	  "$(ACC_SEEDS)" "$(TOP_BUILDS)"
 
 # =============================================================================
 # Testbench in Verilator, for coverage: the C side is built as C into a

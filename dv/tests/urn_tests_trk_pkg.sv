@@ -22,6 +22,7 @@ package urn_tests_trk_pkg;
   localparam real OfsLow         = -1.0;
   localparam real OfsHigh        = 51.0;
   localparam real BitLimit       = 1.0 / 16.0;
+  localparam real NoSir          = -99.0;
 
   // ===========================================================================
   // Base: every reader pair against the generator's delays
@@ -58,10 +59,18 @@ package urn_tests_trk_pkg;
                          ratio(), tlen, 10.0 * $log10(mse), urn_gen_solve_centre(env.gen)));
     endfunction
 
-    // reader r with its own PW50, centre weight and signal-to-interference ratio
-    function void shape_reader(int r, real pw50_r, real centre, real sir_db, real drift = 0.0);
-      urn_gen_set_reader(env.gen, r, delay[r], drift, 0.5, centre, 0.5);
-      urn_gen_set_reader_sir(env.gen, r, sir_db);
+    // Reader r with its own PW50 and centre weight. The side tracks keep the
+    // lean of make_channel and scale with the centre, or are set to a
+    // signal-to-interference ratio when sir_db is not NoSir. Readers that all
+    // see one mix of the side tracks would leave the combiner nothing to
+    // cancel it with.
+    function void shape_reader(int r, real pw50_r, real centre, real sir_db);
+      real w_side = 0.06 + 0.08 * r;
+      urn_gen_set_reader(env.gen, r, delay[r], 0.0, centre * (r == 1 ? 0.04 : w_side), centre,
+                         centre * (r == 1 ? w_side : 0.04));
+      if (sir_db != NoSir) begin
+        urn_gen_set_reader_sir(env.gen, r, sir_db);
+      end
       urn_gen_set_reader_pw50(env.gen, r, pw50_r);
     endfunction
 
@@ -142,41 +151,56 @@ package urn_tests_trk_pkg;
 
   class urn_test_mixed extends urn_trk_test;
     localparam int Readings = 16;
+    localparam int Cases    = 5;
 
     function new(urn_env env);
       super.new(env);
       data_len = 65536;
     endfunction
 
+    function string sir_text(real sir_db);
+      return sir_db == NoSir ? "default" : $sformatf("%.0f dB", sir_db);
+    endfunction
+
     virtual task run();
-      real rates[4] = '{0.70, 0.97, 0.70, 0.40};
-      real pw50s[4][3] = '{
+      // one change at a time from the channel of make_channel, then all at once
+      real rates[Cases] = '{0.70, 0.97, 0.70, 0.40, 0.70};
+      real pw50s[Cases][3] = '{
           '{0.94, 1.18, 0.94},
           '{1.18, 0.94, 1.18},
-          '{0.94, 1.18, 1.18},
-          '{1.18, 0.94, 0.94}
+          '{1.0, 1.0, 1.0},
+          '{1.0, 1.0, 1.0},
+          '{0.94, 1.18, 1.18}
       };
-      real sirs[4][3] = '{
-          '{10.0, 10.0, 10.0},
+      real sirs[Cases][3] = '{
+          '{NoSir, NoSir, NoSir},
+          '{NoSir, NoSir, NoSir},
           '{10.0, 0.0, 10.0},
-          '{0.0, 10.0, 0.0},
-          '{10.0, 0.0, 10.0}
+          '{0.0, 10.0, 10.0},
+          '{10.0, 10.0, 0.0}
       };
-      // reader 0 attenuated by 5 dB in the last two cases
-      real atten[4] = '{0.0, 0.0, 5.0, 5.0};
-      real sets[4][3] = '{
+      real atten[Cases] = '{0.0, 0.0, 0.0, 0.0, 5.0};
+      real sets[Cases][3] = '{
           '{0.0, 13.4, 29.8},
           '{0.0, 31.2, 7.9},
           '{0.0, 22.6, 41.1},
-          '{0.0, 6.5, 18.3}
+          '{0.0, 6.5, 18.3},
+          '{0.0, 35.7, 12.2}
       };
+      // +URN_CASE=c runs one case and +URN_PLAIN keeps the default readers, for a diagnosis
+      int    only = -1;
+      bit    plain = $test$plusargs("URN_PLAIN");
+      void'($value$plusargs("URN_CASE=%d", only));
       bring_up(301, 0);
-      for (int c = 0; c < 4; c++) begin
+      for (int c = 0; c < Cases; c++) begin
         int    s;
         int    zone = 1 + c;
         bit    found;
         real   worst;
         string where;
+        if (only >= 0 && c != only) begin
+          continue;
+        end
         ratio_nominal = rates[c];
         offset        = 0.0;
         for (int r = 0; r < MaxReaders; r++) begin
@@ -184,14 +208,14 @@ package urn_tests_trk_pkg;
           delay_error[r] = r == 0 ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
         end
         make_channel(301 + zone);
-        for (int r = 0; r < num_readers; r++) begin
-          real centre = r == 0 ? $pow(10.0, -atten[c] / 20.0) : 1.0;
+        for (int r = 0; r < num_readers && !plain; r++) begin
+          real centre = r == 0 ? $pow(10.0, -atten[c] / 20.0) : 1.0 - 0.05 * r;
           shape_reader(r, pw50s[c][r], centre, sirs[c][r]);
         end
         notes.push_back($sformatf(
-                        "case %0d: rate %.2f, PW50 %.2f %.2f %.2f bit, SIR %.0f %.0f %.0f dB, reader 0 at -%.0f dB",
-                        c, ratio(), pw50s[c][0], pw50s[c][1], pw50s[c][2], sirs[c][0], sirs[c][1],
-                        sirs[c][2], atten[c]));
+                        "case %0d: rate %.2f, PW50 %.2f %.2f %.2f bit, SIR %s %s %s, reader 0 at -%.0f dB",
+                        c, ratio(), pw50s[c][0], pw50s[c][1], pw50s[c][2], sir_text(sirs[c][0]),
+                        sir_text(sirs[c][1]), sir_text(sirs[c][2]), atten[c]));
         program_zone(zone, zone % 4);
         enter_zone(zone);
         s = add_sector(data_len, OutDone);
@@ -234,12 +258,18 @@ package urn_tests_trk_pkg;
       real rates[2] = '{0.70, 0.97};
       real signs[2] = '{1.0, -1.0};
       real sets[2][3] = '{'{0.0, 13.4, 29.8}, '{0.0, 27.3, 9.6}};
+      // +URN_CASE=c runs one case, for a diagnosis
+      int  only = -1;
+      void'($value$plusargs("URN_CASE=%d", only));
       bring_up(331, 0);
       for (int c = 0; c < 2; c++) begin
-        int  s, zone, step_reader, step_beat, settle;
+        int  s, zone, step_reader, step_bit, step_beat, settle;
         bit  found;
         real worst, step;
         zone          = 1 + c;
+        if (only >= 0 && c != only) begin
+          continue;
+        end
         ratio_nominal = rates[c];
         offset        = 0.0;
         for (int r = 0; r < MaxReaders; r++) begin
@@ -256,14 +286,16 @@ package urn_tests_trk_pkg;
         enter_zone(zone);
         s = add_sector(data_len, OutDone);
 
-        // the step a quarter into the data, on reader 1 and then on reader 0
+        // the step a quarter into the data, halfway between two readings, on
+        // reader 1 and then on reader 0
         step_reader = 1 - c;
         step        = signs[c] * StepBits / ratio();
-        step_beat   = bit_beat(s, SEC_DATA, data_len / 4);
+        step_bit    = data_len / 4 + data_len / Readings / 2 - 64;
+        step_beat   = bit_beat(s, SEC_DATA, step_bit);
         urn_gen_set_delay_step(env.gen, step_reader, step_beat, step);
         notes.push_back($sformatf(
-                        "case %0d: %0d-tap target at rate %.2f, reader %0d steps %+.4f sample on beat %0d",
-                        c, tlens[c], ratio(), step_reader, step, step_beat));
+                        "case %0d: %0d-tap target at rate %.2f, reader %0d steps %+.4f sample at data bit %0d",
+                        c, tlens[c], ratio(), step_reader, step, step_bit));
 
         wait_data(s, found);
         settle = -1;
@@ -273,11 +305,11 @@ package urn_tests_trk_pkg;
             string where = $sformatf("case %0d, data bit %0d", c, bit_at);
             wait_beat(bit_beat(s, SEC_DATA, bit_at));
             // before the step, and at the end of the field, every pair is judged
-            measure_pairs(where, worst, bit_at < data_len / 4 || b == Readings);
-            if (bit_at > data_len / 4 && settle < 0 && worst < BitLimit) begin
-              settle = bit_at - data_len / 4;
+            measure_pairs(where, worst, bit_at < step_bit || b == Readings);
+            if (bit_at > step_bit && settle < 0 && worst < BitLimit) begin
+              settle = bit_at - step_bit;
             end
-            if (bit_at > data_len / 4 && worst >= BitLimit) begin
+            if (bit_at > step_bit && worst >= BitLimit) begin
               settle = -1;
             end
           end
@@ -305,6 +337,8 @@ package urn_tests_trk_pkg;
   // ===========================================================================
 
   class urn_test_anchor extends urn_trk_test;
+    localparam real AnchorGapDb = 1.5;
+
     int sectors;
     int strongest;
 
@@ -330,10 +364,13 @@ package urn_tests_trk_pkg;
       end
       bring_up(361, 0);
 
-      // reader 1 strongest, the others 3 dB down
+      // the channel of make_channel with reader 1 strongest, the others 1.5 dB down
       make_channel(362);
       for (int r = 0; r < num_readers; r++) begin
-        shape_reader(r, pw50, r == strongest ? 1.0 : $pow(10.0, -3.0 / 20.0), 12.0);
+        real w_side = 0.06 + 0.08 * r;
+        real centre = r == strongest ? 1.0 : $pow(10.0, -AnchorGapDb / 20.0);
+        urn_gen_set_reader(env.gen, r, delay[r], 0.0, r == 1 ? 0.04 : w_side, centre,
+                           r == 1 ? w_side : 0.04);
       end
       program_zone(1, 1);
       enter_zone(1);
