@@ -205,8 +205,8 @@ The outputs are the phase z (u16) and the magnitude x (about 1.647 times the
 input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s24, 26-bit x
 and y) and gives psi[r] and mag[r] (u26). The last sub-window's CORDIC takes
 I[r][2] and Q[r][2] (s22, 24-bit x and y) and gives psi2[r], whose magnitude is
-not used. The reader CORDICs make two iterations in each of five register
-stages. The frequency CORDIC makes three in each of its first two stages and
+not used. The reader CORDICs register the prerotation on its own and then
+make two iterations in each of five register stages. The frequency CORDIC makes three in each of its first two stages and
 two in the other two, so its result leaves a cycle earlier. With the
 correlator signs of section 6.4, a sample stream
 x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
@@ -369,12 +369,12 @@ t      Action
        CORDICs start
 5      Normalization of S
 6      Frequency CORDIC starts
-8      psi2 of every reader
-9      psi and mag of every reader, strength and pairwise magnitude
-       comparisons formed
-10     e leaves the frequency CORDIC, clean flags and acquisition
-       anchor p, p1, e6, kd and X formed
-11     u, rel, T_lin and p2 formed
+9      psi2 of every reader
+10     psi and mag of every reader, strength and pairwise magnitude
+       comparisons formed, e leaves the frequency CORDIC, p1, e6, kd
+       and X formed
+11     Clean flags and acquisition anchor p, and with them u, rel,
+       T_lin and p2 formed
 12     phase, T_est and corr formed
 13     New offsets formed, ``home`` and the tracking anchor take p
 14     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
@@ -461,6 +461,8 @@ pulse later in the aligned stream, which lowers its lag centre, so the
 comparison with the anchor is negative and so is the step. No negation is
 applied anywhere in the path. A delay that is common to every reader, such as
 a timing error, moves the anchor's centre with the others and gives no step.
+This holds when the correlation is one pulse of one sign inside the eight
+lags, which the readback generator's channel does not give (section 6.10.8).
 Each reader is compared with the decisions rather than with another reader's
 noisy samples, and the block sums keep the two divisions of a centroid off the
 path by comparing cross products.
@@ -665,3 +667,67 @@ D + 7   New offsets on ``ofs_o``
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` about 16 cycles later, which is within the next block
 of 31 beats, so the block after the next is the first to see the step in full.
+
+6.10.8 Step size
+----------------
+
+The shift ``align_mu`` was searched with the reference model alone, using the
+``make gen-tune`` program with reader drift, on the readback generator's
+default channel: three readers at 0, 13.4 and 29.8 samples, readers 1 and 2
+drifting by +0.4 and -0.3 sample per 1,000 beats, two sectors of 8,192 data
+bits, seed 11. No shift from 4 to 14 tracked the drift at any rate. The table
+gives the RMS offset error of readers 1 and 2 against the anchor over the data
+phase, with the tracking frozen (``CTRL.FREEZE_ALIGN``) and at three shifts.
+
+.. table:: Offset error in bits RMS, readers 1 and 2
+
+   ==========  ============  ============  ============  ============
+   Rate        Frozen        align_mu 6    align_mu 10   align_mu 14
+   ==========  ============  ============  ============  ============
+   40% - 1%    0.250, 0.179  0.264, 0.147  0.251, 0.177  0.251, 0.179
+   70%         0.245, 0.225  0.536, 0.286  0.272, 0.231  0.247, 0.225
+   97% + 1%    0.250, 0.191  0.250, 0.191  0.250, 0.191  0.250, 0.191
+   ==========  ============  ============  ============  ============
+
+The block results explain it. The readback is the response to transitions,
+while the decisions are NRZ bits, so R_r(i) is a dipulse whose sum over the
+lags is close to zero (at 70%, for example, R_0(3) to R_0(10) of one block
+are -7,055, -11,679, 13,440, 3,746, -1,402, 1,022, 1,147 and -96). A'_r then
+changes sign from block to block, and M_r / A_r is not a lag centre. The
+response also moves with the rate. It lies at lags 3 to 6 at 40% and 70%, and
+at lags 8 to 10 at 97% plus 1%, where A'_r is below zero in every block, so no
+reader is ever enabled there. Smaller shifts only add noise to the offsets, so
+no step size is recommended, and the zone tables keep ``align_mu`` at 10 below
+79% and 11 above.
+
+6.10.9 Synthesis and verification
+---------------------------------
+
+The tracking unit and the alignment estimator were each synthesized alone
+with three readers at the slow corner for the 1,739 ps clock (``make syn-unit
+UNIT=urn_align_track`` and ``make syn-unit UNIT=urn_align``). The table gives
+the results as estimated by synthesis before layout.
+
+==================  ==========================  ==========================
+Measure             urn_align_track             urn_align
+==================  ==========================  ==========================
+Cells               17,958                      70,011
+Registers           1,873                       5,672
+Slack at 1,739 ps   +28 ps                      -53 ps
+Worst path          Anchor sum to the product   ``step_i`` port to the
+                    register                    offset register
+==================  ==========================  ==========================
+
+Synthesis spends spare time on area, and for the tracking unit it estimates
+617 ps of slack in a build for speed. The unit constraints give every input
+40% of the period as external delay, while ``step_i`` comes from the
+register ``step_o`` of the tracking unit in the core. With the prerotation
+registered, no CORDIC path of the alignment estimator is the worst one.
+
+The unit test (``dv/unit/track``, ``make test-unit-track``) compares
+``step_o`` and ``anchor_o`` with a C model written from this section on every
+cycle, and closes the loop in the testbench with band-limited pulses of one
+sign. With seed 1 it passes on 66,511 cycles with 1,744 step cycles. A reader
+with a delay error of +0.3 sample moves by -617 offset LSBs in its first 400
+beats, which confirms the sign of section 6.10, and the delay errors settle
+within 0.005 sample mean and 0.007 sample RMS in every run of the test.
