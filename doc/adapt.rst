@@ -231,12 +231,12 @@ the same ``coef_o`` and ``target_o`` for its snapshot. ``target_o`` is zero at
 and above the registered ``target_len``, so the copies are written with the
 next sector's length on cycle S.
 
-The extra stage lengthens two loops by one cycle. A mode that an update
-scales by 1 - k, with the update written at the end of cycle n from the state
-of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The LMS
+The update delay limits the gain of the two adaptive loops. A mode that an
+update scales by 1 - k, with the update written at the end of cycle n from the
+state of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The LMS
 update written at the end of cycle D + 5 comes from the beat that entered the
-combiner on cycle D - 10, so d = 15 and the limit is 0.101 (0.108 with the
-former d = 14). The step sizes of a zone must keep the fastest mode's gain
+combiner on cycle D - 10, so d = 15 and the limit is 0.101 (0.108 for a
+five-stage update, d = 14). The step sizes of a zone must keep the fastest mode's gain
 below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
 contributing lanes and P the summed mean square of the FIR input samples over
 every active tap of every branch, in interpolated-sample LSB squared.
@@ -249,14 +249,14 @@ share is above its budget of 4.5% at 40% and 70% with either delay.
 ================  ==========  ==========  ==========
 ADAPT_UPD_LAT     40%         70%         97% + 1%
 ================  ==========  ==========  ==========
-4 (former)        5.31%       5.00%       3.09%
+4 (five stages)   5.31%       5.00%       3.09%
 5                 5.34%       4.91%       3.10%
 ================  ==========  ==========  ==========
 
 The centroid correction of section 8.8 is formed from M_r of cycle D and
 written at the end of cycle D + 5, so d = 5. Its largest gain,
 2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.285 (0.347 for
-the former d = 4).
+d = 4).
 
 8.8 Branch centroid constraint
 ==============================
