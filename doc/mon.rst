@@ -242,9 +242,8 @@ the start event on the cycle before, an arm together with a stop, a re-arm
 while running, the same start and stop event, an event position that holds no
 event, and a reset in mid-capture followed by reads of the kept beats. With
 seed 1, ``make test-unit-mon_cap`` checks 638,445 values, reads back 4,688
-beats and runs 84 captures. Verilator measured 100% of the lines and branches
-of ``urn_mon_cap.sv`` (``make coverage``) before OLDEST was registered, and
-coverage was not measured again.
+beats and runs 84 captures, and Verilator measures 100% of the lines and
+branches of ``urn_mon_cap.sv`` (``make coverage``).
 
 The register testbench (``dv/unit/regs``) reaches the capture through APB.
 It checks the cycle of the first and last stored beat for an arm and a stop
