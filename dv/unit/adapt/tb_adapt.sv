@@ -682,9 +682,9 @@ module tb_adapt;
              centroid_max);
     $display("tb_adapt: update delay %0d cycles from the decisions, worst of %0d loads",
              delay_worst, delays_measured);
-    if (errors == 0 && delays_measured >= 4 && coef_sats > 0 && target_sats > 0 && mse_last * 20.0 < mse_first
-        && max_drift <= MaxDrift && switches >= 3 && restarts >= 1 && carried_tracking >= 2
-        && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
+    if (errors == 0 && delays_measured >= 4 && coef_sats > 0 && target_sats > 0
+        && mse_last * 20.0 < mse_first && max_drift <= MaxDrift && switches >= 3
+        && restarts >= 1 && carried_tracking >= 2 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
           "PASS tb_adapt: %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
           checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
