@@ -19,13 +19,14 @@ module urn_align_est
   input  period_t                                 period_i,
   input  logic        [11:0]                      thr_i,
   input  logic signed [11:0]                      zero_i,
+  input  logic                                    preset_i,  // load_preset of the sector
   input  ofs_t        [NUM_READERS-1:0]           ofs_i,     // offsets formed on cycle 0
   input  logic        [NUM_READERS-1:0][5:0]      shift_i,   // D
   input  frac_t       [NUM_READERS-1:0]           comp_i,    // c
   input  logic        [BEAT_W-1:0]                last_i,    // L, stable from cycle L + 1
   input  logic                                    load_cycle_i,  // L + 12
   input  logic                                    write_cycle_i, // L + 13
-  // reader CORDICs, valid on cycle L + 9 (last sub-window L + 8)
+  // reader CORDICs, valid on cycle L + 10 (last sub-window L + 9)
   input  logic        [NUM_READERS-1:0][15:0]     psi_i,
   input  logic        [NUM_READERS-1:0][15:0]     psi_last_i,
   input  logic        [NUM_READERS-1:0][MAG_W-1:0] mag_i,
@@ -37,7 +38,9 @@ module urn_align_est
   output phase_t                                  phase_o,
   output period_t                                 period_o,
   output logic        [NUM_READERS-1:0]           move_o,    // with ofs_o, on cycle L + 13
-  output ofs_t        [NUM_READERS-1:0]           ofs_o
+  output ofs_t        [NUM_READERS-1:0]           ofs_o,
+  output logic        [READER_W-1:0]              anchor_o,  // p, on cycle L + 13
+  output logic        [READER_W-1:0]              home_o
 );
 
   localparam int unsigned SIXTH    = 38836;   // 2^18 / 6.75
@@ -102,7 +105,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Strength, magnitude order and phases (L + 9)
+  // Strength, magnitude order and phases (L + 10)
   // ===========================================================================
 
   angle_t [NUM_READERS-1:0]               adj_q;
@@ -129,42 +132,68 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Clean readers and the estimator reader (L + 10)
+  // Clean readers and the acquisition anchor (L + 11)
   // ===========================================================================
+
+  typedef logic [READER_W-1:0] reader_t;
 
   logic [NUM_READERS-1:0] clean_q;
   logic [NUM_READERS-1:0] pick_q;
   logic                   any_q;
+  reader_t                anchor_q;
+  reader_t                home_q;
   logic [NUM_READERS-1:0] clean_d;
+  logic [NUM_READERS-1:0] strongest;
+  logic [NUM_READERS-1:0] after_home;
   logic [NUM_READERS-1:0] pick_d;
+  reader_t                anchor_d;
 
-  // the largest magnitude wins, the lowest number on a tie
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       clean_d[r] = member_i[r] && !late_ta_i[r] && strength_q[r] >= 17'(thr_i);
     end
+
+    // the largest magnitude, the lowest number on a tie
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      pick_d[r] = clean_d[r];
+      strongest[r] = clean_d[r];
       for (int unsigned q = 0; q < NUM_READERS; q++) begin
         if (q < r && clean_d[q] && !bigger_q[r][q]) begin
-          pick_d[r] = 1'b0;
+          strongest[r] = 1'b0;
         end
         if (q > r && clean_d[q] && bigger_q[q][r]) begin
-          pick_d[r] = 1'b0;
+          strongest[r] = 1'b0;
         end
+      end
+    end
+
+    // first clean reader from home on in cyclic order
+    after_home = '0;
+    for (int unsigned step = 0; step < NUM_READERS; step++) begin
+      if (clean_d[(32'(home_q) + step) % NUM_READERS] && after_home == '0) begin
+        after_home[(32'(home_q) + step) % NUM_READERS] = 1'b1;
+      end
+    end
+
+    pick_d   = preset_i ? strongest : after_home;
+    anchor_d = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      if (pick_d[r]) begin
+        anchor_d = reader_t'(r);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_q <= '0;
-      pick_q  <= '0;
-      any_q   <= 1'b0;
+      clean_q  <= '0;
+      pick_q   <= '0;
+      any_q    <= 1'b0;
+      anchor_q <= '0;
     end else begin
-      clean_q <= clean_d;
-      pick_q  <= pick_d;
-      any_q   <= |clean_d;
+      clean_q  <= clean_d;
+      pick_q   <= pick_d;
+      any_q    <= |clean_d;
+      anchor_q <= anchor_d;
     end
   end
 
@@ -177,8 +206,6 @@ module urn_align_est
   logic signed [15:0]                     e6_q;
   angle_t [NUM_READERS-1:0]               kd_q;
   logic   [NUM_READERS-1:0][31:0]         cross_q;   // X, low 32 bits
-  ofs_t   [NUM_READERS-1:0]               base_ofs_q;
-  logic   [NUM_READERS-1:0]               move_q;
 
   assign advance = sangle_t'(advance_i);
 
@@ -188,27 +215,12 @@ module urn_align_est
       e6_q       <= '0;
       kd_q       <= '0;
       cross_q    <= '0;
-      base_ofs_q <= '0;
-      move_q     <= '0;
     end else begin
-      ofs_t  ofs_pick;
-      logic [5:0] shift_pick;
-      ofs_pick   = '0;
-      shift_pick = '0;
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (pick_q[r]) begin
-          ofs_pick   = ofs_i[r];
-          shift_pick = shift_i[r];
-        end
-      end
       p1_q <= 22'((42'(signed'({1'b0, p6_q})) * 42'(advance)) >>> 16);
       e6_q <= 16'((34'(advance) * signed'(34'(SIXTH))) >>> 18);
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         kd_q[r]       <= angle_t'((32'(lever6_q[r]) * 32'(advance)) >>> 8);
         cross_q[r]    <= 32'(unsigned'(36'(signed'({1'b0, g6_q[r]})) * 36'(advance)));
-        base_ofs_q[r] <= ofs_pick + ofs_t'((signed'(ofs_t'(shift_i[r]))
-                                            - signed'(ofs_t'(shift_pick))) <<< OFS_FRAC_W);
-        move_q[r]     <= any_q && clean_q[r] && !pick_q[r];
       end
     end
   end
@@ -238,7 +250,7 @@ module urn_align_est
       adj_pick   = '0;
       cross_pick = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (pick_q[r]) begin
+        if (pick_d[r]) begin
           base_pick  = base_q[r];
           kd_pick    = kd_q[r];
           adj_pick   = adj_q[r];
@@ -268,17 +280,29 @@ module urn_align_est
   period_t                                period_q;
   corr_t  [NUM_READERS-1:0]               corr_q;
   ofs_t   [NUM_READERS-1:0]               ofs_q;
-  logic   [NUM_READERS-1:0]               move2_q;
+  ofs_t   [NUM_READERS-1:0]               base_ofs_q;
+  logic   [NUM_READERS-1:0]               move_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q   <= 1'b0;
       phase_q  <= '0;
       period_q <= '0;
-      corr_q   <= '0;
-      move2_q  <= '0;
+      corr_q     <= '0;
+      base_ofs_q <= '0;
+      move_q     <= '0;
     end else begin
       logic signed [25:0] period_sum;
+      ofs_t               ofs_pick;
+      logic [5:0]         shift_pick;
+      ofs_pick   = '0;
+      shift_pick = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (pick_q[r]) begin
+          ofs_pick   = ofs_i[r];
+          shift_pick = shift_i[r];
+        end
+      end
       load_q     <= load_cycle_i && any_q;
       phase_q    <= phase_t'((32'(t_lin_q[PERIOD_W-1:8]) * 32'(frac_q)) >> 8);
       period_sum = signed'({2'b00, t_lin_q}) + 26'(p2_q);
@@ -292,7 +316,11 @@ module urn_align_est
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         corr_q[r] <= 18'((33'(signed'({1'b0, t_lin_q[PERIOD_W-1:8]})) * 33'(rel_q[r])) >>> 16);
       end
-      move2_q <= move_q;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        base_ofs_q[r] <= ofs_pick + ofs_t'((signed'(ofs_t'(shift_i[r]))
+                                            - signed'(ofs_t'(shift_pick))) <<< OFS_FRAC_W);
+        move_q[r]     <= any_q && clean_q[r] && !pick_q[r];
+      end
     end
   end
 
@@ -311,10 +339,27 @@ module urn_align_est
     end
   end
 
+  // the zone's anchor follows every load
+  reader_t anchor_late_q;   // L + 13
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_late_q <= '0;
+      home_q        <= '0;
+    end else begin
+      anchor_late_q <= anchor_q;
+      if (load_q) begin
+        home_q <= anchor_late_q;
+      end
+    end
+  end
+
+  assign anchor_o = anchor_late_q;
+  assign home_o   = home_q;
   assign load_o   = load_q;
   assign phase_o  = phase_q;
   assign period_o = period_q;
-  assign move_o   = move2_q & {NUM_READERS{write_cycle_i}};
+  assign move_o   = move_q & {NUM_READERS{write_cycle_i}};
   assign ofs_o    = ofs_q;
 
   // ===========================================================================
@@ -325,5 +370,10 @@ module urn_align_est
   `URN_ASSERT(one_estimator, $onehot0(pick_q))
   `URN_ASSERT_IMPLY(estimator_clean, any_q, (pick_q & ~clean_q) == '0 && pick_q != '0)
   `URN_ASSERT_KNOWN(load_known, load_o)
+  `URN_ASSERT(home_range, home_q < reader_t'(NUM_READERS))
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_anchor_assert
+    `URN_ASSERT_IMPLY(anchor_is_pick, any_q && anchor_q == reader_t'(r), pick_q[r])
+  end
 
 endmodule
