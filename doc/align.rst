@@ -567,14 +567,13 @@ The lags are centred on 6.5 because the FIR centre tap is tap 8 and the
 target's centroid lies about 1.5 bits into it.
 
 A block counter of five bits counts the data beats, the cycles on which
-``deep_i.ctl.mark.in_sector`` is set and ``seq_state_i`` is SEQ_DATA. Each
-reader has an accumulator per lag that adds p_r(i) of every data beat. The
-data beat on which the counter reaches 31 closes the block. Its sums
-including that beat are the block results R_r(i) (s20), and the counter and
-the accumulators start again from zero with the next beat. A beat that is not
-a data beat changes neither. An ``sos`` beat adds nothing, closes no block and
-clears the counter and the accumulators. The counter and the accumulators are
-zero after reset.
+``deep_i.ctl.mark.in_sector`` is set and ``seq_state_i`` is SEQ_DATA. The data
+beat on which the counter reaches 31 closes the block, and the counter starts
+again from zero with the next beat. The block result R_r(i) (s20) is the sum
+of p_r(i) over the data beats of the block, the closing beat included. A beat
+that is not a data beat adds nothing. An ``sos`` beat adds nothing, closes no
+block, clears the counter and starts a new block. The counter is zero after
+reset, and the first block after reset starts from zero sums.
 
 At a block close the unit forms for every reader, each value exact before its
 shift:
@@ -588,7 +587,9 @@ A'_r        s17     A_r >>> 6
 M'_r        s19     M_r >>> 6
 ==========  ======  ==============================================================
 
-M_r / A_r is the lag centre of reader r less 6.5, in half lags.
+M_r / A_r is the lag centre of reader r less 6.5, in half lags. Because A_r
+and M_r are linear in R_r(i), the unit adds the lag sum and the moment of every
+beat to one accumulator each and keeps no sum per lag.
 
 6.10.5 Step and residue
 -----------------------
@@ -654,12 +655,13 @@ Cycle   Action
 D       Beat on ``deep_i`` and ``x_deep_i``, registered with its lane
         conditions, block counter, anchor and reader enables
 D + 1   p_r(i) registered, history updated
-D + 2   Accumulators updated, holding R_r(i) on cycle D + 3 after a
-        close
-D + 3   A'_r and M'_r of every reader and of the anchor registered
-D + 4   Products M'_r A'_a and M'_a A'_r registered
-D + 5   Difference, residue add, shift, clamp and gating, ``step_o``
-        and Res_r registered
+D + 2   Lag sum and moment of the beat added to the accumulators, which
+        hold A_r and M_r of the block on cycle D + 3
+D + 3   A'_r, M'_r and the anchor's values selected, the cross products
+        formed in parts with A' split at bit 9 and registered
+D + 4   P_r registered
+D + 5   Residue add, shift, clamp and gating, ``step_o`` and Res_r
+        registered
 D + 6   Steps on ``step_o``
 D + 7   New offsets on ``ofs_o``
 ======  ================================================================

@@ -37,7 +37,6 @@ module urn_align_track
 
   localparam int unsigned SEQ_LEN  = TRACK_HIST + LANES;
   localparam int unsigned BEAT_W   = 14;   // p_r(i)
-  localparam int unsigned BLOCK_W  = 20;   // R_r(i)
   localparam int unsigned SUM_W    = 23;   // A
   localparam int unsigned MOM_W    = 25;   // M
   localparam int unsigned ASH_W    = SUM_W - TRACK_SUM_SHIFT;
@@ -51,12 +50,10 @@ module urn_align_track
   localparam ofs_t        STEP_MIN = ofs_t'(-256);
 
   typedef logic signed [BEAT_W-1:0]  beat_t;
-  typedef logic signed [BLOCK_W-1:0] block_t;
   typedef logic signed [SUM_W-1:0]   sum_t;
   typedef logic signed [MOM_W-1:0]   mom_t;
   typedef logic signed [ASH_W-1:0]   ash_t;
   typedef logic signed [MSH_W-1:0]   msh_t;
-  typedef logic signed [PROD_W-1:0]  prod_t;
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic        [RES_W-1:0]   res_t;
@@ -287,22 +284,24 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Block accumulators (D + 2)
+  // Block sum and moment (D + 2)
   // ===========================================================================
 
-  // The accumulators hold the block results R_r(i) on the cycle after the
-  // close and restart from the next beat's sums, so no separate result
-  // register is needed.
-  block_t [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
-  logic                                     close3_q;
-  logic                                     sos3_q;
-  logic   [NUM_READERS-1:0]                 enable3_q;
-  shift_t                                   shift3_q;
-  reader_t                                  anchor3_q;
+  // A and M are linear in R_r(i), so each beat adds its own lag sum and
+  // moment, and no accumulator is kept per lag. Lag i sits at index i - 3 and
+  // its weight 2i - 13 runs -7, -5, ..., 7.
+  sum_t   [NUM_READERS-1:0] sum_q;
+  mom_t   [NUM_READERS-1:0] mom_q;
+  logic                     close3_q;
+  logic                     sos3_q;
+  logic   [NUM_READERS-1:0] enable3_q;
+  shift_t                   shift3_q;
+  reader_t                  anchor3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q     <= '0;
+      sum_q     <= '0;
+      mom_q     <= '0;
       close3_q  <= 1'b0;
       sos3_q    <= 1'b0;
       enable3_q <= '0;
@@ -310,10 +309,22 @@ module urn_align_track
       anchor3_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        sum_t beat_sum;
+        mom_t beat_mom;
+        beat_sum = '0;
         for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-          block_t base;
-          base = (sos2_q || close3_q) ? block_t'(0) : acc_q[r][lag];
-          acc_q[r][lag] <= base + block_t'(beat_q[r][lag]);
+          beat_sum = beat_sum + sum_t'(beat_q[r][lag]);
+        end
+        beat_mom = 7 * (mom_t'(beat_q[r][7]) - mom_t'(beat_q[r][0]))
+                   + 5 * (mom_t'(beat_q[r][6]) - mom_t'(beat_q[r][1]))
+                   + 3 * (mom_t'(beat_q[r][5]) - mom_t'(beat_q[r][2]))
+                   + (mom_t'(beat_q[r][4]) - mom_t'(beat_q[r][3]));
+        if (sos2_q || close3_q) begin
+          sum_q[r] <= beat_sum;
+          mom_q[r] <= beat_mom;
+        end else begin
+          sum_q[r] <= sum_q[r] + beat_sum;
+          mom_q[r] <= mom_q[r] + beat_mom;
         end
       end
       close3_q  <= close2_q;
@@ -325,72 +336,72 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Scaled sum and moment, anchor values (D + 3)
+  // Partial cross products (D + 3)
   // ===========================================================================
 
-  // lag i sits at index i - 3, weight 2i - 13 runs -7, -5, ..., 7
-  ash_t   [NUM_READERS-1:0] sum_d;
-  msh_t   [NUM_READERS-1:0] mom_d;
-  ash_t   [NUM_READERS-1:0] sum_q;
-  msh_t   [NUM_READERS-1:0] mom_q;
-  ash_t                     anchor_sum_q;
-  msh_t                     anchor_mom_q;
-  logic   [NUM_READERS-1:0] positive_q;
-  logic                     close4_q;
-  logic                     sos4_q;
-  logic   [NUM_READERS-1:0] enable4_q;
-  shift_t                   shift4_q;
+  // The block values stay in the accumulators for this one cycle. A' is cut
+  // into a signed high and an unsigned low part, so each multiply of the
+  // block close spans two stages.
+  localparam int unsigned LOW_W  = 9;
+  localparam int unsigned HIGH_W = ASH_W - LOW_W;
+
+  typedef logic signed [MSH_W+LOW_W:0]    part_low_t;
+  typedef logic signed [MSH_W+HIGH_W-1:0] part_high_t;
+
+  ash_t       [NUM_READERS-1:0] sum_scaled;
+  msh_t       [NUM_READERS-1:0] mom_scaled;
+  part_low_t  [NUM_READERS-1:0] lead_low_q;    // M'_r A'_a, low part
+  part_high_t [NUM_READERS-1:0] lead_high_q;
+  part_low_t  [NUM_READERS-1:0] lag_low_q;     // M'_a A'_r, low part
+  part_high_t [NUM_READERS-1:0] lag_high_q;
+  logic                         close4_q;
+  logic                         sos4_q;
+  logic       [NUM_READERS-1:0] enable4_q;
+  shift_t                       shift4_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      sum_t whole;
-      mom_t moment;
-      mom_t outer;
-      mom_t inner;
-      whole = '0;
-      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        whole = whole + sum_t'(acc_q[r][lag]);
-      end
-      outer    = 7 * (mom_t'(acc_q[r][7]) - mom_t'(acc_q[r][0]))
-                 + (mom_t'(acc_q[r][4]) - mom_t'(acc_q[r][3]));
-      inner    = 5 * (mom_t'(acc_q[r][6]) - mom_t'(acc_q[r][1]))
-                 + 3 * (mom_t'(acc_q[r][5]) - mom_t'(acc_q[r][2]));
-      moment   = outer + inner;
-      sum_d[r] = ash_t'(whole >>> TRACK_SUM_SHIFT);
-      mom_d[r] = msh_t'(moment >>> TRACK_SUM_SHIFT);
+      sum_scaled[r] = ash_t'(sum_q[r] >>> TRACK_SUM_SHIFT);
+      mom_scaled[r] = msh_t'(mom_q[r] >>> TRACK_SUM_SHIFT);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q        <= '0;
-      mom_q        <= '0;
-      anchor_sum_q <= '0;
-      anchor_mom_q <= '0;
-      positive_q   <= '0;
-      close4_q     <= 1'b0;
-      sos4_q       <= 1'b0;
-      enable4_q    <= '0;
-      shift4_q     <= '0;
+      lead_low_q  <= '0;
+      lead_high_q <= '0;
+      lag_low_q   <= '0;
+      lag_high_q  <= '0;
+      close4_q    <= 1'b0;
+      sos4_q      <= 1'b0;
+      enable4_q   <= '0;
+      shift4_q    <= '0;
     end else begin
-      logic anchor_positive;
-      anchor_positive = 1'b0;
+      ash_t anchor_sum;
+      msh_t anchor_mom;
+      anchor_sum = '0;
+      anchor_mom = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         if (reader_t'(r) == anchor3_q) begin
-          anchor_sum_q    <= sum_d[r];
-          anchor_mom_q    <= mom_d[r];
-          anchor_positive = sum_d[r] > ash_t'(0);
+          anchor_sum = sum_scaled[r];
+          anchor_mom = mom_scaled[r];
         end
       end
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        positive_q[r] <= sum_d[r] > ash_t'(0) && anchor_positive;
+        lead_low_q[r]  <= part_low_t'(mom_scaled[r])
+                          * part_low_t'($signed({1'b0, anchor_sum[LOW_W-1:0]}));
+        lead_high_q[r] <= part_high_t'(mom_scaled[r])
+                          * part_high_t'($signed(anchor_sum[ASH_W-1:LOW_W]));
+        lag_low_q[r]   <= part_low_t'(anchor_mom)
+                          * part_low_t'($signed({1'b0, sum_scaled[r][LOW_W-1:0]}));
+        lag_high_q[r]  <= part_high_t'(anchor_mom)
+                          * part_high_t'($signed(sum_scaled[r][ASH_W-1:LOW_W]));
+        enable4_q[r]   <= enable3_q[r] && sum_scaled[r] > ash_t'(0)
+                          && anchor_sum > ash_t'(0);
       end
-      sum_q     <= sum_d;
-      mom_q     <= mom_d;
-      close4_q  <= close3_q;
-      sos4_q    <= sos3_q;
-      enable4_q <= enable3_q;
-      shift4_q  <= shift3_q;
+      close4_q <= close3_q;
+      sos4_q   <= sos3_q;
+      shift4_q <= shift3_q;
     end
   end
 
@@ -398,8 +409,7 @@ module urn_align_track
   // Cross products (D + 4)
   // ===========================================================================
 
-  prod_t  [NUM_READERS-1:0] lead_q;   // M'_r A'_a
-  prod_t  [NUM_READERS-1:0] lag_q;    // M'_a A'_r
+  cross_t [NUM_READERS-1:0] cross_q;   // P_r
   logic                     close5_q;
   logic                     sos5_q;
   logic   [NUM_READERS-1:0] enable5_q;
@@ -407,20 +417,19 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_q    <= '0;
-      lag_q     <= '0;
+      cross_q   <= '0;
       close5_q  <= 1'b0;
       sos5_q    <= 1'b0;
       enable5_q <= '0;
       shift5_q  <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        lead_q[r] <= prod_t'(mom_q[r]) * prod_t'(anchor_sum_q);
-        lag_q[r]  <= prod_t'(anchor_mom_q) * prod_t'(sum_q[r]);
+        cross_q[r] <= (cross_t'(lead_high_q[r]) <<< LOW_W) + cross_t'(lead_low_q[r])
+                      - (cross_t'(lag_high_q[r]) <<< LOW_W) - cross_t'(lag_low_q[r]);
       end
       close5_q  <= close4_q;
       sos5_q    <= sos4_q;
-      enable5_q <= enable4_q & positive_q;
+      enable5_q <= enable4_q;
       shift5_q  <= shift4_q;
     end
   end
@@ -438,8 +447,7 @@ module urn_align_track
       total_t total;
       total_t quot;
       total_t low_mask;
-      total    = total_t'(cross_t'(lead_q[r]) - cross_t'(lag_q[r]))
-                 + total_t'($signed({1'b0, res_q[r]}));
+      total    = total_t'(cross_q[r]) + total_t'($signed({1'b0, res_q[r]}));
       quot     = total >>> shift5_q;
       low_mask = ~(total_t'(-1) << shift5_q);
       res_d[r]  = res_q[r];
