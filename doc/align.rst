@@ -713,15 +713,15 @@ the results as estimated by synthesis before layout.
 ==================  ==========================  ==========================
 Measure             urn_align_track             urn_align
 ==================  ==========================  ==========================
-Cells               17,958                      70,011
-Registers           1,873                       5,672
-Slack at 1,739 ps   +28 ps                      -53 ps
-Worst path          Anchor sum to the product   ``step_i`` port to the
-                    register                    offset register
+Cells               16,084                      70,011
+Registers           1,615                       5,672
+Slack at 1,739 ps   +10 ps                      -53 ps
+Worst path          Anchor select to the low    ``step_i`` port to the
+                    partial product             offset register
 ==================  ==========================  ==========================
 
 Synthesis spends spare time on area, and for the tracking unit it estimates
-617 ps of slack in a build for speed. The unit constraints give every input
+638 ps of slack in a build for speed. The unit constraints give every input
 40% of the period as external delay, while ``step_i`` comes from the
 register ``step_o`` of the tracking unit in the core. With the prerotation
 registered, no CORDIC path of the alignment estimator is the worst one.
