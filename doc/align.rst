@@ -724,7 +724,11 @@ Synthesis spends spare time on area, and for the tracking unit it estimates
 638 ps of slack in a build for speed. The unit constraints give every input
 40% of the period as external delay, while ``step_i`` comes from the
 register ``step_o`` of the tracking unit in the core. With the prerotation
-registered, no CORDIC path of the alignment estimator is the worst one.
+registered, no CORDIC path of the alignment estimator is the worst one. In
+the whole ``urn_tdmr3`` (``make synth BUILDS=urn_tdmr3``) the tracking unit's
+latest path, the anchor select into a partial product, misses the clock by
+255 ps, the data-phase flag from the sequencer into the lag sums by 166 ps,
+and the two-iteration stages of the reader CORDICs by up to 308 ps.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every
