@@ -447,25 +447,31 @@ sum, which weights each reader by its signal power.
 
 In the data phase every reader offset other than that of the tracking anchor
 follows a decision-directed loop (``urn_align_track``). On every beat the unit
-correlates each reader's interpolated samples with the deep decisions at eight
-lags, and over a block of 31 data beats it adds these correlations up. At the
-end of the block it compares the lag centre of each reader with that of the
-anchor and turns the difference into a signed step in offset LSBs, which the
-alignment estimator adds to the reader's offset. The anchor is held, so the
-common delay of all readers stays with timing recovery.
+correlates each reader's interpolated samples with the deep decisions at
+sixteen lags, and over a block of 31 data beats it adds these correlations up.
+The block result of a reader is an estimate of its bit response as seen
+through the aligned stream. At the end of the block the unit correlates each
+reader's response with the slope of the anchor's response and turns the result
+into a signed step in offset LSBs, which the alignment estimator adds to the
+reader's offset. The anchor is held, so the common delay of all readers stays
+with timing recovery.
 
-The correlation of the decisions with a reader's samples follows the reader's
-pulse as seen through the aligned stream, and its centre in lags moves with
-the reader's delay error. An offset above the true delay places the reader's
-pulse later in the aligned stream, which lowers its lag centre, so the
-comparison with the anchor is negative and so is the step. No negation is
-applied anywhere in the path. A delay that is common to every reader, such as
-a timing error, moves the anchor's centre with the others and gives no step.
-This holds when the correlation is one pulse of one sign inside the eight
-lags, which the readback generator's channel does not give (section 6.10.8).
-Each reader is compared with the decisions rather than with another reader's
-noisy samples, and the block sums keep the two divisions of a centroid off the
-path by comparing cross products.
+The slope term is the derivative at zero lag of the cross-correlation of the
+two responses. It is zero at alignment for any symmetric or antisymmetric bit
+response, so for a pulse and for a dipulse alike, and its sign follows the
+sign of the delay difference. A larger offset d moves the reader's response to
+later indices of the aligned stream, which are lower lags, so the term is
+positive for an offset above the aligned value and the step is its negative.
+A delay that is common to every reader, such as a timing error, moves the
+anchor's response with the others and gives no step.
+
+The architecture (section 3.4) places the pulse centre at the ratio of the
+first moment to the area of each response over eight lags and steps by the
+cross product of the two. This unit uses the slope term instead, because the
+readback is the response to transitions and the decisions are NRZ bits, so
+each response is a dipulse whose area is near zero and changes sign from block
+to block, and at 97% plus 1% the response lies outside eight lags centred on
+6.5.
 
 6.10.1 Ports
 ------------
@@ -505,14 +511,14 @@ cycle lane k of ``x_deep_i[r]`` is the interpolated sample x_r[k] of reader r
 at the baud instant of ``deep_i.bits[k]``, and n is ``deep_i.ctl.n``. The unit
 keeps no other copy of the samples.
 
-Each reader has a history h_r[0] to h_r[9] of the ten newest samples before
-the beat, h_r[9] the newest. The sequence of the beat is
+Each reader has a history h_r[0] to h_r[14] of the 15 newest samples before
+the beat, h_r[14] the newest. The sequence of the beat is
 
-* s_r[j] = h_r[j] for j from 0 to 9,
-* s_r[10 + k] = x_r[k] for lanes k below n.
+* s_r[j] = h_r[j] for j from 0 to 14,
+* s_r[15 + k] = x_r[k] for lanes k below n.
 
 On an ``sos`` beat (``deep_i.ctl.mark.sos``) the history is taken as zero in
-this sequence. After every beat the history takes s_r[n] to s_r[n + 9].
+this sequence. After every beat the history takes s_r[n] to s_r[n + 14].
 After reset the history is zero.
 
 6.10.3 Tracking anchor
@@ -558,77 +564,71 @@ shift (floor). Lane k contributes on cycle D when all of the following hold:
 * the beat is not an ``sos`` beat.
 
 With sigma_k = +1 when ``deep_i.bits[k]`` is 1 and -1 otherwise, the beat
-gives for every reader r and lag i from 3 to 10
+gives for every reader r and lag i from 0 to 15, the whole span of the FIR,
 
-* p_r(i) = sum over the contributing lanes k of sigma_k x s_r[10 + k - i],
+* p_r(i) = sum over the contributing lanes k of sigma_k x s_r[15 + k - i],
   exact, s14.
-
-The lags are centred on 6.5 because the FIR centre tap is tap 8 and the
-target's centroid lies about 1.5 bits into it.
 
 A block counter of five bits counts the data beats, the cycles on which
 ``deep_i.ctl.mark.in_sector`` is set and ``seq_state_i`` is SEQ_DATA. The data
-beat on which the counter reaches 31 closes the block, and the counter starts
-again from zero with the next beat. The block result R_r(i) (s20) is the sum
-of p_r(i) over the data beats of the block, the closing beat included. A beat
-that is not a data beat adds nothing. An ``sos`` beat adds nothing, closes no
-block, clears the counter and starts a new block. The counter is zero after
-reset, and the first block after reset starts from zero sums.
-
-At a block close the unit forms for every reader, each value exact before its
-shift:
-
-==========  ======  ==============================================================
-Value       Format  Definition
-==========  ======  ==============================================================
-A_r         s23     sum of R_r(i) over i = 3 to 10
-M_r         s25     sum of (2i - 13) x R_r(i) over i = 3 to 10
-A'_r        s17     A_r >>> 6
-M'_r        s19     M_r >>> 6
-==========  ======  ==============================================================
-
-M_r / A_r is the lag centre of reader r less 6.5, in half lags. Because A_r
-and M_r are linear in R_r(i), the unit adds the lag sum and the moment of every
-beat to one accumulator each and keeps no sum per lag.
+beat on which the counter reaches 31 closes the block, so a block holds 31
+data beats, and the counter starts again from zero with the next beat. The
+block result R_r(i) (s20, exact) is the sum of p_r(i) over the data beats of
+the block, the closing beat included. A beat that is not a data beat adds
+nothing. An ``sos`` beat adds nothing, closes no block, clears the counter and
+starts a new block. The counter is zero after reset, and the first block after
+reset starts from zero sums.
 
 6.10.5 Step and residue
 -----------------------
 
-Each reader has a residue register Res_r (u15), the part of its scaled
-comparison that has not yet reached the offset. With a the tracking anchor on
-the closing cycle and the shift h = ``align_mu`` (0 to 15):
+At the close of a block, with the closing beat on ``deep_i`` on cycle D and a
+the tracking anchor on cycle D, the unit forms for every reader r the values
+of the table, each exact.
 
-* P_r = M'_r x A'_a - M'_a x A'_r, s37, exact,
-* t_r = P_r + Res_r, s38,
+==========  ======  ==============================================================
+Value       Format  Definition
+==========  ======  ==============================================================
+R'_r(i)     s16     R_r(i) >>> 4, for i = 0 to 15
+g(i)        s17     R'_a(i + 1) - R'_a(i - 1), for i = 1 to 14
+P_r         s37     sum over i = 1 to 14 of R'_r(i) x g(i), each product s33
+t_r         s38     Res_r - P_r
+==========  ======  ==============================================================
+
+The sign S of the loop is -1, so t_r = S x P_r + Res_r. Each reader has a
+residue register Res_r (u15), the part of its scaled term that has not yet
+reached the offset. With the shift h = ``align_mu`` (0 to 15):
+
 * q_r = t_r >>> h,
 * the new residue is t_r - q_r x 2^h, the low h bits of t_r (0 to 2^h - 1),
 * the step is q_r clamped to -256 to 255 and sign-extended to s19.
 
 Because the residue carries what the floor drops, the steps add up to the
-scaled comparison over many blocks, with no bias and no dead zone. The clamp
-limits one block's step to 1/16 sample and leaves the residue as computed.
+scaled term over many blocks, with no bias and no dead zone. The clamp limits
+one block's step to 1/16 sample and leaves the residue as computed.
 
 Reader r is enabled at a block close when all of the following hold, all on
-the closing cycle D:
+cycle D:
 
 * ``mask_i[r]`` is high,
 * r is not the tracking anchor a,
 * a is clean (section 6.10.3),
 * ``ta_i[o]`` is low for every reader o with ``mask_i[o]`` high,
-* ``glb.freeze.align`` is clear,
+* ``glb.freeze.align`` is clear.
 
-and A'_r and A'_a of the block are both above zero. An enabled reader takes its
-step and its new residue. Every other reader has a step of zero and keeps its
-residue, and every step is zero when no block closes.
+An enabled reader takes its step and its new residue. Every other reader has a
+step of zero and keeps its residue, and every step is zero when no block
+closes.
 
-On an ``sos`` beat every residue is cleared. Blocks, steps and the clear act in
-the order of the beats, so a block that closed before an ``sos`` beat still
-gives its step and sets its residues, and the first block of the new sector
-starts from zero residues. The fields ``align_mu`` and ``glb.freeze.align`` in
-force for a beat are those of the sector the beat belongs to. They are taken
-from ``cfg_i`` on cycle D of the ``sos`` beat and apply from that beat on.
-After reset every residue is zero, the shift is 0, the freeze bit is clear and
-``step_o`` is zero.
+On an ``sos`` beat every residue is cleared. An ``sos`` beat on ``deep_i`` on
+any cycle from D + 1 to D + 19 also cancels the block that closed on cycle D,
+so every step of that block is zero and the residues stay cleared. A block
+whose steps are on ``step_o`` on or before the cycle of the ``sos`` beat keeps
+them. The first block of the new sector starts from zero residues. The fields
+``align_mu`` and ``glb.freeze.align`` in force for a beat are those of the
+sector the beat belongs to. They are taken from ``cfg_i`` on cycle D of the
+``sos`` beat and apply from that beat on. After reset every residue is zero,
+the shift is 0, the freeze bit is clear and ``step_o`` is zero.
 
 6.10.6 Offsets and clamp
 ------------------------
@@ -645,95 +645,48 @@ acquisition measures the offsets against the zone's anchor again.
 6.10.7 Pipeline and latency
 ---------------------------
 
-The table gives the register stages, counted from the cycle D on which the
-closing beat is on ``deep_i``. The steps of the block are on ``step_o`` on
-cycle D + 6 for that one cycle, and ``step_o`` is zero on every other cycle.
+The steps of a block are on ``step_o`` on cycle D + 20 for that one cycle, and
+``step_o`` is zero on every other cycle. The table gives the register stages,
+counted from the cycle D on which the closing beat is on ``deep_i``. Each
+reader has one multiplier, which forms one product of P_r per cycle.
 
-======  ================================================================
-Cycle   Action
-======  ================================================================
-D       Beat on ``deep_i`` and ``x_deep_i``, registered with its lane
-        conditions, block counter, anchor and reader enables
-D + 1   p_r(i) registered, history updated
-D + 2   Lag sum and moment of the beat added to the accumulators, which
-        hold A_r and M_r of the block on cycle D + 3
-D + 3   A'_r, M'_r and the anchor's values selected, the cross products
-        formed in parts with A' split at bit 9 and registered
-D + 4   P_r registered
-D + 5   Residue add, shift, clamp and gating, ``step_o`` and Res_r
-        registered
-D + 6   Steps on ``step_o``
-D + 7   New offsets on ``ofs_o``
-======  ================================================================
+=============  ================================================================
+Cycle          Action
+=============  ================================================================
+D              Beat on ``deep_i`` and ``x_deep_i`` registered with its lane
+               conditions, anchor, reader enables and sector fields. The
+               history of the previous beat is cleared if this is an ``sos``
+               beat
+D + 1          Block counter, p_r(i) registered, history updated
+D + 2          R_r(i) formed in the accumulators, R'_r(i) registered in a
+               shift register of 16 lags per reader
+D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i) and g(i) registered
+D + 4 to 17    R'_r(i) x g(i) formed in two parts, with g(i) split at bit 9
+D + 5 to 18    Parts added to P_r
+D + 19         Residue, sign, shift, clamp and gating, ``step_o`` and Res_r
+               registered
+D + 20         Steps on ``step_o``
+D + 21         New offsets on ``ofs_o``
+=============  ================================================================
 
 A front-end beat that the skew buffer takes with the new offsets has its
-decisions on ``deep_i`` about 16 cycles later, which is within the next block
-of 31 beats, so the block after the next is the first to see the step in full.
+decisions on ``deep_i`` about 16 cycles later. The next block has closed by
+then, so the block after the next one is the first to see the step in full.
 
 6.10.8 Step size
 ----------------
 
-The shift ``align_mu`` was searched with the reference model alone, using the
-``make gen-tune`` program with reader drift, on the readback generator's
-default channel: three readers at 0, 13.4 and 29.8 samples, readers 1 and 2
-drifting by +0.4 and -0.3 sample per 1,000 beats, two sectors of 8,192 data
-bits, seed 11. No shift from 4 to 14 tracked the drift at any rate. The table
-gives the RMS offset error of readers 1 and 2 against the anchor over the data
-phase, with the tracking frozen (``CTRL.FREEZE_ALIGN``) and at three shifts.
-
-.. table:: Offset error in bits RMS, readers 1 and 2
-
-   ==========  ============  ============  ============  ============
-   Rate        Frozen        align_mu 6    align_mu 10   align_mu 14
-   ==========  ============  ============  ============  ============
-   40% - 1%    0.250, 0.179  0.264, 0.147  0.251, 0.177  0.251, 0.179
-   70%         0.245, 0.225  0.536, 0.286  0.272, 0.231  0.247, 0.225
-   97% + 1%    0.250, 0.191  0.250, 0.191  0.250, 0.191  0.250, 0.191
-   ==========  ============  ============  ============  ============
-
-The block results explain it. The readback is the response to transitions,
-while the decisions are NRZ bits, so R_r(i) is a dipulse whose sum over the
-lags is close to zero (at 70%, for example, R_0(3) to R_0(10) of one block
-are -7,055, -11,679, 13,440, 3,746, -1,402, 1,022, 1,147 and -96). A'_r then
-changes sign from block to block, and M_r / A_r is not a lag centre. The
-response also moves with the rate. It lies at lags 3 to 6 at 40% and 70%, and
-at lags 8 to 10 at 97% plus 1%, where A'_r is below zero in every block, so no
-reader is ever enabled there. Smaller shifts only add noise to the offsets, so
-no step size is recommended, and the zone tables keep ``align_mu`` at 10 below
-79% and 11 above.
+The shift ``align_mu`` is chosen per rate band with the reference model alone,
+using the ``make gen-tune`` program with reader drift on the readback
+generator's default channel. With R'_r about 1,000 at the peak of the response
+and a delay error of 0.1 bit, P_r is about 2 x 10^5, so a shift of 9 to 12
+moves the offset by about an eighth of its error per block. The zone tables
+keep ``align_mu`` at 10 below 79% and 11 above.
 
 6.10.9 Synthesis and verification
 ---------------------------------
 
-The tracking unit and the alignment estimator were each synthesized alone
-with three readers at the slow corner for the 1,739 ps clock (``make syn-unit
-UNIT=urn_align_track`` and ``make syn-unit UNIT=urn_align``). The table gives
-the results as estimated by synthesis before layout.
-
-==================  ==========================  ==========================
-Measure             urn_align_track             urn_align
-==================  ==========================  ==========================
-Cells               16,084                      70,011
-Registers           1,615                       5,672
-Slack at 1,739 ps   +10 ps                      -53 ps
-Worst path          Anchor select to the low    ``step_i`` port to the
-                    partial product             offset register
-==================  ==========================  ==========================
-
-Synthesis spends spare time on area, and for the tracking unit it estimates
-638 ps of slack in a build for speed. The unit constraints give every input
-40% of the period as external delay, while ``step_i`` comes from the
-register ``step_o`` of the tracking unit in the core. With the prerotation
-registered, no CORDIC path of the alignment estimator is the worst one. In
-the whole ``urn_tdmr3`` (``make synth BUILDS=urn_tdmr3``) the tracking unit's
-latest path, the anchor select into a partial product, misses the clock by
-255 ps, the data-phase flag from the sequencer into the lag sums by 166 ps,
-and the two-iteration stages of the reader CORDICs by up to 308 ps.
-
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every
-cycle, and closes the loop in the testbench with band-limited pulses of one
-sign. With seed 1 it passes on 66,511 cycles with 1,744 step cycles. A reader
-with a delay error of +0.3 sample moves by -617 offset LSBs in its first 400
-beats, which confirms the sign of section 6.10, and the delay errors settle
-within 0.005 sample mean and 0.007 sample RMS in every run of the test.
+cycle, and closes the loop in the testbench on a channel with a Lorentzian
+transition response and on one with an erf transition response.
