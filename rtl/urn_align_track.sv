@@ -35,31 +35,37 @@ module urn_align_track
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned SEQ_LEN  = TRACK_HIST + LANES;
-  localparam int unsigned BEAT_W   = 14;   // p_r(i)
-  localparam int unsigned SUM_W    = 23;   // A
-  localparam int unsigned MOM_W    = 25;   // M
-  localparam int unsigned ASH_W    = SUM_W - TRACK_SUM_SHIFT;
-  localparam int unsigned MSH_W    = MOM_W - TRACK_SUM_SHIFT;
-  localparam int unsigned PROD_W   = ASH_W + MSH_W;
-  localparam int unsigned CROSS_W  = PROD_W + 1;   // P, s37
-  localparam int unsigned TOTAL_W  = CROSS_W + 1;  // t, s38
-  localparam int unsigned RES_W    = 15;
-  localparam int unsigned SHIFT_W  = 4;
-  localparam ofs_t        STEP_MAX = ofs_t'(255);
-  localparam ofs_t        STEP_MIN = ofs_t'(-256);
+  localparam int unsigned SEQ_LEN   = TRACK_HIST + LANES;
+  localparam int unsigned BEAT_W    = 14;   // p_r(i)
+  localparam int unsigned CORR_W    = 20;   // R_r(i)
+  localparam int unsigned SNAP_W    = CORR_W - TRACK_CORR_SHIFT;   // R'_r(i), s16
+  localparam int unsigned SLOPE_W   = SNAP_W + 1;                  // g(i), s17
+  localparam int unsigned LOW_W     = 9;
+  localparam int unsigned HIGH_W    = SLOPE_W - LOW_W;
+  localparam int unsigned PART_LO_W = SNAP_W + LOW_W + 1;
+  localparam int unsigned PART_HI_W = SNAP_W + HIGH_W;
+  localparam int unsigned CROSS_W   = 37;   // P_r
+  localparam int unsigned TOTAL_W   = CROSS_W + 1;   // t_r, s38
+  localparam int unsigned RES_W     = 15;
+  localparam int unsigned SHIFT_W   = 4;
+  localparam int unsigned SLOPE_N   = TRACK_LAGS - 2;   // lags 1 to 14
+  localparam int unsigned ISSUE_W   = $clog2(SLOPE_N + 1);
+  localparam ofs_t        STEP_MAX  = ofs_t'(255);
+  localparam ofs_t        STEP_MIN  = ofs_t'(-256);
 
-  typedef logic signed [BEAT_W-1:0]  beat_t;
-  typedef logic signed [SUM_W-1:0]   sum_t;
-  typedef logic signed [MOM_W-1:0]   mom_t;
-  typedef logic signed [ASH_W-1:0]   ash_t;
-  typedef logic signed [MSH_W-1:0]   msh_t;
-  typedef logic signed [CROSS_W-1:0] cross_t;
-  typedef logic signed [TOTAL_W-1:0] total_t;
-  typedef logic        [RES_W-1:0]   res_t;
-  typedef logic        [SHIFT_W-1:0] shift_t;
-  typedef logic        [READER_W-1:0] reader_t;
+  typedef logic signed [BEAT_W-1:0]    beat_t;
+  typedef logic signed [CORR_W-1:0]    corr_t;
+  typedef logic signed [SNAP_W-1:0]    snap_t;
+  typedef logic signed [SLOPE_W-1:0]   slope_t;
+  typedef logic signed [PART_LO_W-1:0] part_lo_t;
+  typedef logic signed [PART_HI_W-1:0] part_hi_t;
+  typedef logic signed [CROSS_W-1:0]   cross_t;
+  typedef logic signed [TOTAL_W-1:0]   total_t;
+  typedef logic        [RES_W-1:0]     res_t;
+  typedef logic        [SHIFT_W-1:0]   shift_t;
+  typedef logic        [READER_W-1:0]  reader_t;
   typedef logic        [TRACK_BLOCK_W-1:0] count_t;
+  typedef logic        [ISSUE_W-1:0]   issue_t;
 
   // ===========================================================================
   // Clean readers and the tracking anchor
@@ -124,61 +130,38 @@ module urn_align_track
   assign anchor_o = anchor_q;
 
   // ===========================================================================
-  // Sector fields, blocks and reader enables (D)
+  // Input registers (D)
   // ===========================================================================
 
-  logic                   sos;
-  logic                   data_beat;
-  logic                   close;
-  logic                   freeze_q;
-  shift_t                 shift_q;
+  logic                   sos_in;
   logic                   freeze;
   shift_t                 shift;
-  count_t                 count_q;
+  logic                   freeze_q;
+  shift_t                 shift_q;
   logic [NUM_READERS-1:0] enable;
-  logic [LANES-1:0]       lane_on;
+  logic [LANES-1:0]       lane_ok;
 
-  assign sos       = deep_i.ctl.mark.sos;
-  assign data_beat = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos;
-  assign close     = data_beat && (count_q == count_t'(TRACK_BLOCK - 1));
+  assign sos_in = deep_i.ctl.mark.sos;
 
   // the sector's fields apply from its own sos beat on
-  assign freeze = sos ? cfg_i.glb.freeze.align : freeze_q;
-  assign shift  = sos ? shift_t'(cfg_i.zone.align_mu) : shift_q;
+  assign freeze = sos_in ? cfg_i.glb.freeze.align : freeze_q;
+  assign shift  = sos_in ? shift_t'(cfg_i.zone.align_mu) : shift_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta
-                  && !freeze;
+      enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta && !freeze;
     end
     for (int unsigned k = 0; k < LANES; k++) begin
-      lane_on[k] = data_beat && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
+      lane_ok[k] = (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freeze_q <= 1'b0;
-      shift_q  <= '0;
-      count_q  <= '0;
-    end else begin
-      freeze_q <= freeze;
-      shift_q  <= shift;
-      if (sos || close) begin
-        count_q <= '0;
-      end else if (data_beat) begin
-        count_q <= count_q + 1'b1;
-      end
-    end
-  end
-
-  // The beat is registered as it arrives, because the decisions come from
-  // the far side of the core.
   interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_q;
-  logic           [LANES-1:0]                  lane_on_q;
+  logic           [LANES-1:0]                  lane_ok_q;
   logic           [LANES-1:0]                  bits_q;
   cnt_t                                        count_n_q;
-  logic                                        close1_q;
+  logic                                        in_sector_q;
+  logic                                        data_state_q;
   logic                                        sos1_q;
   logic           [NUM_READERS-1:0]            enable1_q;
   shift_t                                      shift1_q;
@@ -186,65 +169,99 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_q       <= '0;
-      lane_on_q <= '0;
-      bits_q    <= '0;
-      count_n_q <= '0;
-      close1_q  <= 1'b0;
-      sos1_q    <= 1'b0;
-      enable1_q <= '0;
-      shift1_q  <= '0;
-      anchor1_q <= '0;
+      freeze_q     <= 1'b0;
+      shift_q      <= '0;
+      x_q          <= '0;
+      lane_ok_q    <= '0;
+      bits_q       <= '0;
+      count_n_q    <= '0;
+      in_sector_q  <= 1'b0;
+      data_state_q <= 1'b0;
+      sos1_q       <= 1'b0;
+      enable1_q    <= '0;
+      shift1_q     <= '0;
+      anchor1_q    <= '0;
     end else begin
-      x_q       <= x_deep_i;
-      lane_on_q <= lane_on;
-      bits_q    <= deep_i.bits;
-      count_n_q <= deep_i.ctl.n;
-      close1_q  <= close;
-      sos1_q    <= sos;
-      enable1_q <= enable;
-      shift1_q  <= shift;
-      anchor1_q <= anchor_q;
+      freeze_q     <= freeze;
+      shift_q      <= shift;
+      x_q          <= x_deep_i;
+      lane_ok_q    <= lane_ok;
+      bits_q       <= deep_i.bits;
+      count_n_q    <= deep_i.ctl.n;
+      in_sector_q  <= deep_i.ctl.mark.in_sector;
+      data_state_q <= (seq_state_i == SEQ_DATA);
+      sos1_q       <= sos_in;
+      enable1_q    <= enable;
+      shift1_q     <= shift;
+      anchor1_q    <= anchor_q;
     end
   end
 
   // ===========================================================================
-  // Beat correlations and history (D + 1)
+  // Block counter, beat correlations and history (D + 1)
   // ===========================================================================
 
-  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
-  interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
-  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
-  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_d;
-  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_q;
+  logic             data_beat;
+  logic             close;
+  logic [LANES-1:0] lane_on;
+  count_t           count_q;
 
+  assign data_beat = in_sector_q && data_state_q && !sos1_q;
+  assign close     = data_beat && (count_q == count_t'(TRACK_BLOCK - 1));
+  assign lane_on   = data_beat ? lane_ok_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (sos1_q || close) begin
+      count_q <= '0;
+    end else if (data_beat) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
+  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
+  interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
+  beat_t          [NUM_READERS-1:0][SEQ_LEN-1:0]    term_pos;
+  beat_t          [NUM_READERS-1:0][SEQ_LEN-1:0]    term_neg;
+  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_d;
+
+  // The history of an sos beat is cleared as the beat is registered, so the
+  // sequence below needs no gating.
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned j = 0; j < TRACK_HIST; j++) begin
-        seq[r][j] = sos1_q ? interp_sample_t'(0) : hist_q[r][j];
+        seq[r][j] = hist_q[r][j];
       end
       for (int unsigned k = 0; k < LANES; k++) begin
         seq[r][TRACK_HIST+k] = x_q[r][k];
       end
-    end
-
-    // sample at lag i of lane k is seq[10 + k - i]
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        beat_t sum;
-        sum = '0;
-        for (int unsigned k = 0; k < LANES; k++) begin
-          beat_t sample;
-          sample = beat_t'(seq[r][TRACK_HIST+k-TRACK_LAG_FIRST-lag]);
-          if (lane_on_q[k]) begin
-            sum = bits_q[k] ? sum + sample : sum - sample;
-          end
-        end
-        beat_d[r][lag] = sum;
+      for (int unsigned j = 0; j < SEQ_LEN; j++) begin
+        term_pos[r][j] = beat_t'(seq[r][j]);
+        term_neg[r][j] = -beat_t'(seq[r][j]);
       end
     end
 
-    // newest ten samples after the beat
+    // lane k at lag i takes seq[15 + k - i], added as a balanced tree
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+        beat_t [LANES-1:0] term;
+        for (int unsigned k = 0; k < LANES; k++) begin
+          if (!lane_on[k]) begin
+            term[k] = '0;
+          end else if (bits_q[k]) begin
+            term[k] = term_pos[r][TRACK_HIST+k-lag];
+          end else begin
+            term[k] = term_neg[r][TRACK_HIST+k-lag];
+          end
+        end
+        beat_d[r][lag] = ((term[0] + term[1]) + (term[2] + term[3]))
+                         + ((term[4] + term[5]) + (term[6] + term[7]));
+      end
+    end
+
+    // newest 15 samples after the beat
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned j = 0; j < TRACK_HIST; j++) begin
         hist_d[r][j] = seq[r][j];
@@ -257,15 +274,25 @@ module urn_align_track
     end
   end
 
-  logic                   close2_q;
-  logic                   sos2_q;
-  logic [NUM_READERS-1:0] enable2_q;
-  shift_t                 shift2_q;
-  reader_t                anchor2_q;
+  beat_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_q;
+  logic                                      close2_q;
+  logic                                      sos2_q;
+  logic    [NUM_READERS-1:0]                 enable2_q;
+  shift_t                                    shift2_q;
+  reader_t                                   anchor2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q    <= '0;
+      hist_q <= '0;
+    end else if (sos_in) begin
+      hist_q <= '0;
+    end else begin
+      hist_q <= hist_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       beat_q    <= '0;
       close2_q  <= 1'b0;
       sos2_q    <= 1'b0;
@@ -273,9 +300,8 @@ module urn_align_track
       shift2_q  <= '0;
       anchor2_q <= '0;
     end else begin
-      hist_q    <= hist_d;
       beat_q    <= beat_d;
-      close2_q  <= close1_q;
+      close2_q  <= close;
       sos2_q    <= sos1_q;
       enable2_q <= enable1_q;
       shift2_q  <= shift1_q;
@@ -284,177 +310,204 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Block sum and moment (D + 2)
+  // Block accumulators and snapshot (D + 2)
   // ===========================================================================
 
-  // A and M are linear in R_r(i), so each beat adds its own lag sum and
-  // moment, and no accumulator is kept per lag. Lag i sits at index i - 3 and
-  // its weight 2i - 13 runs -7, -5, ..., 7.
-  sum_t   [NUM_READERS-1:0] sum_q;
-  mom_t   [NUM_READERS-1:0] mom_q;
-  logic                     close3_q;
-  logic                     sos3_q;
-  logic   [NUM_READERS-1:0] enable3_q;
-  shift_t                   shift3_q;
-  reader_t                  anchor3_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_q     <= '0;
-      mom_q     <= '0;
-      close3_q  <= 1'b0;
-      sos3_q    <= 1'b0;
-      enable3_q <= '0;
-      shift3_q  <= '0;
-      anchor3_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        sum_t beat_sum;
-        mom_t beat_mom;
-        beat_sum = '0;
-        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-          beat_sum = beat_sum + sum_t'(beat_q[r][lag]);
-        end
-        beat_mom = 7 * (mom_t'(beat_q[r][7]) - mom_t'(beat_q[r][0]))
-                   + 5 * (mom_t'(beat_q[r][6]) - mom_t'(beat_q[r][1]))
-                   + 3 * (mom_t'(beat_q[r][5]) - mom_t'(beat_q[r][2]))
-                   + (mom_t'(beat_q[r][4]) - mom_t'(beat_q[r][3]));
-        if (sos2_q || close3_q) begin
-          sum_q[r] <= beat_sum;
-          mom_q[r] <= beat_mom;
-        end else begin
-          sum_q[r] <= sum_q[r] + beat_sum;
-          mom_q[r] <= mom_q[r] + beat_mom;
-        end
-      end
-      close3_q  <= close2_q;
-      sos3_q    <= sos2_q;
-      enable3_q <= enable2_q;
-      shift3_q  <= shift2_q;
-      anchor3_q <= anchor2_q;
-    end
-  end
-
-  // ===========================================================================
-  // Partial cross products (D + 3)
-  // ===========================================================================
-
-  // The block values stay in the accumulators for this one cycle. A' is cut
-  // into a signed high and an unsigned low part, so each multiply of the
-  // block close spans two stages.
-  localparam int unsigned LOW_W  = 9;
-  localparam int unsigned HIGH_W = ASH_W - LOW_W;
-
-  typedef logic signed [MSH_W+LOW_W:0]    part_low_t;
-  typedef logic signed [MSH_W+HIGH_W-1:0] part_high_t;
-
-  ash_t       [NUM_READERS-1:0] sum_scaled;
-  msh_t       [NUM_READERS-1:0] mom_scaled;
-  part_low_t  [NUM_READERS-1:0] lead_low_q;    // M'_r A'_a, low part
-  part_high_t [NUM_READERS-1:0] lead_high_q;
-  part_low_t  [NUM_READERS-1:0] lag_low_q;     // M'_a A'_r, low part
-  part_high_t [NUM_READERS-1:0] lag_high_q;
-  logic                         close4_q;
-  logic                         sos4_q;
-  logic       [NUM_READERS-1:0] enable4_q;
-  shift_t                       shift4_q;
+  corr_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
+  corr_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_sum;
+  snap_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] snap_q;
+  issue_t                                    issue_q;
+  logic    [NUM_READERS-1:0]                 block_enable_q;
+  shift_t                                    block_shift_q;
+  reader_t                                   block_anchor_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      sum_scaled[r] = ash_t'(sum_q[r] >>> TRACK_SUM_SHIFT);
-      mom_scaled[r] = msh_t'(mom_q[r] >>> TRACK_SUM_SHIFT);
+      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+        acc_sum[r][lag] = acc_q[r][lag] + corr_t'(beat_q[r][lag]);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_low_q  <= '0;
-      lead_high_q <= '0;
-      lag_low_q   <= '0;
-      lag_high_q  <= '0;
-      close4_q    <= 1'b0;
-      sos4_q      <= 1'b0;
-      enable4_q   <= '0;
-      shift4_q    <= '0;
+      acc_q <= '0;
+    end else if (sos2_q || close2_q) begin
+      acc_q <= '0;
     end else begin
-      ash_t anchor_sum;
-      msh_t anchor_mom;
-      anchor_sum = '0;
-      anchor_mom = '0;
+      acc_q <= acc_sum;
+    end
+  end
+
+  // R' moves down one lag per cycle, so lag i is always read at index 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= '0;
+    end else if (close2_q) begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (reader_t'(r) == anchor3_q) begin
-          anchor_sum = sum_scaled[r];
-          anchor_mom = mom_scaled[r];
+        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+          snap_q[r][lag] <= snap_t'(acc_sum[r][lag] >>> TRACK_CORR_SHIFT);
         end
       end
+    end else if (issue_q != '0) begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        lead_low_q[r]  <= part_low_t'(mom_scaled[r])
-                          * part_low_t'($signed({1'b0, anchor_sum[LOW_W-1:0]}));
-        lead_high_q[r] <= part_high_t'(mom_scaled[r])
-                          * part_high_t'($signed(anchor_sum[ASH_W-1:LOW_W]));
-        lag_low_q[r]   <= part_low_t'(anchor_mom)
-                          * part_low_t'($signed({1'b0, sum_scaled[r][LOW_W-1:0]}));
-        lag_high_q[r]  <= part_high_t'(anchor_mom)
-                          * part_high_t'($signed(sum_scaled[r][ASH_W-1:LOW_W]));
-        enable4_q[r]   <= enable3_q[r] && sum_scaled[r] > ash_t'(0)
-                          && anchor_sum > ash_t'(0);
+        for (int unsigned lag = 0; lag + 1 < TRACK_LAGS; lag++) begin
+          snap_q[r][lag] <= snap_q[r][lag+1];
+        end
+        snap_q[r][TRACK_LAGS-1] <= '0;
       end
-      close4_q <= close3_q;
-      sos4_q   <= sos3_q;
-      shift4_q <= shift3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q        <= '0;
+      block_enable_q <= '0;
+      block_shift_q  <= '0;
+      block_anchor_q <= '0;
+    end else if (close2_q) begin
+      issue_q        <= issue_t'(SLOPE_N);
+      block_enable_q <= enable2_q;
+      block_shift_q  <= shift2_q;
+      block_anchor_q <= anchor2_q;
+    end else if (issue_q != '0) begin
+      issue_q <= issue_q - 1'b1;
     end
   end
 
   // ===========================================================================
-  // Cross products (D + 4)
+  // Operands, one lag per cycle (D + 3 to D + 16)
+  // ===========================================================================
+
+  snap_t  [NUM_READERS-1:0] operand_q;
+  slope_t                   slope_q;
+  logic                     operand_valid_q;
+  logic                     operand_first_q;
+  logic                     operand_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_q       <= '0;
+      slope_q         <= '0;
+      operand_valid_q <= 1'b0;
+      operand_first_q <= 1'b0;
+      operand_last_q  <= 1'b0;
+    end else begin
+      snap_t anchor_next;
+      snap_t anchor_prev;
+      anchor_next = '0;
+      anchor_prev = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        operand_q[r] <= snap_q[r][1];
+        if (reader_t'(r) == block_anchor_q) begin
+          anchor_next = snap_q[r][2];
+          anchor_prev = snap_q[r][0];
+        end
+      end
+      slope_q         <= slope_t'(anchor_next) - slope_t'(anchor_prev);
+      operand_valid_q <= (issue_q != '0);
+      operand_first_q <= (issue_q == issue_t'(SLOPE_N));
+      operand_last_q  <= (issue_q == issue_t'(1));
+    end
+  end
+
+  // ===========================================================================
+  // Partial products (D + 4 to D + 17)
+  // ===========================================================================
+
+  // g(i) is cut into an unsigned low and a signed high part, so each multiply
+  // spans this stage and the sum below
+  part_lo_t [NUM_READERS-1:0] part_lo_q;
+  part_hi_t [NUM_READERS-1:0] part_hi_q;
+  logic                       part_valid_q;
+  logic                       part_first_q;
+  logic                       part_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_lo_q    <= '0;
+      part_hi_q    <= '0;
+      part_valid_q <= 1'b0;
+      part_first_q <= 1'b0;
+      part_last_q  <= 1'b0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        part_lo_q[r] <= part_lo_t'(operand_q[r])
+                        * part_lo_t'($signed({1'b0, slope_q[LOW_W-1:0]}));
+        part_hi_q[r] <= part_hi_t'(operand_q[r])
+                        * part_hi_t'($signed(slope_q[SLOPE_W-1:LOW_W]));
+      end
+      part_valid_q <= operand_valid_q;
+      part_first_q <= operand_first_q;
+      part_last_q  <= operand_last_q;
+    end
+  end
+
+  // ===========================================================================
+  // Slope sums (D + 5 to D + 18)
   // ===========================================================================
 
   cross_t [NUM_READERS-1:0] cross_q;   // P_r
-  logic                     close5_q;
-  logic                     sos5_q;
-  logic   [NUM_READERS-1:0] enable5_q;
-  shift_t                   shift5_q;
+  logic                     cross_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cross_q   <= '0;
-      close5_q  <= 1'b0;
-      sos5_q    <= 1'b0;
-      enable5_q <= '0;
-      shift5_q  <= '0;
+      cross_q      <= '0;
+      cross_done_q <= 1'b0;
     end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        cross_q[r] <= (cross_t'(lead_high_q[r]) <<< LOW_W) + cross_t'(lead_low_q[r])
-                      - (cross_t'(lag_high_q[r]) <<< LOW_W) - cross_t'(lag_low_q[r]);
+      if (part_valid_q) begin
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          cross_q[r] <= (part_first_q ? cross_t'(0) : cross_q[r])
+                        + (cross_t'(part_hi_q[r]) <<< LOW_W) + cross_t'(part_lo_q[r]);
+        end
       end
-      close5_q  <= close4_q;
-      sos5_q    <= sos4_q;
-      enable5_q <= enable4_q;
-      shift5_q  <= shift4_q;
+      cross_done_q <= part_valid_q && part_last_q;
     end
   end
 
   // ===========================================================================
-  // Residue, shift and clamp (D + 5)
+  // Cancellation by a new sector (D + 1 to D + 19)
+  // ===========================================================================
+
+  // An sos beat behind the closing beat clears the residues, so the block's
+  // steps and residues must never land after it.
+  logic block_live_q;
+  logic block_live;
+
+  assign block_live = block_live_q && !sos_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_live_q <= 1'b0;
+    end else if (close) begin
+      block_live_q <= !sos_in;
+    end else begin
+      block_live_q <= block_live;
+    end
+  end
+
+  // ===========================================================================
+  // Residue, sign, shift and clamp (D + 19)
   // ===========================================================================
 
   res_t [NUM_READERS-1:0] res_q;
   res_t [NUM_READERS-1:0] res_d;
   ofs_t [NUM_READERS-1:0] step_d;
 
+  // the loop sign is negative: t = Res - P
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       total_t total;
       total_t quot;
       total_t low_mask;
-      total    = total_t'(cross_q[r]) + total_t'($signed({1'b0, res_q[r]}));
-      quot     = total >>> shift5_q;
-      low_mask = ~(total_t'(-1) << shift5_q);
+      total     = total_t'($signed({1'b0, res_q[r]})) - total_t'(cross_q[r]);
+      quot      = total >>> block_shift_q;
+      low_mask  = ~(total_t'(-1) << block_shift_q);
       res_d[r]  = res_q[r];
       step_d[r] = '0;
-      if (sos5_q) begin
+      if (sos_in) begin
         res_d[r] = '0;
-      end else if (close5_q && enable5_q[r]) begin
+      end else if (cross_done_q && block_live && block_enable_q[r]) begin
         res_d[r] = res_t'(total & low_mask);
         if (quot > total_t'(STEP_MAX)) begin
           step_d[r] = STEP_MAX;
@@ -483,13 +536,17 @@ module urn_align_track
 
   `URN_STATIC_ASSERT(reader_index_fits, NUM_READERS <= (1 << READER_W))
   `URN_STATIC_ASSERT(block_count_fits, TRACK_BLOCK < (1 << TRACK_BLOCK_W))
-  `URN_STATIC_ASSERT(lags_in_history, TRACK_LAG_FIRST + TRACK_LAGS <= TRACK_HIST + 1)
+  `URN_STATIC_ASSERT(lags_in_history, TRACK_LAGS == TRACK_HIST + 1)
+  `URN_STATIC_ASSERT(slope_before_next_block, TRACK_STEP_LAT < TRACK_BLOCK)
+  `URN_STATIC_ASSERT(eight_lanes, LANES == 8)
   `URN_ASSERT(anchor_range, anchor_q < reader_t'(NUM_READERS))
   `URN_ASSERT_IMPLY(anchor_load_range, anchor_load_i, anchor_i < reader_t'(NUM_READERS))
   `URN_ASSERT(lane_count_range, deep_i.ctl.n <= cnt_t'(LANES))
   `URN_ASSERT(count_range, count_q < count_t'(TRACK_BLOCK))
-  `URN_ASSERT(close_not_sos, !(close5_q && sos5_q))
-  `URN_ASSERT_IMPLY(step_only_at_close, !close5_q, step_d == '0)
+  `URN_ASSERT(close_not_sos, !(close && sos1_q))
+  `URN_ASSERT_IMPLY(close_while_idle, close2_q, issue_q == '0 && !operand_valid_q
+                    && !part_valid_q && !cross_done_q)
+  `URN_ASSERT_IMPLY(step_only_at_end, !cross_done_q, step_d == '0)
   `URN_ASSERT_IMPLY(handover_to_clean, !anchor_load_i && !anchor_clean && (clean != '0),
                     anchor_d != anchor_q)
 
@@ -498,7 +555,9 @@ module urn_align_track
     `URN_ASSERT_IMPLY(handover_clean, anchor_d == reader_t'(r) && anchor_d != anchor_q
                       && !anchor_load_i, clean[r])
   end
-  `URN_ASSERT_IMPLY(step_after_close, step_o != '0, $past(close, TRACK_STEP_LAT))
+  `URN_ASSERT_IMPLY(step_after_done, step_o != '0, $past(cross_done_q))
+  `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(part_valid_q && part_last_q))
+  `URN_ASSERT_IMPLY(issue_after_close, issue_q == issue_t'(SLOPE_N), $past(close2_q))
   `URN_ASSERT_KNOWN(step_known, step_o)
   `URN_ASSERT_KNOWN(anchor_known, anchor_o)
 

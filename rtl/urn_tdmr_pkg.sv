@@ -105,13 +105,12 @@ package urn_tdmr_pkg;
   localparam int          OFS_LIMIT_HIGH = 51 * (1 << OFS_FRAC_W);
 
   // decision-directed offset tracking
-  localparam int unsigned TRACK_HIST      = 10;  // history samples per reader
-  localparam int unsigned TRACK_LAG_FIRST = 3;   // lags 3 to 10
-  localparam int unsigned TRACK_LAGS      = 8;
-  localparam int unsigned TRACK_BLOCK     = 31;  // data beats per block
-  localparam int unsigned TRACK_BLOCK_W   = 5;
-  localparam int unsigned TRACK_SUM_SHIFT = 6;   // A and M to A' and M'
-  localparam int unsigned TRACK_STEP_LAT  = 6;   // closing beat on deep_i to step_o
+  localparam int unsigned TRACK_HIST       = 15;  // history samples per reader
+  localparam int unsigned TRACK_LAGS       = 16;  // lags 0 to 15
+  localparam int unsigned TRACK_BLOCK      = 31;  // data beats per block
+  localparam int unsigned TRACK_BLOCK_W    = 5;
+  localparam int unsigned TRACK_CORR_SHIFT = 4;   // R to R'
+  localparam int unsigned TRACK_STEP_LAT   = 20;  // closing beat on deep_i to step_o
 
   // interpolator window: samples WIN_FIRST to WIN_FIRST + WIN_LEN - 1 of the beat
   localparam int          WIN_FIRST = -11;
