@@ -85,13 +85,12 @@ typedef struct {
  * ============================================================================
  */
 
-#define TRACK_HIST      10
-#define TRACK_LAG_FIRST 3
-#define TRACK_LAGS      8
-#define TRACK_STEP_LAT  6
+#define TRACK_HIST      15
+#define TRACK_LAGS      16
+#define TRACK_STEP_LAT  20
 
 typedef struct {
-    int16_t  hist[MAX_READERS][TRACK_HIST];    /* h_r[0..9], newest last */
+    int16_t  hist[MAX_READERS][TRACK_HIST];    /* h_r[0..14], newest last */
     int64_t  acc[MAX_READERS][TRACK_LAGS];     /* R_r(i) of the open block */
     uint8_t  count;                            /* data-phase beats of the block */
     uint8_t  ta_seen[MAX_READERS];             /* TA since the sector start */

@@ -10,7 +10,8 @@
 #define STEP_MAX        255
 #define STEP_MIN        (-256)
 #define BLOCK_BEATS     31
-#define MOMENT_SHIFT    6
+#define CORR_SHIFT      4
+#define SLOPE_SIGN      (-1)
 
 void urn_m_track_reset(urn_track_t *t)
 {
@@ -23,30 +24,25 @@ static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_R
                         int a, const uint8_t *clean, uint8_t mask, uint8_t any_ta, int32_t *step)
 {
     const urn_track_t *pt = &m->p.track;
-    int64_t am[MAX_READERS], mm[MAX_READERS];
+    int64_t rs[MAX_READERS][TRACK_LAGS];
     int h = pt->align_mu;
     int r, i;
 
-    /* zeroth and first lag moments, scaled */
-    for (r = 0; r < m->readers; r++) {
-        int64_t sa = 0, sm = 0;
-        for (i = 0; i < TRACK_LAGS; i++) {
-            int lag = TRACK_LAG_FIRST + i;
-            sa += acc[r][i];
-            sm += (int64_t)(2 * lag - 13) * acc[r][i];
-        }
-        am[r] = urn_asr(sa, MOMENT_SHIFT);
-        mm[r] = urn_asr(sm, MOMENT_SHIFT);
-    }
+    for (r = 0; r < m->readers; r++)
+        for (i = 0; i < TRACK_LAGS; i++)
+            rs[r][i] = urn_asr(acc[r][i], CORR_SHIFT);
 
     for (r = 0; r < m->readers; r++) {
-        int64_t pr, t, q;
-        uint8_t en = ((mask >> r) & 1) && r != a && clean[a] && am[r] > 0 && am[a] > 0 &&
-                     !any_ta && !pt->freeze;
+        int64_t pr = 0, t, q;
+        uint8_t en = ((mask >> r) & 1) && r != a && clean[a] && !any_ta && !pt->freeze;
         if (!en)
             continue;
-        pr = mm[r] * am[a] - mm[a] * am[r];
-        t = pr + pt->residue[r];
+
+        /* reader against the anchor's slope */
+        for (i = 1; i < TRACK_LAGS - 1; i++)
+            pr += rs[r][i] * (rs[a][i + 1] - rs[a][i - 1]);
+
+        t = SLOPE_SIGN * pr + pt->residue[r];
         q = urn_asr(t, h);
         nt->residue[r] = t - q * ((int64_t)1 << h);
         step[r] = (int32_t)urn_clamp(q, STEP_MIN, STEP_MAX);
@@ -92,13 +88,12 @@ void urn_m_track_cycle(urn_model_t *m)
         for (k = 0; k < LANES; k++)
             seq[r][TRACK_HIST + k] = k < n ? xb->sample[r][k] : 0;
         for (i = 0; i < TRACK_LAGS; i++) {
-            int lag = TRACK_LAG_FIRST + i;
             int64_t p = 0;
             for (k = 0; k < n; k++) {
                 if (deep->erase[k] || !data)
                     continue;
-                p += (deep->bits[k] & 1) ? seq[r][TRACK_HIST + k - lag]
-                                         : -seq[r][TRACK_HIST + k - lag];
+                p += (deep->bits[k] & 1) ? seq[r][TRACK_HIST + k - i]
+                                         : -seq[r][TRACK_HIST + k - i];
             }
             prod[r][i] = p;
         }
@@ -128,11 +123,17 @@ void urn_m_track_cycle(urn_model_t *m)
         }
     }
 
-    /* ---- steps to step_o on cycle D + 6 ---- */
+    /* ---- steps to step_o on cycle D + 20 ---- */
     for (k = TRACK_STEP_LAT - 2; k > 0; k--)
         memcpy(nt->pend[k], pt->pend[k - 1], sizeof(nt->pend[k]));
     memcpy(nt->pend[0], step, sizeof(nt->pend[0]));
     memcpy(nt->step, pt->pend[TRACK_STEP_LAT - 2], sizeof(nt->step));
+
+    /* an sos beat cancels every block still on its way to step_o */
+    if (sos) {
+        memset(nt->pend, 0, sizeof(nt->pend));
+        memset(nt->step, 0, sizeof(nt->step));
+    }
 
     /* ---- tracking anchor: acquisition load, else handover ---- */
     if (m->p.align.anchor_load) {
