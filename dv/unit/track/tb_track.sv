@@ -34,7 +34,9 @@ module tb_track;
     output int step[3],
     output int anchor_out
   );
+  import "DPI-C" function int trk_count(input int inst);
   import "DPI-C" function void chan_seed(input int seed);
+  import "DPI-C" function void chan_shape(input int shape);
   import "DPI-C" function int chan_bit(input longint k);
   import "DPI-C" function void chan_instant(
     input  longint k,
@@ -77,12 +79,20 @@ module tb_track;
   // on the same samples (section 4.7 gives 0.254 LSB).
   localparam real WRAP_BOUND = 0.3;
 
-  // channel: Gaussian pulses of 100 LSBs, noise of 8 per reader, bit period
-  // 1.25 samples
+  // channel: responses of 100 LSBs, noise of 8 per reader, bit period 1.25
+  // samples
   localparam real AMP      = 100.0;
   localparam real NOISE    = 8.0;
   localparam real PERIOD   = 1.25;
   localparam int  ALIGN_MU = 12;
+
+  // bit responses: Gaussian pulse, erf and Lorentzian transitions
+  localparam int SHAPE_GAUSS   = 0;
+  localparam int SHAPE_ERF     = 1;
+  localparam int SHAPE_LORENTZ = 2;
+
+  // closing beat on deep_i to step_o
+  localparam int STEP_LAT = 20;
 
   // mean and RMS delay error over the last 4,000 beats of a run, in samples
   localparam real CONVERGED_MEAN = 0.01;
@@ -92,7 +102,7 @@ module tb_track;
 
   // a change reaches every step after the open block, the next one and the
   // latency to step_o
-  localparam int SETTLE = 2 * int'(TRACK_BLOCK) + LOOP_LAT + int'(TRACK_STEP_LAT);
+  localparam int SETTLE = 2 * int'(TRACK_BLOCK) + LOOP_LAT + STEP_LAT;
 
   // ===========================================================================
   // Clock, reset and DUTs
@@ -544,6 +554,7 @@ module tb_track;
   initial begin
     int ofs_before [READERS];
     int steps_before;
+    static int sos_after [4] = '{0, 1, 10, 19};
 
     errors      = 0;
     cycles      = 0;
@@ -731,11 +742,14 @@ module tb_track;
     expect_converged("three readers, anchor 2", 1);
     expect_held("three readers, anchor", 2);
 
-    // anchor masked: reader 0 follows in the cyclic order and keeps its offset
+    // anchor masked: reader 0 follows in the cyclic order and keeps its offset.
+    // A block closed before the handover still steps reader 0, so counting
+    // starts after the step latency.
     mask = 3'b011;
     truth[1] += ONE * 3 / 20;
     run(3);
     expect_anchor("anchor masked", 0);
+    run(STEP_LAT);
     ofs_before = ofs;
     clear_counts();
     run_converge(CONVERGE_BEATS);
@@ -772,10 +786,11 @@ module tb_track;
 
     truth[2] += ONE / 8;
     settle_offsets();
-    clear_counts();
     ta[2] = 1'b1;
     run(3);
     expect_anchor("TA of the anchor", 0);
+    run(STEP_LAT);
+    clear_counts();
     run(600);
     expect_held("TA of the anchor", 0);
     expect_held("TA of the anchor", 1);
@@ -801,7 +816,8 @@ module tb_track;
     mask  = 3'b111;
 
     // -------------------------------------------------------------------------
-    // Readers without signal: A' of zero or below never moves them
+    // Readers without signal give no step. An inverted reader has no area
+    // test to stop it, so its slope product turns over and it moves away.
     // -------------------------------------------------------------------------
 
     new_sector(ALIGN_MU, 1'b0, 0);
@@ -815,7 +831,12 @@ module tb_track;
     clear_counts();
     run(1500);
     expect_held("no signal", 1);
-    expect_held("inverted signal", 2);
+    $display("inverted signal: reader 2 delay error +0.2 sample, moved by %0d", step_sum[2]);
+    if (step_sum[2] <= 0) begin
+      $error("inverted signal: reader 2 moved by %0d, expected away from the anchor",
+             step_sum[2]);
+      errors++;
+    end
 
     // anchor without signal: nobody moves
     gain  = '{0.0, 0.8, 0.9};
@@ -880,6 +901,95 @@ module tb_track;
       errors++;
     end
     run(1500);
+
+    // -------------------------------------------------------------------------
+    // Transition channels, erf (positive bit response) and Lorentzian
+    // (dipulse), with readers of PW50 0.94 and 1.18 bits and their own gains
+    // -------------------------------------------------------------------------
+
+    for (int sh = SHAPE_ERF; sh <= SHAPE_LORENTZ; sh++) begin
+      automatic string name = (sh == SHAPE_ERF) ? "erf" : "Lorentzian";
+
+      // narrow anchor, wide readers
+      chan_shape(sh);
+      width  = '{0.94, 1.18, 1.18};
+      gain   = '{1.0, 0.7, 1.25};
+      ofs    = truth;
+      ofs[1] += ONE * 3 / 10;
+      ofs[2] -= ONE / 4;
+      settle_offsets();
+      new_sector(ALIGN_MU, 1'b0, 0);
+      clear_counts();
+      run(400);
+      $display("%s sign: errors +0.3 and -0.25 sample, first 400 beats moved readers 1 and 2 by %0d and %0d",
+               name, step_sum[1], step_sum[2]);
+      if (step_sum[1] >= 0 || step_sum[2] <= 0) begin
+        $error("%s sign: readers 1 and 2 moved by %0d and %0d", name, step_sum[1], step_sum[2]);
+        errors++;
+      end
+      run_converge(CONVERGE_BEATS);
+      expect_converged({name, ", anchor PW50 0.94"}, 1);
+      expect_converged({name, ", anchor PW50 0.94"}, 2);
+      expect_held({name, ", anchor PW50 0.94, anchor"}, 0);
+
+      // wide anchor, narrow readers
+      width  = '{0.94, 1.18, 0.94};
+      gain   = '{0.8, 1.1, 1.3};
+      ofs    = truth;
+      ofs[0] -= ONE / 4;
+      ofs[2] += ONE / 5;
+      settle_offsets();
+      new_sector(ALIGN_MU, 1'b0, 1);
+      clear_counts();
+      run_converge(CONVERGE_BEATS);
+      expect_converged({name, ", anchor PW50 1.18"}, 0);
+      expect_converged({name, ", anchor PW50 1.18"}, 2);
+      expect_held({name, ", anchor PW50 1.18, anchor"}, 1);
+    end
+    chan_shape(SHAPE_GAUSS);
+    width = '{0.9, 1.2, 0.75};
+    gain  = '{1.0, 0.8, 0.9};
+
+    // -------------------------------------------------------------------------
+    // An sos beat between a block close and its step cancels the step
+    // -------------------------------------------------------------------------
+
+    foreach (sos_after[j]) begin
+      ofs    = truth;
+      ofs[1] += ONE / 4;
+      settle_offsets();
+      new_sector(ALIGN_MU, 1'b0, 0);
+      run(200);
+
+      // the beat on deep_i now closes a block on the next edge, cycle D
+      while (trk_count(0) != int'(TRACK_BLOCK) - 1) begin
+        run(1);
+      end
+      if (sos_after[j] == 1) begin
+        sos_next = 1'b1;
+      end
+      run(1);
+      clear_counts();
+      if (sos_after[j] > 1) begin
+        run(sos_after[j] - 2);
+        sos_next = 1'b1;
+      end
+      run(STEP_LAT + 5 - (sos_after[j] > 1 ? sos_after[j] - 2 : 0));
+      if (sos_after[j] == 0) begin
+        $display("no sos: reader 1 took %0d step after the close", step_count[1]);
+        if (step_count[1] != 1) begin
+          $error("no sos: reader 1 took %0d steps in %0d cycles after the close", step_count[1],
+                 STEP_LAT + 5);
+          errors++;
+        end
+      end else begin
+        $display("sos on cycle D + %0d: reader 1 took %0d steps", sos_after[j], step_count[1]);
+        if (step_count[1] != 0) begin
+          $error("sos on cycle D + %0d: the step of the block was not cancelled", sos_after[j]);
+          errors++;
+        end
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Result

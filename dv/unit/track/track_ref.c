@@ -16,12 +16,12 @@
 #define READERS   3
 #define LANES     8
 #define INSTANCES 2
-#define HIST      10
-#define LAG_FIRST 3
-#define LAGS      8
-#define BLOCK     31
-#define SUM_SHIFT 6
-#define STEP_LAT  6
+#define HIST       15
+#define LAGS       16
+#define BLOCK      31
+#define CORR_SHIFT 4
+#define SLOPE_SIGN (-1)
+#define STEP_LAT   20
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
@@ -90,7 +90,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   }
   nx.ta_flag = fe_sos ? ta : (t->ta_flag | ta);
 
-  /* sequence s_r[0..17] and the lag products of the beat */
+  /* sequence s_r[0..22] and the lag products of the beat */
   int64_t p[READERS][LAGS];
   for (int r = 0; r < nr; r++) {
     int s[HIST + LANES];
@@ -101,14 +101,13 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
       s[HIST + k] = k < n ? x_in[r * LANES + k] : 0;
     }
     for (int i = 0; i < LAGS; i++) {
-      int lag = LAG_FIRST + i;
       p[r][i] = 0;
       for (int k = 0; k < n; k++) {
         if (((erase >> k) & 1) || !data || sos) {
           continue;
         }
         int sigma = ((bits >> k) & 1) ? 1 : -1;
-        p[r][i] += sigma * s[HIST + k - lag];
+        p[r][i] += sigma * s[HIST + k - i];
       }
     }
     for (int j = 0; j < HIST; j++) {
@@ -125,28 +124,26 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     nx.freeze = freeze_align;
   } else if (data) {
     int closes = t->count == BLOCK - 1;
-    int64_t big_a[READERS], big_m[READERS];
+    int64_t corr[READERS][LAGS];
     for (int r = 0; r < nr; r++) {
-      big_a[r] = 0;
-      big_m[r] = 0;
       for (int i = 0; i < LAGS; i++) {
         int64_t sum = t->acc[r][i] + p[r][i];
         nx.acc[r][i] = closes ? 0 : sum;
-        big_a[r] += sum;
-        big_m[r] += (int64_t)(2 * (LAG_FIRST + i) - 13) * sum;
+        corr[r][i] = floor_shift(sum, CORR_SHIFT);
       }
-      big_a[r] = floor_shift(big_a[r], SUM_SHIFT);
-      big_m[r] = floor_shift(big_m[r], SUM_SHIFT);
     }
     nx.count = closes ? 0 : t->count + 1;
     if (closes) {
       for (int r = 0; r < nr; r++) {
         int on = (mask >> r) & 1;
-        if (!on || r == a || !clean[a] || ta_any || t->freeze || big_a[r] <= 0 || big_a[a] <= 0) {
+        if (!on || r == a || !clean[a] || ta_any || t->freeze) {
           continue;
         }
-        int64_t cross = big_m[r] * big_a[a] - big_m[a] * big_a[r];
-        int64_t total = cross + t->res[r];
+        int64_t slope = 0;
+        for (int i = 1; i < LAGS - 1; i++) {
+          slope += corr[r][i] * (corr[a][i + 1] - corr[a][i - 1]);
+        }
+        int64_t total = SLOPE_SIGN * slope + t->res[r];
         int64_t q = floor_shift(total, t->shift);
         nx.res[r] = total - q * ((int64_t)1 << t->shift);
         formed[r] = (int)(q < -256 ? -256 : (q > 255 ? 255 : q));
@@ -154,11 +151,14 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     }
   }
 
-  /* six cycles to step_o */
+  /* twenty cycles to step_o, cancelled by an sos beat on the way */
   for (int j = STEP_LAT - 1; j > 0; j--) {
     memcpy(nx.pipe[j], t->pipe[j - 1], sizeof(nx.pipe[j]));
   }
   memcpy(nx.pipe[0], formed, sizeof(nx.pipe[0]));
+  if (sos) {
+    memset(nx.pipe, 0, sizeof(nx.pipe));
+  }
 
   /* anchor: load, else handover to the next clean reader */
   if (anchor_load) {
@@ -180,10 +180,19 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   *anchor_out = t->anchor;
 }
 
+/* data beats of the open block */
+int trk_count(int inst) {
+  return trk[inst].count;
+}
+
 /* ============================================================================
  * Channel: band-limited pulses per reader with their own gain, width, delay
  * error and noise, and the true bits as decisions, in double precision
  * ========================================================================== */
+
+#define SHAPE_GAUSS   0
+#define SHAPE_ERF     1
+#define SHAPE_LORENTZ 2
 
 #define SPAN      12
 #define BITS_MAX  (1 << 22)
@@ -194,6 +203,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
 static int8_t   bits[BITS_MAX];
 static int64_t  bit_count;
 static uint64_t rng_state = 1;
+static int      shape = SHAPE_GAUSS;
 
 static double urand(void) {
   rng_state = rng_state * 6364136223846793005ULL + 1442695040888963407ULL;
@@ -231,11 +241,60 @@ int chan_bit(int64_t k) {
   return bit_at(k - DECIDE_LAG) > 0;
 }
 
+void chan_shape(int s) {
+  shape = s;
+}
+
+static double transition(double t, double pw50) {
+  if (shape == SHAPE_ERF) {
+    return erf(2.0 * sqrt(log(2.0)) * t / pw50);
+  }
+  return 1.0 / (1.0 + 4.0 * t * t / (pw50 * pw50));
+}
+
 /*
- * Samples of instant k. Bit j has a Gaussian pulse of RMS width width[r]
- * bits centred eps[r] + 0.5 bits after instant j, so the correlation with the
- * decisions peaks at lag 6.5 - eps[r]. A positive eps, an offset above the
- * true delay, places the pulse later. noise[r] is the RMS noise in LSBs.
+ * Bit response at tt bits from its centre. A transition response g gives
+ * (g(tt + 0.5) - g(tt - 0.5)) / 2, a positive pulse for the erf and a dipulse
+ * for the Lorentzian, scaled to a peak of 1 like the Gaussian pulse.
+ */
+static double bit_response(double tt, double width) {
+  if (shape == SHAPE_GAUSS) {
+    return exp(-0.5 * tt * tt / (width * width));
+  }
+  static double known_width[4] = {-1.0, -1.0, -1.0, -1.0};
+  static int    known_shape[4];
+  static double known_peak[4];
+  static int    next_slot;
+
+  /* peak of the response, remembered for four widths */
+  int c = -1;
+  for (int q = 0; q < 4; q++) {
+    if (known_width[q] == width && known_shape[q] == shape) {
+      c = q;
+    }
+  }
+  if (c < 0) {
+    double peak = 0.0;
+    for (int q = -400; q <= 400; q++) {
+      double u = q / 200.0;
+      double v = fabs(transition(u + 0.5, width) - transition(u - 0.5, width));
+      peak = v > peak ? v : peak;
+    }
+    c = next_slot;
+    next_slot = (next_slot + 1) % 4;
+    known_width[c] = width;
+    known_shape[c] = shape;
+    known_peak[c] = peak;
+  }
+  return (transition(tt + 0.5, width) - transition(tt - 0.5, width)) / known_peak[c];
+}
+
+/*
+ * Samples of instant k. Bit j has a response of width width[r] bits (RMS
+ * width of the Gaussian pulse, PW50 of a transition) centred eps[r] + 0.5
+ * bits after instant j, so the correlation with the decisions is centred on
+ * lag 6.5 - eps[r]. A positive eps, an offset above the true delay, places
+ * the response later. noise[r] is the RMS noise in LSBs.
  */
 void chan_instant(int64_t k, double amp, const double gain[READERS], const double width[READERS],
                   const double noise[READERS], const double eps[READERS], int x[READERS]) {
@@ -243,7 +302,7 @@ void chan_instant(int64_t k, double amp, const double gain[READERS], const doubl
     double v = 0.0;
     for (int64_t j = k - SPAN; j <= k + SPAN; j++) {
       double tt = (double)(k - j) - 0.5 - eps[r];
-      v += bit_at(j) * exp(-0.5 * tt * tt / (width[r] * width[r]));
+      v += bit_at(j) * bit_response(tt, width[r]);
     }
     x[r] = round_sat(gain[r] * amp * v + noise[r] * grand(), -512, 511);
   }
