@@ -474,8 +474,9 @@ int main(int argc, char **argv)
             for (int r = 0; r < cs.readers; r++) {
                 double mean = ofs_sum[r] / ofs_count;
                 double rms = sqrt(ofs_sq[r] / ofs_count);
-                printf(" | r%d mean %+.4f rms %.4f worst %.3f sample, rms %.4f bit", r, mean, rms,
-                       ofs_worst[r], rms * bits);
+                double spread = sqrt(fmax(rms * rms - mean * mean, 0.0));
+                printf(" | r%d mean %+.4f rms %.4f sd %.4f worst %.3f sample, rms %.4f bit", r,
+                       mean, rms, spread, ofs_worst[r], rms * bits);
             }
             printf("\n");
         }
