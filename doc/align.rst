@@ -657,9 +657,10 @@ D              Beat on ``deep_i`` and ``x_deep_i`` registered with its lane
                conditions, anchor, reader enables and sector fields. The
                history of the previous beat is cleared if this is an ``sos``
                beat
-D + 1          Block counter, p_r(i) registered, history updated
-D + 2          R_r(i) formed in the accumulators, R'_r(i) registered in a
-               shift register of 16 lags per reader
+D + 1          Block counter, history updated, p_r(i) reduced to two
+               carry-save rows and registered
+D + 2          p_r(i) completed and added to the accumulators, R'_r(i)
+               registered in a shift register of 16 lags per reader
 D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i) and g(i) registered
 D + 4 to 17    R'_r(i) x g(i) formed in two parts, with g(i) split at bit 9
 D + 5 to 18    Parts added to P_r

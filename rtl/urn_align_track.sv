@@ -138,10 +138,12 @@ module urn_align_track
   shift_t                 shift;
   logic                   freeze_q;
   shift_t                 shift_q;
+  logic                   data_in;
   logic [NUM_READERS-1:0] enable;
-  logic [LANES-1:0]       lane_ok;
+  logic [LANES-1:0]       lane_in;
 
-  assign sos_in = deep_i.ctl.mark.sos;
+  assign sos_in  = deep_i.ctl.mark.sos;
+  assign data_in = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos_in;
 
   // the sector's fields apply from its own sos beat on
   assign freeze = sos_in ? cfg_i.glb.freeze.align : freeze_q;
@@ -152,16 +154,15 @@ module urn_align_track
       enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta && !freeze;
     end
     for (int unsigned k = 0; k < LANES; k++) begin
-      lane_ok[k] = (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
+      lane_in[k] = data_in && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
     end
   end
 
   interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_q;
-  logic           [LANES-1:0]                  lane_ok_q;
+  logic           [LANES-1:0]                  lane_on_q;
   logic           [LANES-1:0]                  bits_q;
   cnt_t                                        count_n_q;
-  logic                                        in_sector_q;
-  logic                                        data_state_q;
+  logic                                        data_q;
   logic                                        sos1_q;
   logic           [NUM_READERS-1:0]            enable1_q;
   shift_t                                      shift1_q;
@@ -172,11 +173,10 @@ module urn_align_track
       freeze_q     <= 1'b0;
       shift_q      <= '0;
       x_q          <= '0;
-      lane_ok_q    <= '0;
+      lane_on_q    <= '0;
       bits_q       <= '0;
       count_n_q    <= '0;
-      in_sector_q  <= 1'b0;
-      data_state_q <= 1'b0;
+      data_q       <= 1'b0;
       sos1_q       <= 1'b0;
       enable1_q    <= '0;
       shift1_q     <= '0;
@@ -185,11 +185,10 @@ module urn_align_track
       freeze_q     <= freeze;
       shift_q      <= shift;
       x_q          <= x_deep_i;
-      lane_ok_q    <= lane_ok;
+      lane_on_q    <= lane_in;
       bits_q       <= deep_i.bits;
       count_n_q    <= deep_i.ctl.n;
-      in_sector_q  <= deep_i.ctl.mark.in_sector;
-      data_state_q <= (seq_state_i == SEQ_DATA);
+      data_q       <= data_in;
       sos1_q       <= sos_in;
       enable1_q    <= enable;
       shift1_q     <= shift;
@@ -201,21 +200,17 @@ module urn_align_track
   // Block counter, beat correlations and history (D + 1)
   // ===========================================================================
 
-  logic             data_beat;
-  logic             close;
-  logic [LANES-1:0] lane_on;
-  count_t           count_q;
+  logic   close;
+  count_t count_q;
 
-  assign data_beat = in_sector_q && data_state_q && !sos1_q;
-  assign close     = data_beat && (count_q == count_t'(TRACK_BLOCK - 1));
-  assign lane_on   = data_beat ? lane_ok_q : '0;
+  assign close = data_q && (count_q == count_t'(TRACK_BLOCK - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
     end else if (sos1_q || close) begin
       count_q <= '0;
-    end else if (data_beat) begin
+    end else if (data_q) begin
       count_q <= count_q + 1'b1;
     end
   end
@@ -223,9 +218,17 @@ module urn_align_track
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
   interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
-  beat_t          [NUM_READERS-1:0][SEQ_LEN-1:0]    term_pos;
-  beat_t          [NUM_READERS-1:0][SEQ_LEN-1:0]    term_neg;
-  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_d;
+  beat_t                                            negated;
+  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] row_sum_d;
+  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] row_carry_d;
+
+  function automatic beat_t csa_sum(beat_t a, beat_t b, beat_t c);
+    return a ^ b ^ c;
+  endfunction
+
+  function automatic beat_t csa_carry(beat_t a, beat_t b, beat_t c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
 
   // The history of an sos beat is cleared as the beat is registered, so the
   // sequence below needs no gating.
@@ -237,27 +240,53 @@ module urn_align_track
       for (int unsigned k = 0; k < LANES; k++) begin
         seq[r][TRACK_HIST+k] = x_q[r][k];
       end
-      for (int unsigned j = 0; j < SEQ_LEN; j++) begin
-        term_pos[r][j] = beat_t'(seq[r][j]);
-        term_neg[r][j] = -beat_t'(seq[r][j]);
-      end
     end
 
-    // lane k at lag i takes seq[15 + k - i], added as a balanced tree
+    // A lane of decision 0 adds the complement of its sample, and the count
+    // of such lanes supplies the missing ones.
+    negated = '0;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      negated = negated + beat_t'(lane_on_q[k] && !bits_q[k]);
+    end
+
+    // lane k at lag i takes seq[15 + k - i], reduced to two rows by a
+    // carry-save tree
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        beat_t [LANES-1:0] term;
+        beat_t [LANES:0]  term;
+        beat_t [5:0]      level1;
+        beat_t [3:0]      level2;
+        beat_t [1:0]      level3;
         for (int unsigned k = 0; k < LANES; k++) begin
-          if (!lane_on[k]) begin
+          beat_t sample;
+          sample = beat_t'(seq[r][TRACK_HIST+k-lag]);
+          if (!lane_on_q[k]) begin
             term[k] = '0;
           end else if (bits_q[k]) begin
-            term[k] = term_pos[r][TRACK_HIST+k-lag];
+            term[k] = sample;
           end else begin
-            term[k] = term_neg[r][TRACK_HIST+k-lag];
+            term[k] = ~sample;
           end
         end
-        beat_d[r][lag] = ((term[0] + term[1]) + (term[2] + term[3]))
-                         + ((term[4] + term[5]) + (term[6] + term[7]));
+        term[LANES] = negated;
+
+        level1[0] = csa_sum(term[0], term[1], term[2]);
+        level1[1] = csa_carry(term[0], term[1], term[2]);
+        level1[2] = csa_sum(term[3], term[4], term[5]);
+        level1[3] = csa_carry(term[3], term[4], term[5]);
+        level1[4] = csa_sum(term[6], term[7], term[8]);
+        level1[5] = csa_carry(term[6], term[7], term[8]);
+
+        level2[0] = csa_sum(level1[0], level1[1], level1[2]);
+        level2[1] = csa_carry(level1[0], level1[1], level1[2]);
+        level2[2] = csa_sum(level1[3], level1[4], level1[5]);
+        level2[3] = csa_carry(level1[3], level1[4], level1[5]);
+
+        level3[0] = csa_sum(level2[0], level2[1], level2[2]);
+        level3[1] = csa_carry(level2[0], level2[1], level2[2]);
+
+        row_sum_d[r][lag]   = csa_sum(level3[0], level3[1], level2[3]);
+        row_carry_d[r][lag] = csa_carry(level3[0], level3[1], level2[3]);
       end
     end
 
@@ -274,7 +303,8 @@ module urn_align_track
     end
   end
 
-  beat_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_q;
+  beat_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] row_sum_q;
+  beat_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] row_carry_q;
   logic                                      close2_q;
   logic                                      sos2_q;
   logic    [NUM_READERS-1:0]                 enable2_q;
@@ -293,14 +323,16 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q    <= '0;
+      row_sum_q   <= '0;
+      row_carry_q <= '0;
       close2_q  <= 1'b0;
       sos2_q    <= 1'b0;
       enable2_q <= '0;
       shift2_q  <= '0;
       anchor2_q <= '0;
     end else begin
-      beat_q    <= beat_d;
+      row_sum_q   <= row_sum_d;
+      row_carry_q <= row_carry_d;
       close2_q  <= close;
       sos2_q    <= sos1_q;
       enable2_q <= enable1_q;
@@ -324,7 +356,9 @@ module urn_align_track
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        acc_sum[r][lag] = acc_q[r][lag] + corr_t'(beat_q[r][lag]);
+        beat_t beat;
+        beat            = row_sum_q[r][lag] + row_carry_q[r][lag];
+        acc_sum[r][lag] = acc_q[r][lag] + corr_t'(beat);
       end
     end
   end
