@@ -687,7 +687,32 @@ keep ``align_mu`` at 10 below 79% and 11 above.
 6.10.9 Synthesis and verification
 ---------------------------------
 
+The tracking unit was synthesized alone with three readers at the slow corner
+for the 1,739 ps clock (``make syn-unit UNIT=urn_align_track``). The table
+gives the results as estimated by synthesis before layout.
+
+==================  ============================================
+Measure             urn_align_track
+==================  ============================================
+Cells               24,312
+Registers           4,087
+Slack at 1,739 ps   +9 ps
+Slack for speed     612 ps, estimated without loads
+Worst path          g(i) register to the low partial product
+==================  ============================================
+
+Synthesis spends spare time on area, so the slack at the target clock stays
+small. To measure the margin, the same target was run with the period of the
+unit constraints set to 1,539 ps, and the unit met it with 2 ps to spare and
+0.4% more area. The whole design was not synthesized with this unit.
+
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every
 cycle, and closes the loop in the testbench on a channel with a Lorentzian
-transition response and on one with an erf transition response.
+transition response and on one with an erf transition response. With seed 1
+it passes on 100,709 cycles with 2,875 step cycles. On both channels readers
+with delay errors of +0.3 and -0.25 sample move by -757 and +864 offset LSBs
+(erf) and by -1,065 and +991 (Lorentzian) in their first 400 beats, which
+confirms the negative sign of section 6.10.5, and the delay errors settle
+within 0.005 sample mean and 0.006 sample RMS in every run of the test. An
+``sos`` beat on cycle D + 1, D + 10 or D + 19 cancels the block's step.
