@@ -170,29 +170,29 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freeze_q     <= 1'b0;
-      shift_q      <= '0;
-      x_q          <= '0;
-      lane_on_q    <= '0;
-      bits_q       <= '0;
-      count_n_q    <= '0;
-      data_q       <= 1'b0;
-      sos1_q       <= 1'b0;
-      enable1_q    <= '0;
-      shift1_q     <= '0;
-      anchor1_q    <= '0;
+      freeze_q  <= 1'b0;
+      shift_q   <= '0;
+      x_q       <= '0;
+      lane_on_q <= '0;
+      bits_q    <= '0;
+      count_n_q <= '0;
+      data_q    <= 1'b0;
+      sos1_q    <= 1'b0;
+      enable1_q <= '0;
+      shift1_q  <= '0;
+      anchor1_q <= '0;
     end else begin
-      freeze_q     <= freeze;
-      shift_q      <= shift;
-      x_q          <= x_deep_i;
-      lane_on_q    <= lane_in;
-      bits_q       <= deep_i.bits;
-      count_n_q    <= deep_i.ctl.n;
-      data_q       <= data_in;
-      sos1_q       <= sos_in;
-      enable1_q    <= enable;
-      shift1_q     <= shift;
-      anchor1_q    <= anchor_q;
+      freeze_q  <= freeze;
+      shift_q   <= shift;
+      x_q       <= x_deep_i;
+      lane_on_q <= lane_in;
+      bits_q    <= deep_i.bits;
+      count_n_q <= deep_i.ctl.n;
+      data_q    <= data_in;
+      sos1_q    <= sos_in;
+      enable1_q <= enable;
+      shift1_q  <= shift;
+      anchor1_q <= anchor_q;
     end
   end
 
@@ -325,19 +325,19 @@ module urn_align_track
     if (!rst_ni) begin
       row_sum_q   <= '0;
       row_carry_q <= '0;
-      close2_q  <= 1'b0;
-      sos2_q    <= 1'b0;
-      enable2_q <= '0;
-      shift2_q  <= '0;
-      anchor2_q <= '0;
+      close2_q    <= 1'b0;
+      sos2_q      <= 1'b0;
+      enable2_q   <= '0;
+      shift2_q    <= '0;
+      anchor2_q   <= '0;
     end else begin
       row_sum_q   <= row_sum_d;
       row_carry_q <= row_carry_d;
-      close2_q  <= close;
-      sos2_q    <= sos1_q;
-      enable2_q <= enable1_q;
-      shift2_q  <= shift1_q;
-      anchor2_q <= anchor1_q;
+      close2_q    <= close;
+      sos2_q      <= sos1_q;
+      enable2_q   <= enable1_q;
+      shift2_q    <= shift1_q;
+      anchor2_q   <= anchor1_q;
     end
   end
 
