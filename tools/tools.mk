@@ -32,3 +32,18 @@ SYN_TOP      ?= $(URN_ROOT)/tools/syn_top.sh
 
 # every tool the targets call, checked before a run
 TOOLS_NEEDED := poppy gatesyn verilator verilator_coverage slang sby yosys gcc python3 shuf openssl
+
+# one unit synthesized, placed and routed, and its routed netlist proved
+PNR_UNIT     ?= $(URN_ROOT)/tools/pnr_unit.sh
+EQ_UNIT      ?= $(URN_ROOT)/tools/eq_unit.sh
+TOOLS_NEEDED += laypnr eqcheck
+
+FLOW_HOME    ?= /opt/orfs/flow
+
+# gate-level run from X: gls_run TOP, NETLIST_AND_DEFINES, FILELISTS, C_SOURCES, LOG
+ASAP7_CELL_MODELS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+define gls_run
+	$(SIM) sim $(SIM_FLAGS) -nospecify $(2) $(ASAP7_CELL_MODELS) $(addprefix -f ,$(3)) $(4) \
+	  --top $(1) --seed $(SIM_SEED) $(SIM_PLUSARGS) > $(5) 2>&1 || { tail -40 $(5); exit 1; }
+endef
