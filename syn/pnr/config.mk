@@ -1,0 +1,78 @@
+# =============================================================================
+# config.mk
+# Layout settings of one unit at the ASAP7 corners
+# =============================================================================
+
+# The unit comes from the command line: make ... UNIT=urn_seq
+UNIT ?= urn_seq
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)
+
+PNR_HOME      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_HOME      := $(abspath $(PNR_HOME)/../../rtl)
+
+# -----------------------------------------------------------------------------
+# Sources and constraints
+# -----------------------------------------------------------------------------
+
+RTL_TOPS      := $(RTL_HOME)/urn_tdmr_core.sv $(RTL_HOME)/urn_tdmr3.sv $(RTL_HOME)/urn_tdmr2.sv
+RTL_PACKAGES  := $(RTL_HOME)/urn_tdmr_pkg.sv $(RTL_HOME)/urn_farrow_coef_pkg.sv
+
+export VERILOG_FILES        = $(RTL_PACKAGES) \
+                              $(filter-out $(RTL_PACKAGES) $(RTL_TOPS),$(sort $(wildcard $(RTL_HOME)/urn_*.sv)))
+export VERILOG_INCLUDE_DIRS = $(RTL_HOME)
+export SDC_FILE             = $(PNR_HOME)/urn_unit.sdc
+
+# -----------------------------------------------------------------------------
+# Corners: slow for setup, fast for hold
+# -----------------------------------------------------------------------------
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Memory macros
+# -----------------------------------------------------------------------------
+
+MACROS                  = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and repair
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   ?= $(or $(UTIL_$(UNIT)),45)
+export CORE_ASPECT_RATIO  ?= 1
+export CORE_MARGIN        ?= 2
+export PLACE_DENSITY      ?= $(or $(DENSITY_$(UNIT)),0.60)
+export HOLD_SLACK_MARGIN  ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT    ?= 100
+export SKIP_LAST_GASP     ?= 1
+
+# slack per corner and unrouted nets, after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
+
+# Units with macros get a lower utilization, so the macros and their halo fit
+# beside the standard-cell rows.
+UTIL_urn_mon  = 25
+UTIL_urn_obuf = 35
+UTIL_urn_zone = 35
+
+# -----------------------------------------------------------------------------
+# Reduced size: units that are laid out at fewer readers
+# -----------------------------------------------------------------------------
+
+PARAMS_urn_comb  = NUM_READERS 1
+PARAMS_urn_adapt = NUM_READERS 1
+PARAMS_urn_align = NUM_READERS 2
+
+export VERILOG_TOP_PARAMS = $(PARAMS_$(UNIT))
