@@ -112,3 +112,40 @@ formal-sim: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
 
 coverage:
 	$(URN_ROOT)/dv/coverage/run_coverage.sh $(BUILD)/coverage
+
+# =============================================================================
+# Layout of each unit, routed netlists against the RTL, gate-level runs
+# =============================================================================
+
+# units with slack first, then the large ones at the size of syn/pnr/config.mk
+PNR_UNITS := urn_inreg urn_seq urn_fe urn_obuf urn_mon urn_timing urn_zone urn_skew \
+             urn_regs urn_interp urn_pdet urn_comb urn_adapt urn_align
+
+.PHONY: pnr pnr-report eq gls $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eq-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+
+pnr-report:
+	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(PNR_UNIT) $* $(BUILD)/pnr
+
+eq: $(addprefix eq-,$(PNR_UNITS))
+
+$(addprefix eq-,$(PNR_UNITS)): eq-%:
+	$(EQ_UNIT) $* $(BUILD)/pnr
+
+# the synthesized netlist of each build from X, in the smoke test
+gls: gls-urn_tdmr3 gls-urn_tdmr2
+
+GLS_DEFINES_urn_tdmr2 := +define+URN_TDMR2
+
+gls-%: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
+gls-%:
+	test -f $(BUILD)/synth/$*/$*.syn.v || $(SYN_TOP) $(BUILD)/synth $*
+	@mkdir -p $(BUILD)/gls/$*
+	cd $(BUILD)/gls/$* && $(call gls_run,tb_top,$(GLS_DEFINES_$*) $(BUILD)/synth/$*/$*.syn.v,$(URN_ROOT)/dv/gls/urn_gls_tb.f,$(TOP_C_SOURCES),$(BUILD)/gls/$*/sim.log)
+	@grep -E '^(PASS|FAIL)' $(BUILD)/gls/$*/sim.log
+	@test $$(grep -cE '^PASS' $(BUILD)/gls/$*/sim.log) -eq 2

@@ -1,0 +1,13 @@
+// urn_gls_tb.f
+// Top-level testbench around a synthesized netlist
++incdir+${URN_ROOT}/rtl
+-f ${URN_ROOT}/rtl/macros.f
+${URN_ROOT}/rtl/urn_tdmr_pkg.sv
+${URN_ROOT}/dv/tb/urn_model_dpi.sv
+${URN_ROOT}/dv/tb/urn_gen_dpi.sv
+${URN_ROOT}/dv/tb/urn_prog_dpi.sv
+${URN_ROOT}/dv/tb/urn_tb_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_rdr_pkg.sv
+${URN_ROOT}/dv/tb/tb_top.sv
+${URN_ROOT}/dv/gls/urn_gls_check.sv
