@@ -15,8 +15,6 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 config=$root/syn/pnr/config.mk
 work=$out/$unit
 results=$work/results/asap7/$unit/base
-reports=$work/reports/asap7/$unit/base
-logs=$work/logs/asap7/$unit/base
 syn=$work/syn
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
@@ -64,4 +62,3 @@ esac
   || { tail -30 "$work/flow.log"; exit 1; }
 echo "$stage" > "$work/stage"
 echo "$unit: layout to $stage $(( $(date +%s) - start )) s"
-ls "$reports" "$logs" > /dev/null
