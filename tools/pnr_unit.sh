@@ -3,13 +3,15 @@
 # pnr_unit.sh
 # Synthesize, place and route one unit
 # =============================================================================
-# usage: tools/pnr_unit.sh UNIT OUTDIR [STAGE]
-#   STAGE is a target of the flow: finish (the default), route or grt
+# usage: tools/pnr_unit.sh UNIT OUTDIR [STAGE [NAME=VALUE ...]]
+#   STAGE is a target of the flow: finish (the default), route or grt, and
+#   NAME=VALUE sets a variable of the flow for a trial
 set -euo pipefail
 
 unit=$1
 out=$2
 stage=${3:-finish}
+shift $(( $# < 3 ? $# : 3 ))
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 config=$root/syn/pnr/config.mk
@@ -24,7 +26,7 @@ export NUM_CORES=${PNR_CORES:-2}
 export TMPDIR=/tmp
 
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config"
-      UNIT="$unit" WORK_HOME="$work")
+      UNIT="$unit" WORK_HOME="$work" "$@")
 
 rm -rf "$work"
 mkdir -p "$syn"
