@@ -42,7 +42,7 @@ MACROS                  = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
 
 export ADDITIONAL_LEFS  = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
@@ -64,8 +64,12 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
 # Units with macros get a lower utilization, so the macros and their halo fit
 # beside the standard-cell rows.
 UTIL_urn_mon  = 25
-UTIL_urn_obuf = 35
+UTIL_urn_obuf = 25
 UTIL_urn_zone = 35
+
+# The register file brings over 200 pins out on one edge, and the router
+# leaves shorts beside it unless the halo gives it room to fan them out.
+HALO_urn_obuf = 6 6
 
 # -----------------------------------------------------------------------------
 # Reduced size: units that are laid out at fewer readers
