@@ -26,7 +26,7 @@ export VERILOG_INCLUDE_DIRS = $(RTL_HOME)
 export SDC_FILE             = $(PNR_HOME)/urn_unit.sdc
 
 # -----------------------------------------------------------------------------
-# Corners: slow for setup, fast for hold
+# Corners: slow and fast, each timed for setup and hold
 # -----------------------------------------------------------------------------
 
 export CORNER           = WC
@@ -52,7 +52,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION   ?= $(or $(UTIL_$(UNIT)),45)
 export CORE_ASPECT_RATIO  ?= 1
 export CORE_MARGIN        ?= 2
-export PLACE_DENSITY      ?= $(or $(DENSITY_$(UNIT)),0.60)
+export PLACE_DENSITY      ?= 0.60
 export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT    ?= 100
