@@ -92,11 +92,13 @@ def read_final_log(path):
     return cells, usage.get("Macro", 0), area
 
 
-def read_params(path):
+def read_size(path):
     for line in read_lines(path):
         if match := PARAM_LINE.match(line):
-            return match[1].replace(" ", "=", 1) if match[1] else "full"
-    raise ReportError(f"{path}: no top parameters")
+            words = match[1].split()
+            if words:
+                return ",".join(f"{name}={value}" for name, value in zip(words[::2], words[1::2]))
+    return "whole"
 
 
 # -----------------------------------------------------------------------------
@@ -107,7 +109,7 @@ def read_unit(folder):
     unit = folder.name
     reports = folder / "reports/asap7" / unit / "base"
     logs = folder / "logs/asap7" / unit / "base"
-    size = read_params(folder / "objects/asap7" / unit / "base/vars.sh")
+    size = read_size(folder / "objects/asap7" / unit / "base/vars.sh")
     stage = read_lines(folder / "stage")[0].strip()
     cells, macros, (area, utilization) = read_final_log(logs / "6_report.log")
     slacks, unrouted = read_corners(reports / "6_corners.rpt")

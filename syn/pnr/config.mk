@@ -70,13 +70,3 @@ UTIL_urn_zone = 35
 # The register file brings over 200 pins out on one edge, and the router
 # leaves shorts beside it unless the halo gives it room to fan them out.
 HALO_urn_obuf = 6 6
-
-# -----------------------------------------------------------------------------
-# Reduced size: units that are laid out at fewer readers
-# -----------------------------------------------------------------------------
-
-PARAMS_urn_comb  = NUM_READERS 1
-PARAMS_urn_adapt = NUM_READERS 1
-PARAMS_urn_align = NUM_READERS 2
-
-export VERILOG_TOP_PARAMS = $(PARAMS_$(UNIT))
