@@ -117,9 +117,9 @@ coverage:
 # Layout of each unit, routed netlists against the RTL, gate-level runs
 # =============================================================================
 
-# units with slack first, then the large ones at the size of syn/pnr/config.mk
+# units with slack first, then the large ones
 PNR_UNITS := urn_inreg urn_seq urn_fe urn_obuf urn_mon urn_timing urn_zone urn_skew \
-             urn_regs urn_interp urn_pdet urn_comb urn_adapt urn_align
+             urn_regs urn_interp urn_align_track urn_pdet urn_comb urn_adapt urn_align
 
 .PHONY: pnr pnr-report eq gls $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eq-,$(PNR_UNITS))
 
