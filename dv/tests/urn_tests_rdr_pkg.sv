@@ -323,9 +323,10 @@ package urn_tests_rdr_pkg;
       covers.push_back("erased_beat");
     endfunction
 
-    // In the data, a cycle that follows six cycles with an active reader in
-    // TA leaves every offset as it was. Six covers the step pipeline from the
-    // TA flag to the offset register.
+    // In the data, a cycle that follows 21 cycles with an active reader in
+    // TA leaves every offset as it was. A block that closed just before the
+    // TA still lands its step 20 cycles later and moves the offset on the
+    // next cycle.
     task watch_offsets();
       int     ta_run = 0;
       longint last[MaxReaders];
@@ -336,7 +337,7 @@ package urn_tests_rdr_pkg;
         for (int r = 0; r < num_readers; r++) begin
           now[r] = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r));
         end
-        if (ta_run >= 6 && urn_model_probe(env.model, PROBE_SEQ_STATE) == SEQ_DATA) begin
+        if (ta_run >= 21 && urn_model_probe(env.model, PROBE_SEQ_STATE) == SEQ_DATA) begin
           held_cycles++;
           for (int r = 0; r < num_readers; r++) begin
             if (now[r] != last[r]) begin
