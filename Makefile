@@ -61,7 +61,21 @@ test-unit-%:
 	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),$(or $(UNIT_DUT_$*),urn_$*),$(BUILD)/unit/$*/sim.log)
 	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
 
-test: regs-check test-gen test-gen-interp $(addprefix test-unit-,$(UNIT_TESTS)) test-top
+test: regs-check test-gen test-gen-interp test-gen-budget-listed $(addprefix test-unit-,$(UNIT_TESTS)) test-top
+
+# the accuracy budget; a verdict of FAIL is reported without failing the target
+# only while the known-issues list names it, and no verdict at all fails
+test-gen-budget-listed:
+	@mkdir -p $(BUILD)/gen
+	@$(MAKE) --no-print-directory test-gen-budget > $(BUILD)/gen/budget.log 2>&1 || true
+	@grep -E '^(FAIL|ok  |PASS) ' $(BUILD)/gen/budget.log | grep -vE '^ok  ' || true
+	@if grep -q '^PASS urn_budget' $(BUILD)/gen/budget.log; then \
+	  echo "PASS        test-gen-budget"; \
+	elif grep -q '^FAIL urn_budget' $(BUILD)/gen/budget.log && grep -q '^budget ' $(KNOWN_ISSUES); then \
+	  echo "KNOWN ISSUE test-gen-budget"; \
+	else \
+	  tail -20 $(BUILD)/gen/budget.log; echo "FAIL        test-gen-budget"; exit 1; \
+	fi
 
 # the committed register header equals a fresh generation
 regs-check:
