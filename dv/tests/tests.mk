@@ -9,7 +9,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-budget gen-tune test-gen-anchor \
+.PHONY: test-top test-gen test-gen-interp test-gen-budget gen-tune test-gen-anchor test-gen-accuracy \
         test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
@@ -45,6 +45,15 @@ gen-tune:
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_tune $(URN_ROOT)/dv/gen/urn_tune.c \
 	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
 	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+
+# the fifteen accuracy settings on the model alone, seeds 1 to 3 of both reader
+# counts, outside the test target
+test-gen-accuracy:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_accuracy $(URN_ROOT)/dv/gen/urn_accuracy.c \
+	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(BUILD)/gen/urn_accuracy
 
 # Long run of one zone on the model alone, outside the test target: 5,000
 # sectors of both reader counts
