@@ -73,7 +73,7 @@ before beat 0 count as not erased. Depending on s, the window touches four or
 five beats.
 
 The sub-filter outputs of the window of beat b, with the complement and erase
-flag formed from ``ofs_i`` and the beats up to b, leave ``win_o`` LAT_SKEW = 3
+flag formed from ``ofs_i`` and the beats up to b, leave ``win_o`` LAT_SKEW = 4
 cycles after beat b is on ``fe_i``. The buffer holds 11 beats (88 samples) in
 flops, which are exactly the beats from the oldest sample of a window at
 s = 52 (8b - 76) to the newest at s = -2 (8b + 7).
@@ -87,12 +87,18 @@ Cycle  Action
        ``ofs_i`` and registered.
 1      Five consecutive beats are read and shifted by (s + 24) mod 8 to form the
        window. The window, comp and the erase flag are registered.
-2      The sub-filter outputs of the window are formed and registered on
-       ``win_o`` with comp and the erase flag.
+2      The pair sums and differences of the window are formed, and the signed
+       digits of each sub-filter are dealt alternately to two partial sums,
+       which are registered.
+3      The two partial sums of each sub-filter are added and rounded, and the
+       sub-filter outputs are registered on ``win_o`` with comp and the erase
+       flag.
 =====  ==========================================================================
 
-The twenty-tap sub-filters need a cycle of their own, so the window is
-registered between the read and the sub-filters.
+The twenty-tap sub-filters take two cycles. Formed in one, they left no room
+for the wires of the whole design, so each sum is split in two halves of
+about equal depth and only the final add and rounding are left for the last
+cycle. The rounding constant is part of the first half.
 
 4.2 Interpolator
 ================

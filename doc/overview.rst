@@ -60,7 +60,7 @@ Stage                                   Cycles  Constant
 ======================================  ======  =============================
 Input registers                         1       LAT_IN
 Front end                               5       LAT_FE
-Skew buffer with window look-ahead      3       LAT_SKEW
+Skew buffer with window look-ahead      4       LAT_SKEW
 Lane select and Farrow cubic            3       LAT_INTERP
 Combiner products, tree and sum         3       LAT_COMB
 Detector to fast decisions              5       LAT_PDET_FAST

@@ -7,6 +7,7 @@ module urn_interp_bank
   import urn_tdmr_pkg::*;
   import urn_farrow_coef_pkg::*;
 (
+  input  logic                                                 clk_i,
   input  fe_sample_t [     WIN_LEN-1:0]                        win_i,
   output farrow_v_t  [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v_o
 );
@@ -50,28 +51,41 @@ module urn_interp_bank
   end
 
   // ===========================================================================
-  // Constant products as signed digits
+  // Constant products as signed digits, in two registered halves
   // ===========================================================================
 
   // Sub-filters 0 and 2 are symmetric about the base interval and take the pair
-  // sums, 1 and 3 are antisymmetric and take the differences.
+  // sums, 1 and 3 are antisymmetric and take the differences. The digits of a
+  // sub-filter are dealt alternately to two partial sums, which are registered
+  // and added in the next cycle.
+  localparam int unsigned PARTS = 2;
+
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  acc_t acc  [FARROW_BASES][FARROW_SUBFILTERS];
-  acc_t term;
+  acc_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0][PARTS-1:0] part_d;
+  acc_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0][PARTS-1:0] part_q;
+  acc_t                                                      term;
+  int unsigned                                               dealt;
 
   always_comb begin
-    term = '0;
+    term  = '0;
+    dealt = 0;
     for (int base = 0; base < NBASES; base++) begin
       for (int k = 0; k <= NORDER; k++) begin
-        acc[base][k] = acc_t'(V_ROUND);
+        part_d[base][k][0] = acc_t'(V_ROUND);
+        part_d[base][k][1] = '0;
+        dealt              = 0;
         for (int q = 0; q < NPAIRS; q++) begin
           term = (k % 2 == 0) ? acc_t'(pair_sum[base][q]) : acc_t'(pair_diff[base][q]);
           for (int digit = 0; digit < NDIGITS; digit++) begin
             if (FARROW_SIGN[k][q][digit] > 0) begin
-              acc[base][k] = acc[base][k] + (term <<< FARROW_SHIFT[k][q][digit]);
+              part_d[base][k][dealt%PARTS] = part_d[base][k][dealt%PARTS]
+                                           + (term <<< FARROW_SHIFT[k][q][digit]);
+              dealt++;
             end else if (FARROW_SIGN[k][q][digit] < 0) begin
-              acc[base][k] = acc[base][k] - (term <<< FARROW_SHIFT[k][q][digit]);
+              part_d[base][k][dealt%PARTS] = part_d[base][k][dealt%PARTS]
+                                           - (term <<< FARROW_SHIFT[k][q][digit]);
+              dealt++;
             end
           end
         end
@@ -79,13 +93,21 @@ module urn_interp_bank
     end
   end
 
+  // partial sums are data only and need no reset
+  always_ff @(posedge clk_i) begin
+    part_q <= part_d;
+  end
+
   // ===========================================================================
-  // Rounding to five fraction bits
+  // Sum of the halves, rounded to five fraction bits
   // ===========================================================================
+
+  acc_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] acc;
 
   always_comb begin
     for (int base = 0; base < NBASES; base++) begin
       for (int k = 0; k <= NORDER; k++) begin
+        acc[base][k] = part_q[base][k][0] + part_q[base][k][1];
         v_o[base][k] = farrow_v_t'(acc[base][k] >>> V_SHIFT);
       end
     end

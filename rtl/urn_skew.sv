@@ -192,19 +192,34 @@ module urn_skew
   // Sub-filters of the window, ahead of the NCO result
   // ===========================================================================
 
+  // The bank registers two partial sums of each sub-filter, so the complement
+  // and erase flag wait one cycle beside it.
   farrow_v_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v;
+  logic                                                window_erase3_q;
+  frac_t                                               comp3_q;
   urn_win_t                                            win_d;
 
   urn_interp_bank u_bank (
+    .clk_i(clk_i),
     .win_i(window_q),
     .v_o  (v)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_erase3_q <= 1'b0;
+      comp3_q         <= '0;
+    end else begin
+      window_erase3_q <= window_erase_q;
+      comp3_q         <= comp2_q;
+    end
+  end
+
   always_comb begin
     win_d       = '0;
-    win_d.comp  = comp2_q;
+    win_d.comp  = comp3_q;
     win_d.v     = v;
-    win_d.erase = window_erase_q;
+    win_d.erase = window_erase3_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,7 +236,7 @@ module urn_skew
 
   `URN_STATIC_ASSERT(win_fits_rows, NWIN + NLANES - 1 <= ROWS * NLANES)
   `URN_STATIC_ASSERT(slots_hold_span, int'(SLOTS) * NLANES >= SHIFT_MAX - SHIFT_MIN + NWIN)
-  `URN_STATIC_ASSERT(latency_matches, LAT_SKEW == 3)
+  `URN_STATIC_ASSERT(latency_matches, LAT_SKEW == 4)
   `URN_STATIC_ASSERT(base_delay_matches, BASE_DELAY == WIN_FIRST + NWIN - NLANES - SHIFT_MIN)
 
   // offset inside the range the buffer covers, -3 < d <= 52

@@ -114,7 +114,7 @@ package urn_tdmr_pkg;
 
   localparam int unsigned LAT_IN        = 1;   // input registers
   localparam int unsigned LAT_FE        = 5;   // front end after the input registers
-  localparam int unsigned LAT_SKEW      = 3;   // skew buffer with look-ahead
+  localparam int unsigned LAT_SKEW      = 4;   // skew buffer with look-ahead
   localparam int unsigned SKEW_BASE     = 13;  // skew base delay in samples
   localparam int unsigned LAT_INTERP    = 3;   // lane select, Estrin in two stages
   localparam int unsigned LAT_COMB      = 3;   // products, tree, branch sum

@@ -53,7 +53,7 @@
 
 #define LAT_IN          1
 #define LAT_FE          5
-#define LAT_SKEW        3
+#define LAT_SKEW        4
 #define LAT_INTERP      3
 #define LAT_COMB        3
 #define LAT_PDET_FAST   5
