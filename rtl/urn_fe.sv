@@ -450,10 +450,13 @@ module urn_fe
   end
 
   // stage 4 fields
-  logic        [7:0] gain_target_q;
-  logic        [3:0] gain_mu_acq_q;
-  logic        [3:0] gain_mu_trk_q;
-  logic signed [7:0] asym_q;
+  logic [7:0] gain_target_q;
+  logic [3:0] gain_mu_acq_q;
+  logic [3:0] gain_mu_trk_q;
+
+  // One copy of the asymmetry per lane, kept apart so that synthesis does not
+  // merge them back into one register that drives every product.
+  (* keep *) logic [LANES-1:0][7:0] asym_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,7 +468,9 @@ module urn_fe
       gain_target_q <= cfg_i.zone.gain_target;
       gain_mu_acq_q <= cfg_i.zone.gain_mu_acq;
       gain_mu_trk_q <= cfg_i.zone.gain_mu_trk;
-      asym_q        <= $signed(cfg_i.zone.asym[READER]);
+      for (int unsigned i = 0; i < LANES; i++) begin
+        asym_q[i] <= cfg_i.zone.asym[READER];
+      end
     end
   end
 
@@ -480,7 +485,7 @@ module urn_fe
   always_comb begin
     gain_err = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      m_d[i]   = m_t'(asym_q) * m_t'(sq_s3_q[i]);
+      m_d[i]   = m_t'($signed(asym_q[i])) * m_t'(sq_s3_q[i]);
       gain_err = gain_err + usum_t'({1'b0, gain_target_q})
                  - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
     end
