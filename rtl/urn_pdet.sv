@@ -32,27 +32,33 @@ module urn_pdet
   // Target length, taken with the sector start
   // ===========================================================================
 
+  // The length code is registered beside the branch metrics on every cycle, so
+  // the configuration must be steady on the cycle before the sos beat. It
+  // changes only at sector starts, far ahead of the beat reaching the detector.
   logic [1:0] len_q;
-  logic [1:0] len_cfg;
+  logic [1:0] len_cfg_d;
+  logic [1:0] len_cfg_q;
   logic [1:0] len_beat;
 
   always_comb begin
     if (cfg_i.zone.target_len <= 3'd3) begin
-      len_cfg = Len3;
+      len_cfg_d = Len3;
     end else if (cfg_i.zone.target_len == 3'd4) begin
-      len_cfg = Len4;
+      len_cfg_d = Len4;
     end else begin
-      len_cfg = Len5;
+      len_cfg_d = Len5;
     end
   end
 
-  assign len_beat = comb_i.ctl.mark.sos ? len_cfg : len_q;
+  assign len_beat = comb_i.ctl.mark.sos ? len_cfg_q : len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      len_q <= Len3;
+      len_q     <= Len3;
+      len_cfg_q <= Len3;
     end else begin
-      len_q <= len_beat;
+      len_q     <= len_beat;
+      len_cfg_q <= len_cfg_d;
     end
   end
 
@@ -118,7 +124,7 @@ module urn_pdet
   // ref_hold already follows len_q, a start selects the configured length
   always_comb begin
     for (int unsigned w = 0; w < PDET_WINDOWS; w++) begin
-      case (len_cfg)
+      case (len_cfg_q)
         Len3:    ref_start[w] = ref3[w[2:0]];
         Len4:    ref_start[w] = ref4[w[3:0]];
         default: ref_start[w] = ref5[w];
