@@ -107,13 +107,24 @@ The three register stages are given below. Beat b enters on cycle c.
 =====  =========  ==========================================================
 Stage  Cycle      Work
 =====  =========  ==========================================================
-1      c          History select (nine-way), 384 products with coef_i of
-                  cycle c, products outside the tap window or before the
+1      c          History select (nine-way), 768 part products with coef_i
+                  of cycle c, parts outside the tap window or before the
                   sector start cleared as they are registered
-2      c+1        16-input adder tree per branch and lane, S_r registered
-3      c+2        Branch rounding and saturation, three-way sum, rounding,
-                  saturation, erasure and saturation flags
+2      c+1        Carry-save tree of the 32 parts per branch and lane, S_r
+                  registered as a sum word and a carry word
+3      c+2        One carry-propagate add per branch and one for the
+                  three-way sum, rounding, saturation, erasure and
+                  saturation flags
 =====  =========  ==========================================================
+
+Each product is split by the sample's bits. The coefficient times the low five
+bits (unsigned) and the coefficient times the high five bits (signed) are
+registered as two s17 parts, and the product is the high part times 32 plus the
+low part. Stage 2 adds the 32 parts of a branch with 4:2 compressors modulo
+2^28 and registers the result as two words whose sum is S_r. Stage 3 adds the
+two words once for the branch output and, after a further compressor level per
+reader, once for the combined sum. Every value stays exact, so the results of
+section 7.3 are unchanged.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -121,11 +132,11 @@ When a sector loads its preset, the engine loads it one cycle before the
 ``sos`` beat enters (section 8.3), so ``coef_i`` already carries the preset
 for the ``sos`` beat.
 
-The tap window and the empty history of an ``sos`` beat clear the products at
-the product register, after the multipliers. Applying them in front of the
+The tap window and the empty history of an ``sos`` beat clear the parts at
+their registers, after the multipliers. Applying them in front of the
 multipliers put the ``sos`` decode on the multiplier path, and applying them
 inside the stage-2 sum made the adder tree too slow in the whole design, so
-stage 2 adds all 16 products with no condition.
+stage 2 adds all 32 parts with no condition.
 
 7.7 Synthesis and verification
 ==============================

@@ -34,14 +34,21 @@ module urn_comb
   localparam int unsigned HIST_LEN    = FIR_TAPS - 1;
   localparam int unsigned SEQ_LEN     = HIST_LEN + LANES;
   localparam int unsigned COEF_FRAC_W = 9;
+  localparam int unsigned LOW_W       = 5;
+  localparam int unsigned PART_W      = COEF_W + LOW_W;
   localparam int unsigned PROD_W      = COEF_W + INTERP_W;
   localparam int unsigned SUM_W       = PROD_W + 4;
   localparam int unsigned TOTAL_W     = SUM_W + 2;
 
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic [FIR_TAPS-1:0] tap_mask_t;
+
+  // a value held as the sum of two words, modulo 2^TOTAL_W
+  typedef struct packed {
+    total_t sum;
+    total_t carry;
+  } redundant_t;
 
   localparam total_t CombMax  = total_t'((1 << (COMB_W - 1)) - 1);
   localparam total_t CombMin  = total_t'(-(1 << (COMB_W - 1)));
@@ -63,6 +70,17 @@ module urn_comb
     end else begin
       round_sat = comb_sample_t'(rounded);
     end
+  endfunction
+
+  function automatic redundant_t add3(input total_t a, input total_t b, input total_t c);
+    add3.sum   = a ^ b ^ c;
+    add3.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+  endfunction
+
+  function automatic redundant_t add4(input redundant_t x, input redundant_t y);
+    redundant_t partial;
+    partial = add3(x.sum, x.carry, y.sum);
+    add4    = add3(partial.sum, partial.carry, y.carry);
   endfunction
 
   function automatic logic saturates(input total_t value);
@@ -135,10 +153,13 @@ module urn_comb
   end
 
   // ===========================================================================
-  // Stage 1: products
+  // Stage 1: products in two parts
   // ===========================================================================
 
-  prod_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] prod_q;
+  // Each product is registered as the coefficient times the low five sample
+  // bits and times the high five, so that no stage holds a full multiplier.
+  part_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] low_q;
+  part_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] high_q;
   tap_mask_t     [NUM_READERS-1:0][LANES-1:0]               term_en_d;
   urn_baud_ctl_t                                            ctl_s1_q;
   logic          [NUM_READERS-1:0]                          contrib_s1_q;
@@ -162,8 +183,15 @@ module urn_comb
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          prod_q[r][k][t] <= term_en_d[r][k][t]
-                           ? prod_t'(coef_i[r][t]) * prod_t'(seq[r][HIST_LEN+k-t]) : prod_t'(0);
+          if (term_en_d[r][k][t]) begin
+            low_q[r][k][t]  <= part_t'(coef_i[r][t])
+                             * part_t'($signed({1'b0, seq[r][HIST_LEN+k-t][LOW_W-1:0]}));
+            high_q[r][k][t] <= part_t'(coef_i[r][t])
+                             * part_t'($signed(seq[r][HIST_LEN+k-t][INTERP_W-1:LOW_W]));
+          end else begin
+            low_q[r][k][t]  <= part_t'(0);
+            high_q[r][k][t] <= part_t'(0);
+          end
         end
       end
     end
@@ -182,24 +210,35 @@ module urn_comb
   end
 
   // ===========================================================================
-  // Stage 2: adder tree per branch and lane
+  // Stage 2: carry-save tree per branch and lane
   // ===========================================================================
 
-  sum_t          [NUM_READERS-1:0][LANES-1:0] sum_d;
-  sum_t          [NUM_READERS-1:0][LANES-1:0] sum_q;
-  urn_baud_ctl_t                              ctl_s2_q;
-  logic          [NUM_READERS-1:0]            contrib_s2_q;
-  logic                                       erase_s2_q;
+  localparam int unsigned TREE_LEVELS = $clog2(FIR_TAPS);
 
-  // Keep this sum free of tests. Synthesis of the whole design built a sum
-  // under tests as a chain of adders that put the clock out of reach.
+  redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_d;
+  redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_q;
+  redundant_t    [TREE_LEVELS:0][FIR_TAPS-1:0]   node;
+  urn_baud_ctl_t                                 ctl_s2_q;
+  logic          [NUM_READERS-1:0]               contrib_s2_q;
+  logic                                          erase_s2_q;
+
+  // The two parts of a product start as one redundant pair, and pairs are
+  // merged by 4:2 compressors. The stage ends without a carry-propagate add,
+  // which the next stage does once for the branch and once for the sum.
   always_comb begin
+    node = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
-        sum_d[r][k] = sum_t'(0);
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          sum_d[r][k] = sum_d[r][k] + sum_t'(prod_q[r][k][t]);
+          node[0][t].sum   = total_t'(high_q[r][k][t]) <<< LOW_W;
+          node[0][t].carry = total_t'(low_q[r][k][t]);
         end
+        for (int unsigned level = 1; level <= TREE_LEVELS; level++) begin
+          for (int unsigned i = 0; i < (FIR_TAPS >> level); i++) begin
+            node[level][i] = add4(node[level-1][2*i], node[level-1][2*i+1]);
+          end
+        end
+        sum_d[r][k] = node[TREE_LEVELS][0];
       end
     end
   end
@@ -224,6 +263,7 @@ module urn_comb
   // Stage 3: branch outputs and combined sum
   // ===========================================================================
 
+  redundant_t     [      LANES-1:0]            merged;
   total_t         [      LANES-1:0]            total;
   logic           [      LANES-1:0]            lane_valid;
   urn_comb_beat_t                              comb_d;
@@ -237,13 +277,14 @@ module urn_comb
     comb_d.ctl = ctl_s2_q;
     for (int unsigned k = 0; k < LANES; k++) begin
       lane_valid[k] = cnt_t'(k) < ctl_s2_q.n;
-      total[k]      = total_t'(0);
+      merged[k]     = contrib_s2_q[0] ? sum_q[0][k] : redundant_t'(0);
+      for (int unsigned r = 1; r < NUM_READERS; r++) begin
+        merged[k] = add4(merged[k], contrib_s2_q[r] ? sum_q[r][k] : redundant_t'(0));
+      end
+      total[k] = merged[k].sum + merged[k].carry;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (contrib_s2_q[r]) begin
-          total[k] = total[k] + total_t'(sum_q[r][k]);
-        end
         if (lane_valid[k]) begin
-          branch_d[r][k] = round_sat(total_t'(sum_q[r][k]));
+          branch_d[r][k] = round_sat(sum_q[r][k].sum + sum_q[r][k].carry);
         end
       end
       if (lane_valid[k]) begin
