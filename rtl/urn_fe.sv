@@ -40,6 +40,8 @@ module urn_fe
   localparam int unsigned P_W      = 21;
   localparam int unsigned SQ_W     = 16;
   localparam int unsigned M_W      = 24;
+  localparam int unsigned MPART_W  = 17;
+  localparam int unsigned SQ_LOW_W = 8;
   localparam int unsigned LP_W     = 13;
   localparam int unsigned OVL_W    = 4;
   localparam int unsigned LEVEL_W  = 9;
@@ -56,6 +58,7 @@ module urn_fe
   typedef logic signed [P_W-1:0]      p_t;
   typedef logic signed [SQ_W-1:0]     sq_t;
   typedef logic signed [M_W-1:0]      m_t;
+  typedef logic signed [MPART_W-1:0]  mpart_t;
   typedef logic signed [LP_W-1:0]     lp_t;
   typedef logic signed [LP_W:0]       lpdiff_t;
   typedef logic        [OVL_W-1:0]    ovl_t;
@@ -290,7 +293,7 @@ module urn_fe
   fe_sample_t [LANES-1:0] wg_d;
   sq_t        [LANES-1:0] sq_d;
 
-  // the square is taken here so that stage 4 holds only the asymmetry product
+  // the square is taken here so that stage 4 holds only the asymmetry products
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
       wg_d[i] = sat8(12'((p_s2_q[i] + p_t'(512)) >>> 10));
@@ -475,24 +478,28 @@ module urn_fe
   end
 
   // ===========================================================================
-  // Stage 4: asymmetry product and gain step
+  // Stage 4: asymmetry product in two parts and gain step
   // ===========================================================================
 
-  m_t     [LANES-1:0] m_d;
+  mpart_t [LANES-1:0] m_low_d;
+  mpart_t [LANES-1:0] m_high_d;
   usum_t              gain_err;
   gstep_t             gain_step_d;
 
   always_comb begin
     gain_err = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      m_d[i]   = m_t'($signed(asym_q[i])) * m_t'(sq_s3_q[i]);
-      gain_err = gain_err + usum_t'({1'b0, gain_target_q})
-                 - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
+      m_low_d[i]  = mpart_t'($signed(asym_q[i]))
+                  * mpart_t'($signed({1'b0, sq_s3_q[i][SQ_LOW_W-1:0]}));
+      m_high_d[i] = mpart_t'($signed(asym_q[i])) * mpart_t'($signed(sq_s3_q[i][SQ_W-1:SQ_LOW_W]));
+      gain_err    = gain_err + usum_t'({1'b0, gain_target_q})
+                    - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
     end
     gain_step_d = (gstep_t'(gain_err) <<< 8) >>> (acq_s3_q ? gain_mu_acq_q : gain_mu_trk_q);
   end
 
-  m_t         [LANES-1:0] m_s4_q;
+  mpart_t     [LANES-1:0] m_low_s4_q;
+  mpart_t     [LANES-1:0] m_high_s4_q;
   fe_sample_t [LANES-1:0] wg_s4_q;
   gstep_t                 gain_step_q;
   urn_mark_t              mark_s4_q;
@@ -502,7 +509,8 @@ module urn_fe
   logic                   gain_en_s4_q;
 
   always_ff @(posedge clk_i) begin
-    m_s4_q      <= m_d;
+    m_low_s4_q  <= m_low_d;
+    m_high_s4_q <= m_high_d;
     wg_s4_q     <= wg_s3_q;
     gain_step_q <= gain_step_d;
   end
@@ -528,11 +536,15 @@ module urn_fe
   // ===========================================================================
 
   fe_sample_t [LANES-1:0] w_d;
+  m_t         [LANES-1:0] w_full;
 
-  // wg - ((m + 4096) >>> 13) is wg - m[22:13] - m[12], one short subtract
+  // wg - ((m + 4096) >>> 13) equals (wg x 8192 + 4095 - m) >>> 13, which takes
+  // both parts of m in one sum
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
-      w_d[i] = sat8(12'(wg_s4_q[i]) - 12'(m_s4_q[i] >>> 13) - 12'(m_s4_q[i][12]));
+      w_full[i] = (m_t'(wg_s4_q[i]) <<< 13) + m_t'(4095)
+                - (m_t'(m_high_s4_q[i]) <<< SQ_LOW_W) - m_t'(m_low_s4_q[i]);
+      w_d[i]    = sat8(12'(w_full[i] >>> 13));
     end
   end
 
