@@ -75,17 +75,26 @@ module urn_interp_lane
   end
 
   farrow_v_t [FARROW_SUBFILTERS-1:0] v_q;
-  m_t                                m_q;
   logic                              valid_q;
+
+  // One copy of m for each product of stage 2, kept apart so that synthesis
+  // does not merge them back into one register that drives all three.
+  (* keep *) m_t m_a_q;
+  (* keep *) m_t m_b_q;
+  (* keep *) m_t m_sq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_q     <= '0;
-      m_q     <= '0;
+      m_a_q   <= '0;
+      m_b_q   <= '0;
+      m_sq_q  <= '0;
       valid_q <= 1'b0;
     end else begin
       v_q     <= v_sel;
-      m_q     <= m_d;
+      m_a_q   <= m_d;
+      m_b_q   <= m_d;
+      m_sq_q  <= m_d;
       valid_q <= valid_i;
     end
   end
@@ -101,9 +110,9 @@ module urn_interp_lane
   prod_t m2_full;
 
   always_comb begin
-    a_full  = (prod_t'(v_q[0]) <<< MU_W) + prod_t'(v_q[1]) * prod_t'(m_q) + prod_t'(ROUND_MU);
-    b_full  = (prod_t'(v_q[2]) <<< MU_W) + prod_t'(v_q[3]) * prod_t'(m_q) + prod_t'(ROUND_MU);
-    m2_full = prod_t'(m_q) * prod_t'(m_q) + prod_t'(ROUND_MU);
+    a_full  = (prod_t'(v_q[0]) <<< MU_W) + prod_t'(v_q[1]) * prod_t'(m_a_q) + prod_t'(ROUND_MU);
+    b_full  = (prod_t'(v_q[2]) <<< MU_W) + prod_t'(v_q[3]) * prod_t'(m_b_q) + prod_t'(ROUND_MU);
+    m2_full = prod_t'(m_sq_q) * prod_t'(m_sq_q) + prod_t'(ROUND_MU);
   end
 
   farrow_v_t            a_q;
