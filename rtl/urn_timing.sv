@@ -266,9 +266,38 @@ module urn_timing
   assign comb_d   = comb_q[LAT_PDET_FAST-1];
   assign beat_tag = tag_q[TAG_DEPTH-1] && !reload;
 
+  // Lane flags and the erased-beat flag are formed a cycle ahead from the
+  // delayed beat, whose count equals that of the decisions, and registered
+  // beside the products.
+  cnt_t             next_n;
+  logic [LANES-1:0] next_erase;
+  logic [LANES-1:0] lane_valid_d;
+  logic [LANES-1:0] lane_valid_q;
+  logic             beat_erased_q;
+
+  assign next_n     = comb_q[LAT_PDET_FAST-2].ctl.n;
+  assign next_erase = comb_q[LAT_PDET_FAST-2].erase;
+
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      lane_valid[k] = cnt_t'(k) < fast_i.n;
+      lane_valid_d[k] = cnt_t'(k) < next_n;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q  <= '0;
+      beat_erased_q <= 1'b0;
+    end else begin
+      lane_valid_q  <= lane_valid_d;
+      beat_erased_q <= |(next_erase & lane_valid_d);
+    end
+  end
+
+  assign lane_valid = lane_valid_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
       if (k == 0) begin
         y_prev[k] = hist_y_q;
         d_prev[k] = hist_d_q;
@@ -280,7 +309,7 @@ module urn_timing
       end
       contrib[k] = beat_tag && lane_valid[k] && !comb_d.erase[k] && !e_prev[k];
     end
-    beat_erased = |(comb_d.erase & lane_valid);
+    beat_erased = beat_erased_q;
     integrate   = !beat_erased && !freeze_q;
 
     for (int unsigned k = 0; k < LANES; k++) begin
