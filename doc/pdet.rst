@@ -61,8 +61,9 @@ back on itself.
 =====  ===============================================  =====================================
 Stage  Work                                             Registered
 =====  ===============================================  =====================================
-1      Branch metrics of 8 lanes x 32 windows, pairs    4 x 64 pair sums, 9 bits
-2      Path metrics and best paths of each half beat    2 x 16 x 4 half entries, 10 + 2 bits
+1      Branch metrics of 8 lanes x 32 windows           8 x 32 branch metrics, 8 bits
+2      Pair sums, path metrics and best paths of each   2 x 16 x 4 half entries, 10 + 2 bits
+       half beat
 3      Combination of the halves                        64 block entries, 11 + 2 + 8 bits
 4      Add-compare-select over the block                Metrics, older bits, path memory
 5      Best state, its bits and levels                  ``fast_o``, ``deep_o.bits``
@@ -76,9 +77,13 @@ The marker, n and erasure flags of the beat are delayed by seven registers.
 9.4 Target and reference levels
 ===============================
 
-The target length L is taken from ``cfg_i.zone.target_len`` on the cycle a
-beat with ``sos`` is on ``comb_i`` and holds until the next such beat. That beat
-and every later one use the new length. A value of 3 or less gives L = 3, 4
+The target length L is taken from ``cfg_i.zone.target_len`` as it was on the
+cycle before a beat with ``sos`` is on ``comb_i``, and holds until the next such
+beat. That beat and every later one use the new length. The length code is
+registered beside the branch metrics on every cycle, so ``cfg_i`` must be
+steady for one cycle ahead of the ``sos`` beat. In the core it changes one
+cycle ahead of the ``sos`` marker at the input registers, many cycles before
+the marker reaches the detector, so this always holds. A value of 3 or less gives L = 3, 4
 gives L = 4, and 5 or more gives L = 5. After reset L is 3. Beats of the
 previous sector still in the detector keep their own length.
 
@@ -119,7 +124,8 @@ a 6-bit number whose bit 0 is d[2p+1] and bit 5 is d[2p-4], and the pair sum is
 
     P_p(u) = bm_{2p+1}(u mod 32) + bm_{2p}(u div 2)
 
-a 9-bit value. Stage 1 registers the 4 x 64 pair sums.
+a 9-bit value. Stage 1 registers the 8 x 32 branch metrics, and the pair sums
+are formed at the start of stage 2.
 
 9.6 Stage 2: half-beat tables
 =============================

@@ -21,7 +21,6 @@ module urn_pdet
 );
 
   localparam int unsigned Halves = 2;
-  localparam int unsigned Pairs = LANES / 2;
 
   // target length codes
   localparam logic [1:0] Len3 = 2'd0;
@@ -146,7 +145,7 @@ module urn_pdet
     end
   end
 
-  logic [Pairs-1:0][63:0][PDET_PAIR_W-1:0] pair;
+  logic [LANES-1:0][PDET_WINDOWS-1:0][PDET_BM_W-1:0] bm;
 
   urn_pdet_bm u_bm (
     .clk_i    (clk_i),
@@ -154,11 +153,11 @@ module urn_pdet
     .sample_i (comb_i.sample),
     .lane_on_i(lane_on),
     .ref_i    (ref_beat),
-    .pair_o   (pair)
+    .bm_o     (bm)
   );
 
   // ===========================================================================
-  // Stage 2: half-beat tables
+  // Stage 2: pair sums and half-beat tables
   // ===========================================================================
 
   logic [Halves-1:0][15:0][3:0][PDET_HALF_W-1:0] half_metric;
@@ -168,8 +167,7 @@ module urn_pdet
     urn_pdet_half u_half (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .pair_first_i (pair[2*h]),
-      .pair_second_i(pair[2*h+1]),
+      .bm_i         (bm[4*h+:4]),
       .steps_i      (half_steps(ctl_q[0].n, h)),
       .metric_o     (half_metric[h]),
       .older_o      (half_older[h])

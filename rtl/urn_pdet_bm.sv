@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_pdet_bm.sv
-// Detector branch metrics and lane-pair sums
+// Detector branch metrics of every lane and window
 // =============================================================================
 
 `include "urn_assert.svh"
@@ -13,12 +13,11 @@ module urn_pdet_bm
   input  comb_sample_t [       LANES-1:0]                                  sample_i,
   input  logic         [       LANES-1:0]                                  lane_on_i,
   input  logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0]                  ref_i,
-  output logic         [     LANES/2-1:0][          63:0][PDET_PAIR_W-1:0] pair_o
+  output logic         [       LANES-1:0][PDET_WINDOWS-1:0][PDET_BM_W-1:0] bm_o
 );
 
   localparam int unsigned SampleW = COMB_W - 2;
   localparam int unsigned DiffW = PDET_REF_W + 1;
-  localparam int unsigned Pairs = LANES / 2;
 
   typedef logic [PDET_BM_W-1:0] bm_t;
 
@@ -52,28 +51,16 @@ module urn_pdet_bm
     end
   end
 
-  // ===========================================================================
-  // Pair sums
-  // ===========================================================================
-
-  logic [Pairs-1:0][63:0][PDET_PAIR_W-1:0] pair_d;
-
-  always_comb begin
-    for (int unsigned p = 0; p < Pairs; p++) begin
-      for (int unsigned u = 0; u < 64; u++) begin
-        pair_d[p][u] = PDET_PAIR_W'(bm[2*p+1][u[4:0]]) + PDET_PAIR_W'(bm[2*p][u[5:1]]);
-      end
-    end
-  end
-
+  // The pair sums are left to the next stage, which has room for them, so the
+  // wires from the combiner and the metrics share this cycle alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_o <= '0;
+      bm_o <= '0;
     end else begin
-      pair_o <= pair_d;
+      bm_o <= bm;
     end
   end
 
-  `URN_ASSERT_KNOWN(pdet_bm_pair_known, pair_o)
+  `URN_ASSERT_KNOWN(pdet_bm_known, bm_o)
 
 endmodule

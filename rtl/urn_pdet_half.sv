@@ -8,16 +8,29 @@
 module urn_pdet_half
   import urn_tdmr_pkg::*;
 (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  logic [63:0][PDET_PAIR_W-1:0]                  pair_first_i,
-  input  logic [63:0][PDET_PAIR_W-1:0]                  pair_second_i,
-  input  logic [ 2:0]                                   steps_i,
-  output logic [15:0][            3:0][PDET_HALF_W-1:0] metric_o,
-  output logic [15:0][            3:0][            1:0] older_o
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  logic [ 3:0][PDET_WINDOWS-1:0][  PDET_BM_W-1:0] bm_i,
+  input  logic [ 2:0]                                    steps_i,
+  output logic [15:0][             3:0][PDET_HALF_W-1:0] metric_o,
+  output logic [15:0][             3:0][            1:0] older_o
 );
 
   typedef logic [PDET_HALF_W-1:0] half_t;
+
+  // ===========================================================================
+  // Pair sums of lanes 0 and 1 and of lanes 2 and 3 of the half
+  // ===========================================================================
+
+  logic [63:0][PDET_PAIR_W-1:0] pair_first;
+  logic [63:0][PDET_PAIR_W-1:0] pair_second;
+
+  always_comb begin
+    for (int unsigned u = 0; u < 64; u++) begin
+      pair_first[u]  = PDET_PAIR_W'(bm_i[1][u[4:0]]) + PDET_PAIR_W'(bm_i[0][u[5:1]]);
+      pair_second[u] = PDET_PAIR_W'(bm_i[3][u[4:0]]) + PDET_PAIR_W'(bm_i[2][u[5:1]]);
+    end
+  end
 
   // ===========================================================================
   // Path metrics of every start context and four bits
@@ -27,7 +40,7 @@ module urn_pdet_half
 
   always_comb begin
     for (int unsigned x = 0; x < 256; x++) begin
-      path[x] = PDET_HALF_W'(pair_first_i[x[7:2]]) + PDET_HALF_W'(pair_second_i[x[5:0]]);
+      path[x] = PDET_HALF_W'(pair_first[x[7:2]]) + PDET_HALF_W'(pair_second[x[5:0]]);
     end
   end
 
