@@ -86,19 +86,20 @@ Cycle  Action
 0      Beat b written to the buffer. s, comp and the buffer rows are chosen from
        ``ofs_i`` and registered.
 1      Five consecutive beats are read and shifted by (s + 24) mod 8 to form the
-       window. The window, comp and the erase flag are registered.
-2      The pair sums and differences of the window are formed, and the signed
-       digits of each sub-filter are dealt alternately to two partial sums,
-       which are registered.
+       window. The pair sums and differences of every base position (section
+       4.2.2), comp and the erase flag are registered.
+2      The signed digits of each sub-filter are dealt alternately to two partial
+       sums, which are registered.
 3      The two partial sums of each sub-filter are added and rounded, and the
        sub-filter outputs are registered on ``win_o`` with comp and the erase
        flag.
 =====  ==========================================================================
 
-The twenty-tap sub-filters take two cycles. Formed in one, they left no room
-for the wires of the whole design, so each sum is split in two halves of
-about equal depth and only the final add and rounding are left for the last
-cycle. The rounding constant is part of the first half.
+The twenty-tap sub-filters take three cycles. Formed in one, they left no room
+for the wires of the whole design. The pair sums and differences are
+registered in place of the window, and each sub-filter sum is split in two
+halves of about equal depth, so that only the final add and rounding are left
+for the last cycle. The rounding constant is part of the first half.
 
 4.2 Interpolator
 ================

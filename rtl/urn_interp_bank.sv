@@ -36,18 +36,27 @@ module urn_interp_bank
 
   typedef logic signed [PAIR_W-1:0] pair_t;
 
+  pair_t [FARROW_BASES-1:0][FARROW_PAIRS-1:0] pair_sum_d;
+  pair_t [FARROW_BASES-1:0][FARROW_PAIRS-1:0] pair_diff_d;
   pair_t [FARROW_BASES-1:0][FARROW_PAIRS-1:0] pair_sum;
   pair_t [FARROW_BASES-1:0][FARROW_PAIRS-1:0] pair_diff;
 
   always_comb begin
     for (int base = 0; base < NBASES; base++) begin
       for (int q = 0; q < NPAIRS; q++) begin
-        pair_sum[base][q]  = pair_t'(win_i[BASE_SAMPLE+base+1+q])
-                           + pair_t'(win_i[BASE_SAMPLE+base-q]);
-        pair_diff[base][q] = pair_t'(win_i[BASE_SAMPLE+base+1+q])
-                           - pair_t'(win_i[BASE_SAMPLE+base-q]);
+        pair_sum_d[base][q]  = pair_t'(win_i[BASE_SAMPLE+base+1+q])
+                             + pair_t'(win_i[BASE_SAMPLE+base-q]);
+        pair_diff_d[base][q] = pair_t'(win_i[BASE_SAMPLE+base+1+q])
+                             - pair_t'(win_i[BASE_SAMPLE+base-q]);
       end
     end
+  end
+
+  // The pairs are registered in place of the window, so the window read and
+  // the pair adds share one cycle and the digits start from a register.
+  always_ff @(posedge clk_i) begin
+    pair_sum  <= pair_sum_d;
+    pair_diff <= pair_diff_d;
   end
 
   // ===========================================================================

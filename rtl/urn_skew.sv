@@ -169,48 +169,35 @@ module urn_skew
   end
 
   // ===========================================================================
-  // Stage 2 registers
-  // ===========================================================================
-
-  fe_sample_t [WIN_LEN-1:0] window_q;
-  logic                     window_erase_q;
-  frac_t                    comp2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_q       <= '0;
-      window_erase_q <= 1'b0;
-      comp2_q        <= '0;
-    end else begin
-      window_q       <= window;
-      window_erase_q <= window_erase;
-      comp2_q        <= comp_q;
-    end
-  end
-
-  // ===========================================================================
   // Sub-filters of the window, ahead of the NCO result
   // ===========================================================================
 
-  // The bank registers two partial sums of each sub-filter, so the complement
-  // and erase flag wait one cycle beside it.
+  // The bank registers the pair sums of the window and then two partial sums
+  // of each sub-filter, so the complement and erase flag wait two cycles
+  // beside it.
   farrow_v_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v;
+  logic                                                window_erase_q;
   logic                                                window_erase3_q;
+  frac_t                                               comp2_q;
   frac_t                                               comp3_q;
   urn_win_t                                            win_d;
 
   urn_interp_bank u_bank (
     .clk_i(clk_i),
-    .win_i(window_q),
+    .win_i(window),
     .v_o  (v)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      window_erase_q  <= 1'b0;
       window_erase3_q <= 1'b0;
+      comp2_q         <= '0;
       comp3_q         <= '0;
     end else begin
+      window_erase_q  <= window_erase;
       window_erase3_q <= window_erase_q;
+      comp2_q         <= comp_q;
       comp3_q         <= comp2_q;
     end
   end
