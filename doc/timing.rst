@@ -280,10 +280,12 @@ Cycle  Stage
 0      Beat on ``nco_o``, its tracked flag registered beside it
 3      Interpolator output (LAT_INTERP)
 6      Combiner output (LAT_COMB)
-11     Fast decisions on ``fast_i``, combined beat from the internal delay
+11     Fast decisions on ``fast_i``, combined beat from the internal delay,
+       lane flags and erased-beat flag of the next beat registered
 12     Products a, b shifted and gated, registered (LAT_TED)
-13     Candidates P[j] with p, and T_acc with delta, registered
-14     Phase stage: the beat on ``nco_o`` moves
+13     Candidates P[j] with p as a sum and a carry word, and T_acc with delta,
+       registered
+14     Phase stage: phi + P[j] from both words, the beat on ``nco_o`` moves
 =====  ==================================================================
 
 The loop latency is 14 cycles, measured in the unit test of section 5.8: a step

@@ -384,8 +384,10 @@ module urn_timing
   period_t                period_now;
   period_t                period_sel_d;
   period_t                period_sel_q;
-  cand_t [CANDS-1:0]      cand_d;
-  cand_t [CANDS-1:0]      cand_q;
+  cand_t [CANDS-1:0]      cand_sum_d;
+  cand_t [CANDS-1:0]      cand_carry_d;
+  cand_t [CANDS-1:0]      cand_sum_q;
+  cand_t [CANDS-1:0]      cand_carry_q;
   logic                   hold_step;
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
@@ -400,7 +402,8 @@ module urn_timing
   assign p_pair = reduce8(p_ops);
   assign i_pair = reduce8(i_ops);
 
-  // candidate j: binary multiples of T, the constant -8 and the error pair
+  // Candidate j: binary multiples of T, the constant -8 and the error pair. It
+  // is registered as a sum and a carry word, and the phase stage adds both.
   always_comb begin
     logic [3:0][ACC_W-1:0] t_ops;
     pair_t                 row1;
@@ -417,7 +420,8 @@ module urn_timing
       row3      = csa(row2[0], row2[1], CandConst);
       row4      = csa(row3[0], row3[1], p_pair[0]);
       row5      = csa(row4[0], row4[1], p_pair[1]);
-      cand_d[j] = cand_t'(row5[0] + row5[1]);
+      cand_sum_d[j]   = cand_t'(row5[0]);
+      cand_carry_d[j] = cand_t'(row5[1]);
     end
   end
 
@@ -448,10 +452,12 @@ module urn_timing
       t_acc_q      <= {TReset, 8'h00};
       period_sel_q <= TReset;
       for (int unsigned j = 0; j < CANDS; j++) begin
-        cand_q[j] <= cand_t'(CandReset0 + (j << (NCO_FRAC_W + 1)));
+        cand_sum_q[j]   <= cand_t'(CandReset0 + (j << (NCO_FRAC_W + 1)));
+        cand_carry_q[j] <= '0;
       end
     end else begin
-      cand_q       <= cand_d;
+      cand_sum_q   <= cand_sum_d;
+      cand_carry_q <= cand_carry_d;
       t_acc_q      <= t_acc_d;
       period_sel_q <= period_sel_d;
     end
@@ -471,7 +477,7 @@ module urn_timing
 
   always_comb begin
     for (int unsigned j = 0; j < CANDS; j++) begin
-      sum[j] = cand_t'(phi_q) + cand_q[j];
+      sum[j] = cand_t'(phi_q) + cand_sum_q[j] + cand_carry_q[j];
     end
 
     // nine-way select of each lane by the count of the beat before
