@@ -140,12 +140,16 @@ module urn_interp_lane
 
   localparam int unsigned Y_ROUND = 1 << (Y_SHIFT - 1);
 
-  y_t y_full;
-  y_t y_round;
+  y_t   y_full;
+  y_t   y_round;
+  logic y_fits;
 
+  // the rounded value fits the output when its bits above the output's sign
+  // all equal that sign, which needs no compare
   always_comb begin
     y_full  = (y_t'(a_q) <<< MU_W) + y_t'(b_q) * y_t'($signed({1'b0, m2_q})) + y_t'(Y_ROUND);
     y_round = y_full >>> Y_SHIFT;
+    y_fits  = (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '0) || (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,12 +157,12 @@ module urn_interp_lane
       sample_o <= '0;
     end else if (!valid2_q) begin
       sample_o <= '0;
-    end else if (y_round > y_t'(OUT_MAX)) begin
-      sample_o <= interp_sample_t'(OUT_MAX);
-    end else if (y_round < y_t'(OUT_MIN)) begin
+    end else if (y_fits) begin
+      sample_o <= interp_sample_t'(y_round);
+    end else if (y_full[Y_W-1]) begin
       sample_o <= interp_sample_t'(OUT_MIN);
     end else begin
-      sample_o <= interp_sample_t'(y_round);
+      sample_o <= interp_sample_t'(OUT_MAX);
     end
   end
 
