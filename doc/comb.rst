@@ -142,20 +142,28 @@ stage 2 adds all 32 parts with no condition.
 ==============================
 
 The unit was synthesized alone with three readers at the slow corner for the
-1,739 ps clock. The unit constraints give every input 40% of the period as
-external delay, so the worst path, from ``coef_i`` through one multiplier into
-the product register, has far more room in the core, where ``coef_i`` comes
-straight from a register of the adaptation engine. The table gives the result
-as estimated by synthesis before layout.
+1,739 ps clock (``make syn-unit UNIT=urn_comb``). The unit constraints give
+every input 40% of the period as external delay, so the worst path, from
+``coef_i`` through one part multiplier into its register, has far more room in
+the core, where ``coef_i`` comes straight from a register of the adaptation
+engine. The table gives the result as estimated by synthesis before layout.
 
-==============================  ==========================
+==============================  ==================================
 Measure                         Value
-==============================  ==========================
-Cells                           119,825
-Registers                       9,975
-Slack at 1,739 ps               +7 ps
-Worst path                      coef_i to product register
-==============================  ==========================
+==============================  ==================================
+Cells                           140,402
+Registers                       15,255
+Slack at 1,739 ps               +30 ps
+Slack at 1,539 ps               -50 ps
+Worst path                      ``coef_i`` to part register
+==============================  ==================================
+
+Synthesis trades spare time for area, so the slack it reports at 1,739 ps
+stays small whatever the logic depth. The second slack is that of the same
+target with the clock shortened by 200 ps in a copy of the constraints, the
+port delays kept at 40% of 1,739 ps, so the margin is about 150 ps. It is lost
+on the input delay of ``coef_i``. The parts and the carry-save sums add 5,300
+registers to the unit.
 
 The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
 written from this section, with random lane counts from 0 to 8, coefficients

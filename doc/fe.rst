@@ -97,9 +97,15 @@ Stage  Work
 1      u of every lane from the DC state (section 3.4)
 2      p = u x G. Beat sums for the DC loop, TA and dead detection
 3      w_g and q = w_g^2. DC state update. TA and dead state machines
-4      m = asym[READER] x q. Gain error and gain step
+4      m = asym[READER] x q as two parts. Gain error and gain step
 5      w. Gain state update. Erased lanes forced to zero
 =====  =====================================================================
+
+Stage 4 registers m as two parts, asym[READER] times the low eight bits of q
+(unsigned) and asym[READER] times its high bits, and each lane holds its own
+copy of asym[READER]. Stage 5 forms w_g - ((m + 4096) >>> 13) as
+(w_g x 8192 + 4095 - m) >>> 13, one sum that takes both parts, which gives the
+same value.
 
 3.4 DC loop
 ===========
@@ -256,20 +262,21 @@ synthesis before layout.
 ==============================  ===================================
 Measure                         Value
 ==============================  ===================================
-Cells                           6,673
-Registers                       861
-Slack at 1,739 ps               +9 ps
-Worst path                      asymmetry coefficient to product m
+Cells                           7,433
+Registers                       1,013
+Slack at 1,739 ps               +1 ps
+Slack at 1,539 ps               +3 ps
+Worst path at 1,539 ps          asymmetry copy to low part of m
 ==============================  ===================================
 
 Synthesis spends spare time on smaller cells, so the slack it reports stays
-small whatever the logic depth. The same unit built for a clock shortened by
-100 ps (1,639 ps) met it with the same area, so the margin at 1,739 ps is at
-least 100 ps. The square moved into stage 3 and the asymmetry product into
-stage 4 for this reason: with the product, the rounding and the saturation in
-stage 5, the asymmetry path was the longest of the whole design before buffer
-repair, because the coefficient register drives the multipliers of all eight
-lanes.
+small whatever the logic depth. The second slack is that of the same target
+with the clock shortened by 200 ps in a copy of the constraints, the port
+delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. The square
+is formed in stage 3 and the asymmetry product in stage 4 as two parts, and
+every lane holds its own copy of the coefficient. With one coefficient
+register driving the multipliers of all eight lanes, the asymmetry path was
+among the longest of the whole design after buffer repair.
 
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,

@@ -291,20 +291,25 @@ The table gives the results of synthesis of each module alone at the slow
 corner with the 575 MHz clock (1,739 ps period) and the project constraints,
 which give every input 40% of the period.
 
-==============  ===========  ==========  =============  ==============================
-Module          Instances    Cells       Slack          Latest path
-==============  ===========  ==========  =============  ==============================
-urn_skew        per reader   28,453      +18 ps         window register to sub-filter output
-urn_interp      1 (3 rdr)    41,244      +39 ps         m register to b register
-==============  ===========  ==========  =============  ==============================
+==============  ===========  ==========  ==========  =======  ==========  ==================================
+Module          Instances    Cells       Registers   Slack    Margin      Latest path
+==============  ===========  ==========  ==========  =======  ==========  ==================================
+urn_skew        per reader   31,675      5,085       +4 ps    > 200 ps    pair sum to partial sum
+urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
+==============  ===========  ==========  ==========  =======  ==========  ==================================
 
 The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and
-``UNIT=urn_interp``). Synthesis trades spare time for area, so the small slack
-figures do not mean that the paths are at their limit. Its estimate for a
-build for speed is about 510 ps to spare in the skew buffer and 560 ps in the
-interpolator. The three-reader build holds three skew buffers, about 85,400
-cells, and one interpolator. The sub-filters of the twenty-tap table take
-most of the skew buffer.
+``UNIT=urn_interp``). Synthesis trades spare time for area, so the slack it
+reports stays small whatever the logic depth. The margin is measured by the
+same target with the clock shortened by 200 ps in a copy of the constraints,
+the port delays kept at 40% of 1,739 ps. Both modules met that clock. The
+three-reader build holds three skew buffers, about 95,000 cells, and one
+interpolator. The sub-filters of the twenty-tap table take most of the skew
+buffer, and its registered pair sums most of its registers.
+
+Each lane of the interpolator holds three copies of m, one beside each
+product of stage 2, and the output range is tested on the bits of y above the
+output's sign, so stage 3 holds no compare.
 
 4.7 Verification
 ================

@@ -294,3 +294,29 @@ no error in four sectors of 3-, 4- and 5-tap targets (23,805 bits), in five
 short sectors with a new target and length at every start, in a sector of beats
 with at most two lanes, in a sector whose target moves every cycle, and in the
 deep decisions of a sector with 3% of its lanes erased.
+
+9.13 Synthesis
+==============
+
+The unit was synthesized alone at the slow corner for the 1,739 ps clock
+(``make syn-unit UNIT=urn_pdet``), with the unit constraints that give every
+input 40% of the period as external delay. The table gives the result as
+estimated by synthesis before layout.
+
+==============================  ==================================
+Measure                         Value
+==============================  ==================================
+Cells                           79,958
+Registers                       6,935
+Slack at 1,739 ps               +9 ps
+Slack at 1,539 ps               +10 ps
+Worst path                      half-table older bits to block bits
+==============================  ==================================
+
+Synthesis trades spare time for area, so the slack it reports at 1,739 ps
+stays small whatever the logic depth. The second slack is that of the same
+target with the clock shortened by 200 ps in a copy of the constraints, the
+port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. Stage 1
+registers the branch metrics and leaves the pair sums to stage 2, because the
+samples reach it over the wires from the combiner, and the target length code
+is registered beside the branch metrics.

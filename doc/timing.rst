@@ -505,3 +505,31 @@ The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
 0.16 per beat), which explains the slips seen in sectors that had found sync at
 70% and above. The former 2 / 2 below 55% had 40 degrees at 40% minus 1% and
 13 at 55% plus 1%.
+
+5.10 Synthesis
+==============
+
+The unit was synthesized alone at the slow corner for the 1,739 ps clock
+(``make syn-unit UNIT=urn_timing``), with the unit constraints that give every
+input 40% of the period as external delay. The table gives the result as
+estimated by synthesis before layout.
+
+==============================  ==================================
+Measure                         Value
+==============================  ==================================
+Cells                           15,423
+Registers                       1,912
+Slack at 1,739 ps               +5 ps
+Slack at 1,539 ps               -78 ps
+Worst path at 1,739 ps          phase register to itself
+Worst path at 1,539 ps          ``fast_i`` to proportional term
+==============================  ==================================
+
+Synthesis trades spare time for area, so the slack it reports at 1,739 ps
+stays small whatever the logic depth. The second slack is that of the same
+target with the clock shortened by 200 ps in a copy of the constraints, the
+port delays kept at 40% of 1,739 ps, so the margin is about 120 ps. It is lost
+on the input delay of ``fast_i``, which in the core comes straight from a
+register of the detector. The candidates are registered as sum and carry
+words, which moves their carry-propagate add into the phase stage, where it
+merges with the add of phi.
