@@ -13,8 +13,8 @@ module urn_pdet_acs
   input  logic         [            63:0][PDET_BLOCK_W-1:0] block_i,
   input  logic         [            63:0][             1:0] older_i,
   input  logic         [            63:0][       LANES-1:0] bits_i,
-  input  cnt_t                                              acs_n_i,
-  input  logic                                              acs_sos_i,
+  input  cnt_t                                              next_n_i,
+  input  logic                                              next_sos_i,
   input  cnt_t                                              out_n_i,
   input  comb_sample_t [PDET_WINDOWS-1:0]                   level_i,
   output logic         [       LANES-1:0]                   fast_bits_o,
@@ -101,22 +101,41 @@ module urn_pdet_acs
   end
 
   // ===========================================================================
-  // Add-compare-select, one block per cycle
+  // Sector start and reachable states of the beat, registered per end state
   // ===========================================================================
 
-  metric_t [States-1:0]      start_metric;
-  logic    [States-1:0][1:0] start_older;
+  // They are formed from the beat one stage ahead, so each end state has its
+  // own register of the sector start and of the states it can be reached from.
+  // Kept apart so that synthesis does not merge the copies.
+  (* keep *) logic [States-1:0]             sos_q;
+  logic            [States-1:0][States-1:0] valid_q;
 
-  // a sector start restarts the trellis from equal metrics
-  always_comb begin
-    for (int unsigned s = 0; s < States; s++) begin
-      start_metric[s] = acs_sos_i ? '0 : metric_q[s];
-      start_older[s]  = acs_sos_i ? '0 : older_q[s];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sos_q <= '0;
+      for (int unsigned e = 0; e < States; e++) begin
+        for (int unsigned s = 0; s < States; s++) begin
+          valid_q[e][s] <= reachable('0, s[1:0], e[1:0]);
+        end
+      end
+    end else begin
+      sos_q <= {States{next_sos_i}};
+      for (int unsigned e = 0; e < States; e++) begin
+        for (int unsigned s = 0; s < States; s++) begin
+          valid_q[e][s] <= reachable(next_n_i, s[1:0], e[1:0]);
+        end
+      end
     end
   end
 
+  // ===========================================================================
+  // Add-compare-select, one block per cycle
+  // ===========================================================================
+
   always_comb begin
     for (int unsigned e = 0; e < States; e++) begin
+      metric_t [States-1:0]      start_metric;
+      logic    [States-1:0][1:0] start_older;
       logic    [States-1:0][5:0] entry;
       metric_t [States-1:0]      branch;
       metric_t [States-1:0]      candidate;
@@ -124,12 +143,18 @@ module urn_pdet_acs
       logic    [       2:0][3:0] later;
       logic    [       1:0]      best;
 
+      // a sector start restarts the trellis from equal metrics
+      for (int unsigned s = 0; s < States; s++) begin
+        start_metric[s] = sos_q[e] ? '0 : metric_q[s];
+        start_older[s]  = sos_q[e] ? '0 : older_q[s];
+      end
+
       // survivor-indexed select of each predecessor's block entry
       for (int unsigned s = 0; s < States; s++) begin
         entry[s]     = {start_older[s], s[1:0], e[1:0]};
         branch[s]    = MetricW'(block_i[entry[s]]);
         candidate[s] = start_metric[s] + branch[s];
-        valid[s]     = reachable(acs_n_i, s[1:0], e[1:0]);
+        valid[s]     = valid_q[e][s];
       end
 
       // six pairwise signs in parallel with the adds
@@ -146,8 +171,8 @@ module urn_pdet_acs
       older_d[e]    = older_i[entry[best]];
       context_d[e]  = {start_older[best], best};
       latest_d[e]   = bits_i[entry[best]];
-      previous_d[e] = acs_sos_i ? latest_q[best_state] : latest_q[best];
-      oldest_d[e]   = acs_sos_i ? previous_q[best_state] : previous_q[best];
+      previous_d[e] = sos_q[e] ? latest_q[best_state] : latest_q[best];
+      oldest_d[e]   = sos_q[e] ? previous_q[best_state] : previous_q[best];
     end
   end
 
@@ -232,7 +257,7 @@ module urn_pdet_acs
   endfunction
 
   `URN_ASSERT(pdet_acs_spread, spread_ok(metric_q))
-  `URN_ASSERT(pdet_acs_n_range, (acs_n_i <= cnt_t'(LANES)) && (out_n_i <= cnt_t'(LANES)))
+  `URN_ASSERT(pdet_acs_n_range, (next_n_i <= cnt_t'(LANES)) && (out_n_i <= cnt_t'(LANES)))
   `URN_ASSERT_KNOWN(pdet_acs_metric_known, metric_q)
 
 endmodule
