@@ -156,6 +156,11 @@ module urn_fe
   // ===========================================================================
 
   ga_t                 ga_q;
+
+  // One copy of G per lane beside its product, kept apart so that synthesis
+  // does not merge them back into the gain state.
+  (* keep *) logic [LANES-1:0][G_W-1:0] gain_q;
+
   p_t      [LANES-1:0] p_d;
   usum_t               usum;
   usum_t               abs_sum;
@@ -168,7 +173,7 @@ module urn_fe
     usum    = usum_t'(0);
     abs_sum = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      p_d[i]  = p_t'(u_s1_q[i]) * p_t'({1'b0, ga_q[GA_W-1-:G_W]});
+      p_d[i]  = p_t'(u_s1_q[i]) * p_t'({1'b0, gain_q[i]});
       usum    = usum + usum_t'(u_s1_q[i]);
       abs_sum = abs_sum + ((u_s1_q[i] < 0) ? -usum_t'(u_s1_q[i]) : usum_t'(u_s1_q[i]));
     end
@@ -554,18 +559,34 @@ module urn_fe
 
   assign ga_sum = (GA_W + 2)'($signed({1'b0, ga_q})) + (GA_W + 2)'(gain_step_q);
 
+  ga_t ga_d;
+
+  always_comb begin
+    ga_d = ga_q;
+    if (load) begin
+      ga_d = GainInit;
+    end else if (gain_en_s4_q) begin
+      if (ga_sum < 0) begin
+        ga_d = '0;
+      end else if (ga_sum > GaMax) begin
+        ga_d = '1;
+      end else begin
+        ga_d = ga_t'(ga_sum);
+      end
+    end
+  end
+
+  // every lane's copy of G takes the next value with the state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ga_q <= GainInit;
-    end else if (load) begin
-      ga_q <= GainInit;
-    end else if (gain_en_s4_q) begin
-      if (ga_sum < 0) begin
-        ga_q <= '0;
-      end else if (ga_sum > GaMax) begin
-        ga_q <= '1;
-      end else begin
-        ga_q <= ga_t'(ga_sum);
+      for (int unsigned i = 0; i < LANES; i++) begin
+        gain_q[i] <= GainInit[GA_W-1-:G_W];
+      end
+    end else begin
+      ga_q <= ga_d;
+      for (int unsigned i = 0; i < LANES; i++) begin
+        gain_q[i] <= ga_d[GA_W-1-:G_W];
       end
     end
   end
