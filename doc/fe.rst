@@ -103,7 +103,9 @@ Stage  Work
 
 Stage 4 registers m as two parts, asym[READER] times the low eight bits of q
 (unsigned) and asym[READER] times its high bits, and each lane holds its own
-copy of asym[READER]. Stage 5 forms w_g - ((m + 4096) >>> 13) as
+copy of asym[READER]. Each lane also holds its own copy of G, which takes the
+next value of the gain state in the same cycle as GA, so stage 2 reads G on
+exactly the same beat as before. Stage 5 forms w_g - ((m + 4096) >>> 13) as
 (w_g x 8192 + 4095 - m) >>> 13, one sum that takes both parts, which gives the
 same value.
 

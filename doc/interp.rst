@@ -308,8 +308,9 @@ interpolator. The sub-filters of the twenty-tap table take most of the skew
 buffer, and its registered pair sums most of its registers.
 
 Each lane of the interpolator holds three copies of m, one beside each
-product of stage 2, and the output range is tested on the bits of y above the
-output's sign, so stage 3 holds no compare.
+product of stage 2. Stage 2 also registers the six radix-4 signed digits of m2,
+so the product of stage 3 needs no recoding, and the output range is tested on
+the bits of y above the output's sign, so stage 3 holds no compare.
 
 4.7 Verification
 ================

@@ -319,4 +319,6 @@ target with the clock shortened by 200 ps in a copy of the constraints, the
 port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. Stage 1
 registers the branch metrics and leaves the pair sums to stage 2, because the
 samples reach it over the wires from the combiner, and the target length code
-is registered beside the branch metrics.
+is registered beside the branch metrics. Stage 4 gives each end state its own
+register of the sector start and of the states it can be reached from, formed
+from the beat one stage ahead.
