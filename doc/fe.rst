@@ -264,9 +264,9 @@ synthesis before layout.
 ==============================  ===================================
 Measure                         Value
 ==============================  ===================================
-Cells                           7,433
-Registers                       1,013
-Slack at 1,739 ps               +1 ps
+Cells                           7,810
+Registers                       1,109
+Slack at 1,739 ps               +5 ps
 Slack at 1,539 ps               +3 ps
 Worst path at 1,539 ps          asymmetry copy to low part of m
 ==============================  ===================================

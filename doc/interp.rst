@@ -295,7 +295,7 @@ which give every input 40% of the period.
 Module          Instances    Cells       Registers   Slack    Margin      Latest path
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 urn_skew        per reader   31,675      5,085       +4 ps    > 200 ps    pair sum to partial sum
-urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
+urn_interp      1 (3 rdr)    46,023      3,842       +1 ps    > 200 ps    copy of m to b register
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 
 The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and

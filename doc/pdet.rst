@@ -306,10 +306,10 @@ estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           79,958
-Registers                       6,935
-Slack at 1,739 ps               +9 ps
-Slack at 1,539 ps               +10 ps
+Cells                           81,217
+Registers                       6,942
+Slack at 1,739 ps               +21 ps
+Slack at 1,539 ps               +22 ps
 Worst path                      half-table older bits to block bits
 ==============================  ==================================
 
