@@ -295,7 +295,7 @@ which give every input 40% of the period.
 Module          Instances    Cells       Registers   Slack    Margin      Latest path
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 urn_skew        per reader   31,675      5,085       +4 ps    > 200 ps    pair sum to partial sum
-urn_interp      1 (3 rdr)    46,023      3,842       +1 ps    > 200 ps    copy of m to b register
+urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 
 The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and
@@ -308,9 +308,8 @@ interpolator. The sub-filters of the twenty-tap table take most of the skew
 buffer, and its registered pair sums most of its registers.
 
 Each lane of the interpolator holds three copies of m, one beside each
-product of stage 2. Stage 2 also registers the six radix-4 signed digits of m2,
-so the product of stage 3 needs no recoding, and the output range is tested on
-the bits of y above the output's sign, so stage 3 holds no compare.
+product of stage 2, and the output range is tested on the bits of y above the
+output's sign, so stage 3 holds no compare.
 
 4.7 Verification
 ================

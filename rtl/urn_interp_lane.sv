@@ -115,44 +115,22 @@ module urn_interp_lane
     m2_full = prod_t'(m_sq_q) * prod_t'(m_sq_q) + prod_t'(ROUND_MU);
   end
 
-  // m2 is registered with its radix-4 signed digits, so stage 3 starts its
-  // product from the digits and holds no recoding
-  localparam int unsigned DIGITS = (M2_W + 2) / 2;
-
-  typedef logic signed [2:0] digit_t;
-
-  logic   [      M2_W-1:0] m2_d;
-  logic   [2*DIGITS:0]     m2_bits;
-  digit_t [  DIGITS-1:0]   m2_digit_d;
-
-  always_comb begin
-    m2_d    = M2_W'($unsigned(m2_full >>> MU_W));
-    m2_bits = {(2 * DIGITS)'(m2_d), 1'b0};
-    for (int unsigned i = 0; i < DIGITS; i++) begin
-      m2_digit_d[i] = -(digit_t'(m2_bits[2*i+2]) <<< 1) + digit_t'(m2_bits[2*i+1])
-                    + digit_t'(m2_bits[2*i]);
-    end
-  end
-
-  farrow_v_t                  a_q;
-  farrow_v_t                  b_q;
-  logic      [    M2_W-1:0]   m2_q;
-  digit_t    [  DIGITS-1:0]   m2_digit_q;
-  logic                       valid2_q;
+  farrow_v_t            a_q;
+  farrow_v_t            b_q;
+  logic      [M2_W-1:0] m2_q;
+  logic                 valid2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_q        <= '0;
-      b_q        <= '0;
-      m2_q       <= '0;
-      m2_digit_q <= '0;
-      valid2_q   <= 1'b0;
+      a_q      <= '0;
+      b_q      <= '0;
+      m2_q     <= '0;
+      valid2_q <= 1'b0;
     end else begin
-      a_q        <= farrow_v_t'(a_full >>> MU_W);
-      b_q        <= farrow_v_t'(b_full >>> MU_W);
-      m2_q       <= m2_d;
-      m2_digit_q <= m2_digit_d;
-      valid2_q   <= valid_q;
+      a_q      <= farrow_v_t'(a_full >>> MU_W);
+      b_q      <= farrow_v_t'(b_full >>> MU_W);
+      m2_q     <= M2_W'($unsigned(m2_full >>> MU_W));
+      valid2_q <= valid_q;
     end
   end
 
@@ -169,10 +147,7 @@ module urn_interp_lane
   // the rounded value fits the output when its bits above the output's sign
   // all equal that sign, which needs no compare
   always_comb begin
-    y_full = (y_t'(a_q) <<< MU_W) + y_t'(Y_ROUND);
-    for (int unsigned i = 0; i < DIGITS; i++) begin
-      y_full = y_full + ((y_t'(m2_digit_q[i]) * y_t'(b_q)) <<< (2 * i));
-    end
+    y_full  = (y_t'(a_q) <<< MU_W) + y_t'(b_q) * y_t'($signed({1'b0, m2_q})) + y_t'(Y_ROUND);
     y_round = y_full >>> Y_SHIFT;
     y_fits  = (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '0) || (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '1);
   end
