@@ -115,14 +115,14 @@ Unit        Cells,     Registers  Cells,     Registers
             tdmr3      tdmr3      tdmr2      tdmr2
 ==========  =========  =========  =========  =========
 urn_adapt   187,326    23,979     126,422    16,406
-urn_comb    109,230    9,684      72,282     6,500
-urn_pdet    80,338     7,120      80,920     7,121
-urn_skew    47,276     3,972      30,716     2,648
+urn_comb    158,277    14,990     105,332    10,023
+urn_skew    96,522     15,321     64,474     10,214
+urn_pdet    77,469     6,878      77,550     6,878
 urn_align   42,359     3,470      29,801     2,467
-urn_interp  41,825     3,071      27,996     2,060
+urn_interp  44,101     3,722      29,600     2,495
 urn_regs    25,987     7,497      19,213     5,500
-urn_fe      18,676     2,021      12,581     1,419
-urn_timing  15,428     1,542      15,339     1,552
+urn_fe      22,526     3,034      15,058     2,063
+urn_timing  14,655     1,895      14,863     1,895
 urn_mon     9,655      2,134      9,652      2,134
 ==========  =========  =========  =========  =========
 
@@ -133,30 +133,33 @@ the ideal-clock timing. Groups with a slack above -150 ps are left out.
 ===================  =====================  =========  ========
 Launch               Capture                Endpoints  Slack ps
 ===================  =====================  =========  ========
-urn_fe               urn_fe                 250        -416
 urn_align            urn_align              534        -354
 APB inputs           urn_regs               661        -279
 urn_adapt            urn_adapt              3,498      -276
-urn_interp           urn_interp             418        -262
+urn_timing           urn_timing             389        -255
 urn_seq              urn_align_track        66         -254
-urn_adapt            urn_comb               811        -242
-urn_timing           urn_timing             504        -241
-urn_comb             urn_comb               708        -239
-urn_skew             urn_skew               1,183      -239
+urn_interp           urn_interp             418        -214
+urn_align            urn_skew               69         -214
 urn_obuf             urn_obuf               42         -196
-urn_pdet             urn_pdet               373        -183
+urn_skew             urn_skew               681        -189
+urn_pdet             urn_pdet               1,243      -187
 urn_mon              urn_mon                58         -167
-urn_regs             urn_pdet               774        -157
 urn_pdet             urn_adapt              709        -154
+urn_comb             urn_comb               41         -153
 ===================  =====================  =========  ========
 
 Every figure above is that of the sources at the time ``make synth`` was run.
-The rows of urn_adapt and urn_mon in the unit table, and the groups launched
-by urn_adapt, urn_mon, urn_seq and urn_obuf or captured by urn_adapt, come
-from a later run with the six-stage update of section 8.7 and the
-decision-directed offset tracking of section 6.10, in which urn_tdmr3 missed
-by 269 ps and urn_tdmr2 by 234 ps. The other figures are from the earlier
-run.
+The rows of urn_adapt and urn_mon in the unit table, and the groups launched by
+urn_adapt, urn_mon, urn_seq and urn_obuf or captured by urn_adapt, come from a
+later run with the six-stage update of section 8.7 and the decision-directed
+offset tracking of section 6.10, in which urn_tdmr3 missed by 269 ps and
+urn_tdmr2 by 234 ps. The rows of urn_comb, urn_pdet, urn_skew, urn_interp,
+urn_fe and urn_timing, and the groups among them or from urn_align into
+urn_skew, come from a run of both together with the pipelined signal path of
+sections 3, 4, 5, 7 and 9, in which urn_tdmr3 missed by 252 ps and urn_tdmr2 by
+255 ps. In that run the front end's worst group is at -121 ps, and no path from
+urn_adapt into urn_comb or from urn_regs into urn_pdet fails. The other figures
+are from the earlier run.
 The run writes the netlist and its reports to ``synth/TOP`` in the build
 folder, and ``units.rpt`` there holds both tables.
 
