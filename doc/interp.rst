@@ -294,7 +294,7 @@ which give every input 40% of the period.
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 Module          Instances    Cells       Registers   Slack    Margin      Latest path
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
-urn_skew        per reader   31,675      5,085       +4 ps    > 200 ps    pair sum to partial sum
+urn_skew        per reader   31,579      5,085       +1 ps    > 200 ps    pair sum to partial sum
 urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 

@@ -78,7 +78,8 @@ module urn_skew
   logic   [LOOK_W-1:0] look;
   slot_t               oldest_age;
   logic   [  SLOT_W:0] oldest_sum;
-  slot_t               row_slot   [ROWS];
+  logic   [SLOTS-1:0]  oldest_hot;
+  logic   [SLOTS-1:0]  row_hot    [ROWS];
   frac_t               comp;
 
   always_comb begin
@@ -103,9 +104,10 @@ module urn_skew
       oldest_sum = oldest_sum - (SLOT_W + 1)'(SLOTS);
     end
 
-    row_slot[0] = slot_t'(oldest_sum);
-    for (int row = 1; row < ROWS; row++) begin
-      row_slot[row] = (row_slot[row-1] == slot_t'(SLOTS - 1)) ? '0 : row_slot[row-1] + 1'b1;
+    // the later rows are the oldest row's slot rotated, which is wiring only
+    oldest_hot = SLOTS'(1'b1) << slot_t'(oldest_sum);
+    for (int row = 0; row < ROWS; row++) begin
+      row_hot[row] = (oldest_hot << row) | (oldest_hot >> (NSLOTS - row));
     end
   end
 
@@ -126,7 +128,7 @@ module urn_skew
       comp_q       <= '0;
     end else begin
       for (int row = 0; row < ROWS; row++) begin
-        row_hot_q[row] <= SLOTS'(1'b1) << row_slot[row];
+        row_hot_q[row] <= row_hot[row];
       end
       lane_shift_q <= look[LANE_SEL_W-1:0];
       comp_q       <= comp;
