@@ -115,14 +115,14 @@ Unit        Cells,     Registers  Cells,     Registers
             tdmr3      tdmr3      tdmr2      tdmr2
 ==========  =========  =========  =========  =========
 urn_adapt   187,326    23,979     126,422    16,406
-urn_comb    158,277    14,990     105,332    10,023
-urn_skew    96,522     15,321     64,474     10,214
-urn_pdet    77,469     6,878      77,550     6,878
+urn_comb    158,234    14,990     105,416    10,023
+urn_skew    96,342     15,321     64,258     10,214
+urn_pdet    77,631     6,878      77,523     6,878
 urn_align   42,359     3,470      29,801     2,467
-urn_interp  44,101     3,722      29,600     2,495
+urn_interp  44,029     3,722      29,482     2,495
 urn_regs    25,987     7,497      19,213     5,500
-urn_fe      22,526     3,034      15,058     2,063
-urn_timing  14,655     1,895      14,863     1,895
+urn_fe      22,467     3,034      15,074     2,063
+urn_timing  14,613     1,895      14,833     1,895
 urn_mon     9,655      2,134      9,652      2,134
 ==========  =========  =========  =========  =========
 
@@ -136,16 +136,14 @@ Launch               Capture                Endpoints  Slack ps
 urn_align            urn_align              534        -354
 APB inputs           urn_regs               661        -279
 urn_adapt            urn_adapt              3,498      -276
-urn_timing           urn_timing             389        -255
 urn_seq              urn_align_track        66         -254
-urn_interp           urn_interp             418        -214
-urn_align            urn_skew               69         -214
+urn_interp           urn_interp             416        -215
+urn_pdet             urn_pdet               1,364      -211
 urn_obuf             urn_obuf               42         -196
-urn_skew             urn_skew               681        -189
-urn_pdet             urn_pdet               1,243      -187
+urn_skew             urn_skew               678        -183
+urn_timing           urn_timing             351        -183
 urn_mon              urn_mon                58         -167
 urn_pdet             urn_adapt              709        -154
-urn_comb             urn_comb               41         -153
 ===================  =====================  =========  ========
 
 Every figure above is that of the sources at the time ``make synth`` was run.
@@ -154,12 +152,13 @@ urn_adapt, urn_mon, urn_seq and urn_obuf or captured by urn_adapt, come from a
 later run with the six-stage update of section 8.7 and the decision-directed
 offset tracking of section 6.10, in which urn_tdmr3 missed by 269 ps and
 urn_tdmr2 by 234 ps. The rows of urn_comb, urn_pdet, urn_skew, urn_interp,
-urn_fe and urn_timing, and the groups among them or from urn_align into
-urn_skew, come from a run of both together with the pipelined signal path of
-sections 3, 4, 5, 7 and 9, in which urn_tdmr3 missed by 252 ps and urn_tdmr2 by
-255 ps. In that run the front end's worst group is at -121 ps, and no path from
-urn_adapt into urn_comb or from urn_regs into urn_pdet fails. The other figures
-are from the earlier run.
+urn_fe and urn_timing, and the groups among them, come from a run of both
+together with the pipelined signal path of sections 3, 4, 5, 7 and 9, in which
+urn_tdmr3 missed by 315 ps and urn_tdmr2 by 205 ps, both on their latest paths
+inside urn_align_track. In that run the worst group of the front end is at -141
+ps and that of the combiner at -96 ps, and no path from urn_adapt into
+urn_comb, from urn_regs into urn_pdet or from urn_align into urn_skew fails.
+The other figures are from the earlier run.
 The run writes the netlist and its reports to ``synth/TOP`` in the build
 folder, and ``units.rpt`` there holds both tables.
 
