@@ -73,7 +73,7 @@ before beat 0 count as not erased. Depending on s, the window touches four or
 five beats.
 
 The sub-filter outputs of the window of beat b, with the complement and erase
-flag formed from ``ofs_i`` and the beats up to b, leave ``win_o`` LAT_SKEW = 3
+flag formed from ``ofs_i`` and the beats up to b, leave ``win_o`` LAT_SKEW = 4
 cycles after beat b is on ``fe_i``. The buffer holds 11 beats (88 samples) in
 flops, which are exactly the beats from the oldest sample of a window at
 s = 52 (8b - 76) to the newest at s = -2 (8b + 7).
@@ -86,13 +86,20 @@ Cycle  Action
 0      Beat b written to the buffer. s, comp and the buffer rows are chosen from
        ``ofs_i`` and registered.
 1      Five consecutive beats are read and shifted by (s + 24) mod 8 to form the
-       window. The window, comp and the erase flag are registered.
-2      The sub-filter outputs of the window are formed and registered on
-       ``win_o`` with comp and the erase flag.
+       window. The pair sums and differences of every base position (section
+       4.2.2), comp and the erase flag are registered.
+2      The signed digits of each sub-filter are dealt alternately to two partial
+       sums, which are registered.
+3      The two partial sums of each sub-filter are added and rounded, and the
+       sub-filter outputs are registered on ``win_o`` with comp and the erase
+       flag.
 =====  ==========================================================================
 
-The twenty-tap sub-filters need a cycle of their own, so the window is
-registered between the read and the sub-filters.
+The twenty-tap sub-filters take three cycles. Formed in one, they left no room
+for the wires of the whole design. The pair sums and differences are
+registered in place of the window, and each sub-filter sum is split in two
+halves of about equal depth, so that only the final add and rounding are left
+for the last cycle. The rounding constant is part of the first half.
 
 4.2 Interpolator
 ================
@@ -284,20 +291,25 @@ The table gives the results of synthesis of each module alone at the slow
 corner with the 575 MHz clock (1,739 ps period) and the project constraints,
 which give every input 40% of the period.
 
-==============  ===========  ==========  =============  ==============================
-Module          Instances    Cells       Slack          Latest path
-==============  ===========  ==========  =============  ==============================
-urn_skew        per reader   28,453      +18 ps         window register to sub-filter output
-urn_interp      1 (3 rdr)    41,244      +39 ps         m register to b register
-==============  ===========  ==========  =============  ==============================
+==============  ===========  ==========  ==========  =======  ==========  ==================================
+Module          Instances    Cells       Registers   Slack    Margin      Latest path
+==============  ===========  ==========  ==========  =======  ==========  ==================================
+urn_skew        per reader   31,579      5,085       +1 ps    > 200 ps    pair sum to partial sum
+urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
+==============  ===========  ==========  ==========  =======  ==========  ==================================
 
 The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and
-``UNIT=urn_interp``). Synthesis trades spare time for area, so the small slack
-figures do not mean that the paths are at their limit. Its estimate for a
-build for speed is about 510 ps to spare in the skew buffer and 560 ps in the
-interpolator. The three-reader build holds three skew buffers, about 85,400
-cells, and one interpolator. The sub-filters of the twenty-tap table take
-most of the skew buffer.
+``UNIT=urn_interp``). Synthesis trades spare time for area, so the slack it
+reports stays small whatever the logic depth. The margin is measured by the
+same target with the clock shortened by 200 ps in a copy of the constraints,
+the port delays kept at 40% of 1,739 ps. Both modules met that clock. The
+three-reader build holds three skew buffers, about 95,000 cells, and one
+interpolator. The sub-filters of the twenty-tap table take most of the skew
+buffer, and its registered pair sums most of its registers.
+
+Each lane of the interpolator holds three copies of m, one beside each
+product of stage 2, and the output range is tested on the bits of y above the
+output's sign, so stage 3 holds no compare.
 
 4.7 Verification
 ================

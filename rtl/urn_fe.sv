@@ -40,6 +40,8 @@ module urn_fe
   localparam int unsigned P_W      = 21;
   localparam int unsigned SQ_W     = 16;
   localparam int unsigned M_W      = 24;
+  localparam int unsigned MPART_W  = 17;
+  localparam int unsigned SQ_LOW_W = 8;
   localparam int unsigned LP_W     = 13;
   localparam int unsigned OVL_W    = 4;
   localparam int unsigned LEVEL_W  = 9;
@@ -56,6 +58,7 @@ module urn_fe
   typedef logic signed [P_W-1:0]      p_t;
   typedef logic signed [SQ_W-1:0]     sq_t;
   typedef logic signed [M_W-1:0]      m_t;
+  typedef logic signed [MPART_W-1:0]  mpart_t;
   typedef logic signed [LP_W-1:0]     lp_t;
   typedef logic signed [LP_W:0]       lpdiff_t;
   typedef logic        [OVL_W-1:0]    ovl_t;
@@ -153,6 +156,11 @@ module urn_fe
   // ===========================================================================
 
   ga_t                 ga_q;
+
+  // One copy of G per lane beside its product, kept apart so that synthesis
+  // does not merge them back into the gain state.
+  (* keep *) logic [LANES-1:0][G_W-1:0] gain_q;
+
   p_t      [LANES-1:0] p_d;
   usum_t               usum;
   usum_t               abs_sum;
@@ -167,7 +175,7 @@ module urn_fe
     usum    = usum_t'(0);
     abs_sum = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      p_d[i]  = p_t'(u_s1_q[i]) * p_t'({1'b0, ga_q[GA_W-1-:G_W]});
+      p_d[i]  = p_t'(u_s1_q[i]) * p_t'({1'b0, gain_q[i]});
       usum    = usum + usum_t'(u_s1_q[i]);
       abs_sum = abs_sum + ((u_s1_q[i] < 0) ? -usum_t'(u_s1_q[i]) : usum_t'(u_s1_q[i]));
     end
@@ -298,7 +306,7 @@ module urn_fe
   fe_sample_t [LANES-1:0] wg_d;
   sq_t        [LANES-1:0] sq_d;
 
-  // the square is taken here so that stage 4 holds only the asymmetry product
+  // the square is taken here so that stage 4 holds only the asymmetry products
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
       wg_d[i] = sat8(12'((p_s2_q[i] + p_t'(512)) >>> 10));
@@ -458,10 +466,13 @@ module urn_fe
   end
 
   // stage 4 fields
-  logic        [7:0] gain_target_q;
-  logic        [3:0] gain_mu_acq_q;
-  logic        [3:0] gain_mu_trk_q;
-  logic signed [7:0] asym_q;
+  logic [7:0] gain_target_q;
+  logic [3:0] gain_mu_acq_q;
+  logic [3:0] gain_mu_trk_q;
+
+  // One copy of the asymmetry per lane, kept apart so that synthesis does not
+  // merge them back into one register that drives every product.
+  (* keep *) logic [LANES-1:0][7:0] asym_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,15 +484,18 @@ module urn_fe
       gain_target_q <= cfg_i.zone.gain_target;
       gain_mu_acq_q <= cfg_i.zone.gain_mu_acq;
       gain_mu_trk_q <= cfg_i.zone.gain_mu_trk;
-      asym_q        <= $signed(cfg_i.zone.asym[READER]);
+      for (int unsigned i = 0; i < LANES; i++) begin
+        asym_q[i] <= cfg_i.zone.asym[READER];
+      end
     end
   end
 
   // ===========================================================================
-  // Stage 4: asymmetry product and gain step
+  // Stage 4: asymmetry product in two parts and gain step
   // ===========================================================================
 
-  m_t     [LANES-1:0] m_d;
+  mpart_t [LANES-1:0] m_low_d;
+  mpart_t [LANES-1:0] m_high_d;
   usum_t              gain_err;
   gstep_t             gain_prod;
   gstep_t             gain_step_d;
@@ -491,9 +505,11 @@ module urn_fe
   always_comb begin
     gain_err = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      m_d[i]   = m_t'(asym_q) * m_t'(sq_s3_q[i]);
-      gain_err = gain_err + usum_t'({1'b0, gain_target_q})
-                 - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
+      m_low_d[i]  = mpart_t'($signed(asym_q[i]))
+                  * mpart_t'($signed({1'b0, sq_s3_q[i][SQ_LOW_W-1:0]}));
+      m_high_d[i] = mpart_t'($signed(asym_q[i])) * mpart_t'($signed(sq_s3_q[i][SQ_W-1:SQ_LOW_W]));
+      gain_err    = gain_err + usum_t'({1'b0, gain_target_q})
+                    - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
     end
 
     // rounded as the DC step
@@ -503,7 +519,8 @@ module urn_fe
     gain_round_d = (gain_mu != '0) && gain_prod[5'(gain_mu)-5'd1];
   end
 
-  m_t         [LANES-1:0] m_s4_q;
+  mpart_t     [LANES-1:0] m_low_s4_q;
+  mpart_t     [LANES-1:0] m_high_s4_q;
   fe_sample_t [LANES-1:0] wg_s4_q;
   gstep_t                 gain_step_q;
   logic                   gain_round_q;
@@ -514,7 +531,8 @@ module urn_fe
   logic                   gain_en_s4_q;
 
   always_ff @(posedge clk_i) begin
-    m_s4_q       <= m_d;
+    m_low_s4_q   <= m_low_d;
+    m_high_s4_q  <= m_high_d;
     wg_s4_q      <= wg_s3_q;
     gain_step_q  <= gain_step_d;
     gain_round_q <= gain_round_d;
@@ -541,11 +559,15 @@ module urn_fe
   // ===========================================================================
 
   fe_sample_t [LANES-1:0] w_d;
+  m_t         [LANES-1:0] w_full;
 
-  // wg - ((m + 4096) >>> 13) is wg - m[22:13] - m[12], one short subtract
+  // wg - ((m + 4096) >>> 13) equals (wg x 8192 + 4095 - m) >>> 13, which takes
+  // both parts of m in one sum
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
-      w_d[i] = sat8(12'(wg_s4_q[i]) - 12'(m_s4_q[i] >>> 13) - 12'(m_s4_q[i][12]));
+      w_full[i] = (m_t'(wg_s4_q[i]) <<< 13) + m_t'(4095)
+                - (m_t'(m_high_s4_q[i]) <<< SQ_LOW_W) - m_t'(m_low_s4_q[i]);
+      w_d[i]    = sat8(12'(w_full[i] >>> 13));
     end
   end
 
@@ -556,18 +578,34 @@ module urn_fe
   assign ga_sum = (GA_W + 2)'($signed({1'b0, ga_q})) + (GA_W + 2)'(gain_step_q)
                   + (GA_W + 2)'(gain_round_q);
 
+  ga_t ga_d;
+
+  always_comb begin
+    ga_d = ga_q;
+    if (load) begin
+      ga_d = GainInit;
+    end else if (gain_en_s4_q) begin
+      if (ga_sum < 0) begin
+        ga_d = '0;
+      end else if (ga_sum > GaMax) begin
+        ga_d = '1;
+      end else begin
+        ga_d = ga_t'(ga_sum);
+      end
+    end
+  end
+
+  // every lane's copy of G takes the next value with the state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ga_q <= GainInit;
-    end else if (load) begin
-      ga_q <= GainInit;
-    end else if (gain_en_s4_q) begin
-      if (ga_sum < 0) begin
-        ga_q <= '0;
-      end else if (ga_sum > GaMax) begin
-        ga_q <= '1;
-      end else begin
-        ga_q <= ga_t'(ga_sum);
+      for (int unsigned i = 0; i < LANES; i++) begin
+        gain_q[i] <= GainInit[GA_W-1-:G_W];
+      end
+    end else begin
+      ga_q <= ga_d;
+      for (int unsigned i = 0; i < LANES; i++) begin
+        gain_q[i] <= ga_d[GA_W-1-:G_W];
       end
     end
   end

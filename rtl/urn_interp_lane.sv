@@ -75,17 +75,26 @@ module urn_interp_lane
   end
 
   farrow_v_t [FARROW_SUBFILTERS-1:0] v_q;
-  m_t                                m_q;
   logic                              valid_q;
+
+  // One copy of m for each product of stage 2, kept apart so that synthesis
+  // does not merge them back into one register that drives all three.
+  (* keep *) m_t m_a_q;
+  (* keep *) m_t m_b_q;
+  (* keep *) m_t m_sq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_q     <= '0;
-      m_q     <= '0;
+      m_a_q   <= '0;
+      m_b_q   <= '0;
+      m_sq_q  <= '0;
       valid_q <= 1'b0;
     end else begin
       v_q     <= v_sel;
-      m_q     <= m_d;
+      m_a_q   <= m_d;
+      m_b_q   <= m_d;
+      m_sq_q  <= m_d;
       valid_q <= valid_i;
     end
   end
@@ -101,9 +110,9 @@ module urn_interp_lane
   prod_t m2_full;
 
   always_comb begin
-    a_full  = (prod_t'(v_q[0]) <<< MU_W) + prod_t'(v_q[1]) * prod_t'(m_q) + prod_t'(ROUND_MU);
-    b_full  = (prod_t'(v_q[2]) <<< MU_W) + prod_t'(v_q[3]) * prod_t'(m_q) + prod_t'(ROUND_MU);
-    m2_full = prod_t'(m_q) * prod_t'(m_q) + prod_t'(ROUND_MU);
+    a_full  = (prod_t'(v_q[0]) <<< MU_W) + prod_t'(v_q[1]) * prod_t'(m_a_q) + prod_t'(ROUND_MU);
+    b_full  = (prod_t'(v_q[2]) <<< MU_W) + prod_t'(v_q[3]) * prod_t'(m_b_q) + prod_t'(ROUND_MU);
+    m2_full = prod_t'(m_sq_q) * prod_t'(m_sq_q) + prod_t'(ROUND_MU);
   end
 
   farrow_v_t            a_q;
@@ -131,12 +140,16 @@ module urn_interp_lane
 
   localparam int unsigned Y_ROUND = 1 << (Y_SHIFT - 1);
 
-  y_t y_full;
-  y_t y_round;
+  y_t   y_full;
+  y_t   y_round;
+  logic y_fits;
 
+  // the rounded value fits the output when its bits above the output's sign
+  // all equal that sign, which needs no compare
   always_comb begin
     y_full  = (y_t'(a_q) <<< MU_W) + y_t'(b_q) * y_t'($signed({1'b0, m2_q})) + y_t'(Y_ROUND);
     y_round = y_full >>> Y_SHIFT;
+    y_fits  = (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '0) || (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,12 +157,12 @@ module urn_interp_lane
       sample_o <= '0;
     end else if (!valid2_q) begin
       sample_o <= '0;
-    end else if (y_round > y_t'(OUT_MAX)) begin
-      sample_o <= interp_sample_t'(OUT_MAX);
-    end else if (y_round < y_t'(OUT_MIN)) begin
+    end else if (y_fits) begin
+      sample_o <= interp_sample_t'(y_round);
+    end else if (y_full[Y_W-1]) begin
       sample_o <= interp_sample_t'(OUT_MIN);
     end else begin
-      sample_o <= interp_sample_t'(y_round);
+      sample_o <= interp_sample_t'(OUT_MAX);
     end
   end
 

@@ -21,7 +21,6 @@ module urn_pdet
 );
 
   localparam int unsigned Halves = 2;
-  localparam int unsigned Pairs = LANES / 2;
 
   // target length codes
   localparam logic [1:0] Len3 = 2'd0;
@@ -32,27 +31,33 @@ module urn_pdet
   // Target length, taken with the sector start
   // ===========================================================================
 
+  // The length code is registered beside the branch metrics on every cycle, so
+  // the configuration must be steady on the cycle before the sos beat. It
+  // changes only at sector starts, far ahead of the beat reaching the detector.
   logic [1:0] len_q;
-  logic [1:0] len_cfg;
+  logic [1:0] len_cfg_d;
+  logic [1:0] len_cfg_q;
   logic [1:0] len_beat;
 
   always_comb begin
     if (cfg_i.zone.target_len <= 3'd3) begin
-      len_cfg = Len3;
+      len_cfg_d = Len3;
     end else if (cfg_i.zone.target_len == 3'd4) begin
-      len_cfg = Len4;
+      len_cfg_d = Len4;
     end else begin
-      len_cfg = Len5;
+      len_cfg_d = Len5;
     end
   end
 
-  assign len_beat = comb_i.ctl.mark.sos ? len_cfg : len_q;
+  assign len_beat = comb_i.ctl.mark.sos ? len_cfg_q : len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      len_q <= Len3;
+      len_q     <= Len3;
+      len_cfg_q <= Len3;
     end else begin
-      len_q <= len_beat;
+      len_q     <= len_beat;
+      len_cfg_q <= len_cfg_d;
     end
   end
 
@@ -118,7 +123,7 @@ module urn_pdet
   // ref_hold already follows len_q, a start selects the configured length
   always_comb begin
     for (int unsigned w = 0; w < PDET_WINDOWS; w++) begin
-      case (len_cfg)
+      case (len_cfg_q)
         Len3:    ref_start[w] = ref3[w[2:0]];
         Len4:    ref_start[w] = ref4[w[3:0]];
         default: ref_start[w] = ref5[w];
@@ -140,7 +145,7 @@ module urn_pdet
     end
   end
 
-  logic [Pairs-1:0][63:0][PDET_PAIR_W-1:0] pair;
+  logic [LANES-1:0][PDET_WINDOWS-1:0][PDET_BM_W-1:0] bm;
 
   urn_pdet_bm u_bm (
     .clk_i    (clk_i),
@@ -148,11 +153,11 @@ module urn_pdet
     .sample_i (comb_i.sample),
     .lane_on_i(lane_on),
     .ref_i    (ref_beat),
-    .pair_o   (pair)
+    .bm_o     (bm)
   );
 
   // ===========================================================================
-  // Stage 2: half-beat tables
+  // Stage 2: pair sums and half-beat tables
   // ===========================================================================
 
   logic [Halves-1:0][15:0][3:0][PDET_HALF_W-1:0] half_metric;
@@ -162,8 +167,7 @@ module urn_pdet
     urn_pdet_half u_half (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .pair_first_i (pair[2*h]),
-      .pair_second_i(pair[2*h+1]),
+      .bm_i         (bm[4*h+:4]),
       .steps_i      (half_steps(ctl_q[0].n, h)),
       .metric_o     (half_metric[h]),
       .older_o      (half_older[h])
@@ -206,8 +210,8 @@ module urn_pdet
     .block_i     (block_metric),
     .older_i     (block_older),
     .bits_i      (block_bits),
-    .acs_n_i     (ctl_q[2].n),
-    .acs_sos_i   (ctl_q[2].mark.sos),
+    .next_n_i    (ctl_q[1].n),
+    .next_sos_i  (ctl_q[1].mark.sos),
     .out_n_i     (ctl_q[3].n),
     .level_i     (level),
     .fast_bits_o (fast_bits),

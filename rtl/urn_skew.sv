@@ -78,7 +78,8 @@ module urn_skew
   logic   [LOOK_W-1:0] look;
   slot_t               oldest_age;
   logic   [  SLOT_W:0] oldest_sum;
-  slot_t               row_slot   [ROWS];
+  logic   [SLOTS-1:0]  oldest_hot;
+  logic   [SLOTS-1:0]  row_hot    [ROWS];
   frac_t               comp;
 
   always_comb begin
@@ -103,9 +104,10 @@ module urn_skew
       oldest_sum = oldest_sum - (SLOT_W + 1)'(SLOTS);
     end
 
-    row_slot[0] = slot_t'(oldest_sum);
-    for (int row = 1; row < ROWS; row++) begin
-      row_slot[row] = (row_slot[row-1] == slot_t'(SLOTS - 1)) ? '0 : row_slot[row-1] + 1'b1;
+    // the later rows are the oldest row's slot rotated, which is wiring only
+    oldest_hot = SLOTS'(1'b1) << slot_t'(oldest_sum);
+    for (int row = 0; row < ROWS; row++) begin
+      row_hot[row] = (oldest_hot << row) | (oldest_hot >> (NSLOTS - row));
     end
   end
 
@@ -126,7 +128,7 @@ module urn_skew
       comp_q       <= '0;
     end else begin
       for (int row = 0; row < ROWS; row++) begin
-        row_hot_q[row] <= SLOTS'(1'b1) << row_slot[row];
+        row_hot_q[row] <= row_hot[row];
       end
       lane_shift_q <= look[LANE_SEL_W-1:0];
       comp_q       <= comp;
@@ -169,42 +171,44 @@ module urn_skew
   end
 
   // ===========================================================================
-  // Stage 2 registers
-  // ===========================================================================
-
-  fe_sample_t [WIN_LEN-1:0] window_q;
-  logic                     window_erase_q;
-  frac_t                    comp2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_q       <= '0;
-      window_erase_q <= 1'b0;
-      comp2_q        <= '0;
-    end else begin
-      window_q       <= window;
-      window_erase_q <= window_erase;
-      comp2_q        <= comp_q;
-    end
-  end
-
-  // ===========================================================================
   // Sub-filters of the window, ahead of the NCO result
   // ===========================================================================
 
+  // The bank registers the pair sums of the window and then two partial sums
+  // of each sub-filter, so the complement and erase flag wait two cycles
+  // beside it.
   farrow_v_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] v;
+  logic                                                window_erase_q;
+  logic                                                window_erase3_q;
+  frac_t                                               comp2_q;
+  frac_t                                               comp3_q;
   urn_win_t                                            win_d;
 
   urn_interp_bank u_bank (
-    .win_i(window_q),
+    .clk_i(clk_i),
+    .win_i(window),
     .v_o  (v)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_erase_q  <= 1'b0;
+      window_erase3_q <= 1'b0;
+      comp2_q         <= '0;
+      comp3_q         <= '0;
+    end else begin
+      window_erase_q  <= window_erase;
+      window_erase3_q <= window_erase_q;
+      comp2_q         <= comp_q;
+      comp3_q         <= comp2_q;
+    end
+  end
+
   always_comb begin
     win_d       = '0;
-    win_d.comp  = comp2_q;
+    win_d.comp  = comp3_q;
     win_d.v     = v;
-    win_d.erase = window_erase_q;
+    win_d.erase = window_erase3_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,7 +225,7 @@ module urn_skew
 
   `URN_STATIC_ASSERT(win_fits_rows, NWIN + NLANES - 1 <= ROWS * NLANES)
   `URN_STATIC_ASSERT(slots_hold_span, int'(SLOTS) * NLANES >= SHIFT_MAX - SHIFT_MIN + NWIN)
-  `URN_STATIC_ASSERT(latency_matches, LAT_SKEW == 3)
+  `URN_STATIC_ASSERT(latency_matches, LAT_SKEW == 4)
   `URN_STATIC_ASSERT(base_delay_matches, BASE_DELAY == WIN_FIRST + NWIN - NLANES - SHIFT_MIN)
 
   // offset inside the range the buffer covers, -3 < d <= 52

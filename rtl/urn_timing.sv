@@ -266,9 +266,38 @@ module urn_timing
   assign comb_d   = comb_q[LAT_PDET_FAST-1];
   assign beat_tag = tag_q[TAG_DEPTH-1] && !reload;
 
+  // Lane flags and the erased-beat flag are formed a cycle ahead from the
+  // delayed beat, whose count equals that of the decisions, and registered
+  // beside the products.
+  cnt_t             next_n;
+  logic [LANES-1:0] next_erase;
+  logic [LANES-1:0] lane_valid_d;
+  logic [LANES-1:0] lane_valid_q;
+  logic             beat_erased_q;
+
+  assign next_n     = comb_q[LAT_PDET_FAST-2].ctl.n;
+  assign next_erase = comb_q[LAT_PDET_FAST-2].erase;
+
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      lane_valid[k] = cnt_t'(k) < fast_i.n;
+      lane_valid_d[k] = cnt_t'(k) < next_n;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q  <= '0;
+      beat_erased_q <= 1'b0;
+    end else begin
+      lane_valid_q  <= lane_valid_d;
+      beat_erased_q <= |(next_erase & lane_valid_d);
+    end
+  end
+
+  assign lane_valid = lane_valid_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
       if (k == 0) begin
         y_prev[k] = hist_y_q;
         d_prev[k] = hist_d_q;
@@ -280,7 +309,7 @@ module urn_timing
       end
       contrib[k] = beat_tag && lane_valid[k] && !comb_d.erase[k] && !e_prev[k];
     end
-    beat_erased = |(comb_d.erase & lane_valid);
+    beat_erased = beat_erased_q;
     integrate   = !beat_erased && !freeze_q;
 
     for (int unsigned k = 0; k < LANES; k++) begin
@@ -355,8 +384,10 @@ module urn_timing
   period_t                period_now;
   period_t                period_sel_d;
   period_t                period_sel_q;
-  cand_t [CANDS-1:0]      cand_d;
-  cand_t [CANDS-1:0]      cand_q;
+  cand_t [CANDS-1:0]      cand_sum_d;
+  cand_t [CANDS-1:0]      cand_carry_d;
+  cand_t [CANDS-1:0]      cand_sum_q;
+  cand_t [CANDS-1:0]      cand_carry_q;
   logic                   hold_step;
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
@@ -371,7 +402,8 @@ module urn_timing
   assign p_pair = reduce8(p_ops);
   assign i_pair = reduce8(i_ops);
 
-  // candidate j: binary multiples of T, the constant -8 and the error pair
+  // Candidate j: binary multiples of T, the constant -8 and the error pair. It
+  // is registered as a sum and a carry word, and the phase stage adds both.
   always_comb begin
     logic [3:0][ACC_W-1:0] t_ops;
     pair_t                 row1;
@@ -388,7 +420,8 @@ module urn_timing
       row3      = csa(row2[0], row2[1], CandConst);
       row4      = csa(row3[0], row3[1], p_pair[0]);
       row5      = csa(row4[0], row4[1], p_pair[1]);
-      cand_d[j] = cand_t'(row5[0] + row5[1]);
+      cand_sum_d[j]   = cand_t'(row5[0]);
+      cand_carry_d[j] = cand_t'(row5[1]);
     end
   end
 
@@ -419,10 +452,12 @@ module urn_timing
       t_acc_q      <= {TReset, 8'h00};
       period_sel_q <= TReset;
       for (int unsigned j = 0; j < CANDS; j++) begin
-        cand_q[j] <= cand_t'(CandReset0 + (j << (NCO_FRAC_W + 1)));
+        cand_sum_q[j]   <= cand_t'(CandReset0 + (j << (NCO_FRAC_W + 1)));
+        cand_carry_q[j] <= '0;
       end
     end else begin
-      cand_q       <= cand_d;
+      cand_sum_q   <= cand_sum_d;
+      cand_carry_q <= cand_carry_d;
       t_acc_q      <= t_acc_d;
       period_sel_q <= period_sel_d;
     end
@@ -442,7 +477,7 @@ module urn_timing
 
   always_comb begin
     for (int unsigned j = 0; j < CANDS; j++) begin
-      sum[j] = cand_t'(phi_q) + cand_q[j];
+      sum[j] = cand_t'(phi_q) + cand_sum_q[j] + cand_carry_q[j];
     end
 
     // nine-way select of each lane by the count of the beat before
