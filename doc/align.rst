@@ -677,12 +677,54 @@ then, so the block after the next one is the first to see the step in full.
 6.10.8 Step size
 ----------------
 
-The shift ``align_mu`` is chosen per rate band with the reference model alone,
-using the ``make gen-tune`` program with reader drift on the readback
-generator's default channel. With R'_r about 1,000 at the peak of the response
-and a delay error of 0.1 bit, P_r is about 2 x 10^5, so a shift of 9 to 12
-moves the offset by about an eighth of its error per block. The zone tables
-keep ``align_mu`` at 10 below 79% and 11 above.
+With R'_r about 1,000 at the peak of the response and a delay error of 0.1
+bit, P_r is about 2 x 10^5, so a shift of 9 to 12 moves the offset by about an
+eighth of its error per block. The shift was searched with the reference model
+alone, using the ``make gen-tune`` program on the readback generator's default
+channel: three readers at 0, 13.4 and 29.8 samples, two sectors of 8,192 data
+bits and seeds 21 to 26. The tables give the RMS offset error of readers 1
+and 2 against the anchor over the data phase, first with readers 1 and 2
+drifting by +0.4 and -0.3 sample per 1,000 beats, then without drift. A small
+shift adds noise, and a large one lags behind the drift.
+
+.. table:: Offset error in bits RMS with drift
+
+   ==========  ========  ========  ========  ========  ========  ========
+   Rate        Shift 8   Shift 9   Shift 10  Shift 11  Shift 12  Shift 13
+   ==========  ========  ========  ========  ========  ========  ========
+   40% - 1%    0.016     0.020     0.036     0.063     0.103     0.143
+   55%         0.032     0.020     0.023     0.039     0.068     0.109
+   70%         0.045     0.039     0.021     0.027     0.047     0.080
+   78%         0.053     0.048     0.029     0.025     0.041     0.072
+   97% + 1%    0.066     0.063     0.055     0.028     0.037     0.064
+   ==========  ========  ========  ========  ========  ========  ========
+
+.. table:: Offset error in bits RMS without drift
+
+   ==========  ========  ========  ========  ========  ========  ========
+   Rate        Shift 8   Shift 9   Shift 10  Shift 11  Shift 12  Shift 13
+   ==========  ========  ========  ========  ========  ========  ========
+   40% - 1%    0.012     0.008     0.006     0.006     0.008     0.010
+   55%         0.030     0.015     0.008     0.007     0.008     0.010
+   70%         0.044     0.037     0.014     0.008     0.008     0.010
+   78%         0.049     0.046     0.027     0.010     0.008     0.010
+   97% + 1%    0.060     0.057     0.050     0.017     0.008     0.007
+   ==========  ========  ========  ========  ========  ========  ========
+
+The recommended ``align_mu`` per rate band is given in the table below. Below
+56% a shift of 9 follows the drift better, but it raised the median output
+MSE gap at 40% from 0.48 to 0.50 dB, so 10 is kept. At 97% plus 1% a shift of
+12 halves the noise without drift and lags further behind the drift.
+
+.. table:: Recommended align_mu
+
+   ================  ========
+   Rate band         align_mu
+   ================  ========
+   Below 56%         10
+   56% to 79%        11
+   79% and above     11
+   ================  ========
 
 6.10.9 Synthesis and verification
 ---------------------------------
