@@ -220,11 +220,9 @@ at 40% stayed between 5.3% and 5.7% for ``coef_mu`` 12 to 15,
 the first bit. The adapted equalizer stays close to its presets, and no step
 schedule closes that share, so the schedule is the same at every rate.
 
-``align_mu`` is 10 below 79% of the sample rate and 11 from there. At 97% plus
-1% the step of 11 halved the reader offset error on the model (0.020 to
-0.009 bit RMS), and the recommended 9 of section 6.10 raised the LMS share at
-40% from 5.45% to 5.72%, so 10 is kept in the two lower bands. Every other
-loop gain and threshold is one value for all zones. The TA sum threshold is
+``align_mu`` is 10 below 56% of the sample rate and 11 from there, the
+recommended values of section 6.10.8. Every other loop gain and threshold is
+one value for all zones. The TA sum threshold is
 120, below the low-passed beat sum of about 200 that the 28-LSB asperity of
 the TA test gives, and no other test raised a TA with it.
 
