@@ -100,3 +100,20 @@ vl-top-%: $(VL_CLIB)
 	  -Mdir $(BUILD)/vl/$* $(VL_CLIB) -LDFLAGS -lm -o tb_$*
 
 vl-top: $(addprefix vl-top-,$(TOP_BUILDS))
+
+# =============================================================================
+# Lock margin of acquisition on the model alone, outside make test (about an
+# hour on two processes): $(BUILD)/gen/urn_lock.log
+# =============================================================================
+
+LOCK_JOBS ?= 2
+
+.PHONY: test-gen-lock
+
+test-gen-lock:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_lock $(URN_ROOT)/dv/gen/urn_lock.c \
+	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	nice $(BUILD)/gen/urn_lock jobs=$(LOCK_JOBS) $(LOCK_ARGS) | tee $(BUILD)/gen/urn_lock.log
+	@grep -q '^PASS' $(BUILD)/gen/urn_lock.log
