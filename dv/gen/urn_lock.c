@@ -32,7 +32,6 @@
 #define GAP_BEATS      40
 #define DELAY_MAX      48.0
 #define NCO_CYCLES     (LAT_IN + LAT_FE + LAT_SKEW - 1)
-#define APPLY_AFTER    9
 #define BLIND_BEATS    14
 #define TRANSIENT_BITS 512
 #define SETTLED_BITS   1024
@@ -392,9 +391,22 @@ static void score_sector(run_t *r, int s, int gs, double ratio, const double *ta
         res->slipped = 1;
     }
 
+    /* apply beat: the first beat whose NCO phase is the loaded one */
+    int apply = -1;
+    for (int b = st->sos_beat + st->last; st->loaded && b < st->sos_beat + st->last + 24; b++) {
+        if (r->phase[b + NCO_CYCLES] == st->acq_phase &&
+            r->instants[b + NCO_CYCLES] != r->instants[b + NCO_CYCLES - 1]) {
+            apply = b;
+            break;
+        }
+    }
+    if (st->loaded && apply < 0) {
+        fprintf(stderr, "sector-start beat %d: no beat carries the loaded phase\n", st->sos_beat);
+        exit(3);
+    }
+
     /* phase error of every instant from the apply beat, each instant taking
      * the bit after its predecessor's, so that a slip shows as a whole bit */
-    int apply = st->sos_beat + st->last + APPLY_AFTER;
     int i_apply = -1, i_first = -1;
     for (int k = 0; k < n; k++) {
         if (beat_of[k] >= apply && i_apply < 0) {
@@ -425,11 +437,6 @@ static void score_sector(run_t *r, int s, int gs, double ratio, const double *ta
     }
     if (res->e_max >= 0.5) {
         res->slipped = 1;
-    }
-    if (st->loaded && r->phase[apply + NCO_CYCLES] != st->acq_phase) {
-        fprintf(stderr, "apply beat %d: NCO phase %lld, loaded %lld\n", apply,
-                (long long)r->phase[apply + NCO_CYCLES], (long long)st->acq_phase);
-        exit(3);
     }
 }
 
@@ -620,7 +627,7 @@ static double sigma_of(const stats_t *st, int i, int n)
 int main(int argc, char **argv)
 {
     int sectors = 10000, lone_sectors = 1000, workers = 2, base_seed = 1, verbose = 0, only = 0;
-    unsigned point_mask = (1u << POINTS) - 1;
+    unsigned point_mask = (1u << POINTS) - 1, kind_mask = (1u << KINDS) - 1;
     for (int i = 1; i < argc; i++) {
         char key[32];
         double v;
@@ -635,6 +642,7 @@ int main(int argc, char **argv)
         else if (!strcmp(key, "points")) point_mask = (unsigned)v;
         else if (!strcmp(key, "verbose")) verbose = (int)v;
         else if (!strcmp(key, "only")) only = (int)v;
+        else if (!strcmp(key, "kinds")) kind_mask = (unsigned)v;
         else {
             fprintf(stderr, "unknown key %s\n", key);
             return 2;
@@ -650,6 +658,9 @@ int main(int argc, char **argv)
             continue;
         }
         for (int kind = 0; kind < KINDS; kind++) {
+            if (!((kind_mask >> kind) & 1)) {
+                continue;
+            }
             int want = kind == KIND_CLEAN ? sectors : lone_sectors / 4;
             int readers = kind_readers(kind);
             int seed = base_seed * 100000 + p * 10000 + kind * 2000;
@@ -759,6 +770,40 @@ int main(int argc, char **argv)
             }
         }
     }
+    /* failures by the loaded period error, every kind of a rate pooled */
+    printf("\nSectors not locked or slipped, by the loaded period error\n");
+    printf("%-9s", "Rate");
+    for (int k = 0; k < 5; k++) {
+        printf("  %4.2f%% to %4.2f%%", 0.05 * k, 0.05 * (k + 1));
+    }
+    printf("  %4.2f%% and more", 0.25);
+    printf("\n");
+    for (int p = 0; p < POINTS; p++) {
+        int cnt[6] = {0}, bad[6] = {0}, any = 0;
+        for (int k = 0; k < njobs; k++) {
+            const job_t *j = &shared->job[k];
+            for (int s = 0; j->point == p && s < j->sectors; s++) {
+                const sector_res_t *r = &shared->res[j->first + s];
+                int bin = (int)(fabs(100.0 * r->period_err) / 0.05);
+                if (!r->done || !r->loaded) {
+                    continue;
+                }
+                bin = bin > 5 ? 5 : bin;
+                cnt[bin]++;
+                bad[bin] += r->slipped || !r->locked;
+                any = 1;
+            }
+        }
+        if (!any) {
+            continue;
+        }
+        printf("%-9s", points[p].name);
+        for (int k = 0; k < 6; k++) {
+            printf("  %5d of %6d", bad[k], cnt[k]);
+        }
+        printf("\n");
+    }
+
     /* lone readers: sectors, failures and the solver's MMSE by reader */
     printf("\nOne clean reader, by reader: sectors, not locked or slipped, mean MMSE of the solver\n");
     for (int kind = 1; kind < KINDS; kind++) {
