@@ -9,17 +9,14 @@
 #define OFS_MIN         (-2 * 4096)
 #define OFS_MAX         (52 * 4096)
 #define OFS_DLY         4
-#define SUBWIN_BITS     ((int64_t)27 << 24)
-#define WIN_END         (SUBWIN_N * SUBWIN_BITS)
-#define SUBWIN_CYCLES   38836
-#define LEVER_CENTRE    17280
-#define APPLY_AFTER     9
+#define WIDE_RATE       0xCA3D71
+#define APPLY_AFTER     7
 #define CYC_MASK        3
 #define CYC_MEMBER      4
 #define CYC_CLEAN_LAST  5
-#define CYC_EST         12
-#define CYC_OFS         13
-#define CYC_LOAD        (10 + LAT_SKEW)
+#define CYC_EST         10
+#define CYC_OFS         11
+#define CYC_LOAD        (8 + LAT_SKEW)
 #define READER_CORDIC_W 26
 #define LAST_CORDIC_W   24
 #define FREQ_CORDIC_W   18
@@ -43,6 +40,24 @@ static const int32_t taper_half[32] = {
 static const int32_t atan_tab[10] = {
     8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20
 };
+
+/* sub-window length by band, 32 bits from 79% up and 35 below */
+static int64_t subwin_bits(uint32_t rate)
+{
+    return (int64_t)(rate >= WIDE_RATE ? 32 : 35) << 24;
+}
+
+/* round(2^18 / preamble cycles of a sub-window) */
+static int64_t subwin_cycles(uint32_t rate)
+{
+    return rate >= WIDE_RATE ? 32768 : 29959;
+}
+
+/* centre of the last sub-window, 2^-8 bit */
+static int64_t lever_centre(uint32_t rate)
+{
+    return rate >= WIDE_RATE ? 20480 : 22400;
+}
 
 static int32_t ref_cos(int k)
 {
@@ -133,10 +148,10 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         int64_t lam, i_sum = 0, q_sum = 0, str;
 
         g[r] = urn_wrapu(-big_g, 16);
-        g6[r] = (big_g * SUBWIN_CYCLES) >> 18;
+        g6[r] = (big_g * subwin_cycles(pa->rate)) >> 18;
         h[r] = urn_wrapu(((nn * rr) >> 8) + ((c * rr) >> 20), 16);
-        lam = ((nn * rr) >> 16) + ((c * rr) >> 28) - LEVER_CENTRE;
-        lam6[r] = urn_asr(lam * SUBWIN_CYCLES, 18);
+        lam = ((nn * rr) >> 16) + ((c * rr) >> 28) - lever_centre(pa->rate);
+        lam6[r] = urn_asr(lam * subwin_cycles(pa->rate), 18);
 
         /* reader phases and strength */
         for (k = 0; k < SUBWIN_N; k++) {
@@ -189,9 +204,9 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
     }
 
     {
-        int64_t p6 = (pp * SUBWIN_CYCLES) >> 18;
+        int64_t p6 = (pp * subwin_cycles(pa->rate)) >> 18;
         int64_t p1 = urn_asr(p6 * e, 16);
-        int64_t e6 = urn_asr(e * SUBWIN_CYCLES, 18);
+        int64_t e6 = urn_asr(e * subwin_cycles(pa->rate), 18);
         int64_t p2 = urn_asr(p1 * e6, 16);
         int64_t t_lin = (int64_t)urn_wrapu(pp - p1, PERIOD_W);
         int64_t t_est = urn_clamp(t_lin + p2, 0, ((int64_t)1 << PERIOD_W) - 1);
@@ -229,11 +244,12 @@ void urn_m_align_cycle(urn_model_t *m)
     const urn_sector_cfg_t *cfg = &m->p.regs.active;
     uint8_t mask = urn_m_mask(&m->p, m->readers);
     uint32_t cyc, last;
+    int64_t sub_len;
     int r, k;
 
     na->acq_load = 0;
 
-    /* ---- tracking steps, cycle L + 14 to the next sector start ---- */
+    /* ---- tracking steps, cycle L + 12 to the next sector start ---- */
     if (pa->steps_on && !mk->sos) {
         for (r = 0; r < m->readers; r++)
             na->ofs[r] = (int32_t)urn_clamp((int64_t)pa->ofs[r] + m->p.track.step[r],
@@ -270,7 +286,9 @@ void urn_m_align_cycle(urn_model_t *m)
         na->est_vld = 0;
         na->ofs_dly_vld[0] = 1;
         na->rate = cfg->zone.rate;
-        na->last = cfg->zone.rate ? (uint32_t)((WIN_END - 1) / (8 * (int64_t)cfg->zone.rate)) : 1u << 24;
+        na->last = cfg->zone.rate ? (uint32_t)((SUBWIN_N * subwin_bits(cfg->zone.rate) - 1) /
+                                               (8 * (int64_t)cfg->zone.rate))
+                                  : 1u << 24;
         na->per = cfg->zone.period;
         na->zero_phase = cfg->zone.zero_phase;
         na->corr_thr = cfg->zone.corr_thr;
@@ -285,6 +303,7 @@ void urn_m_align_cycle(urn_model_t *m)
         return;
     }
     last = na->last;
+    sub_len = subwin_bits(na->rate);
 
     /* ---- correlators on the raw samples of beat cyc ---- */
     if (cyc <= last) {
@@ -294,10 +313,10 @@ void urn_m_align_cycle(urn_model_t *m)
                 int64_t beta = 8 * (int64_t)cyc * na->rate +
                                (((int64_t)k * (na->rate >> 12)) << 12);
                 int bin, sub, j;
-                if (beta >= WIN_END)
+                if (beta >= SUBWIN_N * sub_len)
                     continue;
-                sub = (int)(beta / SUBWIN_BITS);
-                j = (int)(64 * (beta - sub * SUBWIN_BITS) / SUBWIN_BITS);
+                sub = (int)(beta / sub_len);
+                j = (int)(64 * (beta - sub * sub_len) / sub_len);
                 bin = (int)((beta >> 18) & 255);
                 na->acc_i[r][sub] += adc->sample[k] * ref_cos(bin) * taper(j);
                 na->acc_q[r][sub] += adc->sample[k] * ref_cos(bin + 64) * taper(j);
@@ -318,7 +337,7 @@ void urn_m_align_cycle(urn_model_t *m)
             na->not_clean[r] = 1;
     }
 
-    /* ---- estimates on L + 12, offsets and steps on L + 14, load on L + 11 + LAT_SKEW ---- */
+    /* ---- estimates on L + 10, offsets and steps on L + 12, load on L + 9 + LAT_SKEW ---- */
     if (cyc == last + CYC_EST)
         estimate(m, na, na);
     if (cyc == last + CYC_OFS) {
