@@ -17,8 +17,8 @@
 #define CYC_EST         10
 #define CYC_OFS         11
 #define CYC_LOAD        (8 + LAT_SKEW)
-#define READER_CORDIC_W 26
-#define LAST_CORDIC_W   24
+#define READER_CORDIC_W 27
+#define LAST_CORDIC_W   25
 #define FREQ_CORDIC_W   18
 #define FREQ_IN_W       14
 #define Z_SHIFT         9
