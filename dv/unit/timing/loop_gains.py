@@ -37,6 +37,65 @@ TARGETS = [
     (0.9797, (1.0, 0.0038, -0.8558)),
 ]
 
+# S-curves of the detector measured on the reference model with the loop
+# held open (make test-gen-lock LOCK_ARGS=scurve=1 prints them), output per
+# lane in units of the main tap squared, in 40 bins of timing error from -0.5
+# to 0.5 bit, early negative. The fast decisions err once the timing error
+# passes about 0.2 bit, so the output falls back towards zero there instead of
+# growing to half a bit as the ideal S-curve does.
+MEASURED_S = [
+    (0.3960, (
+        -0.102, -0.081, -0.070, -0.051, -0.053, -0.061, -0.046, -0.029,
+         0.007,  0.074,  0.172,  0.271,  0.345,  0.371,  0.400,  0.357,
+         0.290,  0.209,  0.116,  0.025, -0.039, -0.126, -0.219, -0.300,
+        -0.380, -0.452, -0.518, -0.587, -0.614, -0.549, -0.441, -0.329,
+        -0.223, -0.178, -0.132, -0.118, -0.119, -0.118, -0.110, -0.099,
+    )),
+    (0.4040, (
+        -0.104, -0.082, -0.067, -0.059, -0.068, -0.053, -0.056, -0.037,
+        -0.007,  0.085,  0.174,  0.266,  0.353,  0.392,  0.385,  0.353,
+         0.292,  0.211,  0.125,  0.033, -0.041, -0.131, -0.218, -0.295,
+        -0.381, -0.465, -0.527, -0.589, -0.637, -0.570, -0.474, -0.350,
+        -0.237, -0.179, -0.158, -0.115, -0.118, -0.110, -0.119, -0.121,
+    )),
+    (0.7000, (
+        -0.114, -0.114, -0.086, -0.082, -0.085, -0.059, -0.052, -0.035,
+        -0.014,  0.069,  0.170,  0.278,  0.368,  0.401,  0.411,  0.380,
+         0.298,  0.228,  0.140,  0.046, -0.038, -0.131, -0.219, -0.311,
+        -0.402, -0.481, -0.558, -0.628, -0.672, -0.638, -0.520, -0.407,
+        -0.299, -0.212, -0.145, -0.107, -0.140, -0.111, -0.119, -0.115,
+    )),
+    (0.9600, (
+        -0.028,  0.000, -0.007,  0.031,  0.039,  0.052,  0.103,  0.191,
+         0.299,  0.444,  0.619,  0.701,  0.684,  0.656,  0.569,  0.472,
+         0.368,  0.264,  0.165,  0.058, -0.044, -0.151, -0.252, -0.351,
+        -0.458, -0.563, -0.652, -0.701, -0.705, -0.623, -0.491, -0.367,
+        -0.228, -0.162, -0.109, -0.087, -0.056, -0.091, -0.031, -0.029,
+    )),
+    (0.9603, (
+        -0.028,  0.006,  0.009,  0.009,  0.026,  0.072,  0.124,  0.189,
+         0.284,  0.395,  0.587,  0.670,  0.693,  0.651,  0.579,  0.483,
+         0.393,  0.290,  0.190,  0.067, -0.037, -0.135, -0.232, -0.359,
+        -0.456, -0.541, -0.623, -0.693, -0.665, -0.627, -0.521, -0.390,
+        -0.281, -0.176, -0.117, -0.110, -0.070, -0.057, -0.071, -0.030,
+    )),
+    (0.9797, (
+        -0.019, -0.009,  0.009,  0.009,  0.010,  0.071,  0.116,  0.209,
+         0.292,  0.465,  0.585,  0.663,  0.681,  0.636,  0.553,  0.445,
+         0.357,  0.260,  0.148,  0.024, -0.069, -0.171, -0.273, -0.379,
+        -0.465, -0.566, -0.660, -0.707, -0.694, -0.607, -0.478, -0.324,
+        -0.242, -0.163, -0.092, -0.065, -0.054, -0.070, -0.021, -0.031,
+    )),
+    (0.9800, (
+        -0.002, -0.002, -0.011, -0.021,  0.022,  0.052,  0.121,  0.173,
+         0.320,  0.453,  0.607,  0.671,  0.683,  0.666,  0.568,  0.469,
+         0.350,  0.249,  0.142,  0.053, -0.056, -0.152, -0.255, -0.357,
+        -0.458, -0.544, -0.630, -0.698, -0.686, -0.606, -0.497, -0.352,
+        -0.207, -0.144, -0.107, -0.077, -0.057, -0.056, -0.059, -0.034,
+    )),
+]
+
+
 # Rate bands by nominal rate and the shifts chosen for them, section 5.9.
 # Each band is analysed at its ends with the 1% offset.
 BANDS = [
@@ -88,6 +147,23 @@ def s_table(g):
     if g not in S_TABLES:
         S_TABLES[g] = [s_curve(g, -0.5 + i / S_GRID) for i in range(S_GRID + 1)]
     return S_TABLES[g]
+
+
+def measured_table(rate):
+    """Measured S-curve of the nearest rate, resampled on the grid of
+    s_table with the sign of s_curve."""
+    key = ("measured", min(MEASURED_S, key=lambda item: abs(item[0] - rate))[0])
+    if key not in S_TABLES:
+        values = dict(MEASURED_S)[key[1]]
+        bins = len(values)
+        table = []
+        for i in range(S_GRID + 1):
+            pos = (i / S_GRID) * bins - 0.5
+            j = min(max(int(math.floor(pos)), 0), bins - 2)
+            frac = min(max(pos - j, 0.0), 1.0)
+            table.append(-(values[j] + frac * (values[j + 1] - values[j])))
+        S_TABLES[key] = table
+    return S_TABLES[key]
 
 
 def s_lookup(table, x):
@@ -151,11 +227,11 @@ def noise_bandwidth(kp, ki):
 # decisions, from a period error f and a phase error lead x f
 # =============================================================================
 
-def pull_in_ok(rate, sp, si, f, lead, gear, beats=3000):
+def pull_in_ok(rate, sp, si, f, lead, gear, beats=3000, measured=False):
     period = 1.0 / rate
     lanes = 8.0 / period
     g = target_at(rate)
-    table = s_table(g)
+    table = measured_table(rate) if measured else s_table(g)
     scale = MAIN_TAP ** 2
     theta = lead * f
     dperiod = f * period
@@ -184,22 +260,29 @@ def pull_in_ok(rate, sp, si, f, lead, gear, beats=3000):
     return abs(theta / period) < 0.05
 
 
+def subwin_bits(nominal):
+    """Sub-window length in bits, 32 from 79% and 35 below (section 6.9.2)."""
+    return 32 if nominal >= 0.79 else 35
+
+
 def lead_samples(nominal, rate):
     """Distance from the centre of the estimator's last sub-window (nominal
-    bit 67.5) to the first position of the apply beat, in samples, over which
-    a period error turns into a phase error (sections 6.3 and 6.6)."""
-    last = math.ceil(81.0 / nominal) - 1
-    apply_sample = 8 * ((last >> 3) + 9) - 13
-    return apply_sample - 67.5 / rate
+    bit 2.5 S) to the first position of the apply beat A = L + 7, in samples,
+    over which a period error turns into a phase error (sections 6.3 and
+    6.6)."""
+    bits = subwin_bits(nominal)
+    last = math.ceil(3 * bits / nominal) - 1
+    apply_sample = 8 * ((last >> 3) + 7) - 13
+    return apply_sample - 2.5 * bits / rate
 
 
-def pull_in(rate, sp, si, lead, gear):
+def pull_in(rate, sp, si, lead, gear, measured=False):
     """Largest period error, in steps of 0.01%, from which both signs lock."""
     f = 0.0
     while f < 0.02:
         trial = f + 0.0001
-        if not (pull_in_ok(rate, sp, si, trial, lead, gear)
-                and pull_in_ok(rate, sp, si, -trial, lead, gear)):
+        if not (pull_in_ok(rate, sp, si, trial, lead, gear, measured=measured)
+                and pull_in_ok(rate, sp, si, -trial, lead, gear, measured=measured)):
             return f
         f = trial
     return f
@@ -217,7 +300,8 @@ def report_band(low, high, sp, si):
         bn = noise_bandwidth(kp, ki)
         lead = lead_samples(nominal, rate)
         rows.append((rate, kp, ki, pm, bn, 8.0 * rate, lead,
-                     pull_in(rate, sp, si, lead, False), pull_in(rate, sp, si, lead, True)))
+                     pull_in(rate, sp, si, lead, False), pull_in(rate, sp, si, lead, True),
+                     pull_in(rate, sp, si, lead, True, measured=True)))
     return rows
 
 
@@ -236,10 +320,12 @@ def main():
             pairs = [(p, i) for p in (sp - 1, sp, sp + 1) for i in range(p + 1, p + 4)]
         for p, i in pairs:
             print("band %.2f to %.2f, shifts %d / %d" % (low, high, p, i))
-            for rate, kp, ki, pm, bn, lanes, lead, pull, pull_gear in report_band(low, high, p, i):
+            for (rate, kp, ki, pm, bn, lanes, lead, pull, pull_gear,
+                 pull_measured) in report_band(low, high, p, i):
                 print("  rate %.4f  Kp %.4f  Ki %.6f  PM %5.1f deg  Bn %.4f /beat %.5f /bit  "
-                      "lead %5.1f  pull-in %.2f%% / %.2f%% with gear" %
-                      (rate, kp, ki, pm, bn, bn / lanes, lead, 100 * pull, 100 * pull_gear))
+                      "lead %5.1f  pull-in %.2f%% / %.2f%% with gear / %.2f%% measured S-curve" %
+                      (rate, kp, ki, pm, bn, bn / lanes, lead, 100 * pull, 100 * pull_gear,
+                       100 * pull_measured))
 
 
 if __name__ == "__main__":
