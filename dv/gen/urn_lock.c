@@ -41,6 +41,10 @@
 #define TA_TAU         2.0
 #define TA_BIT         10
 #define PI             3.141592653589793
+#define S_BINS         40
+#define S_SHIFT        15
+#define S_FREEZE       0x34
+#define PRODUCT_LAG    (NCO_CYCLES + 1 + LAT_INTERP + LAT_COMB + LAT_PDET_FAST)
 
 enum { KIND_CLEAN, KIND_MASK3, KIND_TA3, KIND_MASK2, KIND_TA2, KINDS };
 
@@ -103,6 +107,8 @@ typedef struct {
     int    first;         /* index of its first sector result */
     int    seed;
     double seconds;
+    double s_sum[S_BINS];  /* detector output per lane by timing error */
+    int    s_cnt[S_BINS];
 } job_t;
 
 typedef struct {
@@ -113,6 +119,7 @@ typedef struct {
 } shared_t;
 
 static shared_t *shared;
+static int s_curve_mode;
 
 /* ============================================================================
  * Model stepping with the loop state of every beat
@@ -153,6 +160,8 @@ typedef struct {
     int64_t *instants;
     int64_t *phase;
     int64_t *period;
+    double  *z_sum;       /* detector output at the product stage, by cycle */
+    int     *z_lanes;
     int      beat_cap;
 } run_t;
 
@@ -163,7 +172,36 @@ static void grow_beats(run_t *r, int64_t b)
         r->instants = realloc(r->instants, sizeof(int64_t) * (size_t)cap);
         r->phase = realloc(r->phase, sizeof(int64_t) * (size_t)cap);
         r->period = realloc(r->period, sizeof(int64_t) * (size_t)cap);
+        r->z_sum = realloc(r->z_sum, sizeof(double) * (size_t)cap);
+        r->z_lanes = realloc(r->z_lanes, sizeof(int) * (size_t)cap);
         r->beat_cap = cap;
+    }
+}
+
+/* Mueller-Muller output of the lanes that the product stage of this cycle
+ * takes, formed as section 5.4 forms it before the shifts */
+static void detector_output(const urn_model_t *m, double *sum, int *lanes)
+{
+    const urn_timing_t *pt = &m->p.timing;
+    const urn_fast_dec_t *fast = &m->p.pdet.fast[LAT_PDET_FAST - 1];
+    const urn_comb_beat_t *cb = &pt->comb_dly[LAT_PDET_FAST - 1];
+    int tracked = pt->flag[TED_FLAG_LEN - 1] && !pt->req;
+    int32_t py = pt->hist_y, pd = pt->hist_d;
+    uint8_t pe = pt->hist_e, pv = pt->hist_valid;
+    int n = fast->n > LANES ? LANES : fast->n;
+    *sum = 0.0;
+    *lanes = 0;
+    for (int k = 0; k < n; k++) {
+        int32_t y = cb->sample[k], d = fast->level[k];
+        uint8_t e = cb->erase[k];
+        if (tracked && !e && !pe && (k > 0 || pv)) {
+            *sum += (double)y * pd - (double)py * d;
+            (*lanes)++;
+        }
+        py = y;
+        pd = d;
+        pe = e;
+        pv = 1;
     }
 }
 
@@ -189,6 +227,9 @@ static void cycle(run_t *r, int traffic)
         r->instants[b] = urn_model_probe(m, URN_PROBE_NCO_INSTANTS);
         r->phase[b] = urn_model_probe(m, URN_PROBE_PHASE);
         r->period[b] = urn_model_probe(m, URN_PROBE_PERIOD);
+        if (s_curve_mode) {
+            detector_output(m, &r->z_sum[b], &r->z_lanes[b]);
+        }
 
         /* the sector-start beat was on adc_i in this cycle, driven one earlier */
         if (m->p.in.mark.sos && m->s.align.run && m->s.align.cyc == 0 &&
@@ -327,6 +368,33 @@ static int sector_instants(const run_t *r, int sos, int fall, double *pos, int *
         }
     }
     return n;
+}
+
+/* Detector output per lane of every loaded beat against the timing error of
+ * its first instant, taken against the bit instants of the medium */
+static void s_curve_sector(run_t *r, int s, int gs, double ratio, job_t *j)
+{
+    static double pos[65536];
+    static int beat_of[65536];
+    const start_t *st = &r->start[s];
+    double baud = 1.0 / ratio;
+    double t0 = urn_gen_instant(r->gen, 0);
+    int fall = urn_gen_sector_beat(r->gen, gs, URN_GEN_SEC_FALL);
+    int n = sector_instants(r, st->sos_beat, fall, pos, beat_of, 65536);
+    for (int k = 0; st->loaded && k < n; k++) {
+        int b = beat_of[k];
+        int c = b + PRODUCT_LAG;
+        if (b < st->sos_beat + st->last + 24 || (k > 0 && beat_of[k - 1] == b) || c >= r->beat_cap ||
+            r->z_lanes[c] == 0) {
+            continue;
+        }
+        double x = (pos[k] - t0) / baud;
+        x -= floor(x + 0.5);
+        int bin = (int)((x + 0.5) * S_BINS);
+        bin = bin < 0 ? 0 : bin >= S_BINS ? S_BINS - 1 : bin;
+        j->s_sum[bin] += r->z_sum[c] / r->z_lanes[c];
+        j->s_cnt[bin]++;
+    }
 }
 
 static void score_sector(run_t *r, int s, int gs, double ratio, const double *taps, int centre,
@@ -510,7 +578,12 @@ static void run_job(const job_t *j)
     urn_prog_zone_write(zone);
     urn_prog_preset_write(0);
     urn_prog_int_enable(0x00ffffff);
-    urn_prog_ctrl(1, 0, 8);
+    if (s_curve_mode) {
+        urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, S_SHIFT);
+        urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, S_SHIFT);
+        urn_prog_zone_write(zone);
+    }
+    urn_prog_ctrl(1, s_curve_mode ? S_FREEZE : 0, 8);
     urn_prog_commit();
     flush_prog(&r);
     for (int i = 0; i < 24; i++) {
@@ -561,7 +634,10 @@ static void run_job(const job_t *j)
         res->seed = (uint16_t)j->seed;
         res->lone = (uint8_t)(lone < 0 ? 0 : 1 << lone);
         res->mmse_db = 10.0 * log10(mmse);
-        if (s < r.nsec && s < r.nstart) {
+        if (s_curve_mode && s < r.nstart) {
+            s_curve_sector(&r, s, gs[s], ratio, (job_t *)j);
+            res->locked = 1;
+        } else if (s < r.nsec && s < r.nstart) {
             score_sector(&r, s, gs[s], ratio, taps, centre, res);
         } else {
             res->e_apply = res->e_first = res->e_max = NAN;
@@ -575,6 +651,8 @@ static void run_job(const job_t *j)
     free(r.instants);
     free(r.phase);
     free(r.period);
+    free(r.z_sum);
+    free(r.z_lanes);
 }
 
 /* ============================================================================
@@ -624,6 +702,52 @@ static double sigma_of(const stats_t *st, int i, int n)
     return sqrt(fmax(0.0, (st->sq[i] - n * m * m) / (n - 1)));
 }
 
+/* S-curve by rate point in units of the main tap squared, its zero crossing
+ * and slope, and its two lobes */
+static int s_curve_report(int njobs)
+{
+    const double main_sq = 384.0 * 384.0;
+    printf("S-curve of the detector, output per lane in units of the main tap squared,\n"
+           "by timing error in bits against the bit instants (early negative)\n");
+    for (int p = 0; p < POINTS; p++) {
+        double sum[S_BINS] = {0.0}, v[S_BINS];
+        int cnt[S_BINS] = {0}, any = 0;
+        for (int k = 0; k < njobs; k++) {
+            const job_t *j = &shared->job[k];
+            for (int b = 0; j->point == p && b < S_BINS; b++) {
+                sum[b] += j->s_sum[b];
+                cnt[b] += j->s_cnt[b];
+                any |= j->s_cnt[b] != 0;
+            }
+        }
+        if (!any) {
+            continue;
+        }
+        int hi = 0, lo = 0;
+        for (int b = 0; b < S_BINS; b++) {
+            v[b] = cnt[b] ? sum[b] / cnt[b] / main_sq : 0.0;
+            hi = v[b] > v[hi] ? b : hi;
+            lo = v[b] < v[lo] ? b : lo;
+        }
+        double zero = NAN, slope = NAN;
+        for (int b = hi; b < lo; b++) {
+            if (v[b] >= 0.0 && v[b + 1] < 0.0) {
+                double f = v[b] / (v[b] - v[b + 1]);
+                zero = -0.5 + (b + 0.5 + f) / S_BINS;
+                slope = (v[b + 1] - v[b]) * S_BINS;
+                break;
+            }
+        }
+        printf("%-9s zero %+.3f bit, slope %.2f per bit, lobes %+.3f at %+.3f and %+.3f at %+.3f, "
+               "%d beats\n  ", points[p].name, zero, -slope, v[hi], -0.5 + (hi + 0.5) / S_BINS,
+               v[lo], -0.5 + (lo + 0.5) / S_BINS, cnt[0]);
+        for (int b = 0; b < S_BINS; b++) {
+            printf("%.3f%s", v[b], b + 1 < S_BINS ? ", " : "\n");
+        }
+    }
+    return 0;
+}
+
 int main(int argc, char **argv)
 {
     int sectors = 10000, lone_sectors = 1000, workers = 2, base_seed = 1, verbose = 0, only = 0;
@@ -643,6 +767,7 @@ int main(int argc, char **argv)
         else if (!strcmp(key, "verbose")) verbose = (int)v;
         else if (!strcmp(key, "only")) only = (int)v;
         else if (!strcmp(key, "kinds")) kind_mask = (unsigned)v;
+        else if (!strcmp(key, "scurve")) s_curve_mode = (int)v;
         else {
             fprintf(stderr, "unknown key %s\n", key);
             return 2;
@@ -651,7 +776,7 @@ int main(int argc, char **argv)
 
     /* job list: runs of SECTORS_RUN sectors, TA runs shorter because the
      * generator holds eight asperities */
-    job_t jobs[8192];
+    static job_t jobs[8192];
     int njobs = 0, total = 0;
     for (int p = 0; p < POINTS; p++) {
         if (!((point_mask >> p) & 1)) {
@@ -669,7 +794,12 @@ int main(int argc, char **argv)
                                                                     : SECTORS_RUN;
                 int n = want - done < per_run ? want - done : per_run;
                 if (!only || only == seed) {
-                    jobs[njobs] = (job_t){p, kind, n, total, seed, 0.0};
+                    memset(&jobs[njobs], 0, sizeof(jobs[0]));
+                    jobs[njobs].point = p;
+                    jobs[njobs].kind = kind;
+                    jobs[njobs].sectors = n;
+                    jobs[njobs].first = total;
+                    jobs[njobs].seed = seed;
                     njobs++;
                     total += n;
                 }
@@ -741,6 +871,9 @@ int main(int argc, char **argv)
     }
 
     int failures = missing + failed_workers;
+    if (s_curve_mode) {
+        return s_curve_report(njobs) + failures;
+    }
     for (int kind = 0; kind < KINDS; kind++) {
         printf("\n%s: errors in bits against the settled lock point\n", kind_name[kind]);
         printf("%-9s %7s %6s %7s  %-26s %-26s %7s %7s %8s\n", "Rate", "Sectors", "Locked",
