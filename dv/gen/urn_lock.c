@@ -745,6 +745,7 @@ static int s_curve_report(int njobs)
             printf("%.3f%s", v[b], b + 1 < S_BINS ? ", " : "\n");
         }
     }
+    printf("PASS\n");
     return 0;
 }
 

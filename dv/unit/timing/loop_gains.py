@@ -38,8 +38,8 @@ TARGETS = [
 ]
 
 # S-curves of the detector measured on the reference model with the loop
-# held open (make test-gen-lock LOCK_ARGS=scurve=1 prints them), output per
-# lane in units of the main tap squared, in 40 bins of timing error from -0.5
+# held open (make test-gen-lock LOCK_ARGS='scurve=1 sectors=300 lone=0', seed
+# 1, prints them), output per lane in units of the main tap squared, in 40 bins of timing error from -0.5
 # to 0.5 bit, early negative. The fast decisions err once the timing error
 # passes about 0.2 bit, so the output falls back towards zero there instead of
 # growing to half a bit as the ideal S-curve does.
