@@ -76,6 +76,7 @@ static const point_t points[] = {
     {0.97, -0.01, 0, "97% - 1%"},
     {0.97, +0.01, 0, "97% + 1%"},
     {0.98, 0.00, 1, "98%"},
+    {0.79, -0.01, 0, "79% - 1%"},
 };
 
 #define POINTS ((int)(sizeof(points) / sizeof(points[0])))
@@ -752,7 +753,7 @@ static int s_curve_report(int njobs)
 int main(int argc, char **argv)
 {
     int sectors = 10000, lone_sectors = 1000, workers = 2, base_seed = 1, verbose = 0, only = 0;
-    unsigned point_mask = (1u << POINTS) - 1, kind_mask = (1u << KINDS) - 1;
+    unsigned point_mask = 0x7f, kind_mask = (1u << KINDS) - 1;
     for (int i = 1; i < argc; i++) {
         char key[32];
         double v;
