@@ -3,12 +3,11 @@
 
 The loads of section 6.6 leave timing recovery a phase error and a period
 error. The loop runs blind for its 14-cycle delay after the apply beat, so its
-first correction meets the loaded phase error plus the period error times
-the samples of 14 beats. A Mueller-Muller detector with decisions loses its
-bit once the error reaches half a bit, and it must then also hold the
-remaining period error with its proportional path when the gear of section
-5.5 ends. The lock margin is measured on the reference model against those
-two limits.
+first correction meets the loaded phase error plus the period error times the
+samples of 14 beats. From then on the proportional path must hold the drift of
+the remaining period error while the integrator removes it, and the detector
+loses its bit if the error reaches half a bit. The lock margin is measured on
+the reference model against these limits.
 
 ``make test-gen-lock`` runs the model with the readback generator's standard
 channel (Lorentzian pulse of PW50 1 bit, the analog low-pass filter, 0.8 LSB of
@@ -25,83 +24,141 @@ of the sector's last 1,024 data instants. Each instant from the apply beat is
 given the bit after its predecessor's, so a slip shows as an error of a whole
 bit. The error at the first correction is that of the last instant of the
 13th beat after the apply beat, and the transient covers the 512 instants from
-the apply beat. The limit is mean plus five standard deviations below half a
-bit for both errors, with every reader clean, at every rate of the range.
+the apply beat. With every reader clean, the mean plus five standard
+deviations of both errors must lie below half a bit at every rate of the
+range, and every sector must lock. Rate 98% lies above the range and is a
+stress point only.
 
-The table gives the result with every reader clean, 10,000 sectors per rate
-(``make test-gen-lock``, seed 1, urn_tdmr3). Rate 98% lies above the rate
-range and is given as a stress point only.
+Runs with one clean reader cover two cases. With one reader enabled, the zone
+enables one reader and the others carry noise alone. With the others in TA
+over the window, every other reader has an asperity of 28 LSB from preamble
+bit 10, as the ``taone`` test places it, and returns to the combination before
+the sync mark. Each case runs 250 sectors per rate and build, and the lone
+reader takes every reader in turn.
+
+6.9.1.1 Estimates of section 6.6
+................................
+
+The table gives the result of the estimates of sections 6.3 to 6.7, with a
+window of 81 bits and the apply beat at L + 9, and every reader clean
+(10,000 sectors per rate, seed 1, urn_tdmr3). Errors are in bits.
 
 @CLEAN_TABLE@
 
-Runs with one clean reader cover two cases. With one reader enabled the zone
-enables one reader and the others carry noise alone. With the others in TA
-over the window every other reader has an asperity of 28 LSB from preamble bit
-10, as the ``taone`` test places it, and returns to the combination before the
-sync mark. Each case runs 250 sectors per rate and build, and the lone reader
-takes every reader in turn. The table gives the sectors that did not lock or
-slipped.
+The next table gives the sectors that did not lock or slipped with one clean
+reader, of 250 per case.
 
 @LONE_TABLE@
 
-The failures follow the loaded period error more than the phase error. The
-table counts the sectors that did not lock or slipped by the magnitude of the
-loaded period error, every case of a rate pooled.
+The margin is not met at 96% and 97% plus 1%, where sectors slip, and one
+sector at 70% lost sync. Every slipped sector with every reader clean had a
+period error of 0.13% or more, against a pull-in range of 0.28% in section
+5.9.
 
-@BIN_TABLE@
+6.9.1.2 Detector S-curve
+........................
 
-Three findings follow.
+The pull-in range of section 5.9 runs the loop on the S-curve of correct
+decisions, which grows to about twice the main tap squared at half a bit. On
+the model the fast decisions err once the timing error passes about 0.2 bit,
+and the detector output falls back towards zero beyond it. The table gives
+the S-curve measured on the model with the loop held open (shifts of 15, the
+integrator, coefficients and target frozen), output per lane in units of the
+main tap squared, from 300 sectors per rate (``make test-gen-lock``,
+``LOCK_ARGS='scurve=1 sectors=300 lone=0'``).
 
-* The pull-in range of section 5.9 is a bound without noise. Its model runs
-  the loop on the mean S-curve with correct decisions. On the reference
-  model, decision errors and noise kick the phase over the peak of the
-  S-curve while the proportional path holds the drift of the remaining
-  period error, and sectors slip from period errors of about 0.13% at 96% to
-  98% and 0.14% at 70%, against 0.28% and 0.37% in section 5.9. A loop
-  without the gear, or with the gear on the integrator alone, slipped five
-  and three times as often at 96% (1,000 sectors each), so the gear is kept.
-* The ``taone`` sector is a case of the first finding. Its estimates come
-  from one reader, whose period error is larger than that of three readers
-  (0.06% to 0.09% RMS against 0.05%) because the frequency sum has one
-  member, and 0.15% is above the range that the loop holds at 70%. The zero
-  phase of a lone reader is not biased, because its error at the first
-  correction has the same mean as with every reader clean (within 0.01 bit),
-  so a zero phase per lone reader would not help.
-* With one reader enabled, readers 1 and 2 fail often at every rate. Their
-  adjacent-track interference of 0.14 and 0.22 of the pulse peak is not
-  cancelled by a second reader, the solver's MMSE with that reader alone is
-  -12 dB and -9 dB, and the fast decisions err too often for the detector.
-  No change of acquisition removes this.
+==========  =========  ================  ================
+Rate        Slope      Early lobe        Late lobe
+==========  =========  ================  ================
+40% - 1%    2.5 / bit  +0.40 at -0.14    -0.61 at +0.21
+40% + 1%    3.0 / bit  +0.39 at -0.16    -0.64 at +0.21
+70%         3.4 / bit  +0.41 at -0.14    -0.67 at +0.21
+96%         4.1 / bit  +0.70 at -0.21    -0.71 at +0.21
+97% - 1%    4.2 / bit  +0.69 at -0.19    -0.69 at +0.19
+97% + 1%    3.7 / bit  +0.68 at -0.19    -0.71 at +0.19
+98%         4.4 / bit  +0.68 at -0.19    -0.70 at +0.19
+==========  =========  ================  ================
 
-The design therefore narrows the period error. The sub-windows are lengthened
-and the chain from the last window beat to the apply beat is cut by two
-cycles, which leaves the apply beat at the top of the range where it was and
-keeps 23.8 bits or more from the apply beat to the first sync bit. Section
-6.9.2 gives the changes. The table gives the result with them, 1,000 sectors
-per rate with every reader clean and 250 per case with one clean reader.
+The proportional path holds a drift only up to its gain times the lobe, so
+the loop holds far less period error than section 5.9 gives. The loop model
+of section 5.9 run on the measured S-curve (``dv/unit/timing/loop_gains.py``)
+gives the pull-in range below, at the ends of each band with the gear.
+
+==========  =======  ==================  ==================
+Rate        Shifts   Ideal S-curve       Measured S-curve
+==========  =======  ==================  ==================
+39.6%       3 / 4    0.57%               0.16%
+56.6%       3 / 4    0.49%               0.19%
+55.4%       4 / 5    0.41%               0.12%
+79.8%       4 / 5    0.36%               0.14%
+78.2%       5 / 6    0.31%               0.09%
+98.0%       5 / 6    0.29%               0.14%
+==========  =======  ==================  ==================
+
+The measured ranges agree with the period errors from which sectors slip on
+the model. A loop without the gear, or with the gear on the integrator alone,
+slipped in 33 and 21 sectors of 1,000 at 96%, against 6 with the gear, so the
+gear is kept. Freezing the coefficients and target changed nothing at 96% (6
+of 1,000), so the equalizer does not take part in the slips.
+
+The ``taone`` sector is a case of the same limit. Its estimates come from
+reader 0 alone, because the frequency sum has one member the period error is
+larger than with three readers (0.06% to 0.09% RMS against 0.05%), and its
+0.15% lies above the range of about 0.13% that the loop holds at 70%. The
+zero phase of a lone reader is not biased: the mean error at the first
+correction with the others in TA lies within 0.01 bit of the mean with every
+reader clean at 70%, so a zero phase per lone reader would not help.
+
+With one reader enabled, readers 1 and 2 fail at every rate. Their
+adjacent-track interference of 0.14 and 0.22 of the pulse peak is not
+cancelled by a second reader, the solver's MMSE with that reader alone is
+about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
+fast decisions err too often for the detector. No change of acquisition
+removes these failures.
+
+6.9.1.3 Wider sub-windows
+.........................
+
+The design narrows the period error. The sub-windows are lengthened and the
+chain from the last window beat to the apply beat is cut by two cycles, which
+leaves the apply beat at the top of the range where it was and keeps 23.7
+bits or more from the apply beat to the first sync bit. Section 6.9.2 gives
+the changes. The table gives the result with them, 1,000 sectors per rate
+with every reader clean (``make test-gen-lock``, ``LOCK_ARGS='sectors=1000
+lone=1000'``).
 
 @FIX_TABLE@
+
+The next table gives the sectors that did not lock or slipped with one clean
+reader, of 250 per case, with the changes.
+
+@FIX_LONE_TABLE@
+
+The table counts the sectors that did not lock or slipped with the changes
+by the magnitude of the loaded period error, every case of a rate pooled.
+
+@FIX_BIN_TABLE@
 
 6.9.2 Wider sub-windows and a shorter chain
 -------------------------------------------
 
 The sub-window length S depends on the zone's nominal rate R (``rate``).
 
-==========================  ========  ============  ==============
+==========================  ========  ============  ===============
 Zone                        S (bits)  C = S / 4     round(2^18 / C)
-==========================  ========  ============  ==============
+==========================  ========  ============  ===============
 R >= 0xCA3D71 (79%)         32        8 cycles      32768
 R below 0xCA3D71            35        8.75 cycles   29959
-==========================  ========  ============  ==============
+==========================  ========  ============  ===============
 
 Section 6.3 takes sample i into sub-window k = floor(beta(i) / (S x 2^24)) for
 k = 0, 1 and 2, the window spans nominal bits 0 to 3 S, and the last window
 beat L holds the last sample with beta(i) < 3 S x 2^24. The taper position of
 section 6.4 is j(i) = floor(64 (beta(i) - S k x 2^24) / (S x 2^24)). A
 sub-window holds up to 89 samples at 39% of the sample rate, so I[r][k] and
-Q[r][k] are s23 and the whole-window sums s25, the whole-window CORDIC
-takes 27-bit x and y and the last sub-window's CORDIC 25-bit, z[r][k] takes
-14 bits and the frequency sum of section 6.6 is s31.
+Q[r][k] are s23 and the whole-window sums s25, the whole-window CORDIC takes
+27-bit x and y and the last sub-window's CORDIC 25-bit, z[r][k] takes 14 bits
+and the frequency sum of section 6.6 is s31.
 
 In section 6.6 the constant 38836 becomes round(2^18 / C) of the table in G6,
 P6, e6 and lambda6, the rate error is epsilon = e / (C x 2^16), and the lever
