@@ -127,17 +127,47 @@ the changes. The table gives the result with them, 1,000 sectors per rate
 with every reader clean (``make test-gen-lock``, ``LOCK_ARGS='sectors=1000
 lone=1000'``).
 
-@FIX_TABLE@
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
+Rate      Sectors  Locked  Slipped  First, mean  sigma  m + 5 s  Largest, mean  sigma  m + 5 s  Period RMS  Period max  Time (s)
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
+40% - 1%  1,000    1,000   0        +0.002       0.035  0.178    0.042          0.020  0.144    0.037%      0.151%      201
+40% + 1%  1,000    1,000   0        -0.001       0.033  0.166    0.042          0.019  0.136    0.034%      0.110%      166
+70%       1,000    1,000   0        -0.037       0.046  0.266    0.068          0.028  0.209    0.033%      0.123%      80
+96%       1,000    999     1        +0.010       0.067  0.347    0.072          0.042  0.281    0.038%      0.142%      68
+97% - 1%  1,000    1,000   0        -0.004       0.070  0.355    0.071          0.041  0.278    0.039%      0.155%      84
+97% + 1%  1,000    1,000   0        +0.019       0.071  0.374    0.078          0.040  0.280    0.039%      0.129%      61
+98%       1,000    1,000   0        +0.021       0.072  0.382    0.080          0.042  0.289    0.040%      0.127%      61
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
 
 The next table gives the sectors that did not lock or slipped with one clean
 reader, of 250 per case, with the changes.
 
-@FIX_LONE_TABLE@
+========  ====================  ===================  ====================  ==================
+Rate      Enabled alone, tdmr3  Others in TA, tdmr3  Enabled alone, tdmr2  Other in TA, tdmr2
+========  ====================  ===================  ====================  ==================
+40% - 1%  11 of 250             0 of 250             0 of 250              0 of 250
+40% + 1%  10 of 250             0 of 250             0 of 250              0 of 250
+70%       17 of 250             2 of 250             2 of 250              0 of 250
+96%       30 of 250             5 of 250             1 of 250              3 of 250
+97% - 1%  23 of 250             13 of 250            2 of 250              1 of 250
+97% + 1%  26 of 250             34 of 250            1 of 250              2 of 250
+98%       16 of 250             16 of 250            1 of 250              6 of 250
+========  ====================  ===================  ====================  ==================
 
 The table counts the sectors that did not lock or slipped with the changes
 by the magnitude of the loaded period error, every case of a rate pooled.
 
-@FIX_BIN_TABLE@
+========  ===========  ==============  ==============  ==============  ==============  ==============
+Rate      Below 0.05%  0.05% to 0.10%  0.10% to 0.15%  0.15% to 0.20%  0.20% to 0.25%  0.25% and more
+========  ===========  ==============  ==============  ==============  ==============  ==============
+40% - 1%  0 of 1,572   2 of 378        5 of 44         4 of 6          0 of 0          0 of 0
+40% + 1%  0 of 1,647   1 of 318        6 of 30         3 of 5          0 of 0          0 of 0
+70%       0 of 1,580   6 of 366        10 of 49        4 of 4          1 of 1          0 of 0
+96%       2 of 1,538   6 of 362        20 of 85        10 of 13        2 of 2          0 of 0
+97% - 1%  6 of 1,478   4 of 423        16 of 84        9 of 11         4 of 4          0 of 0
+97% + 1%  25 of 1,478  10 of 442       17 of 68        9 of 10         0 of 0          2 of 2
+98%       11 of 1,537  3 of 387        17 of 64        7 of 11         1 of 1          0 of 0
+========  ===========  ==============  ==============  ==============  ==============  ==============
 
 6.9.2 Wider sub-windows and a shorter chain
 -------------------------------------------
