@@ -37,22 +37,25 @@ module urn_align
 
   localparam int unsigned REF_W     = 7;
   localparam int unsigned WEIGHT_W  = 4;
-  localparam int unsigned SUB_W     = 22;
-  localparam int unsigned WHOLE_W   = 24;
-  localparam int unsigned CONJ_W    = 26;
-  localparam int unsigned SUM_W     = 29;
+  localparam int unsigned SUB_W     = 23;
+  localparam int unsigned WHOLE_W   = 25;
+  localparam int unsigned CONJ_W    = 28;
+  localparam int unsigned SUM_W     = 31;
   localparam int unsigned NORM_W    = 16;
   localparam int unsigned MAG_W     = WHOLE_W + 2;
   localparam int unsigned BETA_W    = 32;      // bit position, 2^-24 bit
   localparam int unsigned BEAT_W    = 6;
   localparam int unsigned SUBS      = 3;       // sub-windows
-  localparam int unsigned SUB_BITS  = 27;      // sub-window length in bits
+  localparam int unsigned SUB_WIDE  = 32;      // sub-window length in bits from 79%
+  localparam int unsigned SUB_NARROW = 35;     // and below
   localparam int unsigned D_MAX     = 52;
   localparam int unsigned OFS_LOAD  = LAT_FE - 1;
-  localparam int unsigned EVENTS    = 14;      // L to L + 13
+  localparam int unsigned EVENTS    = 12;      // L to L + 11
   localparam int unsigned TA_FIRST  = LAT_FE;
+  localparam rate_t       WIDE_RATE = 24'hCA3D71;  // 79%
 
-  localparam logic [BETA_W-1:0] WinEnd = (3 * SUB_BITS) << RATE_W;
+  localparam logic [BETA_W-1:0] WinWide   = (3 * SUB_WIDE) << RATE_W;
+  localparam logic [BETA_W-1:0] WinNarrow = (3 * SUB_NARROW) << RATE_W;
   localparam logic [BETA_W-1:0] Idle   = {1'b1, {(BETA_W - 1) {1'b0}}};
 
   typedef logic signed [REF_W-1:0] ref_t;
@@ -106,13 +109,15 @@ module urn_align
     return (k[7] ^ k[6]) ? -value : value;
   endfunction
 
-  // weight at 64 (m + f) / 27 of a sub-window, m whole bits and f in 64ths;
-  // floor(x / 27) is (x 607) >> 14 for every x below 1728
-  function automatic weight_t taper_weight(input logic [4:0] m, input logic [5:0] f);
-    logic [10:0] x;
+  // weight at 64 (m + f) / S of a sub-window, m whole bits and f in 64ths;
+  // floor(x / 35) is (x 1873) >> 16 for every x below 2240
+  function automatic weight_t taper_weight(input logic [5:0] m,
+                                           input logic [5:0] f,
+                                           input logic       wide);
+    logic [11:0] x;
     logic [5:0]  j;
     x = {m, f};
-    j = 6'((22'(x) * 22'd607) >> 14);
+    j = wide ? 6'(x >> 5) : 6'((23'(x) * 23'd1873) >> 16);
     return HalfTaper[j[5] ? ~j[4:0] : j[4:0]];
   endfunction
 
@@ -121,6 +126,7 @@ module urn_align
   // ===========================================================================
 
   rate_t                            rate_q;
+  logic                             wide_q;
   period_t                          period_q;
   logic    [11:0]                   thr_q;
   logic signed [11:0]               zero_q;
@@ -133,6 +139,7 @@ module urn_align
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_q    <= '0;
+      wide_q    <= 1'b0;
       period_q  <= '0;
       thr_q     <= '0;
       zero_q    <= '0;
@@ -142,6 +149,7 @@ module urn_align
       comp_q    <= '0;
     end else if (mark_i.sos) begin
       rate_q   <= cfg_i.zone.rate;
+      wide_q   <= cfg_i.zone.rate >= WIDE_RATE;
       period_q <= cfg_i.zone.period;
       thr_q    <= cfg_i.zone.corr_thr;
       zero_q   <= cfg_i.zone.zero_phase;
@@ -182,6 +190,9 @@ module urn_align
   logic  [BEAT_W-1:0]       last_q;
   logic                     window_beat;
   logic                     last_beat;
+  beta_t                    win_end;
+
+  assign win_end = wide_q ? WinWide : WinNarrow;
 
   // The lane term uses the rate's upper 12 bits, so the sector-start beat,
   // whose rate comes straight from the configuration port, needs only a short
@@ -191,6 +202,7 @@ module urn_align
   always_comb begin
     beta_t base_run;
     beta_t base_sos;
+    beta_t win_end_sos;
     logic  window_run;
     logic  window_sos;
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -199,12 +211,13 @@ module urn_align
     end
     base_run    = base_q + (beta_t'(rate_q) << 3);
     base_sos    = beta_t'(cfg_i.zone.rate) << 3;
-    window_run  = base_q + lane_rate_q[0] < WinEnd;
-    window_sos  = lane_term(3'(0), cfg_i.zone.rate[RATE_W-1:12]) < WinEnd;
+    win_end_sos = (cfg_i.zone.rate >= WIDE_RATE) ? WinWide : WinNarrow;
+    window_run  = base_q + lane_rate_q[0] < win_end;
+    window_sos  = lane_term(3'(0), cfg_i.zone.rate[RATE_W-1:12]) < win_end_sos;
     base_next   = mark_i.sos ? base_sos : base_run;
     window_beat = mark_i.sos ? window_sos : window_run;
-    last_beat   = mark_i.sos ? window_sos && base_sos >= WinEnd
-                             : window_run && base_run >= WinEnd;
+    last_beat   = mark_i.sos ? window_sos && base_sos >= win_end_sos
+                             : window_run && base_run >= win_end;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,6 +256,7 @@ module urn_align
   ref_t    [LANES-1:0]              ref_re;
   ref_t    [LANES-1:0]              ref_im;
   weight_t [LANES-1:0][SUBS-1:0]    weight_q;
+  weight_t [LANES-1:0]              whole_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,33 +280,38 @@ module urn_align
   end
 
   // Each lane's weight is given to its own sub-window and is zero in the
-  // others, which keeps the lane selection off the accumulator sums.
+  // others, which keeps the lane selection off the accumulator sums. A copy
+  // for the whole window lets its sum finish with the sub-windows.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      weight_q <= '0;
+      weight_q       <= '0;
+      whole_weight_q <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
         logic [6:0] whole;
+        logic [6:0] sub_bits;
         logic [1:0] sub;
-        logic [4:0] offset_bits;
+        logic [5:0] offset_bits;
         logic       in_window;
         weight_t    weight;
-        whole = beta_q[l][RATE_W+6:RATE_W];
-        if (whole >= 7'(2 * SUB_BITS)) begin
+        whole    = beta_q[l][RATE_W+6:RATE_W];
+        sub_bits = wide_q ? 7'(SUB_WIDE) : 7'(SUB_NARROW);
+        if (whole >= 7'(2 * sub_bits)) begin
           sub         = 2'd2;
-          offset_bits = 5'(whole - 7'(2 * SUB_BITS));
-        end else if (whole >= 7'(SUB_BITS)) begin
+          offset_bits = 6'(whole - 7'(2 * sub_bits));
+        end else if (whole >= sub_bits) begin
           sub         = 2'd1;
-          offset_bits = 5'(whole - 7'(SUB_BITS));
+          offset_bits = 6'(whole - sub_bits);
         end else begin
           sub         = 2'd0;
-          offset_bits = 5'(whole);
+          offset_bits = 6'(whole);
         end
-        in_window = beta_q[l] < WinEnd;
-        weight    = taper_weight(offset_bits, beta_q[l][RATE_W-1:RATE_W-6]);
+        in_window = beta_q[l] < win_end;
+        weight    = taper_weight(offset_bits, beta_q[l][RATE_W-1:RATE_W-6], wide_q);
         for (int unsigned k = 0; k < SUBS; k++) begin
           weight_q[l][k] <= (in_window && sub == 2'(k)) ? weight : '0;
         end
+        whole_weight_q[l] <= in_window ? weight : '0;
       end
     end
   end
@@ -407,6 +426,7 @@ module urn_align
       .ref_re_i   (ref_re),
       .ref_im_i   (ref_im),
       .weight_i   (weight_q),
+      .whole_weight_i (whole_weight_q),
       .whole_re_o (whole_re[r]),
       .whole_im_o (whole_im[r]),
       .last_re_o  (last_re[r]),
@@ -416,7 +436,7 @@ module urn_align
 
     urn_align_cordic #(
       .IN_W    (WHOLE_W),
-      .PRE_REG (1'b1)
+      .PRE_REG (1'b0)
     ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -433,7 +453,7 @@ module urn_align
 
     urn_align_cordic #(
       .IN_W    (SUB_W),
-      .PRE_REG (1'b1)
+      .PRE_REG (1'b0)
     ) u_last_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -448,18 +468,23 @@ module urn_align
   // Frequency sum over the members, normalization and its CORDIC
   // ===========================================================================
 
-  sum_t  sum_re_q;
-  sum_t  sum_im_q;
   norm_t norm_re_q;
   norm_t norm_im_q;
 
+  // The sum and its normalization share one stage, because the members are
+  // known only on cycle L + 4 and the advance is due on L + 8. The bit length
+  // is taken on the one's complement of negative parts, which keeps both
+  // shifted parts inside 15 bits without a negation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_re_q <= '0;
-      sum_im_q <= '0;
+      norm_re_q <= '0;
+      norm_im_q <= '0;
     end else begin
-      sum_t sum_re;
-      sum_t sum_im;
+      sum_t             sum_re;
+      sum_t             sum_im;
+      logic [SUM_W-1:0] folded;
+      int unsigned      length;
+      int unsigned      shift;
       sum_re = '0;
       sum_im = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -470,23 +495,9 @@ module urn_align
                    + sum_t'(conj[r][6]) - sum_t'(conj[r][7]);
         end
       end
-      sum_re_q <= sum_re;
-      sum_im_q <= sum_im;
-    end
-  end
 
-  // the bit length is taken on the one's complement of negative parts, which
-  // keeps both shifted parts inside 15 bits without a negation
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      norm_re_q <= '0;
-      norm_im_q <= '0;
-    end else begin
-      logic [SUM_W-1:0] folded;
-      int unsigned      length;
-      int unsigned      shift;
-      folded = (unsigned'(sum_re_q) ^ {SUM_W{sum_re_q[SUM_W-1]}})
-               | (unsigned'(sum_im_q) ^ {SUM_W{sum_im_q[SUM_W-1]}});
+      folded = (unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}})
+               | (unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
       length = 0;
       for (int unsigned b = 0; b < SUM_W; b++) begin
         if (folded[b]) begin
@@ -494,8 +505,8 @@ module urn_align
         end
       end
       shift     = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
-      norm_re_q <= norm_t'(sum_re_q >>> shift);
-      norm_im_q <= norm_t'(sum_im_q >>> shift);
+      norm_re_q <= norm_t'(sum_re >>> shift);
+      norm_im_q <= norm_t'(sum_im >>> shift);
     end
   end
 
@@ -505,10 +516,10 @@ module urn_align
   logic [NORM_W+1:0]  advance_mag;
   // verilator lint_on UNUSEDSIGNAL
 
-  // three iterations in each of the first two stages, so e leaves a cycle early
+  // four iterations in the first stage and three in the others
   urn_align_cordic #(
     .IN_W   (NORM_W),
-    .STAGES (4)
+    .STAGES (3)
   ) u_freq_cordic (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
@@ -536,6 +547,7 @@ module urn_align
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .rate_i    (rate_q),
+    .wide_i    (wide_q),
     .period_i  (period_q),
     .thr_i     (thr_q),
     .zero_i    (zero_q),
@@ -544,8 +556,8 @@ module urn_align
     .shift_i   (shift_q),
     .comp_i    (comp_q),
     .last_i    (last_q),
-    .load_cycle_i  (event_now[12]),
-    .write_cycle_i (event_now[13]),
+    .load_cycle_i  (event_now[10]),
+    .write_cycle_i (event_now[11]),
     .psi_i     (psi),
     .psi_last_i (psi_last),
     .mag_i     (mag),
@@ -600,7 +612,7 @@ module urn_align
       sos_q <= {sos_q[OFS_LOAD-2:0], mark_i.sos};
       if (mark_i.sos) begin
         track_q <= 1'b0;
-      end else if (event_now[13]) begin
+      end else if (event_now[11]) begin
         track_q <= 1'b1;
       end
 
@@ -678,8 +690,8 @@ module urn_align
   `URN_STATIC_ASSERT(skew_not_shorter, LAT_SKEW >= 2)
   `URN_ASSERT_KNOWN(ofs_known, ofs_o)
   `URN_ASSERT(one_last_beat, $onehot0(event_q))
-  `URN_ASSERT_IMPLY(no_step_in_acquisition, event_now[13], !track_q)
-  `URN_ASSERT_IMPLY(anchor_with_offsets, anchor_load_o, event_now[13])
+  `URN_ASSERT_IMPLY(no_step_in_acquisition, event_now[11], !track_q)
+  `URN_ASSERT_IMPLY(anchor_with_offsets, anchor_load_o, event_now[11])
   `URN_ASSERT_KNOWN(ofs_limit_known, ofs_limit_o)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_ofs_assert

@@ -9,7 +9,7 @@ module urn_align_cordic
   import urn_tdmr_pkg::*;
 #(
   parameter int unsigned IN_W   = 24,
-  parameter int unsigned STAGES = 5,   // 4 puts three iterations in the first two stages
+  parameter int unsigned STAGES = 5,   // fewer puts the extra iterations in the first stages
   parameter bit          PRE_REG = 1'b0  // register the prerotation on its own
 ) (
   input  logic                   clk_i,
@@ -53,14 +53,16 @@ module urn_align_cordic
   end
 
   // ===========================================================================
-  // Iterations, two or three per stage
+  // Iterations, two to four per stage
   // ===========================================================================
 
   // first iteration of stage s
   function automatic int unsigned first_iter(input int unsigned s);
+    int unsigned each;
     int unsigned extra;
-    extra = ITERS - 2 * STAGES;
-    return 2 * s + ((s < extra) ? s : extra);
+    each  = ITERS / STAGES;
+    extra = ITERS % STAGES;
+    return each * s + ((s < extra) ? s : extra);
   endfunction
 
   xy_t    [STAGES:0] x_q;
@@ -135,7 +137,7 @@ module urn_align_cordic
   // Assertions
   // ===========================================================================
 
-  `URN_STATIC_ASSERT(iterations_fit, STAGES >= 4 && STAGES <= 5)
+  `URN_STATIC_ASSERT(iterations_fit, STAGES >= 3 && STAGES <= 5)
   `URN_ASSERT(magnitude_positive, !x_q[STAGES][XY_W-1])
   `URN_ASSERT_KNOWN(phase_known, phase_o)
 

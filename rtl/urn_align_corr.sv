@@ -10,9 +10,9 @@ module urn_align_corr
 #(
   parameter int unsigned REF_W    = 7,
   parameter int unsigned WEIGHT_W = 4,
-  parameter int unsigned SUB_W    = 22,
-  parameter int unsigned WHOLE_W  = 24,
-  parameter int unsigned CONJ_W   = 26,
+  parameter int unsigned SUB_W    = 23,
+  parameter int unsigned WHOLE_W  = 25,
+  parameter int unsigned CONJ_W   = 28,
   parameter int unsigned SUBS     = 3
 ) (
   input  logic                                            clk_i,
@@ -22,6 +22,7 @@ module urn_align_corr
   input  logic signed [LANES-1:0][REF_W-1:0]              ref_re_i,   // beat b in cycle b + 1
   input  logic signed [LANES-1:0][REF_W-1:0]              ref_im_i,
   input  logic        [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0] weight_i,   // beat b in cycle b + 2
+  input  logic        [LANES-1:0][WEIGHT_W-1:0]           whole_weight_i,
   output logic signed [WHOLE_W-1:0]                       whole_re_o,
   output logic signed [WHOLE_W-1:0]                       whole_im_o,
   output logic signed [SUB_W-1:0]                         last_re_o,  // last sub-window
@@ -68,6 +69,10 @@ module urn_align_corr
   sub_t [SUBS-1:0] acc_im_q;
   sub_t [SUBS-1:0] acc_re_d;
   sub_t [SUBS-1:0] acc_im_d;
+  whole_t          whole_re_q;
+  whole_t          whole_im_q;
+  whole_t          whole_re_d;
+  whole_t          whole_im_d;
 
   // A weight is zero outside its lane's sub-window, so each accumulator takes
   // one plain sum of products, which synthesis builds as a single adder tree.
@@ -82,29 +87,43 @@ module urn_align_corr
                       + sub_t'(taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, weight_i[l][k]})));
       end
     end
+
+    // whole window beside the sub-windows, a cycle ahead of their sum
+    whole_re_d = whole_re_q;
+    whole_im_d = whole_im_q;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      whole_re_d = whole_re_d
+                   + whole_t'(taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, whole_weight_i[l]})));
+      whole_im_d = whole_im_d
+                   + whole_t'(taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, whole_weight_i[l]})));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_re_q <= '0;
-      acc_im_q <= '0;
+      acc_re_q   <= '0;
+      acc_im_q   <= '0;
+      whole_re_q <= '0;
+      whole_im_q <= '0;
     end else if (clear_i) begin
-      acc_re_q <= '0;
-      acc_im_q <= '0;
+      acc_re_q   <= '0;
+      acc_im_q   <= '0;
+      whole_re_q <= '0;
+      whole_im_q <= '0;
     end else begin
-      acc_re_q <= acc_re_d;
-      acc_im_q <= acc_im_d;
+      acc_re_q   <= acc_re_d;
+      acc_im_q   <= acc_im_d;
+      whole_re_q <= whole_re_d;
+      whole_im_q <= whole_im_d;
     end
   end
 
   // ===========================================================================
-  // Whole-window sum and conjugate products of neighbouring sub-windows
+  // Conjugate products of neighbouring sub-windows
   // ===========================================================================
 
   short_t [SUBS-1:0] short_re;
   short_t [SUBS-1:0] short_im;
-  whole_t            whole_re_q;
-  whole_t            whole_im_q;
   conj_t  [7:0]      conj_q;
 
   for (genvar k = 0; k < SUBS; k++) begin : g_short
@@ -115,12 +134,8 @@ module urn_align_corr
   // terms 4 p to 4 p + 3 of pair p: a_re b_re, a_im b_im, a_im b_re, a_re b_im
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      whole_re_q <= '0;
-      whole_im_q <= '0;
-      conj_q     <= '0;
+      conj_q <= '0;
     end else begin
-      whole_re_q <= whole_t'(acc_re_q[0]) + whole_t'(acc_re_q[1]) + whole_t'(acc_re_q[2]);
-      whole_im_q <= whole_t'(acc_im_q[0]) + whole_t'(acc_im_q[1]) + whole_t'(acc_im_q[2]);
       for (int unsigned p = 0; p < SUBS - 1; p++) begin
         conj_q[4*p]   <= conj_t'(short_re[p+1]) * conj_t'(short_re[p]);
         conj_q[4*p+1] <= conj_t'(short_im[p+1]) * conj_t'(short_im[p]);

@@ -16,6 +16,7 @@ module urn_align_est
   input  logic                                    rst_ni,
   // sector constants, stable from cycle 1
   input  rate_t                                   rate_i,
+  input  logic                                    wide_i,    // sub-windows of 32 bits
   input  period_t                                 period_i,
   input  logic        [11:0]                      thr_i,
   input  logic signed [11:0]                      zero_i,
@@ -24,28 +25,29 @@ module urn_align_est
   input  logic        [NUM_READERS-1:0][5:0]      shift_i,   // D
   input  frac_t       [NUM_READERS-1:0]           comp_i,    // c
   input  logic        [BEAT_W-1:0]                last_i,    // L, stable from cycle L + 1
-  input  logic                                    load_cycle_i,  // L + 12
-  input  logic                                    write_cycle_i, // L + 13
-  // reader CORDICs, valid on cycle L + 10 (last sub-window L + 9)
+  input  logic                                    load_cycle_i,  // L + 10
+  input  logic                                    write_cycle_i, // L + 11
+  // reader CORDICs, valid on cycle L + 8
   input  logic        [NUM_READERS-1:0][15:0]     psi_i,
   input  logic        [NUM_READERS-1:0][15:0]     psi_last_i,
   input  logic        [NUM_READERS-1:0][MAG_W-1:0] mag_i,
   input  logic        [NUM_READERS-1:0]           member_i,  // taken on cycle L + 4
   input  logic        [NUM_READERS-1:0]           late_ta_i, // TA on cycles L + 4, L + 5
-  // frequency CORDIC, valid on cycle L + 10
+  // frequency CORDIC, valid on cycle L + 8
   input  logic        [15:0]                      advance_i,
   output logic                                    load_o,
   output phase_t                                  phase_o,
   output period_t                                 period_o,
-  output logic        [NUM_READERS-1:0]           move_o,    // with ofs_o, on cycle L + 13
+  output logic        [NUM_READERS-1:0]           move_o,    // with ofs_o, on cycle L + 11
   output ofs_t        [NUM_READERS-1:0]           ofs_o,
-  output logic        [READER_W-1:0]              anchor_o,  // p, on cycle L + 13
+  output logic        [READER_W-1:0]              anchor_o,  // p, on cycle L + 11
   output logic        [READER_W-1:0]              home_o
 );
 
-  localparam int unsigned SIXTH    = 38836;   // 2^18 / 6.75
-  localparam int unsigned CENTRE   = 17280;   // bit 67.5 in 2^-8 bit
-  localparam int unsigned APPLY    = 9;       // apply beat after the last window beat
+  localparam int unsigned SIXTH_NARROW  = 29959;   // 2^18 / 8.75
+  localparam int unsigned CENTRE_WIDE   = 20480;   // bit 80 in 2^-8 bit
+  localparam int unsigned CENTRE_NARROW = 22400;   // bit 87.5
+  localparam int unsigned APPLY         = 7;       // apply beat after the last window beat
   localparam int unsigned D_MAX    = 52;
 
   typedef logic [15:0]        angle_t;
@@ -55,6 +57,12 @@ module urn_align_est
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
+
+  // x round(2^18 / C) with C of 8 or 8.75 cycles, a shift for the first
+  function automatic logic signed [47:0] per_sixth(input logic signed [47:0] x,
+                                                   input logic               wide);
+    return wide ? (x <<< 15) : x * signed'(48'(SIXTH_NARROW));
+  endfunction
 
   // ===========================================================================
   // Sector constants
@@ -70,6 +78,7 @@ module urn_align_est
   angle_t [NUM_READERS-1:0]               h_q;
   lever_t [NUM_READERS-1:0]               lever_q;
   sangle_t [NUM_READERS-1:0]              lever6_q;
+  lever_t                                 centre_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,6 +87,7 @@ module urn_align_est
       g6_q          <= '0;
       p6_q          <= '0;
       zr_q          <= '0;
+      centre_q      <= '0;
       comp_rate_q   <= '0;
       apply_rate_q  <= '0;
       h_q           <= '0;
@@ -88,7 +98,7 @@ module urn_align_est
         logic [9:0] apply_sample;
         delay_phase_q[r] <= 20'((36'(shift_i[r]) * 36'(rate_i)) >> 10);
         g_q[r]           <= angle_t'(-delay_phase_q[r]);
-        g6_q[r]          <= 18'((40'(delay_phase_q[r]) * 40'(SIXTH)) >> 18);
+        g6_q[r]          <= 18'(unsigned'(per_sixth(signed'(48'(delay_phase_q[r])), wide_i) >>> 18));
         comp_rate_q[r]   <= 36'(comp_i[r]) * 36'(rate_i);
 
         // raw sample of the apply beat's first position, less D
@@ -96,21 +106,22 @@ module urn_align_est
         apply_rate_q[r]  <= 34'(apply_sample) * 34'(rate_i);
         h_q[r]           <= angle_t'((apply_rate_q[r] >> 8) + 34'(comp_rate_q[r] >> 20));
         lever_q[r]       <= lever_t'((apply_rate_q[r] >> 16) + 34'(comp_rate_q[r] >> 28))
-                            - lever_t'(CENTRE);
-        lever6_q[r]      <= 16'((36'(lever_q[r]) * signed'(36'(SIXTH))) >>> 18);
+                            - centre_q;
+        lever6_q[r]      <= 16'(per_sixth(48'(lever_q[r]), wide_i) >>> 18);
       end
-      p6_q <= 24'((42'(period_i) * 42'(SIXTH)) >> 18);
+      p6_q     <= 24'(unsigned'(per_sixth(signed'(48'(period_i)), wide_i) >>> 18));
+      centre_q <= wide_i ? lever_t'(CENTRE_WIDE) : lever_t'(CENTRE_NARROW);
       zr_q <= angle_t'((37'(zero_i) * signed'(37'(rate_i))) >>> 18);
     end
   end
 
   // ===========================================================================
-  // Strength, magnitude order and phases (L + 10)
+  // Strength, magnitude order and phases (L + 8)
   // ===========================================================================
 
   angle_t [NUM_READERS-1:0]               adj_q;
   angle_t [NUM_READERS-1:0]               base_q;
-  logic   [NUM_READERS-1:0][16:0]         strength_q;
+  logic   [NUM_READERS-1:0][17:0]         strength_q;
   logic   [NUM_READERS-1:0][NUM_READERS-1:0] bigger_q;  // [r][q]: mag r above mag q
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,7 +134,7 @@ module urn_align_est
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         adj_q[r]      <= psi_i[r] + g_q[r];
         base_q[r]     <= zr_q - h_q[r] - {psi_last_i[r][13:0], 2'b00};
-        strength_q[r] <= 17'(((MAG_W + 12)'(mag_i[r]) * (MAG_W + 12)'(rate_i[RATE_W-1:12])) >> 21);
+        strength_q[r] <= 18'(((MAG_W + 12)'(mag_i[r]) * (MAG_W + 12)'(rate_i[RATE_W-1:12])) >> 21);
         for (int unsigned q = 0; q < NUM_READERS; q++) begin
           bigger_q[r][q] <= mag_i[r] > mag_i[q];
         end
@@ -132,7 +143,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Clean readers and the acquisition anchor (L + 11)
+  // Clean readers and the acquisition anchor (L + 9)
   // ===========================================================================
 
   typedef logic [READER_W-1:0] reader_t;
@@ -150,7 +161,7 @@ module urn_align_est
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      clean_d[r] = member_i[r] && !late_ta_i[r] && strength_q[r] >= 17'(thr_i);
+      clean_d[r] = member_i[r] && !late_ta_i[r] && strength_q[r] >= 18'(thr_i);
     end
 
     // the largest magnitude, the lowest number on a tie
@@ -198,7 +209,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Products of the advance (L + 10)
+  // Products of the advance (L + 8)
   // ===========================================================================
 
   sangle_t                                advance;
@@ -217,7 +228,7 @@ module urn_align_est
       cross_q    <= '0;
     end else begin
       p1_q <= 22'((42'(signed'({1'b0, p6_q})) * 42'(advance)) >>> 16);
-      e6_q <= 16'((34'(advance) * signed'(34'(SIXTH))) >>> 18);
+      e6_q <= 16'(per_sixth(48'(advance), wide_i) >>> 18);
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         kd_q[r]       <= angle_t'((32'(lever6_q[r]) * 32'(advance)) >>> 8);
         cross_q[r]    <= 32'(unsigned'(36'(signed'({1'b0, g6_q[r]})) * 36'(advance)));
@@ -226,7 +237,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Baud fraction, relative phases, period (L + 11)
+  // Baud fraction, relative phases, period (L + 9)
   // ===========================================================================
 
   angle_t                                 frac_q;
@@ -272,7 +283,7 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Phase, period and offset corrections (L + 12)
+  // Phase, period and offset corrections (L + 10)
   // ===========================================================================
 
   logic                                   load_q;
@@ -324,7 +335,7 @@ module urn_align_est
     end
   end
 
-  // new offsets of the movers (L + 13)
+  // new offsets of the movers (L + 11)
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       logic signed [OFS_W+1:0] next;
@@ -340,7 +351,7 @@ module urn_align_est
   end
 
   // the zone's anchor follows every load
-  reader_t anchor_late_q;   // L + 13
+  reader_t anchor_late_q;   // L + 11
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
