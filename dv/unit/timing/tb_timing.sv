@@ -602,11 +602,16 @@ module tb_timing;
     return $rtoi(rate * 16777216.0 + 0.5);
   endfunction
 
-  // last window beat: the beat of the last sample below 81 bits
+  // sub-window length in bits, 32 from 79% and 35 below
+  function automatic int subwin_bits(input int code);
+    return (code >= 'hCA3D71) ? 32 : 35;
+  endfunction
+
+  // last window beat: the beat of the last sample below three sub-windows
   function automatic int last_window_beat(input int code);
     longint limit;
     int     i;
-    limit = 64'(81) << 24;
+    limit = 64'(3 * subwin_bits(code)) << 24;
     i     = 0;
     while (longint'((i + 1) / 8) * longint'(8 * code) + longint'((i + 1) % 8) * longint'(code / 4096 * 4096) < limit) begin
       i++;
@@ -635,7 +640,7 @@ module tb_timing;
     period_true = 1.0 / rate_true;
     code        = rate_code(PointRate[pt]);
     last        = last_window_beat(code);
-    apply       = last + 9;
+    apply       = last + 7;
     zero_phase  = 1.5 * ag_uniform();
     special     = $rtoi(3.0 * ag_uniform());
     ta_beat     = 1 + $rtoi(real'(last - 1) * ag_uniform());
@@ -713,10 +718,10 @@ module tb_timing;
       end
       return;
     end
-    if (load_cycle != last + 11 + int'(LAT_SKEW)) begin
+    if (load_cycle != last + 9 + int'(LAT_SKEW)) begin
       errors++;
       $display("ERROR acquisition %0d: load on cycle %0d, expected %0d", run, load_cycle,
-               last + 11 + int'(LAT_SKEW));
+               last + 9 + int'(LAT_SKEW));
       return;
     end
     stat[pt].loads++;
@@ -793,8 +798,9 @@ module tb_timing;
       real lever;
       stat[pt] = '{default: 0};
       code  = rate_code(PointRate[pt]);
-      // last sub-window centre at bit 67.5 to the apply beat, in samples
-      lever = real'(8 * (last_window_beat(code) + 9) - int'(SKEW_BASE)) - 67.5 / PointRate[pt];
+      // last sub-window centre at bit 2.5 S to the apply beat, in samples
+      lever = real'(8 * (last_window_beat(code) + 7) - int'(SKEW_BASE))
+              - 2.5 * real'(subwin_bits(code)) / PointRate[pt];
       stat[pt].limit = 1.0e-4 * real'(tm_margin(PointRate[pt] * (1.0 + PointOffset[pt]),
                                                  PointKp[pt], PointKi[pt], 256, MarginRuns,
                                                  lever));
@@ -873,7 +879,7 @@ module tb_timing;
       @(posedge clk);
       #0.1;
       for (int r = 0; r < READERS; r++) begin
-        if (c < last + 13 && ofs[r] != expect_ofs[r]) bad++;
+        if (c < last + 11 && ofs[r] != expect_ofs[r]) bad++;
       end
     end
     step     = '0;
