@@ -37,7 +37,7 @@ ofs_o           out   ofs_t [reader]              Reader offset d to the skew bu
 acq_load_o      out   logic                       One-cycle pulse, estimates valid
 acq_phase_o     out   phase_t                     Zero phase for timing recovery, Q5.22
 acq_period_o    out   period_t                    Period estimate, Q2.22
-anchor_load_o   out   logic                       One-cycle pulse on cycle L + 13 of a load
+anchor_load_o   out   logic                       One-cycle pulse on cycle L + 11 of a load
 anchor_o        out   logic [READER_W]            Acquisition anchor p, valid with ``anchor_load_o``
 home_o          out   logic [READER_W]            Anchor of the zone, ``home`` (section 6.6)
 ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
@@ -70,12 +70,12 @@ complement that the skew buffer uses. D and c of the sector are those of the
 offsets formed on cycle 0.
 
 Every offset is clamped to [-2 x 4096, 52 x 4096] wherever it is written. On
-every cycle from cycle L + 14 (section 6.7), the first cycle on which the
+every cycle from cycle L + 12 (section 6.7), the first cycle on which the
 acquired offsets are on ``ofs_o``, up to and including the cycle before the
 next sector start, each offset takes d = clamp(d + ``step_i[r]``), so the step
 on ``step_i`` in cycle t is on ``ofs_o`` in cycle t + 1. No step is added from
-the sector-start cycle until cycle L + 14 of that sector, and none after reset
-until the first sector reaches its cycle L + 14. A sector whose estimator finds
+the sector-start cycle until cycle L + 12 of that sector, and none after reset
+until the first sector reaches its cycle L + 12. A sector whose estimator finds
 no clean reader still starts the steps on that cycle.
 
 ``ofs_limit_o`` is high on every cycle on which some reader with ``mask_i``
@@ -99,42 +99,57 @@ The lane term uses the upper 12 bits of R, which moves a lane by less than
 0.002 bit and keeps the sector-start beat, whose rate arrives on that beat,
 to a short product.
 
-Sample i is in sub-window k = floor(beta(i) / (27 x 2^24)) for k = 0, 1 and 2,
-and samples with beta(i) >= 81 x 2^24 are in no window. The window therefore
-spans nominal bits 0 to 81 in three sub-windows of 27 bits, at the same raw
+The sub-window length S depends on the zone's nominal rate. C = S / 4 is the
+number of preamble cycles in a sub-window, and the constant round(2^18 / C)
+is used by the estimates of section 6.6. The table gives both bands.
+
+==========================  ========  ============  ===============
+Zone                        S (bits)  C             round(2^18 / C)
+==========================  ========  ============  ===============
+R >= 0xCA3D71 (79%)         32        8 cycles      32768
+R below 0xCA3D71            35        8.75 cycles   29959
+==========================  ========  ============  ===============
+
+Sample i is in sub-window k = floor(beta(i) / (S x 2^24)) for k = 0, 1 and 2,
+and samples with beta(i) >= 3 S x 2^24 are in no window. The window therefore
+spans nominal bits 0 to 3 S (96 or 105) in three sub-windows, at the same raw
 samples for every reader. A reader with delay d sees the medium d samples
 ahead of the reader with zero delay, so its preamble starts before the sector
 start and ends d samples earlier. Every reader with a delay of up to 52
-samples has preamble on all window samples when the preamble is at least 81
+samples has preamble on all window samples when the preamble is at least 3 S
 bits plus 52 samples long. Placing a reader's sub-windows by its delay instead
 would cut its own span by its delay, because samples before the sector-start
 beat are not kept.
 
 The last window beat L is the beat that holds the last sample with
-beta(i) < 81 x 2^24. All results follow from L on fixed cycles (section 6.7),
-and the apply beat is A = L + 9. The table gives the schedule at the ends of
-the rate range and at 70%. The first sync bit assumes that the first preamble
-bit reaches the reader with zero delay at sample 0 of the sector-start beat,
-which is the earliest it can come, and a preamble of 160 bits.
+beta(i) < 3 S x 2^24. All results follow from L on fixed cycles (section 6.7),
+and the apply beat is A = L + 7. The table gives the schedule at the ends of
+the rate range, at both sides of the band edge and at 70%. The first sync bit
+assumes that the first preamble bit reaches the reader with zero delay at
+sample 0 of the sector-start beat, which is the earliest it can come, and a
+preamble of 160 bits.
 
 ==========================  ========  ========  ========  =========  ============
 Zone                        Last      L         A         Apply      Apply to
                             sample                        sample     first sync
 ==========================  ========  ========  ========  =========  ============
-97% + 1%, T = 1.0207        83        10        19        139        23.8 bits
-97% - 1%, T = 1.0413        83        10        19        139        26.5 bits
-70%, T = 1.4286             115       14        23        171        40.3 bits
-40% + 1%, T = 2.4752        202       25        34        259        55.4 bits
-40% - 1%, T = 2.5253        202       25        34        259        57.4 bits
+97% + 1%, T = 1.0207        98        12        19        139        23.8 bits
+97% - 1%, T = 1.0413        98        12        19        139        26.5 bits
+79% - 1%, T = 1.2786        121       15        22        163        32.5 bits
+78.9% + 1%, T = 1.2549      133       16        23        171        23.7 bits
+70%, T = 1.4286             150       18        25        187        29.1 bits
+40% + 1%, T = 2.4752        262       32        39        299        39.2 bits
+40% - 1%, T = 2.5253        262       32        39        299        41.6 bits
 ==========================  ========  ========  ========  =========  ============
 
 The apply sample is the raw sample of the reader with zero delay at the first
 position of the apply beat, 8A - SKEW_BASE (section 6.7), with the skew base
 delay SKEW_BASE = 13 of section 4. The last column counts true bits from there
 to the first sync bit. A shorter skew base delay moves the apply sample later
-and shrinks that margin by as many samples. The 16-tap FIR span, the target memory
-and the detector's survivor depth, about 20 bits together, therefore lie
-between the apply beat and the first sync bit at every rate.
+and shrinks that margin by as many samples. The 16-tap FIR span, the target
+memory and the detector's survivor depth, about 20 bits together, therefore
+lie between the apply beat and the first sync bit at every rate. The margin
+is smallest at the top of each band and is 23.7 bits or more at every rate.
 
 6.4 Correlators and sub-windows
 ===============================
@@ -152,7 +167,7 @@ entries.
 
 Each sub-window is tapered to keep the image of the preamble at minus its
 frequency out of the phase. The weight of sample i in sub-window k is w[j]
-with j(i) = floor(64 (beta(i) - 27 k x 2^24) / (27 x 2^24)), its position
+with j(i) = floor(64 (beta(i) - S k x 2^24) / (S x 2^24)), its position
 within the sub-window in 64 steps, and w[j] = round(15 sin^2(pi (j + 0.5) /
 64)). The weights are listed below for j = 0 to 31, and w[63 - j] = w[j].
 
@@ -169,10 +184,12 @@ run over the samples i of the sector with k(i) in that sub-window:
 * I[r][k] = sum of x C(k(i)) w[j(i)],
 * Q[r][k] = sum of x C((k(i) + 64) mod 256) w[j(i)],
 
-both s22 (each product is at most 32 x 63 x 15 in magnitude, and a
-sub-window holds at most 69 samples for rates down to 39%). A beat whose
+both s23 (each product is at most 32 x 63 x 15 in magnitude, and a
+sub-window holds at most 90 samples for rates down to 39%). A beat whose
 ``adc_i.valid`` is low adds its samples like any other. The whole-window sums
-are I[r] = I[r][0] + I[r][1] + I[r][2] and Q[r] likewise, s24.
+are I[r] = I[r][0] + I[r][1] + I[r][2] and Q[r] likewise, s25. They are
+accumulated beside the sub-window sums, so they are complete on the same
+cycle.
 
 6.5 CORDIC and normalization
 ============================
@@ -202,16 +219,16 @@ n    a[n]   n    a[n]
 ===  =====  ===  =====
 
 The outputs are the phase z (u16) and the magnitude x (about 1.647 times the
-input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s24, 26-bit x
-and y) and gives psi[r] and mag[r] (u26). The last sub-window's CORDIC takes
-I[r][2] and Q[r][2] (s22, 24-bit x and y) and gives psi2[r], whose magnitude is
-not used. The reader CORDICs register the prerotation on its own and then
-make two iterations in each of five register stages. The frequency CORDIC makes three in each of its first two stages and
-two in the other two, so its result leaves a cycle earlier. With the
-correlator signs of section 6.4, a sample stream
+input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s25, 27-bit x
+and y) and gives psi[r] and mag[r] (u27). The last sub-window's CORDIC takes
+I[r][2] and Q[r][2] (s23, 25-bit x and y) and gives psi2[r], whose magnitude is
+not used. The reader CORDICs make the prerotation and two iterations in their
+first register stage and two iterations in each of the other four. The
+frequency CORDIC makes four iterations in its first stage and three in each of
+the other two. With the correlator signs of section 6.4, a sample stream
 x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
 
-The frequency sum S (s29, section 6.6) is normalized before its CORDIC, so that
+The frequency sum S (s31, section 6.6) is normalized before its CORDIC, so that
 the precision of the angle does not depend on the signal level. Each part v is
 folded to a = v for v >= 0 and a = -v - 1 (its one's complement) for v < 0.
 With M = max(a_re, a_im) and n the bit length of M (the smallest n with
@@ -225,29 +242,32 @@ advance per sub-window in units of 2^-16 cycle.
 =============
 
 Per reader the constants below are formed from the sector's configuration on
-cycles 1 and 2. R is the rate code, P the period code (``period``, Q2.22) and Z
-the signed ``zero_phase`` code (Q2.10).
+cycles 1 and 2. R is the rate code, P the period code (``period``, Q2.22), Z
+the signed ``zero_phase`` code (Q2.10) and K = round(2^18 / C) the constant of
+the zone's band (section 6.3).
 
 =======  ================================================  ================================
 Value    Definition                                        Meaning
 =======  ================================================  ================================
 G        (D x R) >> 10, u20                                D R / 4 cycles, 2^-16 cycle
 g        (-G) mod 2^16                                     -D R / 4 cycles
-G6       (G x 38836) >> 18, u18                            G / 6.75
-P6       (P x 38836) >> 18, u24                            P / 6.75
+G6       (G x K) >> 18, u18                                G / C
+P6       (P x K) >> 18, u24                                P / C
 zr       (Z x R) >>> 18, mod 2^16                          zero_phase x R bauds
 =======  ================================================  ================================
 
-Here 38836 = round(2^18 / 6.75). After L is known (section 6.3) each reader
-also has, with N = 8 (L + 9) - SKEW_BASE - D, the raw sample of the apply
-beat's first position less the integer delay:
+After L is known (section 6.3) each reader also has, with
+N = 8 (L + 7) - SKEW_BASE - D, the raw sample of the apply beat's first
+position less the integer delay. The lever starts at the centre of the last
+sub-window, bit 2.5 S, which is B = 2.5 S x 256 in units of 2^-8 bit (20480
+for S = 32 and 22400 for S = 35).
 
 =======  ================================================  ================================
 Value    Definition                                        Meaning
 =======  ================================================  ================================
 h        ((N x R) >> 8) + ((c x R) >> 20), mod 2^16         (N + c / 4096) R bauds
-lambda   ((N x R) >> 16) + ((c x R) >> 28) - 17280, s18     lever from bit 67.5, 2^-8 bit
-lambda6  (lambda x 38836) >>> 18, s16                       lambda / 6.75
+lambda   ((N x R) >> 16) + ((c x R) >> 28) - B, s18         lever from bit 2.5 S, 2^-8 bit
+lambda6  (lambda x K) >>> 18, s16                           lambda / C
 =======  ================================================  ================================
 
 A reader takes part in the frequency sum when it is a member:
@@ -261,21 +281,22 @@ so they are not checked there. A member is clean when in addition
 
 * ``ta_i`` was low on every cycle from L + 4 to L + 5, which covers those two
   beats,
-* its strength str = (mag x (R >> 12)) >> 21 (u17) is at least ``corr_thr``.
+* its strength str = (mag x (R >> 12)) >> 21 (u18) is at least ``corr_thr``.
 
-The factor R makes the strength the same at every rate for one signal level,
-because a window of 81 bits holds 81 / R samples.
+The factor R makes the strength the same at every rate of a band for one
+signal level, because a window of 3 S bits holds 3 S / R samples. Below 79%
+the longer window gives about 9% more strength for the same signal.
 
 The frequency sum runs over the sub-window products of every member. With
-z[r][k] = (I[r][k] >>> 9) + j (Q[r][k] >>> 9), both parts s13, and the complex
+z[r][k] = (I[r][k] >>> 9) + j (Q[r][k] >>> 9), both parts s14, and the complex
 product a conj(b) = (a_re b_re + a_im b_im) + j (a_im b_re - a_re b_im):
 
 * S = sum over members r of z[r][1] conj(z[r][0]) + z[r][2] conj(z[r][1]),
-  exact, s29 for each part.
+  exact, s31 for each part.
 
 S is normalized and its angle e (s16) is taken as in section 6.5. The rate
-error is epsilon = e / (6.75 x 2^16), because a sub-window of 27 bits holds
-6.75 preamble cycles.
+error is epsilon = e / (C x 2^16), because a sub-window holds C preamble
+cycles.
 
 One clean reader, the acquisition anchor p, keeps its offset and gives the zero
 phase. The zone's anchor is held in the register ``home`` (a reader index,
@@ -287,8 +308,8 @@ zero after reset), and p is chosen as follows.
 * On every other sector, p is the first clean reader in the cyclic order
   ``home``, ``home`` + 1, ..., NUM_READERS - 1, 0, ...
 
-On a sector with a load, ``home`` takes p on cycle L + 13, the cycle on which
-the new offsets are formed, so it holds p from cycle L + 14 on. When no reader
+On a sector with a load, ``home`` takes p on cycle L + 11, the cycle on which
+the new offsets are formed, so it holds p from cycle L + 12 on. When no reader
 is clean there is no load and ``home`` keeps its value. Keeping the anchor of
 the zone from sector to sector keeps the offsets from creeping together, which
 they would if acquisition and tracking held different readers. The offset
@@ -301,7 +322,7 @@ shift that the line gives.
 Value     Definition                                                      Width
 ========  ==============================================================  =========
 p1        (P6 x e) >>> 16                                                 s26
-e6        (e x 38836) >>> 18                                              s16
+e6        (e x K) >>> 18                                                  s16
 p2        (p1 x e6) >>> 16                                                s26
 T_lin     P - p1, the period to first order, mod 2^24                     u24
 T_est     clamp(T_lin + p2, 0, 2^24 - 1)                                  u24
@@ -317,7 +338,7 @@ phase     ((T_lin >> 8) x u) >> 8                                         u24
 T_est is P (1 - epsilon + epsilon^2), the period in force at the true rate to
 second order. u is the fraction of a baud from the apply beat's first position
 to the first instant, extrapolated with the estimated rate from the centre of
-the last sub-window at bit 67.5, which lies nearer the apply beat than the
+the last sub-window at bit 2.5 S, which lies nearer the apply beat than the
 window centre and so carries less of the period error into the phase. rel[r]
 is the phase of reader r against reader p less the part that the integer
 delays explain at the estimated rate, in cycles. For every clean reader r
@@ -338,20 +359,20 @@ zero_phase is calibrated per zone and absorbs the channel's delay.
 6.7 Apply beat and pipeline
 ===========================
 
-The new offsets are formed on cycle L + 13 and appear on ``ofs_o`` on cycle
-L + 14, so the skew buffers apply them with the beat that enters them then,
-front-end beat A = L + 9 of the sector. That beat reaches the interpolator
+The new offsets are formed on cycle L + 11 and appear on ``ofs_o`` on cycle
+L + 12, so the skew buffers apply them with the beat that enters them then,
+front-end beat A = L + 7 of the sector. That beat reaches the interpolator
 input LAT_SKEW = 3 cycles later. Timing recovery registers a load and starts
 its first loaded beat three cycles after the pulse, so ``acq_load_o`` pulses
-with ``acq_phase_o`` and ``acq_period_o`` valid on cycle L + 11 + LAT_SKEW
-(L + 14 today), and the estimates formed on cycle L + 12 wait LAT_SKEW - 2
+with ``acq_phase_o`` and ``acq_period_o`` valid on cycle L + 9 + LAT_SKEW
+(L + 12 today), and the estimates formed on cycle L + 10 wait LAT_SKEW - 2
 cycles in registers. Both then act on beat A. Position x of interpolator beat b
 holds raw sample 8b + x - SKEW_BASE - d (section 4), so the first position of
 the apply beat holds raw sample 8A - SKEW_BASE - d of each reader, which the
 constants h and lambda use.
 
 The schedule runs to its end once a sector has started, also when the sector
-ends before cycle L + 14. A sector start during the schedule starts it again
+ends before cycle L + 12. A sector start during the schedule starts it again
 and the earlier sector receives no load.
 
 The table gives the pipeline relative to the last window beat L (cycle L + t).
@@ -362,25 +383,26 @@ t      Action
 0      Last window beat on ``adc_i``, registered with its reference
        values and weights
 1      Products of beat L formed
-2      Sub-window sums updated with beat L
-3      Conjugate products and whole-window sums formed, last
-       sub-window CORDICs start
-4      Member flags taken, frequency sum S formed, whole-window
-       CORDICs start
-5      Normalization of S
-6      Frequency CORDIC starts
-9      psi2 of every reader
-10     psi and mag of every reader, strength and pairwise magnitude
-       comparisons formed, e leaves the frequency CORDIC, p1, e6, kd
-       and X formed
-11     Clean flags and acquisition anchor p, and with them u, rel,
+2      Sub-window and whole-window sums updated with beat L
+3      Conjugate products formed, reader CORDICs start
+4      Member flags taken, frequency sum S formed and normalized
+5      Frequency CORDIC starts
+8      psi, psi2 and mag of every reader, strength and pairwise
+       magnitude comparisons formed, e leaves the frequency CORDIC,
+       p1, e6, kd and X formed
+9      Clean flags and acquisition anchor p, and with them u, rel,
        T_lin and p2 formed
-12     phase, T_est and corr formed
-13     New offsets formed, ``home`` and the tracking anchor take p
-14     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
+10     phase, T_est and corr formed
+11     New offsets formed, ``home`` and the tracking anchor take p
+12     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
        ``acq_phase_o`` and ``acq_period_o`` on the ports
-17     Apply beat A = L + 9 at the interpolator input
+15     Apply beat A = L + 7 at the interpolator input
 =====  ==============================================================
+
+The members are known on cycle L + 4 and e is needed on cycle L + 8, so the
+sum over the members shares a stage with its normalization and the frequency
+CORDIC has three stages. The first stage of each reader CORDIC also holds the
+prerotation. These stages are longer than the others of the unit.
 
 6.8 Accuracy
 ============
@@ -405,7 +427,7 @@ The results are compared with the generator's true delays, zero phase and
 period. Every estimate is then handed to the cycle model of timing recovery
 (section 5.8), which must lock from it on a 1 + D channel, and the period
 error must lie inside the pull-in range that the same model gives at that rate
-with the phase error that a period error brings over the lever from bit 67.5
+with the phase error that a period error brings over the lever from bit 2.5 S
 to the apply beat. The loop shifts s_p / s_i are 4 / 4 at 40%, 5 / 5 at 70%
 and 6 / 7 at 97%. The table gives the results over 1,000 preambles at each
 rate with seed 1.
@@ -413,34 +435,186 @@ rate with seed 1.
 ========================  ========  ========  ========  ========  ========
 Result                    40% - 1%  40% + 1%  70%       97% - 1%  97% + 1%
 ========================  ========  ========  ========  ========  ========
-Period error, RMS         0.047%    0.045%    0.047%    0.048%    0.046%
-Period error, largest     0.166%    0.156%    0.212%    0.156%    0.183%
-Pull-in range             0.42%     0.43%     0.33%     0.25%     0.25%
-Zero phase, RMS (bit)     0.031     0.029     0.036     0.043     0.041
-Zero phase, largest       0.152     0.103     0.134     0.144     0.160
-Relative offset, RMS      0.019     0.019     0.020     0.023     0.024
-Relative offset, largest  0.080     0.074     0.069     0.098     0.099
+Period error, RMS         0.035%    0.032%    0.033%    0.040%    0.038%
+Period error, largest     0.165%    0.110%    0.137%    0.133%    0.161%
+Pull-in range             0.43%     0.43%     0.35%     0.26%     0.26%
+Zero phase, RMS (bit)     0.024     0.024     0.027     0.035     0.032
+Zero phase, largest       0.104     0.091     0.091     0.146     0.144
+Relative offset, RMS      0.017     0.017     0.018     0.023     0.022
+Relative offset, largest  0.059     0.066     0.081     0.082     0.079
 Loops not locked          0         0         0         0         0
 ========================  ========  ========  ========  ========  ========
 
 The relative offsets meet the alignment target of 1/16 bit RMS at every rate.
 The period error is set mostly by the adjacent-track interference, which is
 specified in bits and common to the readers, so it hurts every rate alike and
-does not average out over readers. Its largest value uses 73% of the pull-in
-range at 97% + 1% and 64% at 70%.
+does not average out over readers. The pull-in range of this test assumes the
+ideal S-curve of section 5.9, which the detector does not reach on the
+readback channel (section 6.9.2).
 
 6.9 Limits of the estimates
 ===========================
 
-The window ends at nominal bit 81 at every rate, because the fastest zone
-leaves no time for more before its apply beat. At lower rates the same 81 bits
-hold more samples, and the preamble after the window is not used.
+The window ends at nominal bit 96 from 79% and at bit 105 below, because the
+fastest zone of each band leaves no time for more before its apply beat. At
+lower rates of a band the same bits hold more samples, and the preamble after
+the window is not used.
 
 A reader whose TA starts in the last two window beats stays a member of the
 frequency sum, because its flag arrives after the sum is formed. Its TA is
 still seen by the clean check, so it keeps its offset and gives no zero phase.
 A weak reader below ``corr_thr`` is a member and adds its small products to the
 sum, which weights each reader by its signal power.
+
+6.9.1 Lock margin
+-----------------
+
+The loads of section 6.6 leave timing recovery a phase error and a period
+error. The loop runs blind for its 14-cycle delay after the apply beat, so its
+first correction meets the loaded phase error plus the period error times the
+samples of 14 beats. From then on the proportional path must hold the drift of
+the remaining period error while the integrator removes it, and the detector
+loses its bit if the error reaches half a bit. The lock margin is measured on
+the reference model against these limits, and the RTL is bit-exact with it.
+
+``make test-gen-lock`` runs the model with the readback generator's standard
+channel (Lorentzian pulse of PW50 1 bit, the analog low-pass filter, 0.8 LSB of
+noise, 0.02 bit of jitter and the two adjacent tracks of the top-level tests).
+Each zone carries 25 sectors of a 160-bit preamble, the 20-bit sync mark and
+2,000 data bits. Reader 0 has no delay and the other readers have random
+delays of 0 to 48 samples, new in every zone. Every sector must find sync,
+close cleanly with the exact data count, pass the no-loss count of the
+top-level tests and fit the written bits best at shift zero in every block of
+256 samples.
+
+The errors are taken in bits against the settled lock point, the mean phase
+of the sector's last 1,024 data instants. Each instant from the apply beat is
+given the bit after its predecessor's, so a slip shows as an error of a whole
+bit. The error at the first correction is that of the last instant of the
+13th beat after the apply beat, and the transient covers the 512 instants from
+the apply beat. With every reader clean, the mean plus five standard
+deviations of both errors must lie below half a bit at every rate of the
+range, and every sector must lock. Rate 98% lies above the range and is a
+stress point only.
+
+The table gives the result with every reader clean, 1,000 sectors per rate on
+urn_tdmr3 (``make test-gen-lock``, ``LOCK_ARGS='sectors=1000 lone=1000'``).
+Errors are in bits.
+
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========
+Rate      Sectors  Locked  Slipped  First, mean  sigma  m + 5 s  Largest, mean  sigma  m + 5 s  Period RMS  Period max
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========
+40% - 1%  1,000    1,000   0        +0.002       0.035  0.178    0.042          0.020  0.144    0.037%      0.151%
+40% + 1%  1,000    1,000   0        -0.001       0.033  0.166    0.042          0.019  0.136    0.034%      0.110%
+70%       1,000    1,000   0        -0.037       0.046  0.266    0.068          0.028  0.209    0.033%      0.123%
+96%       1,000    999     1        +0.010       0.067  0.347    0.072          0.042  0.281    0.038%      0.142%
+97% - 1%  1,000    1,000   0        -0.004       0.070  0.355    0.071          0.041  0.278    0.039%      0.155%
+97% + 1%  1,000    1,000   0        +0.019       0.071  0.374    0.078          0.040  0.280    0.039%      0.129%
+98%       1,000    1,000   0        +0.021       0.072  0.382    0.080          0.042  0.289    0.040%      0.127%
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========
+
+Both errors lie below half a bit at every rate, but one sector of 1,000 at 96%
+slipped, so the margin is not met there. With sub-windows of 27 bits and the
+apply beat at L + 9, sectors slipped at 96% and at 97% plus 1%, and every
+slipped sector had a period error of 0.13% or more.
+
+Runs with one clean reader cover two cases. With one reader enabled, the zone
+enables one reader and the others carry noise alone. With the others in TA
+over the window, every other reader has an asperity of 28 LSB from preamble
+bit 10, as the ``taone`` test places it, and returns to the combination before
+the sync mark. Each case runs 250 sectors per rate and build, and the lone
+reader takes every reader in turn. The table gives the sectors that did not
+lock or slipped.
+
+========  ====================  ===================  ====================  ==================
+Rate      Enabled alone, tdmr3  Others in TA, tdmr3  Enabled alone, tdmr2  Other in TA, tdmr2
+========  ====================  ===================  ====================  ==================
+40% - 1%  11 of 250             0 of 250             0 of 250              0 of 250
+40% + 1%  10 of 250             0 of 250             0 of 250              0 of 250
+70%       17 of 250             2 of 250             2 of 250              0 of 250
+96%       30 of 250             5 of 250             1 of 250              3 of 250
+97% - 1%  23 of 250             13 of 250            2 of 250              1 of 250
+97% + 1%  26 of 250             34 of 250            1 of 250              2 of 250
+98%       16 of 250             16 of 250            1 of 250              6 of 250
+========  ====================  ===================  ====================  ==================
+
+The next table counts the sectors that did not lock or slipped by the
+magnitude of the loaded period error, every case of a rate pooled.
+
+========  ===========  ==============  ==============  ==============  ==============  ==============
+Rate      Below 0.05%  0.05% to 0.10%  0.10% to 0.15%  0.15% to 0.20%  0.20% to 0.25%  0.25% and more
+========  ===========  ==============  ==============  ==============  ==============  ==============
+40% - 1%  0 of 1,572   2 of 378        5 of 44         4 of 6          0 of 0          0 of 0
+40% + 1%  0 of 1,647   1 of 318        6 of 30         3 of 5          0 of 0          0 of 0
+70%       0 of 1,580   6 of 366        10 of 49        4 of 4          1 of 1          0 of 0
+96%       2 of 1,538   6 of 362        20 of 85        10 of 13        2 of 2          0 of 0
+97% - 1%  6 of 1,478   4 of 423        16 of 84        9 of 11         4 of 4          0 of 0
+97% + 1%  25 of 1,478  10 of 442       17 of 68        9 of 10         0 of 0          2 of 2
+98%       11 of 1,537  3 of 387        17 of 64        7 of 11         1 of 1          0 of 0
+========  ===========  ==============  ==============  ==============  ==============  ==============
+
+6.9.2 Detector S-curve
+----------------------
+
+The pull-in range of section 5.9 runs the loop on the S-curve of correct
+decisions, which grows to about twice the main tap squared at half a bit. On
+the model the fast decisions err once the timing error passes about 0.2 bit,
+and the detector output falls back towards zero beyond it. The table gives
+the S-curve measured on the model with the loop held open (shifts of 15, the
+integrator, coefficients and target frozen), output per lane in units of the
+main tap squared, from 300 sectors per rate (``make test-gen-lock``,
+``LOCK_ARGS='scurve=1 sectors=300 lone=0'``).
+
+==========  =========  ================  ================
+Rate        Slope      Early lobe        Late lobe
+==========  =========  ================  ================
+40% - 1%    2.5 / bit  +0.40 at -0.14    -0.61 at +0.21
+40% + 1%    3.0 / bit  +0.39 at -0.16    -0.64 at +0.21
+70%         3.4 / bit  +0.41 at -0.14    -0.67 at +0.21
+96%         4.1 / bit  +0.70 at -0.21    -0.71 at +0.21
+97% - 1%    4.2 / bit  +0.69 at -0.19    -0.69 at +0.19
+97% + 1%    3.7 / bit  +0.68 at -0.19    -0.71 at +0.19
+98%         4.4 / bit  +0.68 at -0.19    -0.70 at +0.19
+==========  =========  ================  ================
+
+The proportional path holds a drift only up to its gain times the lobe, so
+the loop holds far less period error than section 5.9 gives. The loop model
+of section 5.9 run on the measured S-curve (``dv/unit/timing/loop_gains.py``)
+gives the pull-in range below, at the ends of each band with the gear.
+
+==========  =======  ==================  ==================
+Rate        Shifts   Ideal S-curve       Measured S-curve
+==========  =======  ==================  ==================
+39.6%       3 / 4    0.57%               0.16%
+56.6%       3 / 4    0.49%               0.19%
+55.4%       4 / 5    0.41%               0.12%
+79.8%       4 / 5    0.36%               0.14%
+78.2%       5 / 6    0.31%               0.09%
+98.0%       5 / 6    0.29%               0.14%
+==========  =======  ==================  ==================
+
+The measured ranges agree with the period errors from which sectors slip on
+the model. A loop without the gear, or with the gear on the integrator alone,
+slipped in 33 and 21 sectors of 1,000 at 96%, against 6 with the gear, so the
+gear is kept. Freezing the coefficients and target changed nothing at 96% (6
+of 1,000), so the equalizer does not take part in the slips.
+
+6.9.3 One clean reader
+----------------------
+
+The ``taone`` sector is a case of the same limit. Its estimates come from
+reader 0 alone, and because the frequency sum has one member, the period
+error is larger than with three readers. The zero phase of a lone reader is
+not biased: the mean error at the first correction with the others in TA lies
+within 0.01 bit of the mean with every reader clean at 70%, so a zero phase
+per lone reader would not help.
+
+With one reader enabled, readers 1 and 2 fail at every rate. Their
+adjacent-track interference of 0.14 and 0.22 of the pulse peak is not
+cancelled by a second reader, the solver's MMSE with that reader alone is
+about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
+fast decisions err too often for the detector. No change of acquisition
+removes these failures.
 
 6.10 Offset tracking
 ====================
@@ -488,7 +662,7 @@ fe_sos_i          in    logic                         Sector-start marker at the
 seq_state_i       in    urn_seq_state_e               Sequencer state
 deep_i            in    urn_deep_dec_t                Deep decisions (section 9)
 x_deep_i          in    interp_sample_t [reader][8]   Interpolated samples of the beat on ``deep_i``
-anchor_load_i     in    logic                         Load pulse of the acquisition anchor, cycle L + 13
+anchor_load_i     in    logic                         Load pulse of the acquisition anchor, cycle L + 11
 anchor_i          in    logic [READER_W]              Acquisition anchor p, valid with ``anchor_load_i``
 step_o            out   ofs_t [reader]                Offset step, s19 in units of 2^-12 sample
 anchor_o          out   logic [READER_W]              Tracking anchor a
@@ -537,7 +711,7 @@ end of a cycle as follows.
 
 * On a cycle with ``anchor_load_i`` high, a takes ``anchor_i``, the
   acquisition anchor p of the sector (section 6.6), so a is p from cycle
-  L + 14 on.
+  L + 12 on.
 * On any other cycle on which a is not clean, a takes the first clean reader
   after it in the cyclic order a + 1, ..., NUM_READERS - 1, 0, ... When no
   reader is clean, a is kept.
