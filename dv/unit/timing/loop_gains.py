@@ -262,7 +262,7 @@ def pull_in_ok(rate, sp, si, f, lead, gear, beats=3000, measured=False):
 
 
 def subwin_bits(nominal):
-    """Sub-window length in bits, 32 from 79% and 35 below (section 6.9.2)."""
+    """Sub-window length in bits, 32 from 79% and 35 below (section 6.3)."""
     return 32 if nominal >= 0.79 else 35
 
 
