@@ -44,11 +44,11 @@ module urn_align_est
   output logic        [READER_W-1:0]              home_o
 );
 
-  localparam int unsigned SIXTH_NARROW  = 29959;   // 2^18 / 8.75
+  localparam int unsigned SCALE_NARROW  = 29959;   // 2^18 / 8.75, and 2^15 for 8
   localparam int unsigned CENTRE_WIDE   = 20480;   // bit 80 in 2^-8 bit
   localparam int unsigned CENTRE_NARROW = 22400;   // bit 87.5
   localparam int unsigned APPLY         = 7;       // apply beat after the last window beat
-  localparam int unsigned D_MAX    = 52;
+  localparam int unsigned D_MAX         = 52;
 
   typedef logic [15:0]        angle_t;
   typedef logic signed [15:0] sangle_t;
@@ -58,10 +58,10 @@ module urn_align_est
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
 
-  // x round(2^18 / C) with C of 8 or 8.75 cycles, a shift for the first
-  function automatic logic signed [47:0] per_sixth(input logic signed [47:0] x,
-                                                   input logic               wide);
-    return wide ? (x <<< 15) : x * signed'(48'(SIXTH_NARROW));
+  // x round(2^18 / C) with C of 8 or 8.75 preamble cycles
+  function automatic logic signed [47:0] per_cycles(input logic signed [47:0] x,
+                                                    input logic               wide);
+    return wide ? (x <<< 15) : x * signed'(48'(SCALE_NARROW));
   endfunction
 
   // ===========================================================================
@@ -98,7 +98,7 @@ module urn_align_est
         logic [9:0] apply_sample;
         delay_phase_q[r] <= 20'((36'(shift_i[r]) * 36'(rate_i)) >> 10);
         g_q[r]           <= angle_t'(-delay_phase_q[r]);
-        g6_q[r]          <= 18'(unsigned'(per_sixth(signed'(48'(delay_phase_q[r])), wide_i) >>> 18));
+        g6_q[r]          <= 18'(unsigned'(per_cycles(signed'(48'(delay_phase_q[r])), wide_i) >>> 18));
         comp_rate_q[r]   <= 36'(comp_i[r]) * 36'(rate_i);
 
         // raw sample of the apply beat's first position, less D
@@ -107,9 +107,9 @@ module urn_align_est
         h_q[r]           <= angle_t'((apply_rate_q[r] >> 8) + 34'(comp_rate_q[r] >> 20));
         lever_q[r]       <= lever_t'((apply_rate_q[r] >> 16) + 34'(comp_rate_q[r] >> 28))
                             - centre_q;
-        lever6_q[r]      <= 16'(per_sixth(48'(lever_q[r]), wide_i) >>> 18);
+        lever6_q[r]      <= 16'(per_cycles(48'(lever_q[r]), wide_i) >>> 18);
       end
-      p6_q     <= 24'(unsigned'(per_sixth(signed'(48'(period_i)), wide_i) >>> 18));
+      p6_q     <= 24'(unsigned'(per_cycles(signed'(48'(period_i)), wide_i) >>> 18));
       centre_q <= wide_i ? lever_t'(CENTRE_WIDE) : lever_t'(CENTRE_NARROW);
       zr_q <= angle_t'((37'(zero_i) * signed'(37'(rate_i))) >>> 18);
     end
@@ -228,7 +228,7 @@ module urn_align_est
       cross_q    <= '0;
     end else begin
       p1_q <= 22'((42'(signed'({1'b0, p6_q})) * 42'(advance)) >>> 16);
-      e6_q <= 16'(per_sixth(48'(advance), wide_i) >>> 18);
+      e6_q <= 16'(per_cycles(48'(advance), wide_i) >>> 18);
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         kd_q[r]       <= angle_t'((32'(lever6_q[r]) * 32'(advance)) >>> 8);
         cross_q[r]    <= 32'(unsigned'(36'(signed'({1'b0, g6_q[r]})) * 36'(advance)));
