@@ -41,19 +41,45 @@ reader takes every reader in turn.
 
 The table gives the result of the estimates of sections 6.3 to 6.7, with a
 window of 81 bits and the apply beat at L + 9, and every reader clean
-(10,000 sectors per rate, seed 1, urn_tdmr3). Errors are in bits.
+(10,000 sectors per rate, ``make test-gen-lock``, seed 1, urn_tdmr3). Errors
+are in bits.
 
-@CLEAN_TABLE@
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
+Rate      Sectors  Locked  Slipped  First, mean  sigma  m + 5 s  Largest, mean  sigma  m + 5 s  Period RMS  Period max  Time (s)
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
+40% - 1%  10,000   10,000  0        -0.001       0.047  0.238    0.053          0.027  0.188    0.051%      0.178%      3,029
+40% + 1%  10,000   9,998   0        -0.001       0.048  0.241    0.053          0.027  0.190    0.051%      0.209%      1,483
+70%       10,000   9,974   9        -0.035       0.069  0.379    0.083          0.040  0.285    0.049%      0.203%      1,010
+96%       10,000   9,970   30       +0.014       0.090  0.462    0.088          0.056  0.367    0.049%      0.185%      726
+97% - 1%  10,000   9,974   25       +0.002       0.091  0.457    0.089          0.056  0.369    0.049%      0.197%      748
+97% + 1%  10,000   9,982   18       +0.016       0.091  0.470    0.092          0.054  0.360    0.048%      0.174%      741
+98%       10,000   9,972   28       +0.013       0.091  0.469    0.092          0.055  0.366    0.049%      0.193%      647
+========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
 
 The next table gives the sectors that did not lock or slipped with one clean
 reader, of 250 per case.
 
-@LONE_TABLE@
+========  ====================  ===================  ====================  ==================
+Rate      Enabled alone, tdmr3  Others in TA, tdmr3  Enabled alone, tdmr2  Other in TA, tdmr2
+========  ====================  ===================  ====================  ==================
+40% - 1%  23 of 250             1 of 250             1 of 250              0 of 250
+40% + 1%  19 of 250             4 of 250             1 of 250              0 of 250
+70%       22 of 250             11 of 250            4 of 250              4 of 250
+96%       29 of 250             24 of 250            7 of 250              7 of 250
+97% - 1%  37 of 250             26 of 250            8 of 250              8 of 250
+97% + 1%  43 of 250             44 of 250            14 of 250             8 of 250
+98%       43 of 250             28 of 250            8 of 250              12 of 250
+========  ====================  ===================  ====================  ==================
 
-The margin is not met at 96% and 97% plus 1%, where sectors slip, and one
-sector at 70% lost sync. Every slipped sector with every reader clean had a
-period error of 0.13% or more, against a pull-in range of 0.28% in section
-5.9.
+The mean plus five standard deviations lies below half a bit at every rate,
+by a little over 0.03 bit at the top of the range, but not every sector
+locks. From 96% to 97% plus 1% 18 to 30 sectors in 10,000 slipped and 9 at
+70%, every one with a period error of 0.12% or more, and 17 sectors at 70%
+and 2 at 40% plus 1% did not find sync, with period errors of 0.085% or more.
+Time is the summed run time of a rate's zones, and the run of 77,000 sectors
+took 4,622 s on two processes. At 79% minus 1%, the low end of the top gain
+band, 13 of 1,000 sectors with every reader clean failed (``LOCK_ARGS='points=128
+sectors=1000 lone=1000'``).
 
 6.9.1.2 Detector S-curve
 ........................
@@ -116,6 +142,11 @@ about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
 fast decisions err too often for the detector. No change of acquisition
 removes these failures.
 
+With the others in TA over the window at 97% plus 1% on urn_tdmr3, about one
+sector in eight from the second sector of a zone does not find sync although
+its period error is below 0.06%, with and without the changes of section
+6.9.2. Its cause is not found here, and it is counted among the failures.
+
 6.9.1.3 Wider sub-windows
 .........................
 
@@ -138,6 +169,11 @@ Rate      Sectors  Locked  Slipped  First, mean  sigma  m + 5 s  Largest, mean  
 97% + 1%  1,000    1,000   0        +0.019       0.071  0.374    0.078          0.040  0.280    0.039%      0.129%      61
 98%       1,000    1,000   0        +0.021       0.072  0.382    0.080          0.042  0.289    0.040%      0.127%      61
 ========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========  ========
+
+The one sector that slipped at 96% had a period error of 0.14% and a loaded
+phase error of 0.48 bit. At 79% minus 1% one sector of 1,000 failed, against
+13 without the changes. The run of 14,000 sectors took 1,459 s on one
+process.
 
 The next table gives the sectors that did not lock or slipped with one clean
 reader, of 250 per case, with the changes.

@@ -102,8 +102,8 @@ vl-top-%: $(VL_CLIB)
 vl-top: $(addprefix vl-top-,$(TOP_BUILDS))
 
 # =============================================================================
-# Lock margin of acquisition on the model alone, outside make test (about an
-# hour on two processes): $(BUILD)/gen/urn_lock.log
+# Lock margin of acquisition on the model alone, outside make test (77
+# minutes on two processes): $(BUILD)/gen/urn_lock.log
 # =============================================================================
 
 LOCK_JOBS ?= 2
