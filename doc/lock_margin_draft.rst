@@ -108,7 +108,8 @@ Rate        Slope      Early lobe        Late lobe
 The proportional path holds a drift only up to its gain times the lobe, so
 the loop holds far less period error than section 5.9 gives. The loop model
 of section 5.9 run on the measured S-curve (``dv/unit/timing/loop_gains.py``)
-gives the pull-in range below, at the ends of each band with the gear.
+gives the pull-in range below, at the ends of each band with the gear and the
+lever of section 6.9.2.
 
 ==========  =======  ==================  ==================
 Rate        Shifts   Ideal S-curve       Measured S-curve
@@ -128,7 +129,7 @@ gear is kept. Freezing the coefficients and target changed nothing at 96% (6
 of 1,000), so the equalizer does not take part in the slips.
 
 The ``taone`` sector is a case of the same limit. Its estimates come from
-reader 0 alone, because the frequency sum has one member the period error is
+reader 0 alone. With one member in the frequency sum the period error is
 larger than with three readers (0.06% to 0.09% RMS against 0.05%), and its
 0.15% lies above the range of about 0.13% that the loop holds at 70%. The
 zero phase of a lone reader is not biased: the mean error at the first
