@@ -308,9 +308,12 @@ zero after reset), and p is chosen as follows.
 * On every other sector, p is the first clean reader in the cyclic order
   ``home``, ``home`` + 1, ..., NUM_READERS - 1, 0, ...
 
-On a sector with a load, ``home`` takes p on cycle L + 11, the cycle on which
-the new offsets are formed, so it holds p from cycle L + 12 on. When no reader
-is clean there is no load and ``home`` keeps its value. Keeping the anchor of
+On a sector with a load and ``cfg_i.load_preset`` set, ``home`` takes p on
+cycle L + 11, the cycle on which the new offsets are formed, so it holds p
+from cycle L + 12 on. On every other sector ``home`` keeps its value, so a
+stand-in chosen while ``home`` is in TA or masked hands the zone back at the
+next sector start on which ``home`` is clean. When no reader is clean there
+is no load and ``home`` keeps its value. Keeping the anchor of
 the zone from sector to sector keeps the offsets from creeping together, which
 they would if acquisition and tracking held different readers. The offset
 tracking starts from the same reader (section 6.10.3).

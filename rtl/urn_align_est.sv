@@ -152,6 +152,7 @@ module urn_align_est
   logic [NUM_READERS-1:0] pick_q;
   logic                   any_q;
   reader_t                anchor_q;
+  logic                   preset_q;
   reader_t                home_q;
   logic [NUM_READERS-1:0] clean_d;
   logic [NUM_READERS-1:0] strongest;
@@ -200,11 +201,13 @@ module urn_align_est
       pick_q   <= '0;
       any_q    <= 1'b0;
       anchor_q <= '0;
+      preset_q <= 1'b0;
     end else begin
       clean_q  <= clean_d;
       pick_q   <= pick_d;
       any_q    <= |clean_d;
       anchor_q <= anchor_d;
+      preset_q <= preset_i;
     end
   end
 
@@ -350,16 +353,21 @@ module urn_align_est
     end
   end
 
-  // the zone's anchor follows every load
+  // The zone's anchor moves only on a preset load. A stand-in chosen while
+  // home is in TA or masked must not keep the zone, or home is never handed
+  // back.
   reader_t anchor_late_q;   // L + 11
+  logic    preset_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_late_q <= '0;
+      preset_late_q <= 1'b0;
       home_q        <= '0;
     end else begin
       anchor_late_q <= anchor_q;
-      if (load_q) begin
+      preset_late_q <= preset_q;
+      if (load_q && preset_late_q) begin
         home_q <= anchor_late_q;
       end
     end
