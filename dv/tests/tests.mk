@@ -55,8 +55,9 @@ test-gen-anchor:
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_anchor $(URN_ROOT)/dv/gen/urn_anchor.c \
 	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
 	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
-	$(BUILD)/gen/urn_anchor readers=3 sectors=$(ANCHOR_SECTORS)
-	$(BUILD)/gen/urn_anchor readers=2 sectors=$(ANCHOR_SECTORS)
+	$(BUILD)/gen/urn_anchor readers=3 sectors=$(ANCHOR_SECTORS); three=$$?; \
+	  $(BUILD)/gen/urn_anchor readers=2 sectors=$(ANCHOR_SECTORS); two=$$?; \
+	  test $$three -eq 0 && test $$two -eq 0
 
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
