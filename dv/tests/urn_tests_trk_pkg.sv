@@ -29,11 +29,11 @@ package urn_tests_trk_pkg;
   // ===========================================================================
 
   class urn_trk_test extends urn_rdr_track_test;
-    real pair_sq;
-    int  pair_n;
-    real pair_max;
+    real   pair_sq;
+    int    pair_n;
+    real   pair_max;
     string pair_worst;
-    int  limit_hits;
+    int    limit_hits;
 
     function new(urn_env env);
       super.new(env);
