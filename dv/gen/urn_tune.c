@@ -17,6 +17,7 @@
 #define TUNE_READERS_MAX 3
 #define TUNE_MAX_SAMPLES 400000
 #define TUNE_MAX_OVERRIDE 32
+#define TUNE_SEQ_DATA     3
 
 /* ============================================================================
  * Settings of one run
@@ -277,7 +278,7 @@ static int run(const tune_cfg_t *c, double *solver_db)
     int fall = urn_gen_sector_beat(g, gen_sec[c->sectors - 1], URN_GEN_SEC_FALL);
     while (urn_gen_beat(g) < fall + 400) {
         cycle(m, g, 1);
-        if (urn_model_probe(m, URN_PROBE_SEQ_STATE) == 3) {
+        if (urn_model_probe(m, URN_PROBE_SEQ_STATE) == TUNE_SEQ_DATA) {
             int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
             double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
             for (int r = 0; r < c->readers; r++) {
