@@ -38,6 +38,9 @@ typedef struct {
     int    shape;
     double delay[TUNE_READERS_MAX];
     double drift[TUNE_READERS_MAX];
+    int    step_reader;
+    double step_at;
+    double step;
     int    preamble_len;
     int    sync_tol;
     int    sync_window;
@@ -275,6 +278,12 @@ static int run(const tune_cfg_t *c, double *solver_db)
         }
         gen_sec[s] = urn_gen_add_sector(g, 16, c->preamble_len, sync_pattern, sync_len, c->data_len);
     }
+    if (c->step != 0.0) {
+        int first = urn_gen_sector_beat(g, gen_sec[0], URN_GEN_SEC_DATA);
+        int end = urn_gen_sector_beat(g, gen_sec[0], URN_GEN_SEC_END);
+        urn_gen_set_delay_step(g, c->step_reader, first + (int)(c->step_at * (end - first)),
+                               c->step);
+    }
     int fall = urn_gen_sector_beat(g, gen_sec[c->sectors - 1], URN_GEN_SEC_FALL);
     while (urn_gen_beat(g) < fall + 400) {
         cycle(m, g, 1);
@@ -295,6 +304,13 @@ static int run(const tune_cfg_t *c, double *solver_db)
         }
         if (c->trace && urn_gen_beat(g) % c->trace == 0) {
             double truth = 4194304.0 / (c->ratio * (1.0 + c->offset));
+            int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
+            double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
+            printf("   error against anchor %d:", a);
+            for (int r = 0; r < c->readers; r++)
+                printf(" %+.3f", (double)urn_model_probe(m, URN_PROBE_OFFSET | (r << 8)) / 4096.0 -
+                                     ofs_a - (urn_gen_delay(g, r) - urn_gen_delay(g, a)));
+            printf("\n");
             printf("   beat %ld state %ld period %ld (%.1f ppm) phase %.4f ofs %.3f %.3f %.3f "
                    "instants %ld\n",
                    (long)urn_gen_beat(g), (long)urn_model_probe(m, URN_PROBE_SEQ_STATE),
@@ -400,6 +416,9 @@ int main(int argc, char **argv)
             c.overrides++;
         }
         else if (!strcmp(key, "dr1")) c.drift[1] = v;
+        else if (!strcmp(key, "stepr")) c.step_reader = (int)v;
+        else if (!strcmp(key, "stepat")) c.step_at = v;
+        else if (!strcmp(key, "step")) c.step = v;
         else if (!strcmp(key, "dr2")) c.drift[2] = v;
         else if (!strcmp(key, "preamble")) c.preamble_len = (int)v;
         else if (!strcmp(key, "tol")) c.sync_tol = (int)v;
