@@ -205,8 +205,8 @@ The outputs are the phase z (u16) and the magnitude x (about 1.647 times the
 input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s24, 26-bit x
 and y) and gives psi[r] and mag[r] (u26). The last sub-window's CORDIC takes
 I[r][2] and Q[r][2] (s22, 24-bit x and y) and gives psi2[r], whose magnitude is
-not used. The reader CORDICs make two iterations in each of five register
-stages. The frequency CORDIC makes three in each of its first two stages and
+not used. The reader CORDICs register the prerotation on its own and then
+make two iterations in each of five register stages. The frequency CORDIC makes three in each of its first two stages and
 two in the other two, so its result leaves a cycle earlier. With the
 correlator signs of section 6.4, a sample stream
 x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
@@ -369,12 +369,12 @@ t      Action
        CORDICs start
 5      Normalization of S
 6      Frequency CORDIC starts
-8      psi2 of every reader
-9      psi and mag of every reader, strength and pairwise magnitude
-       comparisons formed
-10     e leaves the frequency CORDIC, clean flags and acquisition
-       anchor p, p1, e6, kd and X formed
-11     u, rel, T_lin and p2 formed
+9      psi2 of every reader
+10     psi and mag of every reader, strength and pairwise magnitude
+       comparisons formed, e leaves the frequency CORDIC, p1, e6, kd
+       and X formed
+11     Clean flags and acquisition anchor p, and with them u, rel,
+       T_lin and p2 formed
 12     phase, T_est and corr formed
 13     New offsets formed, ``home`` and the tracking anchor take p
 14     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
@@ -461,6 +461,8 @@ pulse later in the aligned stream, which lowers its lag centre, so the
 comparison with the anchor is negative and so is the step. No negation is
 applied anywhere in the path. A delay that is common to every reader, such as
 a timing error, moves the anchor's centre with the others and gives no step.
+This holds when the correlation is one pulse of one sign inside the eight
+lags, which the readback generator's channel does not give (section 6.10.8).
 Each reader is compared with the decisions rather than with another reader's
 noisy samples, and the block sums keep the two divisions of a centroid off the
 path by comparing cross products.
@@ -510,8 +512,8 @@ the beat, h_r[9] the newest. The sequence of the beat is
 * s_r[10 + k] = x_r[k] for lanes k below n.
 
 On an ``sos`` beat (``deep_i.ctl.mark.sos``) the history is taken as zero in
-this sequence. At the end of cycle D of every beat the history takes s_r[n]
-to s_r[n + 9]. After reset the history is zero.
+this sequence. After every beat the history takes s_r[n] to s_r[n + 9].
+After reset the history is zero.
 
 6.10.3 Tracking anchor
 ----------------------
@@ -565,14 +567,13 @@ The lags are centred on 6.5 because the FIR centre tap is tap 8 and the
 target's centroid lies about 1.5 bits into it.
 
 A block counter of five bits counts the data beats, the cycles on which
-``deep_i.ctl.mark.in_sector`` is set and ``seq_state_i`` is SEQ_DATA. Each
-reader has an accumulator per lag that adds p_r(i) of every data beat. The
-data beat on which the counter reaches 31 closes the block. Its sums
-including that beat are the block results R_r(i) (s20), and the counter and
-the accumulators start again from zero with the next beat. A beat that is not
-a data beat changes neither. An ``sos`` beat adds nothing, closes no block and
-clears the counter and the accumulators. The counter and the accumulators are
-zero after reset.
+``deep_i.ctl.mark.in_sector`` is set and ``seq_state_i`` is SEQ_DATA. The data
+beat on which the counter reaches 31 closes the block, and the counter starts
+again from zero with the next beat. The block result R_r(i) (s20) is the sum
+of p_r(i) over the data beats of the block, the closing beat included. A beat
+that is not a data beat adds nothing. An ``sos`` beat adds nothing, closes no
+block, clears the counter and starts a new block. The counter is zero after
+reset, and the first block after reset starts from zero sums.
 
 At a block close the unit forms for every reader, each value exact before its
 shift:
@@ -586,7 +587,9 @@ A'_r        s17     A_r >>> 6
 M'_r        s19     M_r >>> 6
 ==========  ======  ==============================================================
 
-M_r / A_r is the lag centre of reader r less 6.5, in half lags.
+M_r / A_r is the lag centre of reader r less 6.5, in half lags. Because A_r
+and M_r are linear in R_r(i), the unit adds the lag sum and the moment of every
+beat to one accumulator each and keeps no sum per lag.
 
 6.10.5 Step and residue
 -----------------------
@@ -649,14 +652,16 @@ cycle D + 6 for that one cycle, and ``step_o`` is zero on every other cycle.
 ======  ================================================================
 Cycle   Action
 ======  ================================================================
-D       Beat on ``deep_i`` and ``x_deep_i``, p_r(i), block counter,
-        anchor and enables registered, history updated
-D + 1   Accumulators updated, R_r(i) registered at the close
-D + 2   Partial sums of A_r and M_r
-D + 3   A'_r and M'_r registered
-D + 4   Products M'_r A'_a and M'_a A'_r registered
-D + 5   Difference, residue add, shift, clamp and gating, ``step_o``
-        and Res_r registered
+D       Beat on ``deep_i`` and ``x_deep_i``, registered with its lane
+        conditions, block counter, anchor and reader enables
+D + 1   p_r(i) registered, history updated
+D + 2   Lag sum and moment of the beat added to the accumulators, which
+        hold A_r and M_r of the block on cycle D + 3
+D + 3   A'_r, M'_r and the anchor's values selected, the cross products
+        formed in parts with A' split at bit 9 and registered
+D + 4   P_r registered
+D + 5   Residue add, shift, clamp and gating, ``step_o`` and Res_r
+        registered
 D + 6   Steps on ``step_o``
 D + 7   New offsets on ``ofs_o``
 ======  ================================================================
@@ -664,3 +669,71 @@ D + 7   New offsets on ``ofs_o``
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` about 16 cycles later, which is within the next block
 of 31 beats, so the block after the next is the first to see the step in full.
+
+6.10.8 Step size
+----------------
+
+The shift ``align_mu`` was searched with the reference model alone, using the
+``make gen-tune`` program with reader drift, on the readback generator's
+default channel: three readers at 0, 13.4 and 29.8 samples, readers 1 and 2
+drifting by +0.4 and -0.3 sample per 1,000 beats, two sectors of 8,192 data
+bits, seed 11. No shift from 4 to 14 tracked the drift at any rate. The table
+gives the RMS offset error of readers 1 and 2 against the anchor over the data
+phase, with the tracking frozen (``CTRL.FREEZE_ALIGN``) and at three shifts.
+
+.. table:: Offset error in bits RMS, readers 1 and 2
+
+   ==========  ============  ============  ============  ============
+   Rate        Frozen        align_mu 6    align_mu 10   align_mu 14
+   ==========  ============  ============  ============  ============
+   40% - 1%    0.250, 0.179  0.264, 0.147  0.251, 0.177  0.251, 0.179
+   70%         0.245, 0.225  0.536, 0.286  0.272, 0.231  0.247, 0.225
+   97% + 1%    0.250, 0.191  0.250, 0.191  0.250, 0.191  0.250, 0.191
+   ==========  ============  ============  ============  ============
+
+The block results explain it. The readback is the response to transitions,
+while the decisions are NRZ bits, so R_r(i) is a dipulse whose sum over the
+lags is close to zero (at 70%, for example, R_0(3) to R_0(10) of one block
+are -7,055, -11,679, 13,440, 3,746, -1,402, 1,022, 1,147 and -96). A'_r then
+changes sign from block to block, and M_r / A_r is not a lag centre. The
+response also moves with the rate. It lies at lags 3 to 6 at 40% and 70%, and
+at lags 8 to 10 at 97% plus 1%, where A'_r is below zero in every block, so no
+reader is ever enabled there. Smaller shifts only add noise to the offsets, so
+no step size is recommended, and the zone tables keep ``align_mu`` at 10 below
+79% and 11 above.
+
+6.10.9 Synthesis and verification
+---------------------------------
+
+The tracking unit and the alignment estimator were each synthesized alone
+with three readers at the slow corner for the 1,739 ps clock (``make syn-unit
+UNIT=urn_align_track`` and ``make syn-unit UNIT=urn_align``). The table gives
+the results as estimated by synthesis before layout.
+
+==================  ==========================  ==========================
+Measure             urn_align_track             urn_align
+==================  ==========================  ==========================
+Cells               16,084                      70,011
+Registers           1,615                       5,672
+Slack at 1,739 ps   +10 ps                      -53 ps
+Worst path          Anchor select to the low    ``step_i`` port to the
+                    partial product             offset register
+==================  ==========================  ==========================
+
+Synthesis spends spare time on area, and for the tracking unit it estimates
+638 ps of slack in a build for speed. The unit constraints give every input
+40% of the period as external delay, while ``step_i`` comes from the
+register ``step_o`` of the tracking unit in the core. With the prerotation
+registered, no CORDIC path of the alignment estimator is the worst one. In
+the whole ``urn_tdmr3`` (``make synth BUILDS=urn_tdmr3``) the tracking unit's
+latest path, the anchor select into a partial product, misses the clock by
+255 ps, the data-phase flag from the sequencer into the lag sums by 166 ps,
+and the two-iteration stages of the reader CORDICs by up to 308 ps.
+
+The unit test (``dv/unit/track``, ``make test-unit-track``) compares
+``step_o`` and ``anchor_o`` with a C model written from this section on every
+cycle, and closes the loop in the testbench with band-limited pulses of one
+sign. With seed 1 it passes on 66,511 cycles with 1,744 step cycles. A reader
+with a delay error of +0.3 sample moves by -617 offset LSBs in its first 400
+beats, which confirms the sign of section 6.10, and the delay errors settle
+within 0.005 sample mean and 0.007 sample RMS in every run of the test.

@@ -37,9 +37,6 @@ module urn_align_track
 
   localparam int unsigned SEQ_LEN  = TRACK_HIST + LANES;
   localparam int unsigned BEAT_W   = 14;   // p_r(i)
-  localparam int unsigned BLOCK_W  = 20;   // R_r(i)
-  localparam int unsigned HALF_W   = 22;   // four lags of A
-  localparam int unsigned PART_W   = 25;   // two pairs of M
   localparam int unsigned SUM_W    = 23;   // A
   localparam int unsigned MOM_W    = 25;   // M
   localparam int unsigned ASH_W    = SUM_W - TRACK_SUM_SHIFT;
@@ -53,14 +50,10 @@ module urn_align_track
   localparam ofs_t        STEP_MIN = ofs_t'(-256);
 
   typedef logic signed [BEAT_W-1:0]  beat_t;
-  typedef logic signed [BLOCK_W-1:0] block_t;
-  typedef logic signed [HALF_W-1:0]  half_t;
-  typedef logic signed [PART_W-1:0]  part_t;
   typedef logic signed [SUM_W-1:0]   sum_t;
   typedef logic signed [MOM_W-1:0]   mom_t;
   typedef logic signed [ASH_W-1:0]   ash_t;
   typedef logic signed [MSH_W-1:0]   msh_t;
-  typedef logic signed [PROD_W-1:0]  prod_t;
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic        [RES_W-1:0]   res_t;
@@ -143,6 +136,7 @@ module urn_align_track
   shift_t                 shift;
   count_t                 count_q;
   logic [NUM_READERS-1:0] enable;
+  logic [LANES-1:0]       lane_on;
 
   assign sos       = deep_i.ctl.mark.sos;
   assign data_beat = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos;
@@ -156,6 +150,9 @@ module urn_align_track
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta
                   && !freeze;
+    end
+    for (int unsigned k = 0; k < LANES; k++) begin
+      lane_on[k] = data_beat && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
     end
   end
 
@@ -175,29 +172,60 @@ module urn_align_track
     end
   end
 
+  // The beat is registered as it arrives, because the decisions come from
+  // the far side of the core.
+  interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_q;
+  logic           [LANES-1:0]                  lane_on_q;
+  logic           [LANES-1:0]                  bits_q;
+  cnt_t                                        count_n_q;
+  logic                                        close1_q;
+  logic                                        sos1_q;
+  logic           [NUM_READERS-1:0]            enable1_q;
+  shift_t                                      shift1_q;
+  reader_t                                     anchor1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_q       <= '0;
+      lane_on_q <= '0;
+      bits_q    <= '0;
+      count_n_q <= '0;
+      close1_q  <= 1'b0;
+      sos1_q    <= 1'b0;
+      enable1_q <= '0;
+      shift1_q  <= '0;
+      anchor1_q <= '0;
+    end else begin
+      x_q       <= x_deep_i;
+      lane_on_q <= lane_on;
+      bits_q    <= deep_i.bits;
+      count_n_q <= deep_i.ctl.n;
+      close1_q  <= close;
+      sos1_q    <= sos;
+      enable1_q <= enable;
+      shift1_q  <= shift;
+      anchor1_q <= anchor_q;
+    end
+  end
+
   // ===========================================================================
-  // Beat correlations and history (D)
+  // Beat correlations and history (D + 1)
   // ===========================================================================
 
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
   interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
-  logic           [LANES-1:0]                       lane_on;
   beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_d;
   beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] beat_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned j = 0; j < TRACK_HIST; j++) begin
-        seq[r][j] = sos ? interp_sample_t'(0) : hist_q[r][j];
+        seq[r][j] = sos1_q ? interp_sample_t'(0) : hist_q[r][j];
       end
       for (int unsigned k = 0; k < LANES; k++) begin
-        seq[r][TRACK_HIST+k] = x_deep_i[r][k];
+        seq[r][TRACK_HIST+k] = x_q[r][k];
       end
-    end
-
-    for (int unsigned k = 0; k < LANES; k++) begin
-      lane_on[k] = data_beat && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
     end
 
     // sample at lag i of lane k is seq[10 + k - i]
@@ -208,8 +236,8 @@ module urn_align_track
         for (int unsigned k = 0; k < LANES; k++) begin
           beat_t sample;
           sample = beat_t'(seq[r][TRACK_HIST+k-TRACK_LAG_FIRST-lag]);
-          if (lane_on[k]) begin
-            sum = deep_i.bits[k] ? sum + sample : sum - sample;
+          if (lane_on_q[k]) begin
+            sum = bits_q[k] ? sum + sample : sum - sample;
           end
         end
         beat_d[r][lag] = sum;
@@ -221,7 +249,7 @@ module urn_align_track
       for (int unsigned j = 0; j < TRACK_HIST; j++) begin
         hist_d[r][j] = seq[r][j];
         for (int unsigned n = 1; n <= LANES; n++) begin
-          if (deep_i.ctl.n == cnt_t'(n)) begin
+          if (count_n_q == cnt_t'(n)) begin
             hist_d[r][j] = seq[r][j+n];
           end
         end
@@ -229,62 +257,24 @@ module urn_align_track
     end
   end
 
-  logic                   close1_q;
-  logic                   sos1_q;
-  logic [NUM_READERS-1:0] enable1_q;
-  shift_t                 shift1_q;
-  reader_t                anchor1_q;
+  logic                   close2_q;
+  logic                   sos2_q;
+  logic [NUM_READERS-1:0] enable2_q;
+  shift_t                 shift2_q;
+  reader_t                anchor2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_q    <= '0;
       beat_q    <= '0;
-      close1_q  <= 1'b0;
-      sos1_q    <= 1'b0;
-      enable1_q <= '0;
-      shift1_q  <= '0;
-      anchor1_q <= '0;
-    end else begin
-      hist_q    <= hist_d;
-      beat_q    <= beat_d;
-      close1_q  <= close;
-      sos1_q    <= sos;
-      enable1_q <= enable;
-      shift1_q  <= shift;
-      anchor1_q <= anchor_q;
-    end
-  end
-
-  // ===========================================================================
-  // Block accumulators (D + 1)
-  // ===========================================================================
-
-  // The accumulators hold the block results R_r(i) on the cycle after the
-  // close and restart from the next beat's sums, so no separate result
-  // register is needed.
-  block_t [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
-  logic                                     close2_q;
-  logic                                     sos2_q;
-  logic   [NUM_READERS-1:0]                 enable2_q;
-  shift_t                                   shift2_q;
-  reader_t                                  anchor2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_q     <= '0;
       close2_q  <= 1'b0;
       sos2_q    <= 1'b0;
       enable2_q <= '0;
       shift2_q  <= '0;
       anchor2_q <= '0;
     end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-          block_t base;
-          base = (sos1_q || close2_q) ? block_t'(0) : acc_q[r][lag];
-          acc_q[r][lag] <= base + block_t'(beat_q[r][lag]);
-        end
-      end
+      hist_q    <= hist_d;
+      beat_q    <= beat_d;
       close2_q  <= close1_q;
       sos2_q    <= sos1_q;
       enable2_q <= enable1_q;
@@ -294,14 +284,14 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Sum and moment, partial (D + 2)
+  // Block sum and moment (D + 2)
   // ===========================================================================
 
-  // lag i sits at index i - 3, weight 2i - 13 runs -7, -5, ..., 7
-  half_t  [NUM_READERS-1:0] early_q;
-  half_t  [NUM_READERS-1:0] late_q;
-  part_t  [NUM_READERS-1:0] outer_q;
-  part_t  [NUM_READERS-1:0] inner_q;
+  // A and M are linear in R_r(i), so each beat adds its own lag sum and
+  // moment, and no accumulator is kept per lag. Lag i sits at index i - 3 and
+  // its weight 2i - 13 runs -7, -5, ..., 7.
+  sum_t   [NUM_READERS-1:0] sum_q;
+  mom_t   [NUM_READERS-1:0] mom_q;
   logic                     close3_q;
   logic                     sos3_q;
   logic   [NUM_READERS-1:0] enable3_q;
@@ -310,10 +300,8 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_q   <= '0;
-      late_q    <= '0;
-      outer_q   <= '0;
-      inner_q   <= '0;
+      sum_q     <= '0;
+      mom_q     <= '0;
       close3_q  <= 1'b0;
       sos3_q    <= 1'b0;
       enable3_q <= '0;
@@ -321,20 +309,23 @@ module urn_align_track
       anchor3_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        part_t d7;
-        part_t d5;
-        part_t d3;
-        part_t d1;
-        early_q[r] <= half_t'(acc_q[r][0]) + half_t'(acc_q[r][1]) + half_t'(acc_q[r][2])
-                      + half_t'(acc_q[r][3]);
-        late_q[r]  <= half_t'(acc_q[r][4]) + half_t'(acc_q[r][5]) + half_t'(acc_q[r][6])
-                      + half_t'(acc_q[r][7]);
-        d7 = part_t'(acc_q[r][7]) - part_t'(acc_q[r][0]);
-        d5 = part_t'(acc_q[r][6]) - part_t'(acc_q[r][1]);
-        d3 = part_t'(acc_q[r][5]) - part_t'(acc_q[r][2]);
-        d1 = part_t'(acc_q[r][4]) - part_t'(acc_q[r][3]);
-        outer_q[r] <= (d7 <<< 3) - d7 + d1;
-        inner_q[r] <= (d5 <<< 2) + d5 + (d3 <<< 1) + d3;
+        sum_t beat_sum;
+        mom_t beat_mom;
+        beat_sum = '0;
+        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+          beat_sum = beat_sum + sum_t'(beat_q[r][lag]);
+        end
+        beat_mom = 7 * (mom_t'(beat_q[r][7]) - mom_t'(beat_q[r][0]))
+                   + 5 * (mom_t'(beat_q[r][6]) - mom_t'(beat_q[r][1]))
+                   + 3 * (mom_t'(beat_q[r][5]) - mom_t'(beat_q[r][2]))
+                   + (mom_t'(beat_q[r][4]) - mom_t'(beat_q[r][3]));
+        if (sos2_q || close3_q) begin
+          sum_q[r] <= beat_sum;
+          mom_q[r] <= beat_mom;
+        end else begin
+          sum_q[r] <= sum_q[r] + beat_sum;
+          mom_q[r] <= mom_q[r] + beat_mom;
+        end
       end
       close3_q  <= close2_q;
       sos3_q    <= sos2_q;
@@ -345,62 +336,72 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Scaled sum and moment, anchor values (D + 3)
+  // Partial cross products (D + 3)
   // ===========================================================================
 
-  ash_t   [NUM_READERS-1:0] sum_d;
-  msh_t   [NUM_READERS-1:0] mom_d;
-  ash_t   [NUM_READERS-1:0] sum_q;
-  msh_t   [NUM_READERS-1:0] mom_q;
-  ash_t                     anchor_sum_q;
-  msh_t                     anchor_mom_q;
-  logic   [NUM_READERS-1:0] positive_q;
-  logic                     close4_q;
-  logic                     sos4_q;
-  logic   [NUM_READERS-1:0] enable4_q;
-  shift_t                   shift4_q;
+  // The block values stay in the accumulators for this one cycle. A' is cut
+  // into a signed high and an unsigned low part, so each multiply of the
+  // block close spans two stages.
+  localparam int unsigned LOW_W  = 9;
+  localparam int unsigned HIGH_W = ASH_W - LOW_W;
+
+  typedef logic signed [MSH_W+LOW_W:0]    part_low_t;
+  typedef logic signed [MSH_W+HIGH_W-1:0] part_high_t;
+
+  ash_t       [NUM_READERS-1:0] sum_scaled;
+  msh_t       [NUM_READERS-1:0] mom_scaled;
+  part_low_t  [NUM_READERS-1:0] lead_low_q;    // M'_r A'_a, low part
+  part_high_t [NUM_READERS-1:0] lead_high_q;
+  part_low_t  [NUM_READERS-1:0] lag_low_q;     // M'_a A'_r, low part
+  part_high_t [NUM_READERS-1:0] lag_high_q;
+  logic                         close4_q;
+  logic                         sos4_q;
+  logic       [NUM_READERS-1:0] enable4_q;
+  shift_t                       shift4_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      sum_t whole;
-      mom_t moment;
-      whole    = sum_t'(early_q[r]) + sum_t'(late_q[r]);
-      moment   = mom_t'(outer_q[r]) + mom_t'(inner_q[r]);
-      sum_d[r] = ash_t'(whole >>> TRACK_SUM_SHIFT);
-      mom_d[r] = msh_t'(moment >>> TRACK_SUM_SHIFT);
+      sum_scaled[r] = ash_t'(sum_q[r] >>> TRACK_SUM_SHIFT);
+      mom_scaled[r] = msh_t'(mom_q[r] >>> TRACK_SUM_SHIFT);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q        <= '0;
-      mom_q        <= '0;
-      anchor_sum_q <= '0;
-      anchor_mom_q <= '0;
-      positive_q   <= '0;
-      close4_q     <= 1'b0;
-      sos4_q       <= 1'b0;
-      enable4_q    <= '0;
-      shift4_q     <= '0;
+      lead_low_q  <= '0;
+      lead_high_q <= '0;
+      lag_low_q   <= '0;
+      lag_high_q  <= '0;
+      close4_q    <= 1'b0;
+      sos4_q      <= 1'b0;
+      enable4_q   <= '0;
+      shift4_q    <= '0;
     end else begin
-      logic anchor_positive;
-      anchor_positive = 1'b0;
+      ash_t anchor_sum;
+      msh_t anchor_mom;
+      anchor_sum = '0;
+      anchor_mom = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         if (reader_t'(r) == anchor3_q) begin
-          anchor_sum_q    <= sum_d[r];
-          anchor_mom_q    <= mom_d[r];
-          anchor_positive = sum_d[r] > ash_t'(0);
+          anchor_sum = sum_scaled[r];
+          anchor_mom = mom_scaled[r];
         end
       end
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        positive_q[r] <= sum_d[r] > ash_t'(0) && anchor_positive;
+        lead_low_q[r]  <= part_low_t'(mom_scaled[r])
+                          * part_low_t'($signed({1'b0, anchor_sum[LOW_W-1:0]}));
+        lead_high_q[r] <= part_high_t'(mom_scaled[r])
+                          * part_high_t'($signed(anchor_sum[ASH_W-1:LOW_W]));
+        lag_low_q[r]   <= part_low_t'(anchor_mom)
+                          * part_low_t'($signed({1'b0, sum_scaled[r][LOW_W-1:0]}));
+        lag_high_q[r]  <= part_high_t'(anchor_mom)
+                          * part_high_t'($signed(sum_scaled[r][ASH_W-1:LOW_W]));
+        enable4_q[r]   <= enable3_q[r] && sum_scaled[r] > ash_t'(0)
+                          && anchor_sum > ash_t'(0);
       end
-      sum_q     <= sum_d;
-      mom_q     <= mom_d;
-      close4_q  <= close3_q;
-      sos4_q    <= sos3_q;
-      enable4_q <= enable3_q;
-      shift4_q  <= shift3_q;
+      close4_q <= close3_q;
+      sos4_q   <= sos3_q;
+      shift4_q <= shift3_q;
     end
   end
 
@@ -408,8 +409,7 @@ module urn_align_track
   // Cross products (D + 4)
   // ===========================================================================
 
-  prod_t  [NUM_READERS-1:0] lead_q;   // M'_r A'_a
-  prod_t  [NUM_READERS-1:0] lag_q;    // M'_a A'_r
+  cross_t [NUM_READERS-1:0] cross_q;   // P_r
   logic                     close5_q;
   logic                     sos5_q;
   logic   [NUM_READERS-1:0] enable5_q;
@@ -417,20 +417,19 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_q    <= '0;
-      lag_q     <= '0;
+      cross_q   <= '0;
       close5_q  <= 1'b0;
       sos5_q    <= 1'b0;
       enable5_q <= '0;
       shift5_q  <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        lead_q[r] <= prod_t'(mom_q[r]) * prod_t'(anchor_sum_q);
-        lag_q[r]  <= prod_t'(anchor_mom_q) * prod_t'(sum_q[r]);
+        cross_q[r] <= (cross_t'(lead_high_q[r]) <<< LOW_W) + cross_t'(lead_low_q[r])
+                      - (cross_t'(lag_high_q[r]) <<< LOW_W) - cross_t'(lag_low_q[r]);
       end
       close5_q  <= close4_q;
       sos5_q    <= sos4_q;
-      enable5_q <= enable4_q & positive_q;
+      enable5_q <= enable4_q;
       shift5_q  <= shift4_q;
     end
   end
@@ -448,8 +447,7 @@ module urn_align_track
       total_t total;
       total_t quot;
       total_t low_mask;
-      total    = total_t'(cross_t'(lead_q[r]) - cross_t'(lag_q[r]))
-                 + total_t'($signed({1'b0, res_q[r]}));
+      total    = total_t'(cross_q[r]) + total_t'($signed({1'b0, res_q[r]}));
       quot     = total >>> shift5_q;
       low_mask = ~(total_t'(-1) << shift5_q);
       res_d[r]  = res_q[r];
