@@ -123,3 +123,21 @@ vl-top-%: $(VL_CLIB)
 	  -Mdir $(BUILD)/vl/$* $(VL_CLIB) -LDFLAGS -lm -o tb_$*
 
 vl-top: $(addprefix vl-top-,$(TOP_BUILDS))
+
+# =============================================================================
+# Preamble acquisition against interference, model only
+# =============================================================================
+
+# SIR_MODEL may name a copy of the model for a trial of an estimator change
+SIR_MODEL   ?= $(URN_ROOT)/dv/model
+SIR_SECTORS ?= 1000
+
+.PHONY: gen-sir
+gen-sir:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -I$(SIR_MODEL) -o $(BUILD)/gen/urn_sir \
+	  $(URN_ROOT)/dv/gen/urn_sir.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c \
+	  $(URN_ROOT)/dv/tb/urn_prog.c $(wildcard $(SIR_MODEL)/*.c) -lm
+	for ch in 0 1 2; do for n in 3 2; do \
+	  $(BUILD)/gen/urn_sir channel=$$ch readers=$$n sectors=$(SIR_SECTORS) | grep '^SIR' || exit 1; \
+	done; done

@@ -1,0 +1,635 @@
+/* ============================================================================
+ * urn_sir.c
+ * Preamble acquisition against interference on the reference model
+ * ============================================================================
+ */
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+
+#include "urn_gen.h"
+#include "urn_model.h"
+#include "urn_m_int.h"
+#include "../tb/urn_prog.h"
+
+#define RUN_READERS_MAX 3
+#define SYNC_PATTERN    0x000b4c73
+#define SYNC_LEN        20
+#define PREAMBLE_LEN    160
+#define LEAD_BITS       16
+#define NO_SIR          (-99.0)
+#ifndef SHOW_LIMIT
+#define SHOW_LIMIT      12
+#endif
+#define TWO_PI          6.283185307179586
+
+enum { CH_STANDARD = 0, CH_SIR_READER1 = 1, CH_SIR_READER0 = 2, CH_ANCHOR = 3 };
+
+static const char *channel_name[] = {
+    "standard channel (70%)",
+    "mixed case 2 (70%, reader 1 at 0 dB)",
+    "mixed case 3 (40%, reader 0 at 0 dB)",
+    "anchor channel (70%, reader 1 1.5 dB above)"
+};
+
+/* ============================================================================
+ * Settings and results
+ * ============================================================================
+ */
+
+typedef struct {
+    int    channel;
+    int    readers;
+    int    seed;
+    int    sectors;
+    int    batch;
+    int    preset_each;
+    int    oracle;
+    int    data_len;
+    int    verbose;
+    double ratio;
+    double sigma;
+    double period_bias;
+    double rate_offset;
+    double delay[RUN_READERS_MAX];
+    double delay_error[RUN_READERS_MAX];
+    double centre[RUN_READERS_MAX];
+    double sir[RUN_READERS_MAX];
+} run_cfg_t;
+
+/* one acquisition as the model formed it */
+typedef struct {
+    int      valid;
+    int      anchor;
+    int      clean[RUN_READERS_MAX];
+    double   mag[RUN_READERS_MAX];
+    double   coherence[RUN_READERS_MAX];
+    double   ofs_error[RUN_READERS_MAX];
+    double   period_error;
+} acq_t;
+
+typedef struct {
+    int    started;
+    int    synced;
+    int    sync;
+    int    no_sync;
+    int    no_load;
+    int    anchor_count[RUN_READERS_MAX];
+    int    anchor_fail[RUN_READERS_MAX];
+    double ofs_sq[2][RUN_READERS_MAX];
+    double ofs_worst[2][RUN_READERS_MAX];
+    int    ofs_n[2][RUN_READERS_MAX];
+    double per_sq[2];
+    double per_worst[2];
+    int    per_n[2];
+    double coh_min[2][RUN_READERS_MAX];
+    double coh_sum[2][RUN_READERS_MAX];
+    int    shown;
+} run_result_t;
+
+#define FREQ_WAYS 5
+
+static const char *freq_way[FREQ_WAYS] = {
+    "power-weighted sum of every member (as built)",
+    "members with coherence of at least 0.99",
+    "every member at unit weight",
+    "the most coherent member alone",
+    "unit weight over 1 - coherence"
+};
+
+/* phase statistics per reader pair and frequency variants, in floating point */
+typedef struct {
+    double pair_sq[2][RUN_READERS_MAX][RUN_READERS_MAX];
+    double rate_sq[FREQ_WAYS];
+    int    n;
+} study_t;
+
+static run_result_t res;
+static study_t      study;
+static acq_t        acq;
+static int          zone_in = 1;
+static void        *gen_now;
+static run_cfg_t    cfg_now;
+
+/* ============================================================================
+ * Acquisition readout at the load
+ * ============================================================================
+ */
+
+static double mag_of(int64_t i, int64_t q)
+{
+    return sqrt((double)i * (double)i + (double)q * (double)q);
+}
+
+static void take_acq(urn_model_t *mm)
+{
+    const urn_align_t *a = &mm->s.align;
+    const run_cfg_t *c = &cfg_now;
+    int p = a->anchor_est;
+    double true_period = 4194304.0 / (c->ratio * (1.0 + c->rate_offset));
+
+    memset(&acq, 0, sizeof(acq));
+    acq.valid = 1;
+    acq.anchor = p;
+    for (int r = 0; r < c->readers; r++) {
+        int64_t i_sum = 0, q_sum = 0;
+        double parts = 0.0;
+        for (int k = 0; k < SUBWIN_N; k++) {
+            i_sum += a->acc_i[r][k];
+            q_sum += a->acc_q[r][k];
+            parts += mag_of(a->acc_i[r][k], a->acc_q[r][k]);
+        }
+        acq.mag[r] = mag_of(i_sum, q_sum);
+        acq.coherence[r] = parts > 0.0 ? acq.mag[r] / parts : 0.0;
+        acq.clean[r] = !a->not_member[r] && !a->not_clean[r];
+    }
+    for (int r = 0; r < c->readers; r++) {
+        double truth = urn_gen_delay(gen_now, r) - urn_gen_delay(gen_now, p);
+        double got = (a->ofs[r] - a->ofs[p]) / 4096.0;
+        acq.ofs_error[r] = (got - truth) * c->ratio * (1.0 + c->rate_offset);
+    }
+    acq.period_error = (a->acq_period - true_period) / true_period;
+
+    /* phases less the true delays, whole window and last sub-window, in bits */
+    {
+        double ph[2][RUN_READERS_MAX];
+        for (int r = 0; r < c->readers; r++) {
+            int64_t i_sum = a->acc_i[r][0] + a->acc_i[r][1] + a->acc_i[r][2];
+            int64_t q_sum = a->acc_q[r][0] + a->acc_q[r][1] + a->acc_q[r][2];
+            double d = urn_gen_delay(gen_now, r) * c->ratio * (1.0 + c->rate_offset) / 4.0;
+            ph[0][r] = atan2((double)q_sum, (double)i_sum) / TWO_PI - d;
+            ph[1][r] = atan2((double)a->acc_q[r][2], (double)a->acc_i[r][2]) / TWO_PI - d;
+        }
+        for (int w = 0; w < 2; w++) {
+            for (int q = 0; q < c->readers; q++) {
+                for (int r = q + 1; r < c->readers; r++) {
+                    double e = ph[w][r] - ph[w][q];
+                    e = 4.0 * (e - floor(e + 0.5));
+                    study.pair_sq[w][q][r] += e * e;
+                }
+            }
+        }
+    }
+
+    /* rate error of each way of forming the frequency sum */
+    {
+        double sr[RUN_READERS_MAX], si[RUN_READERS_MAX], m[RUN_READERS_MAX];
+        int best = 0, any = 0;
+        for (int r = 0; r < c->readers; r++) {
+            sr[r] = si[r] = 0.0;
+            for (int k = 1; k < SUBWIN_N; k++) {
+                double ar = (double)a->acc_i[r][k], ai = (double)a->acc_q[r][k];
+                double br = (double)a->acc_i[r][k - 1], bi = (double)a->acc_q[r][k - 1];
+                sr[r] += ar * br + ai * bi;
+                si[r] += ai * br - ar * bi;
+            }
+            m[r] = sqrt(sr[r] * sr[r] + si[r] * si[r]) + 1e-9;
+            if (acq.coherence[r] > acq.coherence[best]) {
+                best = r;
+            }
+            any |= acq.coherence[r] >= 0.99;
+        }
+        for (int way = 0; way < FREQ_WAYS; way++) {
+            double xr = 0.0, xi = 0.0;
+            for (int r = 0; r < c->readers; r++) {
+                double w = 1.0;
+                if (a->not_member[r]) {
+                    continue;
+                }
+                switch (way) {
+                case 1: w = acq.coherence[r] >= 0.99 || !any ? 1.0 : 0.0; break;
+                case 2: w = 1.0 / m[r]; break;
+                case 3: w = r == best ? 1.0 : 0.0; break;
+                case 4: w = 1.0 / (m[r] * (1.0 - acq.coherence[r] + 1e-3)); break;
+                default: break;
+                }
+                xr += w * sr[r];
+                xi += w * si[r];
+            }
+            double e = atan2(xi, xr) / TWO_PI / 6.75 - c->rate_offset;
+            study.rate_sq[way] += e * e;
+        }
+        study.n++;
+    }
+
+}
+
+/* Oracle: the offsets of the load replaced by the true delays from the anchor
+ * reader, to tell offset errors from the rest */
+static void oracle_offsets(urn_model_t *mm)
+{
+    urn_align_t *a = &mm->s.align;
+    int p = a->anchor_est;
+    for (int r = 0; r < cfg_now.readers; r++) {
+        if (r == p) {
+            continue;
+        }
+        double d = a->ofs[p] / 4096.0 + urn_gen_delay(gen_now, r) - urn_gen_delay(gen_now, p);
+        a->ofs[r] = (int32_t)lround(d * 4096.0);
+    }
+}
+
+/* ============================================================================
+ * Model stepping
+ * ============================================================================
+ */
+
+static void close_sector(void)
+{
+    int ok = res.synced;
+    int idx = ok ? 0 : 1;
+    if (!acq.valid) {
+        res.no_load++;
+    } else {
+        res.anchor_count[acq.anchor]++;
+        res.anchor_fail[acq.anchor] += !ok;
+        for (int r = 0; r < cfg_now.readers; r++) {
+            double e = fabs(acq.ofs_error[r]);
+            if (r != acq.anchor) {
+                res.ofs_sq[idx][r] += e * e;
+                res.ofs_n[idx][r]++;
+                res.ofs_worst[idx][r] = e > res.ofs_worst[idx][r] ? e : res.ofs_worst[idx][r];
+            }
+            res.coh_sum[idx][r] += acq.coherence[r];
+            if (res.per_n[idx] == 0 || acq.coherence[r] < res.coh_min[idx][r]) {
+                res.coh_min[idx][r] = acq.coherence[r];
+            }
+        }
+        res.per_sq[idx] += acq.period_error * acq.period_error;
+        res.per_worst[idx] = fabs(acq.period_error) > res.per_worst[idx] ? fabs(acq.period_error)
+                                                                        : res.per_worst[idx];
+        res.per_n[idx]++;
+    }
+    if (!ok) {
+        res.no_sync++;
+    }
+    if (cfg_now.verbose || (!ok && res.shown < SHOW_LIMIT)) {
+        res.shown += !ok;
+        printf("  sector %4d %s: anchor %d, mag", res.started - 1, ok ? "sync   " : "NO SYNC",
+               acq.anchor);
+        for (int r = 0; r < cfg_now.readers; r++) {
+            printf(" %7.0f", acq.mag[r]);
+        }
+        printf(", coherence");
+        for (int r = 0; r < cfg_now.readers; r++) {
+            printf(" %.3f", acq.coherence[r]);
+        }
+        printf(", offset error");
+        for (int r = 0; r < cfg_now.readers; r++) {
+            printf(" %+.3f", acq.ofs_error[r]);
+        }
+        printf(" bit, period %+.3f%%\n", 100.0 * acq.period_error);
+    }
+    acq.valid = 0;
+}
+
+static void cycle(void *m, void *g, int traffic)
+{
+    int64_t s[RUN_READERS_MAX] = {0, 0, 0};
+    int valid = 0;
+    int ovl = 0;
+    int gate = 0;
+    urn_model_t *mm = (urn_model_t *)m;
+
+    if (traffic) {
+        urn_gen_step(g);
+        for (int r = 0; r < RUN_READERS_MAX; r++) {
+            s[r] = urn_gen_sample(g, r);
+            valid |= urn_gen_valid(g, r) << r;
+            ovl |= urn_gen_overload(g, r) << r;
+        }
+        gate = urn_gen_gate(g);
+    }
+    urn_model_cycle(m, s[0], s[1], s[2], valid, ovl, gate, 0, zone_in, 1);
+    if (mm->s.align.cyc == mm->s.align.last + 13 && mm->p.align.cyc + 1 == mm->s.align.cyc &&
+        mm->s.align.est_vld) {
+        take_acq(mm);
+        if (cfg_now.oracle & 1) {
+            oracle_offsets(mm);
+        }
+        if (cfg_now.oracle & 2) {
+            mm->s.align.acq_period =
+                (uint32_t)lround(4194304.0 / (cfg_now.ratio * (1.0 + cfg_now.rate_offset)) *
+                                 (1.0 + cfg_now.period_bias));
+        }
+    }
+
+    int64_t tdata;
+    int tkeep, tuser, tlast;
+    while (urn_model_out(m, &tdata, &tkeep, &tuser, &tlast)) {
+        if (tuser & 1) {
+            res.started++;
+            res.synced = 0;
+        }
+        if (tuser & 2) {
+            res.sync++;
+            res.synced = 1;
+        }
+        if (tlast) {
+            close_sector();
+        }
+    }
+}
+
+static void flush_prog(void *m, void *g, int traffic)
+{
+    int op, addr, data, strb, expect_err;
+    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
+        cycle(m, g, traffic);
+        if (op == URN_PROG_WRITE) {
+            urn_model_apb_write(m, addr, data, strb);
+        }
+        cycle(m, g, traffic);
+    }
+}
+
+/* ============================================================================
+ * Channels: the standard readers of the top-level tests, the mixed cases at
+ * 0 dB and the anchor run's readers
+ * ============================================================================
+ */
+
+static void *make_channel(const run_cfg_t *c, int seed)
+{
+    void *g = urn_gen_create(c->readers, seed);
+    urn_gen_set_channel(g, c->ratio * (1.0 + c->rate_offset), 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_amplitude(g, 18.0);
+    urn_gen_set_noise(g, c->sigma, 0.02);
+    urn_gen_set_filter(g, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
+    for (int r = 0; r < c->readers; r++) {
+        double side = 0.06 + 0.08 * r;
+        double w = c->centre[r];
+        /* the anchor run keeps its side tracks at full weight */
+        double s = c->channel == CH_ANCHOR ? 1.0 : w;
+        urn_gen_set_reader(g, r, c->delay[r], 0.0, s * (r == 1 ? 0.04 : side), w,
+                           s * (r == 1 ? side : 0.04));
+        if (c->sir[r] != NO_SIR) {
+            urn_gen_set_reader_sir(g, r, c->sir[r]);
+        }
+    }
+    return g;
+}
+
+static void channel_defaults(run_cfg_t *c)
+{
+    static const double delays[4][3] = {
+        {0.0, 13.4, 29.8}, {0.0, 22.6, 41.1}, {0.0, 6.5, 18.3}, {4.0, 17.3, 38.6}
+    };
+    static const double sirs[4][3] = {
+        {NO_SIR, NO_SIR, NO_SIR}, {10.0, 0.0, 10.0}, {0.0, 10.0, 10.0}, {NO_SIR, NO_SIR, NO_SIR}
+    };
+    c->ratio = c->channel == CH_SIR_READER0 ? 0.40 : 0.70;
+    for (int r = 0; r < RUN_READERS_MAX; r++) {
+        c->delay[r] = delays[c->channel][r];
+        c->sir[r] = sirs[c->channel][r];
+        c->centre[r] = 1.0 - 0.05 * r;
+        if (c->channel == CH_ANCHOR) {
+            c->centre[r] = r == 1 ? 1.0 : pow(10.0, -1.5 / 20.0);
+        }
+    }
+}
+
+/* random zone delay errors of up to 0.4 sample, none on reader 0 */
+static void draw_errors(run_cfg_t *c, unsigned *state)
+{
+    for (int r = 0; r < RUN_READERS_MAX; r++) {
+        *state = *state * 1103515245u + 12345u;
+        c->delay_error[r] = r == 0 ? 0.0 : 0.4 * ((double)((*state >> 8) % 201) / 100.0 - 1.0);
+    }
+    if (c->channel == CH_ANCHOR) {
+        c->delay_error[0] = 0.31;
+        c->delay_error[1] = 0.0;
+        c->delay_error[2] = -0.27;
+    }
+}
+
+static void program_zone(void *g, const run_cfg_t *c, int zone, int set, double *mse)
+{
+    urn_prog_zone_defaults(zone, c->ratio, c->readers);
+    for (int r = 0; r < c->readers; r++) {
+        urn_prog_zone_delay(zone, r, c->delay[r] + c->delay_error[r]);
+    }
+    *mse = urn_gen_solve(g, 16, 3, 6000);
+    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
+                        (int)floor(4.0 * urn_gen_solve_mean_abs(g) + 0.5));
+    urn_prog_preset_from_solver(g, set, zone, 4.0);
+    urn_prog_zone_write(zone);
+    urn_prog_preset_write(set);
+}
+
+/* ============================================================================
+ * One run
+ * ============================================================================
+ */
+
+static int run(run_cfg_t *c)
+{
+    void *m = urn_model_create(c->readers);
+    void *g;
+    unsigned draw = (unsigned)c->seed * 2654435761u + 1u;
+    double mse = 0.0, mse_sum = 0.0;
+    int solves = 0;
+
+    memset(&res, 0, sizeof(res));
+    memset(&study, 0, sizeof(study));
+    memset(&acq, 0, sizeof(acq));
+    urn_prog_clear();
+    for (int i = 0; i < 6; i++) {
+        urn_model_reset(m);
+    }
+    draw_errors(c, &draw);
+    cfg_now = *c;
+    g = make_channel(c, c->seed);
+    gen_now = g;
+    for (int i = 0; i < 4; i++) {
+        cycle(m, g, 0);
+    }
+
+    urn_prog_sector_fmt(PREAMBLE_LEN, SYNC_PATTERN, SYNC_LEN, 2, 64, c->data_len);
+    urn_prog_int_enable(0x00ffffff);
+    urn_prog_ctrl(1, 0, 8);
+    urn_prog_commit();
+    flush_prog(m, g, 0);
+
+    /* Batches on fresh generators of the same channel. Every batch enters a
+     * new zone with fresh delay errors, so its first sector loads the presets
+     * as the first sector of a zone does. */
+    int done = 0;
+    int batch_index = 0;
+    while (done < c->sectors) {
+        int n = c->sectors - done < c->batch ? c->sectors - done : c->batch;
+        int sec[URN_GEN_MAX_SECTORS];
+        int zone = 1 + (batch_index & 1);
+        if (batch_index > 0) {
+            urn_gen_free(g);
+            if (c->channel != CH_ANCHOR) {
+                draw_errors(c, &draw);
+            }
+            cfg_now = *c;
+            g = make_channel(c, c->seed + 7919 * batch_index);
+            gen_now = g;
+        }
+        if (batch_index == 0 || c->channel != CH_ANCHOR) {
+            program_zone(g, c, zone, zone, &mse);
+            mse_sum += mse;
+            solves++;
+            urn_prog_commit();
+            flush_prog(m, g, 0);
+            zone_in = zone;
+            for (int i = 0; i < 24; i++) {
+                cycle(m, g, 0);
+            }
+        }
+
+        urn_gen_add_gap(g, 200);
+        for (int i = 0; i < n; i++) {
+            if (i > 0) {
+                urn_gen_add_gap(g, 300);
+            }
+            sec[i] = urn_gen_add_sector(g, LEAD_BITS, PREAMBLE_LEN, SYNC_PATTERN, SYNC_LEN,
+                                        c->data_len);
+        }
+        for (int i = 0; i < n; i++) {
+            int fall = urn_gen_sector_beat(g, sec[i], URN_GEN_SEC_FALL);
+            while (urn_gen_beat(g) < fall + 2) {
+                cycle(m, g, 1);
+            }
+            if (c->preset_each && i + 1 < n) {
+                urn_prog_cmd(0, 0, 1, 0, 0);
+                flush_prog(m, g, 1);
+            }
+        }
+        while (urn_gen_beat(g) < urn_gen_sector_beat(g, sec[n - 1], URN_GEN_SEC_FALL) + 100) {
+            cycle(m, g, 1);
+        }
+        done += n;
+        batch_index++;
+    }
+    for (int i = 0; i < 2000 && urn_model_probe(m, URN_PROBE_FIFO_LEVEL) != 0; i++) {
+        cycle(m, g, 0);
+    }
+    urn_model_free(m);
+    urn_gen_free(g);
+    printf("SIR solver MMSE %.2f dB (mean over %d zones)\n", 10.0 * log10(mse_sum / solves),
+           solves);
+    return res.no_sync;
+}
+
+/* ============================================================================
+ * Report
+ * ============================================================================
+ */
+
+static void report(const run_cfg_t *c, double secs)
+{
+    static const char *kind[2] = {"with sync", "without sync"};
+    printf("SIR urn_tdmr%d model, %s, %d sectors of %d data bits, presets %s, oracle %d\n",
+           c->readers, channel_name[c->channel], c->sectors, c->data_len,
+           c->preset_each ? "on every sector" : "on the first sector of a zone", c->oracle);
+    printf("SIR sync found in %d of %d started, no sync %d (%.2f%%), no load %d\n", res.sync,
+           res.started, res.no_sync, res.started ? 100.0 * res.no_sync / res.started : 0.0,
+           res.no_load);
+    for (int r = 0; r < c->readers; r++) {
+        printf("SIR anchor %d in %d sectors, %d of them without sync\n", r, res.anchor_count[r],
+               res.anchor_fail[r]);
+    }
+    for (int k = 0; k < 2; k++) {
+        if (res.per_n[k] == 0) {
+            continue;
+        }
+        printf("SIR %-12s period error %.3f%% RMS, %.3f%% worst over %d\n", kind[k],
+               100.0 * sqrt(res.per_sq[k] / res.per_n[k]), 100.0 * res.per_worst[k],
+               res.per_n[k]);
+        for (int r = 0; r < c->readers; r++) {
+            printf("SIR %-12s reader %d offset error %.4f bit RMS, %.4f worst (%d), "
+                   "coherence mean %.3f, least %.3f\n",
+                   kind[k], r,
+                   res.ofs_n[k][r] ? sqrt(res.ofs_sq[k][r] / res.ofs_n[k][r]) : 0.0,
+                   res.ofs_worst[k][r], res.ofs_n[k][r], res.coh_sum[k][r] / res.per_n[k],
+                   res.coh_min[k][r]);
+        }
+    }
+    for (int w = 0; w < 2; w++) {
+        for (int q = 0; q < c->readers; q++) {
+            for (int r = q + 1; r < c->readers; r++) {
+                printf("SIR phase of readers %d-%d less the true delays, %s: %.4f bit RMS\n", q, r,
+                       w ? "last sub-window" : "whole window",
+                       sqrt(study.pair_sq[w][q][r] / study.n));
+            }
+        }
+        if (c->readers == 3) {
+            for (int r = 0; r < 3; r++) {
+                int q = (r + 1) % 3, t = (r + 2) % 3;
+                double v_rq = study.pair_sq[w][r < q ? r : q][r < q ? q : r];
+                double v_rt = study.pair_sq[w][r < t ? r : t][r < t ? t : r];
+                double v_qt = study.pair_sq[w][q < t ? q : t][q < t ? t : q];
+                double v = (v_rq + v_rt - v_qt) / 2.0 / study.n;
+                printf("SIR reader %d phase error alone, %s: %.4f bit RMS\n", r,
+                       w ? "last sub-window" : "whole window", v > 0 ? sqrt(v) : 0.0);
+            }
+        }
+    }
+    for (int way = 0; way < FREQ_WAYS; way++) {
+        printf("SIR rate error %.3f%% RMS with %s\n", 100.0 * sqrt(study.rate_sq[way] / study.n),
+               freq_way[way]);
+    }
+    printf("SIR done in %.1f s\n", secs);
+}
+
+/* ============================================================================
+ * Command line: key=value pairs
+ * ============================================================================
+ */
+
+int main(int argc, char **argv)
+{
+    run_cfg_t c;
+    memset(&c, 0, sizeof(c));
+    c.channel = CH_SIR_READER1;
+    c.readers = 3;
+    c.seed = 401;
+    c.sectors = 1000;
+    c.batch = 20;
+    c.preset_each = 1;
+    c.data_len = 256;
+    c.sigma = 0.8;
+    for (int i = 1; i < argc; i++) {
+        char key[64];
+        double v;
+        if (sscanf(argv[i], "%63[^=]=%lf", key, &v) != 2) {
+            fprintf(stderr, "bad argument %s\n", argv[i]);
+            return 2;
+        }
+        if (!strcmp(key, "channel")) c.channel = (int)v;
+        else if (!strcmp(key, "readers")) c.readers = (int)v;
+        else if (!strcmp(key, "seed")) c.seed = (int)v;
+        else if (!strcmp(key, "sectors")) c.sectors = (int)v;
+        else if (!strcmp(key, "batch")) c.batch = (int)v;
+        else if (!strcmp(key, "preset")) c.preset_each = (int)v;
+        else if (!strcmp(key, "oracle")) c.oracle = (int)v;
+        else if (!strcmp(key, "data")) c.data_len = (int)v;
+        else if (!strcmp(key, "verbose")) c.verbose = (int)v;
+        else if (!strcmp(key, "sigma")) c.sigma = v;
+        else if (!strcmp(key, "period")) c.period_bias = v / 100.0;
+        else if (!strcmp(key, "offset")) c.rate_offset = v / 100.0;
+        else {
+            fprintf(stderr, "unknown key %s\n", key);
+            return 2;
+        }
+    }
+    if (c.readers < 2 || c.readers > RUN_READERS_MAX || c.channel < 0 || c.channel > 3 ||
+        c.batch < 1 || c.batch > URN_GEN_MAX_SECTORS) {
+        fprintf(stderr, "bad settings\n");
+        return 2;
+    }
+    channel_defaults(&c);
+
+    clock_t t0 = clock();
+    run(&c);
+    report(&c, (double)(clock() - t0) / CLOCKS_PER_SEC);
+    return 0;
+}
