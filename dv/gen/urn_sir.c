@@ -508,6 +508,23 @@ static int run(run_cfg_t *c)
         }
         done += n;
         batch_index++;
+        if (c->verbose > 1) {
+            printf("  after sector %d: FIR centre", done - 1);
+            for (int r = 0; r < c->readers; r++) {
+                double num = 0.0, den = 0.0;
+                for (int t = 0; t < URN_GEN_FIR_TAPS; t++) {
+                    double v = (double)urn_model_probe(m, URN_PROBE_COEF | (r << 8) | (t << 12));
+                    num += t * v * v;
+                    den += v * v;
+                }
+                printf(" %.3f", den > 0.0 ? num / den : 0.0);
+            }
+            printf(" taps, target");
+            for (int t = 0; t < URN_GEN_TARGET_TAPS; t++) {
+                printf(" %lld", (long long)urn_model_probe(m, URN_PROBE_TARGET | (t << 12)));
+            }
+            printf("\n");
+        }
     }
     for (int i = 0; i < 2000 && urn_model_probe(m, URN_PROBE_FIFO_LEVEL) != 0; i++) {
         cycle(m, g, 0);
