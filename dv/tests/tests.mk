@@ -18,6 +18,15 @@ TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen
 
 GEN_CC ?= cc
 
+# model_prog NAME[, MODEL_DIR]: dv/gen/NAME.c linked with the generator, the
+# solver, the zone programming and the reference model
+define model_prog
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra $(if $(2),-I$(2)) -o $(BUILD)/gen/$(1) $(URN_ROOT)/dv/gen/$(1).c \
+	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	  $(wildcard $(or $(2),$(URN_ROOT)/dv/model)/*.c) -lm
+endef
+
 test-gen:
 	@mkdir -p $(BUILD)/gen
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_gen_check \
@@ -33,26 +42,17 @@ test-gen-interp:
 
 # shares of the accuracy budget on the model alone, three rates by five skews
 test-gen-budget:
-	@mkdir -p $(BUILD)/gen
-	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_budget $(URN_ROOT)/dv/gen/urn_budget.c \
-	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
-	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(call model_prog,urn_budget)
 	$(BUILD)/gen/urn_budget
 
 # zone settings on the model alone: $(BUILD)/gen/urn_tune key=value ...
 gen-tune:
-	@mkdir -p $(BUILD)/gen
-	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_tune $(URN_ROOT)/dv/gen/urn_tune.c \
-	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
-	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(call model_prog,urn_tune)
 
 # the fifteen accuracy settings on the model alone, seeds 1 to 3 of both reader
 # counts, outside the test target
 test-gen-accuracy:
-	@mkdir -p $(BUILD)/gen
-	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_accuracy $(URN_ROOT)/dv/gen/urn_accuracy.c \
-	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
-	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(call model_prog,urn_accuracy)
 	$(BUILD)/gen/urn_accuracy
 
 # Long run of one zone on the model alone, outside the test target: 5,000
@@ -60,12 +60,10 @@ test-gen-accuracy:
 ANCHOR_SECTORS ?= 5000
 
 test-gen-anchor:
-	@mkdir -p $(BUILD)/gen
-	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_anchor $(URN_ROOT)/dv/gen/urn_anchor.c \
-	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
-	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
-	$(BUILD)/gen/urn_anchor readers=3 sectors=$(ANCHOR_SECTORS)
-	$(BUILD)/gen/urn_anchor readers=2 sectors=$(ANCHOR_SECTORS)
+	$(call model_prog,urn_anchor)
+	$(BUILD)/gen/urn_anchor readers=3 sectors=$(ANCHOR_SECTORS); three=$$?; \
+	  $(BUILD)/gen/urn_anchor readers=2 sectors=$(ANCHOR_SECTORS); two=$$?; \
+	  test $$three -eq 0 && test $$two -eq 0
 
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
@@ -135,6 +133,7 @@ vl-top: $(addprefix vl-top-,$(TOP_BUILDS))
 # =============================================================================
 # Lock margin of acquisition on the model alone, outside make test (77
 # minutes on two processes): $(BUILD)/gen/urn_lock.log
+# ======================================================================
 # =============================================================================
 
 LOCK_JOBS ?= 2
@@ -142,9 +141,20 @@ LOCK_JOBS ?= 2
 .PHONY: test-gen-lock
 
 test-gen-lock:
-	@mkdir -p $(BUILD)/gen
-	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_lock $(URN_ROOT)/dv/gen/urn_lock.c \
-	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
-	  $(wildcard $(URN_ROOT)/dv/model/*.c) -lm
+	$(call model_prog,urn_lock)
 	nice $(BUILD)/gen/urn_lock jobs=$(LOCK_JOBS) $(LOCK_ARGS) | tee $(BUILD)/gen/urn_lock.log
 	@grep -q '^PASS' $(BUILD)/gen/urn_lock.log
+=======
+# Preamble acquisition against interference, model only
+# =============================================================================
+
+# SIR_MODEL may name a copy of the model folder for a trial of an estimator change
+SIR_MODEL   ?=
+SIR_SECTORS ?= 1000
+
+.PHONY: gen-sir
+gen-sir:
+	$(call model_prog,urn_sir,$(SIR_MODEL))
+	for ch in 0 1 2; do for n in 3 2; do \
+	  $(BUILD)/gen/urn_sir channel=$$ch readers=$$n sectors=$(SIR_SECTORS) | grep '^SIR' || exit 1; \
+	done; done
