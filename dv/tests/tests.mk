@@ -133,7 +133,6 @@ vl-top: $(addprefix vl-top-,$(TOP_BUILDS))
 # =============================================================================
 # Lock margin of acquisition on the model alone, outside make test (77
 # minutes on two processes): $(BUILD)/gen/urn_lock.log
-# ======================================================================
 # =============================================================================
 
 LOCK_JOBS ?= 2
@@ -144,7 +143,8 @@ test-gen-lock:
 	$(call model_prog,urn_lock)
 	nice $(BUILD)/gen/urn_lock jobs=$(LOCK_JOBS) $(LOCK_ARGS) | tee $(BUILD)/gen/urn_lock.log
 	@grep -q '^PASS' $(BUILD)/gen/urn_lock.log
-=======
+
+# =============================================================================
 # Preamble acquisition against interference, model only
 # =============================================================================
 
