@@ -888,10 +888,15 @@ shift adds noise, and a large one lags behind the drift.
    97% + 1%    0.060     0.057     0.050     0.017     0.008     0.007
    ==========  ========  ========  ========  ========  ========  ========
 
-The recommended ``align_mu`` per rate band is given in the table below. Below
-56% a shift of 9 follows the drift better, but it raised the median output
-MSE gap at 40% from 0.48 to 0.50 dB, so 10 is kept. At 97% plus 1% a shift of
-12 halves the noise without drift and lags further behind the drift.
+The recommended ``align_mu`` per rate band is one step above the lowest
+stable shift at the top of the band. A shift is counted unstable when the loop
+cycles against the step clamp, with a spread of the error about its mean of
+0.05 sample or more against 0.01 to 0.02 sample for a stable loop, which gives
+the lowest stable shifts 9 at 55%, 10 at 78% and 11 at 97% plus 1%. Below 56%
+a shift of 9 follows the drift better, but it raised the median output MSE gap
+at 40% from 0.48 to 0.50 dB. At 97% plus 1% a shift of 12 halves the noise
+without drift and lags further behind the drift, and with 11 a reader pair of
+the ``dstep`` test wanders to 0.079 bit at 97% with a 5-tap target.
 
 .. table:: Recommended align_mu
 
@@ -900,7 +905,7 @@ MSE gap at 40% from 0.48 to 0.50 dB, so 10 is kept. At 97% plus 1% a shift of
    ================  ========
    Below 56%         10
    56% to 79%        11
-   79% and above     11
+   79% and above     12
    ================  ========
 
 6.10.9 Synthesis and verification

@@ -307,9 +307,8 @@ void urn_prog_zone_delay(int zone, int r, double samples)
 /*
  * Timing shifts by rate band, upper band edge first. The bands and shifts
  * are those of the recommended gains of the timing recovery section. The
- * offset steps are the recommended ones of the offset tracking section: 10
- * in the lowest band, where 9 follows a drift better but adds output MSE at
- * 40%, and 11 above.
+ * offset steps are the recommended ones of the offset tracking section, one
+ * step above the lowest stable shift at the top of each band.
  */
 typedef struct {
     double ratio_below;
@@ -321,7 +320,7 @@ typedef struct {
 static const prog_gain_band_t gain_bands[] = {
     {0.56, 3, 4, 10},
     {0.79, 4, 5, 11},
-    {9.99, 5, 6, 11},
+    {9.99, 5, 6, 12},
 };
 
 static const prog_gain_band_t *gain_band(double ratio)
