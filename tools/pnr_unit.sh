@@ -25,6 +25,10 @@ export PNR_TOOL=laypnr
 export NUM_CORES=${PNR_CORES:-2}
 export TMPDIR=/tmp
 
+# A parallel or keep-going call of the project's make must not reach the
+# flow's own make, which then stops after the floorplan without an error.
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config"
       UNIT="$unit" WORK_HOME="$work" "$@")
 
