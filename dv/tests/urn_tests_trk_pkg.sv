@@ -294,7 +294,7 @@ package urn_tests_trk_pkg;
         step_beat   = bit_beat(s, SEC_DATA, step_bit);
         urn_gen_set_delay_step(env.gen, step_reader, step_beat, step);
         notes.push_back($sformatf(
-                        "case %0d: %0d-tap target at rate %.2f, reader %0d steps %+.4f sample at data bit %0d",
+                        "case %0d: %0d-tap target at rate %.2f, reader %0d steps %.4f sample at data bit %0d",
                         c, tlens[c], ratio(), step_reader, step, step_bit));
 
         wait_data(s, found);
