@@ -331,15 +331,19 @@ its error moves, and 13 cycles to the period register, so the integrator reaches
 
 The pull-in range is set by the period error f of the estimates. The
 estimator extrapolates its phase from the centre of its last sub-window
-(nominal bit 67.5) to the first position of the apply beat (sections 6.3 and
-6.6), 70 samples at 97% plus 1% and 89 samples at 40% minus 1%, so a period
-error comes with a phase error of that many samples times f, of the same sign.
-The loop then runs blind for its 14-cycle delay, 112 samples, so at 97% plus
-1% its first correction meets a timing error of about 182 f samples. A
-Mueller-Muller detector with decisions slips once that error approaches half a
-bit, which bounds the pull-in range near 0.28% there whatever the gains. At
-40% minus 1% half a bit is 1.26 samples, so the gains rather than the delay
-set the range.
+(nominal bit 2.5 S, with S the sub-window length of section 6.3) to the first
+position of the apply beat (sections 6.3 and 6.6). For the reader with zero
+delay this lever is about 57 samples at 97% plus 1% (S = 32) and 78 samples
+at 40% minus 1% (S = 35), so a period error comes with a phase error of that
+many samples times f, of the same sign. The loop then runs blind for its
+14-cycle delay, 112 samples, so at 97% plus 1% its first correction meets a
+timing error of about 169 f samples. A Mueller-Muller detector with correct
+decisions slips once that error approaches half a bit, which bounds the
+pull-in range near 0.30% there whatever the gains. At 40% minus 1% half a bit
+is 1.26 samples, so the gains rather than the delay set the range. These are
+bounds for an S-curve of correct decisions. The fast decisions err well
+before half a bit, and section 6.9 gives the measured S-curve and the
+pull-in range that follows from it.
 The closed-loop runs start from such pairs of errors.
 
 The calibration error of the zone's ``zero_phase`` (section 6.6) adds to the
@@ -408,10 +412,13 @@ in cycles per beat. The pull-in range is found by running the same loop beat by 
 the S-curve in place of K x, taken modulo one bit because the decisions follow
 the nearest bit, and with the term saturation of section 5.4. Each run starts
 from a period error f and a phase error of f times the distance from the
-centre of the estimator's last sub-window (nominal bit 67.5) to the first
-position of the apply beat, 70 samples at 97% plus 1% and 89 at 40% minus 1%.
-The range is the largest f, in steps of 0.01%, from which both signs lock
-without a slip. The program is ``dv/unit/timing/loop_gains.py``.
+centre of the estimator's last sub-window (nominal bit 2.5 S) to the first
+position of the apply beat, about 57 samples at 97% plus 1% and 78 at 40%
+minus 1% (section 5.8). The range is the largest f, in steps of 0.01%, from
+which both signs lock without a slip. The program is
+``dv/unit/timing/loop_gains.py``. Because the S-curve of correct decisions is
+used, the ranges of this section are bounds. The S-curve measured on the
+model and the pull-in range it gives are in section 6.9.
 
 The zones of the tests use M = 384 and the three-tap target of the readback
 solver for Lorentzian transitions of PW50 1 bit, band-limited to half the baud
