@@ -467,12 +467,12 @@ The table below gives the model's figures at the ends of each band, with the
 ==========  =======  ======  ========  =======  ===========  ================
 Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
 ==========  =======  ======  ========  =======  ===========  ================
-39.6%       3 / 4    0.021   57 deg    0.0095   0.37%        0.56%
-56.6%       3 / 4    0.043   45 deg    0.026    0.40%        0.46%
-55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.40%
-79.8%       4 / 5    0.049   37 deg    0.036    0.30%        0.35%
+39.6%       3 / 4    0.021   57 deg    0.0095   0.37%        0.57%
+56.6%       3 / 4    0.043   45 deg    0.026    0.41%        0.49%
+55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.41%
+79.8%       4 / 5    0.049   37 deg    0.036    0.31%        0.36%
 78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.31%
-98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.28%
+98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.29%
 ==========  =======  ======  ========  =======  ===========  ================
 
 The noise bandwidth B is in cycles per beat. Divided by n it is 0.0022 to
@@ -483,19 +483,20 @@ window rather than by the gains, and no choice of shifts takes it above 0.3%.
 The period error of the estimates must stay below the pull-in range with the
 gear. The table compares the two at the rates of the acquisition test of
 section 6.8 (``make test-unit-timing``, 1,000 preambles per rate with noise and
-adjacent-track interference on the band-limited channel).
+adjacent-track interference on the band-limited channel) and the pull-in
+range of ``dv/unit/timing/loop_gains.py`` with the recommended gains.
 
 ==========  ==========================  ========================
 Rate        Period error, largest       Pull-in range, gear
 ==========  ==========================  ========================
-39.6%       0.169%                      0.56%
-40.4%       0.155%                      0.55%
-70%         0.248%                      0.37%
-96.0%       0.200%                      0.28%
-98.0%       0.177%                      0.28%
+39.6%       0.169%                      0.57%
+40.4%       0.155%                      0.56%
+70%         0.248%                      0.39%
+96.0%       0.200%                      0.29%
+98.0%       0.177%                      0.29%
 ==========  ==========================  ========================
 
-The margin is smallest at 96.0%, 0.08% of period error. It leaves room for
+The margin is smallest at 96.0%, 0.09% of period error. It leaves room for
 the zone's zero-phase calibration error only when that error is small
 (section 5.8).
 
