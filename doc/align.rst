@@ -365,17 +365,17 @@ zero_phase is calibrated per zone and absorbs the channel's delay.
 The new offsets are formed on cycle L + 11 and appear on ``ofs_o`` on cycle
 L + 12, so the skew buffers apply them with the beat that enters them then,
 front-end beat A = L + 7 of the sector. That beat reaches the interpolator
-input LAT_SKEW = 3 cycles later. Timing recovery registers a load and starts
-its first loaded beat three cycles after the pulse, so ``acq_load_o`` pulses
-with ``acq_phase_o`` and ``acq_period_o`` valid on cycle L + 9 + LAT_SKEW
-(L + 12 today), and the estimates formed on cycle L + 10 wait LAT_SKEW - 2
-cycles in registers. Both then act on beat A. Position x of interpolator beat b
+input LAT_SKEW = 4 cycles later, on cycle L + 16. Timing recovery registers a
+load and starts its first loaded beat three cycles after the pulse, so
+``acq_load_o`` pulses with ``acq_phase_o`` and ``acq_period_o`` valid on cycle
+L + 9 + LAT_SKEW (L + 13), and the estimates formed on cycle L + 10 wait
+LAT_SKEW - 2 cycles in registers. Both then act on beat A. Position x of interpolator beat b
 holds raw sample 8b + x - SKEW_BASE - d (section 4), so the first position of
 the apply beat holds raw sample 8A - SKEW_BASE - d of each reader, which the
 constants h and lambda use.
 
 The schedule runs to its end once a sector has started, also when the sector
-ends before cycle L + 12. A sector start during the schedule starts it again
+ends before cycle L + 13. A sector start during the schedule starts it again
 and the earlier sector receives no load.
 
 The table gives the pipeline relative to the last window beat L (cycle L + t).
@@ -396,10 +396,12 @@ t      Action
 9      Clean flags and acquisition anchor p, and with them u, rel,
        T_lin and p2 formed
 10     phase, T_est and corr formed
-11     New offsets formed, ``home`` and the tracking anchor take p
-12     Offsets on ``ofs_o``, steps start, ``acq_load_o``,
-       ``acq_phase_o`` and ``acq_period_o`` on the ports
-15     Apply beat A = L + 7 at the interpolator input
+11     New offsets formed, the tracking anchor takes p, and ``home``
+       takes p on a sector with ``cfg_i.load_preset``
+12     Offsets on ``ofs_o``, steps start
+13     ``acq_load_o``, ``acq_phase_o`` and ``acq_period_o`` on the
+       ports
+16     Apply beat A = L + 7 at the interpolator input
 =====  ==============================================================
 
 The members are known on cycle L + 4 and e is needed on cycle L + 8, so the
@@ -848,8 +850,10 @@ D + 21         New offsets on ``ofs_o``
 =============  ================================================================
 
 A front-end beat that the skew buffer takes with the new offsets has its
-decisions on ``deep_i`` about 16 cycles later. The next block has closed by
-then, so the block after the next one is the first to see the step in full.
+decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 17
+cycles later, so the loop delay from a block's closing beat to the first
+decisions that see its step is 38 cycles. The next block has closed by then,
+so the block after the next one is the first to see the step in full.
 
 6.10.8 Step size
 ----------------
