@@ -368,11 +368,11 @@ fails on any estimate outside it. The table gives the result of seed 1
 ==========  =======  =============  ==================  ==================
 Rate        Shifts   Pull-in range  Period error, RMS   Period error, max
 ==========  =======  =============  ==================  ==================
-39.6%       4 / 4    0.37%          0.050%              0.169%
-40.4%       4 / 4    0.37%          0.049%              0.155%
-70%         5 / 5    0.29%          0.054%              0.248%
-96.0%       6 / 7    0.23%          0.055%              0.200%
-98.0%       6 / 7    0.22%          0.055%              0.177%
+39.6%       4 / 4    0.43%          0.035%              0.165%
+40.4%       4 / 4    0.43%          0.032%              0.110%
+70%         5 / 5    0.35%          0.033%              0.137%
+96.0%       6 / 7    0.26%          0.040%              0.133%
+98.0%       6 / 7    0.26%          0.038%              0.161%
 ==========  =======  =============  ==================  ==================
 
 No estimate lay outside the range and every loop locked. The shifts of the
@@ -489,14 +489,14 @@ range of ``dv/unit/timing/loop_gains.py`` with the recommended gains.
 ==========  ==========================  ========================
 Rate        Period error, largest       Pull-in range, gear
 ==========  ==========================  ========================
-39.6%       0.169%                      0.57%
-40.4%       0.155%                      0.56%
-70%         0.248%                      0.39%
-96.0%       0.200%                      0.29%
-98.0%       0.177%                      0.29%
+39.6%       0.165%                      0.57%
+40.4%       0.110%                      0.56%
+70%         0.137%                      0.39%
+96.0%       0.133%                      0.29%
+98.0%       0.161%                      0.29%
 ==========  ==========================  ========================
 
-The margin is smallest at 96.0%, 0.09% of period error. It leaves room for
+The margin is smallest at 98.0%, 0.13% of period error. It leaves room for
 the zone's zero-phase calibration error only when that error is small
 (section 5.8).
 

@@ -459,7 +459,7 @@ latencies of the loop add up to at most 14.
 The no-loss count places the NCO instants on the medium without a port of the
 block, from the model's NCO count and phase register, so it stands for the
 block only while the stream is bit-exact. The model's count and phase taken
-LAT_IN + LAT_FE + LAT_SKEW - 1 cycles (eight) after the cycle in which the
+LAT_IN + LAT_FE + LAT_SKEW - 1 cycles (nine) after the cycle in which the
 ports sample generator beat b belong to beat b, whose window and marker are at
 the interpolator input. Lane k of beat b then lies at raw sample
 8 b + phi + k T - SKEW_BASE of reader 0, with phi and T the phase and period
