@@ -291,7 +291,7 @@ and the residual is given in dB relative to the main tap.
 The table lists the top-level tests. Each runs on both builds, is selected by
 ``+URN_TEST=name``, and prints a line beginning with PASS or FAIL. Run times
 are for one build on the RTL of the last run, with eight runs sharing the
-machine, and will grow as the units fill in.
+machine. The run times of mixed, dstep and anchor were not recorded.
 
 ========  ====================================================  ===================================  =======
 Test      What it does                                          Target                               Time
@@ -384,6 +384,17 @@ drift     Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and
           coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
           and OFFSETr read at every sector end                  true delay, a coefficient moving
                                                                 after the first sector, bit-exact
+mixed     Five 64 kbit sectors at 40%, 70% and 97% with readers  Every reader pair under 1/16 bit     n/a
+          of PW50 0.94 to 1.18 bit, side-track interference of  at 16 points of the data,
+          0 to 10 dB and one reader 5 dB down, one change at a  bit-exact
+          time and then all at once
+dstep     One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
+          one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
+          reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
+                                                                1/16 bit, bit-exact
+anchor    200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
+          reader 1 strongest and the others 1.5 dB down, only   name reader 1, every pair under
+          the anchor's zone delay exact                         1/16 bit, no OFS_LIMIT, bit-exact
 ========  ====================================================  ===================================  =======
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
@@ -549,9 +560,8 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. The 50 runs of the tests in section 14.5 took
-about four minutes with six jobs on an eight-core machine that other runs
-shared, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
+and ends with a count of each. It covers the 56 runs of the tests in section
+14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
 ===========  ===================================================================
@@ -622,61 +632,55 @@ prints their error, to show the sub-filter length that the limit needs.
 14.9 Status
 ===========
 
-The tests of section 14.5 were run on both builds with seed 1 on the RTL and
-model of the last run. Every run built and ran to its verdict, and every
-stream was bit-exact against the model. Of the 50 runs, 49 pass. The failing
-run is listed in ``dv/tests/known_issues.txt``. In taone on urn_tdmr2 the
-first sector (70%) has reader 1 in TA over the estimation window, so reader 0
-alone gives the rate. The sector loads a period 0.15% short and a phase
-0.13 bit early against the lock point, and its loop slips one bit in the data.
+The tests of section 14.5 were run on both builds with seed 1 (``make
+test-top``). Of the 56 runs, 53 pass. The three that fail are listed with
+their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
+and the model agree. In mixed on both builds, one reader at 0 dB
+signal-to-interference drives a reader pair to 0.108 bit (urn_tdmr3) and
+0.101 bit (urn_tdmr2) against 1/16 bit, and one sector of urn_tdmr2 slips. In
+dstep on urn_tdmr3, the sector at 97% with a 5-tap target slips and its
+offsets do not come back within 1/16 bit.
 
-The figures measured by the passing runs are listed below.
+The figures measured by the passing runs are listed below, each with the
+target that measured it.
 
-===========================================  ==================  ==================
-Measure                                      urn_tdmr3           urn_tdmr2
-===========================================  ==================  ==================
-ADC to output, 97% + 1% and 40% - 1%         27 cycles           27 cycles
-Timing-loop probe at the ports (model)       14 (14) cycles      15 (15) cycles
-No-loss count, four 64 kbit sectors          exact               exact
-Blocks off the written bits, long            0 of 1,024          0 of 1,024
-Alignment residual at sync (align)           0.029 bit RMS       0.021 bit RMS
-Clean readers with reader 0 in TA            0.027 bit RMS       one clean reader
-===========================================  ==================  ==================
+=====================================  ===============  ===============  ==========================================
+Measure                                urn_tdmr3        urn_tdmr2        Target
+=====================================  ===============  ===============  ==========================================
+ADC to output, 97% + 1% and 40% - 1%   28 cycles        28 cycles        ``make test-top-latency-BUILD``
+No-loss count, four 64 kbit sectors    exact            exact            ``make test-top-long-BUILD``
+Alignment residual at sync             0.017 bit RMS    0.020 bit RMS    ``make test-top-align-BUILD``
+Tracking residual with drift           0.030 bit RMS    0.032 bit RMS    ``make test-top-trackres-BUILD``
+Accuracy, largest gap to the solver    0.38 dB          0.38 dB          ``make test-top-accuracy-BUILD``
+=====================================  ===============  ===============  ==========================================
 
-The accuracy test gives the figures below, in dB over the second half of an
+The accuracy test gives the gaps below, in dB over the second half of an
 8,192-bit data field against the solver for the same sector. Skew is the
 largest reader delay of the setting in samples.
 
-==========  ======  =============  =============  =============  =============
-Rate        Skew    urn_tdmr3      Gap            urn_tdmr2      Gap
-==========  ======  =============  =============  =============  =============
-40%         0.0     -17.44         0.41           -16.87         0.49
-40%         12.7    -17.33         0.48           -16.76         0.50
-40%         35.1    -17.33         0.37           -16.98         0.38
-40%         31.6    -17.41         0.35           -17.02         0.31
-40%         47.5    -17.30         0.47           -17.00         0.46
-70%         0.0     -16.52         0.22           -16.40         0.17
-70%         12.7    -16.59         0.24           -16.26         0.17
-70%         35.1    -16.31         0.34           -16.23         0.26
-70%         31.6    -16.43         0.28           -16.41         0.19
-70%         47.5    -16.31         0.35           -16.13         0.30
-97%         0.0     -15.20         0.27           -15.14         0.23
-97%         12.7    -15.36         0.24           -15.12         0.23
-97%         35.1    -15.10         0.29           -15.08         0.30
-97%         31.6    -14.98         0.29           -14.89         0.24
-97%         47.5    -15.22         0.32           -15.10         0.31
-==========  ======  =============  =============  =============  =============
+==========  ======  ===========  ===========
+Rate        Skew    urn_tdmr3    urn_tdmr2
+==========  ======  ===========  ===========
+40%         0.0     0.32         0.31
+40%         12.7    0.38         0.38
+40%         35.1    0.29         0.25
+40%         31.6    0.30         0.18
+40%         47.5    0.33         0.32
+70%         0.0     0.13         0.09
+70%         12.7    0.18         0.11
+70%         35.1    0.27         0.20
+70%         31.6    0.15         0.12
+70%         47.5    0.26         0.22
+97%         0.0     0.24         0.21
+97%         12.7    0.22         0.18
+97%         35.1    0.24         0.30
+97%         31.6    0.29         0.26
+97%         47.5    0.32         0.27
+==========  ======  ===========  ===========
 
-The largest gap is 0.50 dB (40%, urn_tdmr2), at the limit. Seeds 2 and 3
-were run for cfg, trackres, stall, tastrong, accuracy and taone on both
-builds, and every stream was bit-exact. All 12 runs of seed 2 pass, with a
-largest accuracy gap of 0.47 dB. With seed 3, taone on urn_tdmr2 fails as with
-seed 1, and accuracy on urn_tdmr3 gives gaps of 0.53 and 0.55 dB at 40%
-(skews 12.7 and 31.6), over the limit. The same two gaps appear with
-``zero_phase`` at 0. The accuracy runs of seeds 2 and 3 were repeated with
-the present zone settings on both builds and give the same largest gaps, so
-the 40% gaps of seed 3 on urn_tdmr3 still miss the limit. Seeds 2 and 3 are
-not part of ``make test-top``.
+The largest gap is 0.38 dB on both builds, within the limit of 0.5 dB.
+``make test-top-accuracy-seeds`` runs the same test at seeds 1 to 3 on both
+builds, and seeds 2 and 3 are not part of ``make test-top``.
 
 14.10 Formal proofs
 ===================
