@@ -502,7 +502,7 @@ Name                         Counted when                                      T
 ===========================  ================================================  ============
 gate_fall_in_state_S         Read gate falls, by the model's sequencer state   gate, for
                              (urn_seq_state_e) when the fall reaches the       S = 1 to 4
-                             sequencer, 23 cycles later (the package
+                             sequencer, 24 cycles later (the package
                              latencies from the ports to the sequencer,
                              less 2)
 servo_in_sector_cycles       Servo gate and read gate are high together        gate
