@@ -26,8 +26,10 @@ fails.
      - At 97% with 48 samples of skew, converting the whole correlated delay
        with the nominal period left up to 0.47 bit of alignment error.
      - Serious
-     - Each reader's correlator window is placed by its integer zone delay, so
-       only the residual is converted (section 6).
+     - Each reader's phase is taken less the part that its integer window
+       shift explains at the estimated rate, so only the residual is
+       converted (section 6.6). The windows are no longer placed by delay
+       (A2).
      - ``test-top-align``
    * - R2
      - The reader fraction was applied in the wrong direction, so an offset
@@ -41,7 +43,7 @@ fails.
        shared CORDIC and a closed-loop acquisition.
      - Serious
      - Open-loop acquisition on raw samples with a CORDIC per reader, all
-       estimates applied on one beat (section 6.5).
+       estimates applied on one beat (sections 6.5 and 6.7).
      - ``test-top-rates``, ``test-top-align``
    * - R4
      - The timing loop counted 16 to 19 cycles against 14.
@@ -118,8 +120,10 @@ fails.
        two readers' windows were 96 samples apart on the medium at 48 samples
        of skew.
      - Serious
-     - Each window opens at the marker plus the largest integer delay of the
-       zone minus the reader's own (section 6).
+     - Each window opened at the marker plus the largest integer delay of the
+       zone minus the reader's own. This was later replaced by the common
+       sub-windows of A2, which lie inside every reader's preamble
+       (section 6.3).
      - ``test-top-align``
    * - S2
      - A reference reader in TA or below threshold moved the offsets of the
@@ -166,17 +170,17 @@ fails.
      - Serious
      - The schedule is counted in bits and the apply beat leaves the FIR
        span, the target memory and the survivor depth (about 20 bits) before
-       the first sync bit (section 6.7).
+       the first sync bit (section 6.3).
      - ``test-top-zonestep``
    * - A2
      - Frequency windows confined to the part of the preamble common to every
        delay spanned 115 of 163 samples at 97% plus 1%, with 1.5 times the
        period error of windows placed by delay.
      - Serious
-     - Three sub-windows counted in bits from the sector start, on the same
-       raw samples for every reader, end 81 bits into the preamble, which lies
-       inside every reader's preamble for delays up to 48 samples at every
-       rate. Conjugate products are summed over sub-windows and readers
+     - Three sub-windows of 32 bits from 79% and 35 bits below, counted in
+       bits from the sector start and on the same raw samples for every
+       reader, end 96 or 105 bits into the preamble, which lies inside every
+       reader's preamble for delays up to 48 samples at every rate. Conjugate products are summed over sub-windows and readers
        (sections 6.3 to 6.5). Placing the windows by delay was not adopted,
        because a reader with delay d sees its preamble d samples before the
        sector start, where no samples are kept.
@@ -185,8 +189,9 @@ fails.
      - A TA on reader 0 over its phase window kept it as the phase reference,
        so the other readers were corrected by a noise phase of up to 2 bits.
      - Serious
-     - Phases are taken against the strongest clean reader, and readers that
-       fail the clean check keep their offsets (section 6.5).
+     - Phases are taken against a clean anchor reader, the strongest on a
+       preset load, and readers that fail the clean check keep their offsets
+       (section 6.6).
      - ``test-top-tastrong``, ``test-unit-timing`` (reader in TA)
    * - A4
      - The output-side capture record did not fit three 39-bit macros in the
@@ -234,7 +239,8 @@ fails.
        until one reached the skew buffer's limit.
      - Serious
      - One anchor reader for both phases, chosen by signal quality on a
-       zone's first sector and handed over only on mask, death or TA, and the
+       preset load and handed over only on mask, death or TA, with the zone's
+       anchor moved only by a preset load, and the
        OFS_LIMIT event when an offset comes within one sample of a limit
        (sections 6.6 and 6.10).
      - ``test-top-anchor`` (200 sectors), ``test-gen-anchor`` (5,000 sectors on
