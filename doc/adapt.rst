@@ -32,6 +32,7 @@ seq_state_i     in    urn_seq_state_e                     Sequencer state
 coef_o          out   coef_t [reader][tap]                Live coefficients
 target_o        out   tap_t [tap]                         Live target, tap 0 is the main tap
 err_o           out   urn_err_beat_t                      Error and combined sample per lane
+x_deep_o        out   interp_sample_t [reader][lane]      FIR input samples of the beat on ``deep_i``
 coef_sat_o      out   logic [reader]                      Pulse: a coefficient of the branch was clamped
 target_sat_o    out   logic                               Pulse: a target tap was clamped
 ==============  ====  ==================================  ==================================================
