@@ -44,18 +44,23 @@ Stage                                               Cycles    Section
 ==================================================  ========  =============
 Input registers                                     1         1.4
 Front end                                           5         3
-Skew buffer with the window's look-ahead            3         4
+Skew buffer with the window's look-ahead            4         4
 Lane select and Farrow cubic                        3         4
 Combiner                                            3         7
 Deep decisions and sync search (output delay)       10        10
 Packer, FIFO and output register                    3         11
 Packer wait for a full beat (worst at 40%)          0 to 2    11
 Skid queue holding an older beat                    0 to 1    11
-Total (requirement: at most 48)                     28 to 31
+Total (requirement: at most 48)                     29 to 32
 ==================================================  ========  =============
 
-The sum is computed from the stage latencies, and the elaboration check of the
-core holds it to 48 with six cycles allowed for the output buffer.
+The sum is computed from the stage latencies (LAT_IN, LAT_FE, LAT_SKEW,
+LAT_INTERP, LAT_COMB and LAT_SEQ of the package), and the elaboration check of
+the core holds it to 48 with six cycles allowed for the output buffer. The
+latency test measures 28 cycles at 97% + 1% and at 40% - 1% on both builds
+(``make test-top-latency-urn_tdmr3`` and ``make test-top-latency-urn_tdmr2``),
+counted from the cycle in which the block samples the input beat to the cycle
+in which the closing beat is accepted (section 14.5).
 
 13.3 Synthesis
 ==============
