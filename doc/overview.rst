@@ -25,6 +25,7 @@ Skew buffer                   urn_skew        4
 Interpolator                  urn_interp      4
 Timing recovery               urn_timing      5
 Alignment estimator           urn_align       6
+Offset tracking               urn_align_track 6.10
 Combiner                      urn_comb        7
 Adaptation engine             urn_adapt       8
 Preliminary detector          urn_pdet        9
@@ -41,6 +42,12 @@ Registers and zone table      urn_regs        2
                └─► alignment estimator (raw samples) ──────────┘    │                   ├─► preliminary detector ─► fast / deep decisions
                                                         timing recovery ◄── fast decisions
                                                                                         └─► adaptation engine, sequencer, monitor
+
+The alignment estimator sets every reader's offset from the preamble. In the
+data, the offset tracking correlates each reader's interpolated samples with
+the deep decisions and sends offset steps back to the alignment estimator,
+which adds them to every reader's offset other than that of the tracking
+anchor.
 
 Up to the interpolator every beat carries eight sample lanes per reader. From
 the interpolator on, a beat carries a count n of 0 to 8 baud samples packed into
