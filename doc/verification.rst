@@ -866,54 +866,56 @@ the detector block       simulator records no hits inside them, so the calling l
                          carry the coverage
 =======================  ===================================================================
 
-The figures of the last run (``make coverage`` in the continuous-integration
-run) are listed below. Every unit testbench builds and passes in Verilator,
-the tracking and capture units included. The reference model self-test
-contains no RTL and is not part of the run. The top files of both builds and
-the one-read one-write RAM wrapper contain only instances and continuous
-assignments, which carry no coverage points.
+The figures below are from the last run (``make coverage``). Every unit
+testbench built and passed in Verilator, the tracking and capture units
+included, but the testbench of both top-level builds did not build, because
+Verilator rejects the ``%+`` format code in a note of the dstep test
+(``dv/tests/urn_tests_trk_pkg.sv``). The smoke test is therefore missing from
+the merged data, no test reaches the core file and the reset synchronizer, and
+the target fails. The reference model self-test contains no RTL and is not
+part of the run. The top files of both builds and the one-read one-write RAM
+wrapper contain only instances and continuous assignments, which carry no
+coverage points. The table lists the files that the unit testbenches reach.
 
 ===================  ==========  ============
 File                 Lines       Branches
 ===================  ==========  ============
-urn_adapt.sv         99.1%       98.9%
+urn_adapt.sv         99.1%       99.4%
 urn_adapt_grad.sv    100.0%      100.0%
-urn_align.sv         97.4%       96.5%
+urn_align.sv         97.5%       97.5%
 urn_align_cordic.sv  100.0%      100.0%
 urn_align_corr.sv    100.0%      100.0%
-urn_align_est.sv     97.9%       97.5%
-urn_align_track.sv   99.2%       98.7%
-urn_comb.sv          98.2%       96.9%
-urn_fe.sv            98.8%       98.1%
+urn_align_est.sv     98.2%       98.4%
+urn_align_track.sv   100.0%      100.0%
+urn_comb.sv          98.5%       97.3%
+urn_fe.sv            97.9%       96.3%
 urn_inreg.sv         100.0%      100.0%
 urn_interp.sv        100.0%      100.0%
 urn_interp_bank.sv   100.0%      100.0%
 urn_interp_lane.sv   100.0%      100.0%
 urn_mon.sv           100.0%      100.0%
 urn_mon_cap.sv       100.0%      100.0%
-urn_obuf.sv          100.0%      99.1%
+urn_obuf.sv          100.0%      96.4%
 urn_obuf_pack.sv     100.0%      100.0%
-urn_pdet.sv          100.0%      96.1%
-urn_pdet_acs.sv      98.1%       96.6%
+urn_pdet.sv          100.0%      90.9%
+urn_pdet_acs.sv      97.4%       93.0%
 urn_pdet_block.sv    100.0%      100.0%
 urn_pdet_bm.sv       100.0%      100.0%
 urn_pdet_half.sv     100.0%      100.0%
-urn_pdet_ref.sv      97.5%       95.7%
+urn_pdet_ref.sv      97.5%       93.8%
 urn_ram_1p.sv        100.0%      100.0%
 urn_regs.sv          99.6%       99.3%
-urn_rst_sync.sv      100.0%      100.0%
 urn_seq.sv           100.0%      100.0%
-urn_skew.sv          100.0%      100.0%
-urn_tdmr_core.sv     100.0%      100.0%
-urn_timing.sv        99.1%       97.7%
-urn_zone.sv          98.7%       98.8%
-Total                99.1%       98.6%
+urn_skew.sv          96.2%       95.6%
+urn_timing.sv        99.1%       95.9%
+urn_zone.sv          98.7%       98.9%
+Total                99.0%       98.5%
 ===================  ==========  ============
 
-Every file meets the target. All 21 user cover points of the RTL are hit by
-some test (35 of their 59 instances). The cover points of the test plan
-(section 14.6) are counted by the testbench itself and are not part of these
-figures.
+Every file listed meets the target. The unit testbenches hit 27 of the 34
+user cover point instances that they elaborate. The cover points of the test
+plan (section 14.6) are counted by the testbench itself and are not part of
+these figures.
 
 ``make coverage`` builds and runs every testbench, merges the results and
 prints the table with a PASS or FAIL line. It takes under ten minutes. The
