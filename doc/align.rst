@@ -519,7 +519,10 @@ Rate      Sectors  Locked  Slipped  First, mean  sigma  m + 5 s  Largest, mean  
 ========  =======  ======  =======  ===========  =====  =======  =============  =====  =======  ==========  ==========
 
 Both errors lie below half a bit at every rate, but one sector of 1,000 at 96%
-slipped, so the margin is not met there. With sub-windows of 27 bits and the
+slipped, so the margin is not met there. A run of 3,000 sectors per rate
+(``make test-gen-lock``) slipped in 3 of 21,000 sectors, 2 at 96% and 1 at
+97% minus 1%, with the mean plus five standard deviations of both errors
+within 0.38 bit at every rate. With sub-windows of 27 bits and the
 apply beat at L + 9, sectors slipped at 96% and at 97% plus 1%, and every
 slipped sector had a period error of 0.13% or more.
 
