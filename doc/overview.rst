@@ -16,24 +16,24 @@ map is the same in both, and fields of an absent reader read as zero.
 The units below form the path from the reader ports to the AXI4-Stream port.
 Each row names the module and the datasheet section that specifies it.
 
-============================  ==============  =======
-Unit                          Module          Section
-============================  ==============  =======
-Input registers and markers   urn_inreg       1.4
-Reader front end              urn_fe          3
-Skew buffer                   urn_skew        4
-Interpolator                  urn_interp      4
-Timing recovery               urn_timing      5
-Alignment estimator           urn_align       6
-Offset tracking               urn_align_track 6.10
-Combiner                      urn_comb        7
-Adaptation engine             urn_adapt       8
-Preliminary detector          urn_pdet        9
-Sector sequencer              urn_seq         10
-Output buffer                 urn_obuf        11
-Monitor                       urn_mon         12
-Registers and zone table      urn_regs        2
-============================  ==============  =======
+============================  ===============  =======
+Unit                          Module           Section
+============================  ===============  =======
+Input registers and markers   urn_inreg        1.4
+Reader front end              urn_fe           3
+Skew buffer                   urn_skew         4
+Interpolator                  urn_interp       4
+Timing recovery               urn_timing       5
+Alignment estimator           urn_align        6
+Offset tracking               urn_align_track  6.10
+Combiner                      urn_comb         7
+Adaptation engine             urn_adapt        8
+Preliminary detector          urn_pdet         9
+Sector sequencer              urn_seq          10
+Output buffer                 urn_obuf         11
+Monitor                       urn_mon          12
+Registers and zone table      urn_regs         2
+============================  ===============  =======
 
 .. code-block:: text
 

@@ -384,9 +384,9 @@ drift     Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and
           coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
           and OFFSETr read at every sector end                  true delay, a coefficient moving
                                                                 after the first sector, bit-exact
-mixed     Five 64 kbit sectors at 40%, 70% and 97% with readers  Every reader pair under 1/16 bit     n/a
-          of PW50 0.94 to 1.18 bit, side-track interference of  at 16 points of the data,
-          0 to 10 dB and one reader 5 dB down, one change at a  bit-exact
+mixed     Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader pair under 1/16 bit     n/a
+          PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
+          to 10 dB and one reader 5 dB down, one change at a    bit-exact
           time and then all at once
 dstep     One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
           one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
