@@ -936,9 +936,9 @@ The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every
 cycle, and closes the loop in the testbench on a channel with a Lorentzian
 transition response and on one with an erf transition response. With seed 1
-it passes on 100,709 cycles with 2,875 step cycles. On both channels readers
-with delay errors of +0.3 and -0.25 sample move by -757 and +864 offset LSBs
-(erf) and by -1,065 and +991 (Lorentzian) in their first 400 beats, which
+it passes on 100,748 cycles with 2,889 step cycles. On both channels readers
+with delay errors of +0.3 and -0.25 sample move by -782 and +860 offset LSBs
+(erf) and by -1,070 and +997 (Lorentzian) in their first 400 beats, which
 confirms the negative sign of section 6.10.5, and the delay errors settle
-within 0.005 sample mean and 0.006 sample RMS in every run of the test. An
+within 0.004 sample mean and 0.0062 sample RMS in every run of the test. An
 ``sos`` beat on cycle D + 1, D + 10 or D + 19 cancels the block's step.
