@@ -220,10 +220,10 @@ shares are isolated as follows:
   section 7 before and after the rounding of section 7.5.
 * Timing jitter is the solver refitted on samples taken at the model's NCO
   instants, after their mean phase against the bits is removed. The instants
-  scatter by 0.006, 0.007 and 0.009 bit RMS at the three rates.
+  scatter by 0.006, 0.007 and 0.011 bit RMS at the three rates.
 * Residual reader delay is the solver refitted with the samples of every
-  reader moved by the model's offset error on each beat, which is 0.005, 0.011
-  and 0.009 bit RMS at the three rates.
+  reader moved by the model's offset error on each beat, which is 0.003, 0.006
+  and 0.017 bit RMS at the three rates.
 * The DC and gain loops are the second run less a third one that also holds
   the DC and gain loops of every reader (``freeze.dc`` and ``freeze.gain``) at
   their load values of section 3.6, D = 0 and a gain of 4.0.
@@ -234,23 +234,24 @@ when the mean exceeds the share of the row.
 =====================================  =========  =========  =========
 Cause                                  40%        70%        97% + 1%
 =====================================  =========  =========  =========
-LMS misadjustment and lag              2.47%      1.94%      2.93%
+LMS misadjustment and lag              2.55%      1.66%      2.74%
 Coefficient and target quantization    0.01%      0.01%      0.01%
 Sample quantization after the ADC      0.81%      0.52%      0.41%
 Output rounding                        0.77%      0.59%      0.60%
-Timing jitter                          1.19%      1.64%      1.23%
-Residual reader delay                  0.06%      0.09%      0.05%
-DC and gain loops                      1.55%     -0.52%     -0.19%
+Timing jitter                          1.22%      1.50%      1.95%
+Residual reader delay                  -0.02%     0.01%      0.36%
+DC and gain loops                      1.64%      -0.47%     -0.14%
 =====================================  =========  =========  =========
 
-The DC and gain loops exceed their row at 40% (1.55%, 0.07 dB), so
+The DC and gain loops exceed their row at 40% (1.64%, 0.07 dB), so
 ``make test-gen-budget`` fails. At 70% and 97% + 1% holding the loops raises
 the MSE, so their share there is negative. Every other row holds at every
-rate. The frozen run lies 0.22, 0.12 and 0.19 dB above the MMSE at the three
-rates, and 0.16, 0.14 and 0.20 dB with the loops held as well. The measured
-rows on the frozen run add to 0.19, 0.10 and 0.09 dB, so with the
-interpolation row the table accounts for the gap at every rate within
-0.06 dB. The adapted run lies 0.32, 0.20 and 0.31 dB above the MMSE.
+rate, and timing jitter at 97% + 1% comes within 0.05% of its row. The frozen
+run lies 0.22, 0.12 and 0.21 dB above the MMSE at the three rates, and 0.15,
+0.14 and 0.22 dB with the loops held as well. The measured rows on the frozen
+run add to 0.19, 0.09 and 0.14 dB, so with the interpolation row the table
+accounts for the gap at every rate within 0.03 dB. The adapted run lies 0.33,
+0.19 and 0.32 dB above the MMSE.
 
 Both loops round their step to nearest (sections 3.4 and 3.5). With steps
 that rounded toward minus infinity, the DC and gain loops took 5.28%, 1.40%
