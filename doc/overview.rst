@@ -16,23 +16,24 @@ map is the same in both, and fields of an absent reader read as zero.
 The units below form the path from the reader ports to the AXI4-Stream port.
 Each row names the module and the datasheet section that specifies it.
 
-============================  ==============  =======
-Unit                          Module          Section
-============================  ==============  =======
-Input registers and markers   urn_inreg       1.4
-Reader front end              urn_fe          3
-Skew buffer                   urn_skew        4
-Interpolator                  urn_interp      4
-Timing recovery               urn_timing      5
-Alignment estimator           urn_align       6
-Combiner                      urn_comb        7
-Adaptation engine             urn_adapt       8
-Preliminary detector          urn_pdet        9
-Sector sequencer              urn_seq         10
-Output buffer                 urn_obuf        11
-Monitor                       urn_mon         12
-Registers and zone table      urn_regs        2
-============================  ==============  =======
+============================  ===============  =======
+Unit                          Module           Section
+============================  ===============  =======
+Input registers and markers   urn_inreg        1.4
+Reader front end              urn_fe           3
+Skew buffer                   urn_skew         4
+Interpolator                  urn_interp       4
+Timing recovery               urn_timing       5
+Alignment estimator           urn_align        6
+Offset tracking               urn_align_track  6.10
+Combiner                      urn_comb         7
+Adaptation engine             urn_adapt        8
+Preliminary detector          urn_pdet         9
+Sector sequencer              urn_seq          10
+Output buffer                 urn_obuf         11
+Monitor                       urn_mon          12
+Registers and zone table      urn_regs         2
+============================  ===============  =======
 
 .. code-block:: text
 
@@ -41,6 +42,12 @@ Registers and zone table      urn_regs        2
                └─► alignment estimator (raw samples) ──────────┘    │                   ├─► preliminary detector ─► fast / deep decisions
                                                         timing recovery ◄── fast decisions
                                                                                         └─► adaptation engine, sequencer, monitor
+
+The alignment estimator sets every reader's offset from the preamble. In the
+data, the offset tracking correlates each reader's interpolated samples with
+the deep decisions and sends offset steps back to the alignment estimator,
+which adds them to every reader's offset other than that of the tracking
+anchor.
 
 Up to the interpolator every beat carries eight sample lanes per reader. From
 the interpolator on, a beat carries a count n of 0 to 8 baud samples packed into

@@ -331,15 +331,19 @@ its error moves, and 13 cycles to the period register, so the integrator reaches
 
 The pull-in range is set by the period error f of the estimates. The
 estimator extrapolates its phase from the centre of its last sub-window
-(nominal bit 67.5) to the first position of the apply beat (sections 6.3 and
-6.6), 70 samples at 97% plus 1% and 89 samples at 40% minus 1%, so a period
-error comes with a phase error of that many samples times f, of the same sign.
-The loop then runs blind for its 14-cycle delay, 112 samples, so at 97% plus
-1% its first correction meets a timing error of about 182 f samples. A
-Mueller-Muller detector with decisions slips once that error approaches half a
-bit, which bounds the pull-in range near 0.28% there whatever the gains. At
-40% minus 1% half a bit is 1.26 samples, so the gains rather than the delay
-set the range.
+(nominal bit 2.5 S, with S the sub-window length of section 6.3) to the first
+position of the apply beat (sections 6.3 and 6.6). For the reader with zero
+delay this lever is about 57 samples at 97% plus 1% (S = 32) and 78 samples
+at 40% minus 1% (S = 35), so a period error comes with a phase error of that
+many samples times f, of the same sign. The loop then runs blind for its
+14-cycle delay, 112 samples, so at 97% plus 1% its first correction meets a
+timing error of about 169 f samples. A Mueller-Muller detector with correct
+decisions slips once that error approaches half a bit, which bounds the
+pull-in range near 0.30% there whatever the gains. At 40% minus 1% half a bit
+is 1.26 samples, so the gains rather than the delay set the range. These are
+bounds for an S-curve of correct decisions. The fast decisions err well
+before half a bit, and section 6.9 gives the measured S-curve and the
+pull-in range that follows from it.
 The closed-loop runs start from such pairs of errors.
 
 The calibration error of the zone's ``zero_phase`` (section 6.6) adds to the
@@ -364,11 +368,11 @@ fails on any estimate outside it. The table gives the result of seed 1
 ==========  =======  =============  ==================  ==================
 Rate        Shifts   Pull-in range  Period error, RMS   Period error, max
 ==========  =======  =============  ==================  ==================
-39.6%       4 / 4    0.37%          0.050%              0.169%
-40.4%       4 / 4    0.37%          0.049%              0.155%
-70%         5 / 5    0.29%          0.054%              0.248%
-96.0%       6 / 7    0.23%          0.055%              0.200%
-98.0%       6 / 7    0.22%          0.055%              0.177%
+39.6%       4 / 4    0.43%          0.035%              0.165%
+40.4%       4 / 4    0.43%          0.032%              0.110%
+70%         5 / 5    0.35%          0.033%              0.137%
+96.0%       6 / 7    0.26%          0.040%              0.133%
+98.0%       6 / 7    0.26%          0.038%              0.161%
 ==========  =======  =============  ==================  ==================
 
 No estimate lay outside the range and every loop locked. The shifts of the
@@ -408,10 +412,13 @@ in cycles per beat. The pull-in range is found by running the same loop beat by 
 the S-curve in place of K x, taken modulo one bit because the decisions follow
 the nearest bit, and with the term saturation of section 5.4. Each run starts
 from a period error f and a phase error of f times the distance from the
-centre of the estimator's last sub-window (nominal bit 67.5) to the first
-position of the apply beat, 70 samples at 97% plus 1% and 89 at 40% minus 1%.
-The range is the largest f, in steps of 0.01%, from which both signs lock
-without a slip. The program is ``dv/unit/timing/loop_gains.py``.
+centre of the estimator's last sub-window (nominal bit 2.5 S) to the first
+position of the apply beat, about 57 samples at 97% plus 1% and 78 at 40%
+minus 1% (section 5.8). The range is the largest f, in steps of 0.01%, from
+which both signs lock without a slip. The program is
+``dv/unit/timing/loop_gains.py``. Because the S-curve of correct decisions is
+used, the ranges of this section are bounds. The S-curve measured on the
+model and the pull-in range it gives are in section 6.9.
 
 The zones of the tests use M = 384 and the three-tap target of the readback
 solver for Lorentzian transitions of PW50 1 bit, band-limited to half the baud
@@ -460,12 +467,12 @@ The table below gives the model's figures at the ends of each band, with the
 ==========  =======  ======  ========  =======  ===========  ================
 Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
 ==========  =======  ======  ========  =======  ===========  ================
-39.6%       3 / 4    0.021   57 deg    0.0095   0.37%        0.56%
-56.6%       3 / 4    0.043   45 deg    0.026    0.40%        0.46%
-55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.40%
-79.8%       4 / 5    0.049   37 deg    0.036    0.30%        0.35%
+39.6%       3 / 4    0.021   57 deg    0.0095   0.37%        0.57%
+56.6%       3 / 4    0.043   45 deg    0.026    0.41%        0.49%
+55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.41%
+79.8%       4 / 5    0.049   37 deg    0.036    0.31%        0.36%
 78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.31%
-98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.28%
+98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.29%
 ==========  =======  ======  ========  =======  ===========  ================
 
 The noise bandwidth B is in cycles per beat. Divided by n it is 0.0022 to
@@ -476,19 +483,20 @@ window rather than by the gains, and no choice of shifts takes it above 0.3%.
 The period error of the estimates must stay below the pull-in range with the
 gear. The table compares the two at the rates of the acquisition test of
 section 6.8 (``make test-unit-timing``, 1,000 preambles per rate with noise and
-adjacent-track interference on the band-limited channel).
+adjacent-track interference on the band-limited channel) and the pull-in
+range of ``dv/unit/timing/loop_gains.py`` with the recommended gains.
 
 ==========  ==========================  ========================
 Rate        Period error, largest       Pull-in range, gear
 ==========  ==========================  ========================
-39.6%       0.169%                      0.56%
-40.4%       0.155%                      0.55%
-70%         0.248%                      0.37%
-96.0%       0.200%                      0.28%
-98.0%       0.177%                      0.28%
+39.6%       0.165%                      0.57%
+40.4%       0.110%                      0.56%
+70%         0.137%                      0.39%
+96.0%       0.133%                      0.29%
+98.0%       0.161%                      0.29%
 ==========  ==========================  ========================
 
-The margin is smallest at 96.0%, 0.08% of period error. It leaves room for
+The margin is smallest at 98.0%, 0.13% of period error. It leaves room for
 the zone's zero-phase calibration error only when that error is small
 (section 5.8).
 
