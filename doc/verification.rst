@@ -214,14 +214,16 @@ model alone (``make gen-tune``, four seeds of one 8,192-bit sector at 40% and
 shifts below, gave the same MSE over the second half of the data within
 0.05 dB in every sector that held lock, so the schedule settles well inside
 the first half. On the accuracy test's channel the LMS share of section 13.4
-at 40% stayed between 5.3% and 5.7% for ``coef_mu`` 12 to 15,
-``coef_mu_trk`` 12 to 28, ``target_mu_trk`` 13 to 28 and ``mu_switch`` 0 to
-8,192, and was 5.4% with adaptation held off by tracking shifts of 28 from
-the first bit. The adapted equalizer stays close to its presets, and no step
-schedule closes that share, so the schedule is the same at every rate.
+at 40% (``make test-gen-budget`` with the zone's steps changed, before the
+tracking and pipelining changes of section 6.10 and 8.7) stayed between 2.44%
+and 2.56% for ``coef_mu`` 12 to 15, ``coef_mu_trk`` 12 to 28,
+``target_mu_trk`` 13 to 28 and ``mu_switch`` 0 to 8,192, and was 2.60% with
+adaptation held off by tracking shifts of 28 from the first bit. The adapted
+equalizer stays close to its presets, and the share hardly depends on the
+step schedule, so the schedule is the same at every rate.
 
-``align_mu`` is 10 below 56% of the sample rate and 11 from there, the
-recommended values of section 6.10.8. Every other loop gain and threshold is
+``align_mu`` is 10 below 56% of the sample rate, 11 from 56% to 79% and 12
+from there, the recommended values of section 6.10.8. Every other loop gain and threshold is
 one value for all zones. The TA sum threshold is
 120, below the low-passed beat sum of about 200 that the 28-LSB asperity of
 the TA test gives, and no other test raised a TA with it.
