@@ -158,3 +158,16 @@ gen-sir:
 	for ch in 0 1 2; do for n in 3 2; do \
 	  $(BUILD)/gen/urn_sir channel=$$ch readers=$$n sectors=$(SIR_SECTORS) | grep '^SIR' || exit 1; \
 	done; done
+
+# =============================================================================
+# Equalizer and target drift over one zone on the model alone, outside make
+# test (about four minutes). WALK_MODEL may name a copy of the model folder.
+# =============================================================================
+
+WALK_MODEL ?=
+WALK_ARGS  ?= readers=3 sectors=5000
+
+.PHONY: gen-walk
+gen-walk:
+	$(call model_prog,urn_walk,$(WALK_MODEL))
+	nice $(BUILD)/gen/urn_walk $(WALK_ARGS) | tee $(BUILD)/gen/urn_walk.log
