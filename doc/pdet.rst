@@ -222,14 +222,22 @@ states is at most 2295 (8 x 255 after a beat with n >= 2, and one more step of
 9.9 Sector start
 ================
 
-A beat that carries ``sos`` starts a new trellis in stage 4. For that beat the
-add-compare-select takes M[s] = 0 and o[s] = 0 for every state s, so the
-detector starts in any of the four states with a history of -1 symbols before
-them. The lane bits, previous and oldest, of every state are set to the lane
-bits, latest and previous, of the best state of the beat before (section 9.10).
-The deep decisions of the previous sector's last beats are therefore its own,
+A beat that carries ``sos`` starts a new trellis in stage 4. The first bits of
+a sector lie in the preamble, whose pattern ++-- repeats every four bits, so the
+two bits of a state fix the two bits before them. For the ``sos`` beat the
+add-compare-select takes M[s] = 0 and o[s] = 3 - s for every state s, that is
+d[-3] = 1 - d[-1] and d[-4] = 1 - d[-2]. The detector therefore starts in any
+of the four states, each with the history that continues the preamble, and taps
+three and four are cancelled correctly from the first bit at every phase of the
+pattern. The older bits enter the block entry 4 o[s] + s of each candidate and
+the start context of the winner, so the levels of the first lanes use them too.
+
+The lane bits, previous and oldest, of every state are set to the lane bits,
+latest and previous, of the best state of the beat before (section 9.10). The
+deep decisions of the previous sector's last beats are therefore its own,
 traced back less far, and the new sector never changes them. The target length
-is taken at the same beat (section 9.4).
+is taken at the same beat (section 9.4). A beat after reset that carries no
+``sos`` keeps o[s] = 0 (section 9.11).
 
 9.10 Stage 5: decisions
 =======================
