@@ -143,10 +143,11 @@ module urn_pdet_acs
       logic    [       2:0][3:0] later;
       logic    [       1:0]      best;
 
-      // a sector start restarts the trellis from equal metrics
+      // A sector start restarts the trellis from equal metrics. The older bits
+      // continue the ++-- preamble behind each state, two bits back inverted.
       for (int unsigned s = 0; s < States; s++) begin
         start_metric[s] = sos_q[e] ? '0 : metric_q[s];
-        start_older[s]  = sos_q[e] ? '0 : older_q[s];
+        start_older[s]  = sos_q[e] ? ~s[1:0] : older_q[s];
       end
 
       // survivor-indexed select of each predecessor's block entry

@@ -266,7 +266,7 @@ void pdet_model_beat(int n, int sos, int erase, int len_cfg, int x0, int x1, int
     int new_bits[4][3];
     for (int s = 0; s < 4; s++) {
         start_metric[s] = sos ? 0 : metric[s];
-        start_older[s] = sos ? 0 : older[s];
+        start_older[s] = sos ? 3 - s : older[s];
     }
     for (int e = 0; e < 4; e++) {
         int best = -1;

@@ -112,6 +112,7 @@ module tb_pdet;
     bit    exact;      // high SNR: no error allowed, levels checked
     bit    search;     // compare with the full-state search
     int    drift;      // per-cycle target jitter, LSBs either way
+    int    preamble;   // first bits on the ++-- pattern, which also fills the gap
   } sector_t;
 
   sector_t            sectors          [         $];
@@ -180,7 +181,7 @@ module tb_pdet;
 
   task automatic add_sector(string name, taps_t taps, int len, int sigma_x16, int beats, int gap,
                             int n_min, int n_max, int erase_pct, bit exact, bit search,
-                            int drift = 0);
+                            int drift = 0, int preamble = 0);
     sector_t sector;
     sector.name      = name;
     sector.taps      = taps;
@@ -194,6 +195,7 @@ module tb_pdet;
     sector.exact     = exact;
     sector.search    = search;
     sector.drift     = drift;
+    sector.preamble  = preamble;
     sectors.push_back(sector);
   endtask
 
@@ -208,8 +210,15 @@ module tb_pdet;
     return 4;
   endfunction
 
+  // ++-- at a phase, on the bit index
+  function automatic bit preamble_bit(int index, int phase);
+    return ((index + phase) % 4) < 2;
+  endfunction
+
   task automatic build_stimulus();
     int len_code;
+    int phase;
+    int skip;
     int bit_count;
     int beat;
     taps_t previous_taps;
@@ -239,8 +248,16 @@ module tb_pdet;
     foreach (sectors[s]) begin
       // gap beats carry the previous channel and, from the first, the next length
       len_code = length_code(sectors[s].len);
+      phase = 0;
+      skip = int'(SkipBits);
+      if (sectors[s].preamble > 0) begin
+        phase = $urandom_range(3, 0);
+        skip = 0;
+      end
       for (int g = 0; g < sectors[s].gap; g++) begin
-        beat_n[beat] = cnt_t'($urandom_range(8, 0));
+        // a preamble gap holds at least the four bits before the start
+        beat_n[beat] = cnt_t'((sectors[s].preamble > 0) ? $urandom_range(8, 4) :
+                              $urandom_range(8, 0));
         beat_mark[beat] = '0;
         beat_mark[beat].eos = (g == 0) && (s > 0);
         beat_erase[beat] = 8'($urandom);
@@ -249,7 +266,8 @@ module tb_pdet;
         beat_len_cfg[beat] = len_code;
         for (int k = 0; k < LANES; k++) begin
           if (k < int'(beat_n[beat])) begin
-            bit_value[bit_count] = 1'($urandom);
+            bit_value[bit_count] = (sectors[s].preamble > 0) ? preamble_bit(bit_count, phase) :
+                                   1'($urandom);
             bit_sector[bit_count] = -1;
             beat_sample[beat][k] =
               comb_sample_t'(pdet_noisy_sample(ideal_level(bit_count, previous_taps, previous_len),
@@ -274,9 +292,10 @@ module tb_pdet;
         beat_len_cfg[beat] = len_code;
         for (int k = 0; k < LANES; k++) begin
           if (k < int'(beat_n[beat])) begin
-            bit_value[bit_count] = 1'($urandom);
+            bit_value[bit_count] = (bit_count < sector_first_bit[s] + sectors[s].preamble) ?
+                                   preamble_bit(bit_count, phase) : 1'($urandom);
             bit_sector[bit_count] = s;
-            bit_counted[bit_count] = (bit_count >= sector_first_bit[s] + int'(SkipBits));
+            bit_counted[bit_count] = (bit_count >= sector_first_bit[s] + skip);
             bit_erased[bit_count] = ($urandom_range(99, 0) < sectors[s].erase_pct);
             beat_erase[beat][k] = bit_erased[bit_count];
             bit_sample[bit_count] = pdet_noisy_sample(
@@ -635,6 +654,12 @@ module tb_pdet;
     add_sector("t5 moderate SNR, n 3 to 4", t5, 5, 140 * 16, 9000, 2, 3, 4, 0, 0, 1);
     add_sector("t5 moderate SNR, n 7 to 8", t5, 5, 140 * 16, 4500, 2, 7, 8, 0, 0, 1);
 
+    // sectors on a preamble at a random phase, scored from their first bit
+    for (int i = 0; i < 6; i++) begin
+      add_sector($sformatf("t5b preamble %0d", i), t5b, 5, 128, 12, 1, 0, 8, 0, 1, 0, 0, 24);
+      add_sector($sformatf("t4 preamble %0d", i), t4, 4, 128, 12, 1, 0, 8, 0, 1, 0, 0, 24);
+    end
+
     cfg = '0;
     comb = '0;
     target = '0;
@@ -665,8 +690,8 @@ module tb_pdet;
     run_plan();
 
     if (failures == 0) begin
-      $display(
-        "PASS tb_pdet: high and moderate SNR, target changes, identity and erased lanes, reset");
+      $display("PASS tb_pdet: high and moderate SNR, target changes, preamble starts, ",
+               "identity and erased lanes, reset");
     end else begin
       $display("FAIL tb_pdet: %0d failures", failures);
       $fatal(1, "tb_pdet failed");
