@@ -525,8 +525,8 @@ write                                           in ARMED or RUNNING ends with ``
 CAP_ARM while a capture is armed or running     The capture restarts from address 0 with
                                                 the current CAP_CTRL, the old one is dropped
 CAP_ARM and CAP_STOP in one write               The arm is taken
-CAP_STOP in ARMED and a start event on the      STOPPED with no beat stored
-cycle before the stop completes
+CAP_STOP in ARMED and a start event on the      The beat of that cycle is stored, then
+cycle before the stop completes                 STOPPED with COUNT 1 (section 12.6)
 Start and stop event on one beat                The beat starts the capture, the stop is
                                                 not taken
 Reset while a capture is armed or running       IDLE, beats already written stay in the RAM

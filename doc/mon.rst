@@ -188,12 +188,16 @@ After the last beat the state is STOPPED. With WRAP set, the write address
 wraps from 2,047 to 0 and each further beat overwrites the oldest one, so the
 buffer then holds the 2,048 beats up to and including the last.
 
-A stop command that completes on cycle c' while the capture is ARMED moves it
-to STOPPED with no beat stored, also when the start condition holds on cycle
-c' - 1. A stop command in IDLE
-or STOPPED does nothing. An arm in any state restarts the capture as above and
-discards the capture in progress. When one write of CMD sets both CAP_ARM and
-CAP_STOP, the arm is taken and the stop ignored.
+The stop command follows the same rule in ARMED. A stop that completes on cycle
+c' stores the beats of the cycles from t up to c' - 1, and none when the start
+condition has not held on any cycle from c up to c' - 1. When the start
+condition first holds on cycle c' - 1, ``CAP_STATUS`` still reads ARMED on
+cycle c', and at the end of c' the beat of cycle c' - 1 is written and the
+capture moves to STOPPED with COUNT 1. A capture with START_EN clear that is
+stopped by a write completing on c + 1 therefore holds the beat of cycle c.
+A stop command in IDLE or STOPPED does nothing. An arm in any state restarts
+the capture as above and discards the capture in progress. When one write of
+CMD sets both CAP_ARM and CAP_STOP, the arm is taken and the stop ignored.
 
 12.7 Status and readback
 ========================
@@ -238,7 +242,8 @@ builds with random reader beats, error beats, decisions and events, and with
 arms, stops and reads, and compares the status on every cycle and every read
 word with a model written from sections 12.4 to 12.7. It covers full and
 wrapped captures of both sources, every error shift, a stop while armed with
-the start event on the cycle before, an arm together with a stop, a re-arm
+and without the start event on the cycle before, a stop on the cycle after the
+arm with START_EN clear, an arm together with a stop, a re-arm
 while running, the same start and stop event, an event position that holds no
 event, and a reset in mid-capture followed by reads of the kept beats. With
 seed 1, ``make test-unit-mon_cap`` checks 638,445 values, reads back 4,688
