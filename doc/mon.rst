@@ -246,8 +246,8 @@ and without the start event on the cycle before, a stop on the cycle after the
 arm with START_EN clear, an arm together with a stop, a re-arm
 while running, the same start and stop event, an event position that holds no
 event, and a reset in mid-capture followed by reads of the kept beats. With
-seed 1, ``make test-unit-mon_cap`` checks 638,445 values, reads back 4,688
-beats and runs 84 captures, and Verilator measures 100% of the lines and
+seed 1, ``make test-unit-mon_cap`` checks 646,882 values, reads back 4,753
+beats and runs 88 captures, and Verilator measures 100% of the lines and
 branches of ``urn_mon_cap.sv`` (``make coverage``).
 
 The register testbench (``dv/unit/regs``) reaches the capture through APB.

@@ -156,11 +156,12 @@ module urn_mon_cap
       count_d   = '0;
       wrapped_d = 1'b0;
     end else if (state_q == CAP_ARMED) begin
-      if (ctl_i.stop) begin
-        state_d = CAP_STOPPED;
-      end else if (start_hit) begin
-        state_d = CAP_RUNNING;
+      // a stop keeps the beat of a start on the cycle before it
+      if (start_hit) begin
+        state_d = ctl_i.stop ? CAP_STOPPED : CAP_RUNNING;
         write   = 1'b1;
+      end else if (ctl_i.stop) begin
+        state_d = CAP_STOPPED;
       end
     end else if (state_q == CAP_RUNNING) begin
       write = 1'b1;
@@ -247,6 +248,8 @@ module urn_mon_cap
   `URN_ASSERT(addr_follows_count, !wrapped_q |-> addr_q == count_q[CAP_ADDR_W-1:0])
   `URN_ASSERT(idle_empty, state_q == CAP_IDLE |-> count_q == '0)
   `URN_ASSERT(running_not_empty, state_q == CAP_RUNNING |-> count_q != '0)
+  `URN_ASSERT(stop_keeps_start, state_q == CAP_ARMED && ctl_i.stop && !ctl_i.arm && start_hit
+                                |=> state_q == CAP_STOPPED && count_q == 1)
   `URN_ASSERT(stop_without_wrap, !cfg_q.wrap && state_q == CAP_RUNNING |-> count_q < Full)
   `URN_ASSERT(arm_restarts, ctl_i.arm |=> state_q == CAP_ARMED && count_q == '0)
   `URN_ASSERT(decisions_meet_error, err_i.ctl == deep_ctl_q)

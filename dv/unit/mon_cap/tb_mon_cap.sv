@@ -215,12 +215,12 @@ module tb_mon_cap;
       model.wrapped = 1'b0;
     end else if (model.state == CAP_ARMED) begin
       start_cond = !model.cfg.start_en || event_on(ctl.events, model.cfg.start_sel);
-      if (ctl.stop) begin
-        model.state = CAP_STOPPED;
-      end else if (start_cond) begin
+      if (start_cond) begin
         store();
         starts++;
-        model.state = CAP_RUNNING;
+        model.state = ctl.stop ? CAP_STOPPED : CAP_RUNNING;
+      end else if (ctl.stop) begin
+        model.state = CAP_STOPPED;
       end
     end else if (model.state == CAP_RUNNING) begin
       stop_cond = model.cfg.stop_en && event_on(ctl.events, model.cfg.stop_sel);
@@ -447,7 +447,38 @@ module tb_mon_cap;
     @(negedge clk);
     #0.1;
     ctl.stop = 1'b0;
+    ctl.events[0] = 1'b0;
+    check(model.count == 1 && model.state == CAP_STOPPED, "stop in armed keeps the start beat");
+
+    phase = "stop in armed without a start";
+    @(negedge clk);
+    #0.1;
+    ctl.cfg = make_cfg(1'b0, 1'b1, 0, 1'b1, 0, 1'b0, 0);
+    ctl.arm = 1'b1;
+    @(negedge clk);
+    #0.1;
+    ctl.arm       = 1'b0;
+    ctl.stop      = 1'b1;
+    ctl.events[0] = 1'b0;
+    @(negedge clk);
+    #0.1;
+    ctl.stop = 1'b0;
     check(model.count == 0 && model.state == CAP_STOPPED, "stop in armed stores nothing");
+
+    phase = "stop after the arm, start at the arm";
+    @(negedge clk);
+    #0.1;
+    ctl.cfg = make_cfg(1'b1, 1'b0, 0, 1'b0, 0, 1'b0, 0);
+    ctl.arm = 1'b1;
+    @(negedge clk);
+    #0.1;
+    ctl.arm  = 1'b0;
+    ctl.stop = 1'b1;
+    @(negedge clk);
+    #0.1;
+    ctl.stop = 1'b0;
+    check(model.count == 1 && model.state == CAP_STOPPED, "stop after the arm keeps one beat");
+    read_back(1);
     event_rate = 2;
 
     phase = "arm and stop together";
