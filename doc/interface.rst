@@ -94,10 +94,11 @@ The slave decodes ``paddr_i[11:2]`` as a word address and ignores bits 1:0.
 ``pprot_i`` is accepted and ignored on every access. Register accesses
 complete without wait states, so a transfer takes a setup cycle and one access
 cycle. The slave decodes the transfer and takes its read data in the setup
-cycle, so a read returns the register as it was in that cycle. A read of the
-zone table and a read of ``CAP_DATA0`` to ``CAP_DATA4`` that is served each add
-one wait state. A write to ``CMD`` that commits staged zone words adds 16 wait
-states while the words are written to the table. No other access waits.
+cycle, so a read returns the register as it was in that cycle. A read of
+``CAP_DATA0`` to ``CAP_DATA4`` that is served adds one wait state. A read of the
+zone table adds one wait state, and more while the zone prefetch is reading the
+table (section 2.6). A write to ``CMD`` that commits staged zone words adds 16
+wait states while the words are written to the table. No other access waits.
 
 A write acts only on the byte lanes whose ``pstrb_i`` bit is set. This holds for
 read-write fields, for the write-one-to-clear bits of ``STICKY`` and
@@ -371,8 +372,8 @@ copy is separate from the active configuration.
 The prefetch timing is counted from cycle r, the cycle on which the restart
 condition holds (for a zone change, the first cycle on which ``zone_i`` differs
 from the tag). At the end of cycle r the copy is marked invalid and tagged with
-``zone_i`` of cycle r. The table gives the following cycles when no APB read of
-the table and no other restart intervenes.
+``zone_i`` of cycle r. The table gives the following cycles when no other
+restart intervenes. APB traffic never changes them.
 
 ================  ==============================================================
 Cycle             Event
@@ -384,10 +385,19 @@ r + 18            ``STATUS.COPY_VALID`` reads 1, and the copy is ready if the
                   tag equals ``zone_i``
 ================  ==============================================================
 
-An APB read of the table has the RAM before the prefetch, so each such read
-made while words remain to be read delays the remaining words and the
-completion by one cycle. A commit burst has the RAM for its 16 cycles, and the restart at its end
-begins a new count.
+The prefetch owns the table's port, so an APB read of the table takes the RAM
+only on a cycle on which the prefetch reads no word. Let cycle s be the cycle on
+which the slave decodes the read (the setup cycle, section 2.3). The read is
+made on the first cycle g, from s on, on which the prefetch reads no word, so g
+is s when no prefetch is reading and at most s + 16 otherwise. A prefetch
+reads on the cycles r + 1 to r + 16 of its restart r that come before the next
+restart, so every restart cycle and every cycle after r + 16 is free. The read
+returns the word that the RAM holds on cycle g. It is registered at the end of
+cycle g + 1 and ``pready_o`` is high on cycle g + 2, so the read has g - s + 1
+wait states. ``pready_o`` stays low and the transfer
+waits meanwhile, as APB4 allows. A commit burst has the RAM for its 16 cycles,
+during which no other transfer can start, and the restart at its end begins a
+new count.
 
 The copy is ready (``STATUS.ZONE_READY``) on every cycle on which it is complete
 and its tag equals ``zone_i`` of that same cycle. ZONE_READY combines the
@@ -503,8 +513,8 @@ resource.
 ==============================================  ==============================================
 Requests                                        Outcome
 ==============================================  ==============================================
-APB read of the table and a prefetch read       APB first, the prefetch reads on the next
-                                                free cycle
+APB read of the table and a prefetch read       The prefetch first, the APB read waits with
+                                                ``pready_o`` low (section 2.6)
 Commit burst and the prefetch                   The burst has the RAM. The prefetch restarts
                                                 when the commit completes
 Commit and a sector start                       A start on the cycle after the commit
