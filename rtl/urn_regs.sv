@@ -179,6 +179,8 @@ module urn_regs
   logic                  burst_start;
   logic                  commit;
   logic                  zone_rd;
+  logic                  zone_rd_grant;
+  logic                  zone_rd_got_q;
   logic [31:0]           zone_rd_data;
   logic                  burst_busy;
   logic                  burst_last;
@@ -397,9 +399,11 @@ module urn_regs
           end
         end
         APB_ZREAD: begin
-          apb_state_q <= APB_RESP;
-          pready_q    <= 1'b1;
-          prdata_q    <= addr_q_cap_data ? cap_word : zone_rd_data;
+          if (zone_rd_got_q || addr_q_cap_data) begin
+            apb_state_q <= APB_RESP;
+            pready_q    <= 1'b1;
+            prdata_q    <= addr_q_cap_data ? cap_word : zone_rd_data;
+          end
         end
         APB_BURST: begin
           if (burst_last) begin
@@ -417,6 +421,15 @@ module urn_regs
         end
         default: apb_state_q <= APB_IDLE;
       endcase
+    end
+  end
+
+  // a table read holds its request until the prefetch leaves the RAM free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_rd_got_q <= 1'b0;
+    end else begin
+      zone_rd_got_q <= zone_rd_grant;
     end
   end
 
@@ -577,7 +590,8 @@ module urn_regs
   assign stage_we    = wr_fire && addr_q[AW-1];
   assign burst_start = start_burst;
   assign commit      = commit_fire;
-  assign zone_rd     = start_zone_rd;
+  assign zone_rd     = start_zone_rd
+                       || ((apb_state_q == APB_ZREAD) && !addr_q_cap_data && !zone_rd_got_q);
 
   urn_zone #(
     .NUM_READERS (NUM_READERS)
@@ -595,6 +609,7 @@ module urn_regs
     .apb_rd_i         (zone_rd),
     .apb_rd_zone_i    (addr[AW-2:WordW]),
     .apb_rd_word_i    (addr[WordW-1:0]),
+    .apb_rd_grant_o   (zone_rd_grant),
     .apb_rd_data_o    (zone_rd_data),
     .burst_busy_o     (burst_busy),
     .burst_last_o     (burst_last),

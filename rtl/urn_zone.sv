@@ -24,6 +24,7 @@ module urn_zone
   input  logic                  apb_rd_i,
   input  logic [ZONE_W-1:0]     apb_rd_zone_i,
   input  logic [WORD_W-1:0]     apb_rd_word_i,
+  output logic                  apb_rd_grant_o,
   output logic [31:0]           apb_rd_data_o,
   output logic                  burst_busy_o,
   output logic                  burst_last_o,
@@ -160,8 +161,10 @@ module urn_zone
   // stale copy, new zone or new table contents
   assign restart = commit_i || (zone_i != tag_q) || (!copy_valid_q && !fill_busy_q);
 
-  // burst first, then APB, then the prefetch
-  assign fill_rd   = fill_busy_q && !req_word_q[WORD_W] && !burst_q && !apb_rd_i && !restart;
+  // Burst first, then the prefetch, then APB. An APB read waits for a free
+  // cycle, so the prefetch timing never depends on bus traffic.
+  assign fill_rd        = fill_busy_q && !req_word_q[WORD_W] && !burst_q && !restart;
+  assign apb_rd_grant_o = apb_rd_i && !fill_rd && !burst_q;
   assign fill_last = fill_pend_q && (fill_word_q == WORD_W'(ZONE_WORDS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,12 +222,12 @@ module urn_zone
       ram_req  = stage_mask_q[burst_word_q];
       ram_we   = 1'b1;
       ram_addr = {stage_zone_q, burst_word_q};
-    end else if (apb_rd_i) begin
-      ram_req  = 1'b1;
-      ram_addr = {apb_rd_zone_i, apb_rd_word_i};
     end else if (fill_rd) begin
       ram_req  = 1'b1;
       ram_addr = {tag_q, req_word_q[WORD_W-1:0]};
+    end else if (apb_rd_i) begin
+      ram_req  = 1'b1;
+      ram_addr = {apb_rd_zone_i, apb_rd_word_i};
     end
   end
 
@@ -245,7 +248,7 @@ module urn_zone
       apb_pend_q <= 1'b0;
       apb_word_q <= '0;
     end else begin
-      apb_pend_q <= apb_rd_i;
+      apb_pend_q <= apb_rd_grant_o;
       apb_word_q <= apb_rd_word_i;
     end
   end
@@ -349,6 +352,7 @@ module urn_zone
   `URN_ASSERT(ready_holds_copy, zone_ready_o |=> $stable(copy_o))
   `URN_ASSERT(copy_flag_current, copy_valid_q |-> copy_committed_q == committed_q[tag_q])
   `URN_ASSERT_KNOWN(ready_known, zone_ready_o)
-  `URN_COVER(fill_waits_for_apb, fill_busy_q && !req_word_q[WORD_W] && apb_rd_i)
+  `URN_ASSERT(grant_when_free, apb_rd_grant_o |-> !fill_rd && !burst_q)
+  `URN_COVER(apb_waits_for_fill, apb_rd_i && fill_rd)
 
 endmodule

@@ -247,6 +247,7 @@ module tb_regs;
   tap_t        [TARGET_TAPS-1:0] done_target;
   urn_event_t  access_event;   // driven on the first access cycle
   int          done_cycle;
+  int          setup_cycle;
   int          cycle = 0;
 
   always_ff @(posedge clk) begin
@@ -263,6 +264,7 @@ module tb_regs;
     pwdata  = data;
     pstrb   = write ? strobe : 4'h0;
     pprot   = 3'($urandom);
+    setup_cycle = cycle;
     @(negedge clk);
     penable     = 1'b1;
     event_drive = access_event;
@@ -668,6 +670,7 @@ module tb_regs;
     for (int e = 0; e < ZONES; e++) begin
       program_entry(e);
     end
+    wait_ready();
     for (int i = 0; i < 64; i++) begin
       mread(hdr("ZONE_BASE") + 12'($urandom_range(0, 511) * 4));
       check(last_waits == 1, "zone read has one wait state");
@@ -855,7 +858,43 @@ module tb_regs;
     check(ready_cycle - change_cycle == 18,
           $sformatf("copy ready after %0d cycles", ready_cycle - change_cycle));
 
-    // with back-to-back reads the prefetch still completes and reads stay right
+    // A read decoded while the prefetch reads waits for the cycle after its
+    // last word, and the copy is still ready on the 18th cycle.
+    for (int offset = 0; offset <= 19; offset++) begin
+      int expected;
+      int ready_at;
+      wait_ready();
+      @(negedge clk);
+      zone = 5'(12 + offset % 2 + 1);
+      change_cycle = cycle;
+      ready_at = -1;
+      fork
+        begin
+          @(posedge clk);
+          while (!zone_ready) begin
+            @(posedge clk);
+          end
+          ready_at = cycle;
+        end
+        begin
+          if (offset > 0) begin
+            repeat (offset - 1) @(posedge clk);
+          end else begin
+            #0.1;
+          end
+          mread(hdr("ZONE_BASE") + 12'($urandom_range(0, 511) * 4));
+        end
+      join
+      expected = (setup_cycle > change_cycle && setup_cycle <= change_cycle + 16) ?
+                 change_cycle + 17 - setup_cycle + 1 : 1;
+      check(last_waits == expected,
+            $sformatf("read %0d cycles after the restart waits %0d, expected %0d",
+                      setup_cycle - change_cycle, last_waits, expected));
+      check(ready_at - change_cycle == 18,
+            $sformatf("copy ready after %0d cycles under a read", ready_at - change_cycle));
+    end
+
+    // back-to-back reads through a prefetch
     @(negedge clk);
     zone = 5'd13;
     for (int i = 0; i < 20; i++) begin
