@@ -176,9 +176,10 @@ void urn_m_pdet_cycle(urn_model_t *m)
     {
         int32_t m0[4];
         uint8_t o0[4];
+        /* sos history continues the ++-- preamble */
         for (s = 0; s < 4; s++) {
             m0[s] = cb->ctl.mark.sos ? 0 : pd->metric[s];
-            o0[s] = cb->ctl.mark.sos ? 0 : pd->older[s];
+            o0[s] = cb->ctl.mark.sos ? (uint8_t)(3 - s) : pd->older[s];
         }
         for (e = 0; e < 4; e++) {
             int32_t c[4];
