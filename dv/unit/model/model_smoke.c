@@ -236,6 +236,139 @@ static int check(const char *name, int cond, int *errors)
     return cond;
 }
 
+/* ============================================================================
+ * Capture stop against the first stored beat, section 12.6
+ * ============================================================================
+ */
+
+#define A_CMD           0x008
+#define A_CTRL          0x004
+#define A_CAP_CTRL      0x080
+#define A_CAP_STATUS    0x084
+#define A_CAP_DATA0     0x08C
+#define CMD_COMMIT      (1u << 0)
+#define CMD_CAP_ARM     (1u << 5)
+#define CMD_CAP_STOP    (1u << 6)
+#define ZONE_INVALID    11
+#define CAP_START_EN    (1u << 15)
+
+typedef struct {
+    void   *m;
+    long    cycle;
+    int     rd_gate;
+    int64_t port[64];                /* reader 0 word driven on each cycle */
+} cap_bench_t;
+
+static void cap_step(cap_bench_t *b)
+{
+    int64_t w = (int64_t)(((uint64_t)b->cycle * 0x9E3779B97F4A7C15ull) >> 16);
+    b->port[b->cycle % 64] = w;
+    urn_model_cycle(b->m, w, 0, 0, 7, 0, b->rd_gate, 0, 5, 1);
+    b->cycle++;
+}
+
+static void cap_write(cap_bench_t *b, int addr, uint32_t data)
+{
+    urn_model_apb_write(b->m, addr, (int)data, 0xF);
+    cap_step(b);
+}
+
+static uint32_t cap_read(cap_bench_t *b, int addr)
+{
+    int d = 0;
+    urn_model_apb_read(b->m, addr, &d);
+    return (uint32_t)d;
+}
+
+/* model enabled, copy of never-committed zone 5 ready */
+static void cap_open(cap_bench_t *b)
+{
+    int i;
+    memset(b, 0, sizeof(*b));
+    b->m = urn_model_create(3);
+    for (i = 0; i < 4; i++)
+        urn_model_reset(b->m);
+    for (i = 0; i < 4; i++)
+        cap_step(b);
+    cap_write(b, A_CTRL, 1u);
+    cap_write(b, A_CMD, CMD_COMMIT);
+    for (i = 0; i < 30; i++)
+        cap_step(b);
+}
+
+/* STATE, COUNT and reader 0 bits 31:0 of address 0 after a stop */
+typedef struct {
+    uint32_t state_at_stop;
+    uint32_t state;
+    uint32_t count;
+    uint32_t wrapped;
+    uint32_t oldest;
+    uint32_t data0;
+} cap_res_t;
+
+static void cap_finish(cap_bench_t *b, cap_res_t *r)
+{
+    uint32_t st;
+    cap_write(b, A_CMD, CMD_CAP_STOP);
+    r->state_at_stop = cap_read(b, A_CAP_STATUS) & 3u;
+    cap_step(b);
+    st = cap_read(b, A_CAP_STATUS);
+    r->state = st & 3u;
+    r->wrapped = (st >> 3) & 1u;
+    r->oldest = (st >> 4) & 0x7FFu;
+    r->count = (st >> 16) & 0xFFFu;
+    r->data0 = cap_read(b, A_CAP_DATA0);
+    urn_model_free(b->m);
+}
+
+static void cap_checks(int *errors)
+{
+    cap_bench_t b;
+    cap_res_t r;
+    long c, t;
+    int i;
+
+    /* START_EN clear, stop on the cycle after the arm */
+    cap_open(&b);
+    cap_write(&b, A_CAP_CTRL, 0u);
+    c = b.cycle;
+    cap_write(&b, A_CMD, CMD_CAP_ARM);
+    cap_finish(&b, &r);
+    printf("capture stop at c + 1: state %u/%u count %u data0 %08x\n", r.state_at_stop,
+           r.state, r.count, r.data0);
+    check("stop at c + 1: STOPPED, COUNT 1",
+          r.state_at_stop == 1 && r.state == 3 && r.count == 1 && !r.wrapped && r.oldest == 0,
+          errors);
+    check("stop at c + 1: the beat of cycle c at 0", r.data0 == (uint32_t)b.port[(c - 1) % 64],
+          errors);
+
+    /* start event on the cycle before the stop */
+    cap_open(&b);
+    cap_write(&b, A_CAP_CTRL, CAP_START_EN | (ZONE_INVALID << 8));
+    cap_write(&b, A_CMD, CMD_CAP_ARM);
+    b.rd_gate = 1;
+    for (i = 0; i < 8 && !(urn_model_probe(b.m, URN_PROBE_STATUS) & (1 << ZONE_INVALID)); i++)
+        cap_step(&b);
+    t = b.cycle - 1;
+    cap_finish(&b, &r);
+    printf("capture start at c' - 1: state %u/%u count %u data0 %08x\n", r.state_at_stop,
+           r.state, r.count, r.data0);
+    check("start at c' - 1: ARMED on c', then COUNT 1",
+          i < 8 && r.state_at_stop == 1 && r.state == 3 && r.count == 1, errors);
+    check("start at c' - 1: beat of c' - 1 at 0",
+          r.data0 == (uint32_t)b.port[(t - 1) % 64], errors);
+
+    /* no start before the stop */
+    cap_open(&b);
+    cap_write(&b, A_CAP_CTRL, CAP_START_EN | (ZONE_INVALID << 8));
+    cap_write(&b, A_CMD, CMD_CAP_ARM);
+    for (i = 0; i < 3; i++)
+        cap_step(&b);
+    cap_finish(&b, &r);
+    printf("capture without start: state %u/%u count %u\n", r.state_at_stop, r.state, r.count);
+    check("no start: STOPPED, COUNT 0", r.state == 3 && r.count == 0, errors);
+}
+
 int urn_model_smoke(int verbose)
 {
     run_cfg_t c;
@@ -288,6 +421,8 @@ int urn_model_smoke(int verbose)
     check("overflow: OVERFLOW set", (r.status & 0x80) != 0, &errors);
     check("overflow: every sector closes with tlast", r.last == 2, &errors);
     check("overflow: lost sector sent as one marker", r.markers == 1, &errors);
+
+    cap_checks(&errors);
 
     printf("%s model smoke, %d errors\n", errors ? "FAIL" : "PASS", errors);
     return errors;
