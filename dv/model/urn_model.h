@@ -74,12 +74,10 @@ enum urn_probe_e {
  * urn_model_apb_read() returns the read data and error of a transfer whose
  * setup cycle was the one just stepped, so it is called after the
  * urn_model_cycle() of that cycle. APB reads do not change the model's state.
- * A read of the zone table delays the
- * zone prefetch by one cycle in the block and not in the model, so a test
- * that checks the cycle of a sector start (ZONE_LATE, a start right after a
- * zone change or a commit) must not read the table while a prefetch runs.
- * The model also sees a commit only on its access cycle, so the prefetch is
- * not held during the 16-cycle write burst before it.
+ * A read of the zone table waits for the prefetch in the block, and the model
+ * gives no wait states, only the word, which no commit can change meanwhile.
+ * The model sees a commit only on its access cycle, so the prefetch is not
+ * held during the 16-cycle write burst before it.
  *
  * urn_model_apb_write() is called before urn_model_cycle() of the same cycle.
  * Its effect is visible to the datapath from the next cycle, as in the block.

@@ -256,6 +256,7 @@ typedef struct {
     void   *m;
     long    cycle;
     int     rd_gate;
+    int     zone;
     int64_t port[64];                /* reader 0 word driven on each cycle */
 } cap_bench_t;
 
@@ -263,7 +264,7 @@ static void cap_step(cap_bench_t *b)
 {
     int64_t w = (int64_t)(((uint64_t)b->cycle * 0x9E3779B97F4A7C15ull) >> 16);
     b->port[b->cycle % 64] = w;
-    urn_model_cycle(b->m, w, 0, 0, 7, 0, b->rd_gate, 0, 5, 1);
+    urn_model_cycle(b->m, w, 0, 0, 7, 0, b->rd_gate, 0, b->zone, 1);
     b->cycle++;
 }
 
@@ -285,6 +286,7 @@ static void cap_open(cap_bench_t *b)
 {
     int i;
     memset(b, 0, sizeof(*b));
+    b->zone = 5;
     b->m = urn_model_create(3);
     for (i = 0; i < 4; i++)
         urn_model_reset(b->m);
@@ -369,6 +371,36 @@ static void cap_checks(int *errors)
     check("no start: STOPPED, COUNT 0", r.state == 3 && r.count == 0, errors);
 }
 
+/* ============================================================================
+ * Prefetch timing under table reads, section 2.6
+ * ============================================================================
+ */
+
+#define A_STATUS        0x00C
+#define A_ZONE          0x800
+#define COPY_VALID      (1u << 5)
+
+static void prefetch_checks(int *errors)
+{
+    cap_bench_t b;
+    long r, first = -1;
+    int i;
+
+    /* zone change on cycle r, then a table read on every cycle */
+    cap_open(&b);
+    b.zone = 6;
+    r = b.cycle;
+    for (i = 0; i < 24 && first < 0; i++) {
+        cap_step(&b);
+        if (b.cycle - 1 > r && (cap_read(&b, A_STATUS) & COPY_VALID))
+            first = b.cycle - 1;
+        cap_read(&b, A_ZONE + 64 * 6 + 4 * (i % 16));
+    }
+    urn_model_free(b.m);
+    printf("prefetch: zone change on %ld, COPY_VALID first on %ld\n", r, first);
+    check("prefetch: COPY_VALID on r + 18 under reads", first == r + 18, errors);
+}
+
 int urn_model_smoke(int verbose)
 {
     run_cfg_t c;
@@ -423,6 +455,7 @@ int urn_model_smoke(int verbose)
     check("overflow: lost sector sent as one marker", r.markers == 1, &errors);
 
     cap_checks(&errors);
+    prefetch_checks(&errors);
 
     printf("%s model smoke, %d errors\n", errors ? "FAIL" : "PASS", errors);
     return errors;
