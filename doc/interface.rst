@@ -119,6 +119,23 @@ the cases below. A read that errors returns zero.
 * A read of ``CAP_DATA0`` to ``CAP_DATA4`` while the capture is ARMED or
   RUNNING on the setup cycle (section 12.7).
 
+The slave takes the whole transfer (address, direction, write data and
+strobes) on the cycle on which it decodes it and acts only on that copy, so
+signals that the master changes later have no effect. A write acts on the cycle
+on which it completes, the cycle with ``pready_o`` high, and only if ``psel_i``
+and ``penable_i`` are high on that cycle. Otherwise the master has abandoned the
+transfer, which then changes nothing, and the slave is idle from the next
+cycle.
+
+The exception is a write to ``CMD`` that starts a commit burst. Once the slave
+has decoded it, the commit always completes. Every staged word is written, and
+on cycle c, the cycle on which the write completes or would complete, every
+command bit of the write acts as it does on completion (section 2.5). When
+``psel_i`` or ``penable_i`` is low on any wait state of the burst, ``pready_o``
+stays low on c and the slave is idle from c + 1. The table therefore never holds
+staged words without the commit that empties the staging buffer, marks the
+entry valid and restarts the prefetch.
+
 Reads of ``CMD`` return zero without error. Fields of reader 2 in the build
 ``urn_tdmr2`` are mapped. They read as zero and writes to them are ignored
 without error.
@@ -523,6 +540,8 @@ Commit and a sector start                       A start on the cycle after the c
 Zone index change and the prefetch              The prefetch restarts for the new zone
 Zone index change on the cycle of a rise        The start waits, ZONE_LATE (section 1.4)
 Snapshot and a coefficient update               Snapshot holds the values before the update
+Master drops ``psel_i`` during a commit burst   The commit completes on cycle c as if the
+                                                write had completed, without ``pready_o``
 Event and a W1C clear of its bit                The bit stays set
 Event and CLEAR_COUNTERS                        The counter becomes one
 Preset request and a sector start               The request is kept for the next start
