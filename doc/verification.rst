@@ -760,11 +760,11 @@ reachable counts.
 
 The register block is proven together with its zone table. The table RAM is
 replaced by a model whose read data is free, because the properties concern
-which words are read and when, never the stored values. The APB4 master rules
-are assumed: penable only with psel, an access phase on the cycle after every
-setup phase, request signals held until pready, and penable low after the
-completing cycle. The start input is assumed to come only with a ready zone
-copy and the block enabled, and sos_i to follow it by one cycle.
+which words are read and when, never the stored values. No rule of the APB4
+master is assumed, so the master can drop psel, raise penable, change the
+request or start a new transfer on any cycle, including the wait states of a
+commit burst. The start input is assumed to come only with a ready zone copy
+and the block enabled, and sos_i to follow it by one cycle.
 
 Every commit is counted. The committed registers take the count when they
 load, one cycle after the commit, and the zone copy takes it on the cycle it
@@ -785,6 +785,12 @@ f_ready_not_loading    The zone copy is never ready while the committed register
 f_start_one_epoch      At a decided start, the zone copy and the committed registers come from
                        the same commit
 f_commit_after_burst   A commit never completes while its burst runs
+f_burst_commits        The cycle after the last word of a burst completes a commit without discard
+f_commit_writes        A commit that takes staged words comes on the cycle after a burst
+f_fill_steady          The prefetch reads on every cycle on which it has words left, no burst
+                       runs and no restart holds, whatever APB asks for
+f_grant_free           An APB read of the table is granted only on a cycle with no prefetch read
+                       and no burst
 =====================  ==========================================================================
 
 Together they show that a sector start never sees a half-written entry and
@@ -824,7 +830,10 @@ Each proof was checked once against a faulty copy of its unit, and each copy
 failed. The copies were a sector start spacing of 63 beats in the input
 registers, eos_servo set from servo gate alone, a prefetch read allowed during
 a burst, a commit that does not restart the prefetch, and the two skid queue
-entries swapped in the output buffer. They are not part of the regular run.
+entries swapped in the output buffer. The register block that took the command
+bits of a commit from the bus on the completing cycle, instead of from the
+decoded request, fails f_commit_writes with the free master. They are not part
+of the regular run.
 
 14.10.5 Running the proofs
 --------------------------

@@ -130,15 +130,22 @@ module urn_regs
   // APB state
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    APB_IDLE  = 2'd0,
-    APB_RESP  = 2'd1,
-    APB_ZREAD = 2'd2,
-    APB_BURST = 2'd3
+  typedef enum logic [2:0] {
+    APB_IDLE  = 3'd0,
+    APB_RESP  = 3'd1,
+    APB_ZREAD = 3'd2,
+    APB_BURST = 3'd3,
+    APB_DROP  = 3'd4
   } apb_state_e;
 
   apb_state_e      apb_state_q;
   logic [AW-1:0]   addr_q;
+  logic            write_q;
+  logic [31:0]     wdata_q;
+  logic [3:0]      strb_q;
+  logic            abandon_q;
+  logic            burst_done_q;
+  logic [6:0]      burst_cmd_q;
   logic            pready_q;
   logic            pslverr_q;
   logic [31:0]     prdata_q;
@@ -345,12 +352,12 @@ module urn_regs
   // ===========================================================================
 
   // Read data, ready and error are registered. The transfer is decoded in its
-  // setup cycle, so a register access still completes without wait states.
+  // setup cycle and kept, so later bus changes cannot reach the registers.
   assign addr      = (apb_state_q == APB_IDLE) ? paddr_i[11:2] : addr_q;
-  assign byte_mask = strobe_mask(pstrb_i);
+  assign byte_mask = strobe_mask(strb_q);
   assign start     = (apb_state_q == APB_IDLE) && psel_i;
   assign done      = (apb_state_q == APB_RESP) && psel_i && penable_i;
-  assign wr_fire   = done && pwrite_i && !pslverr_q;
+  assign wr_fire   = done && write_q && !pslverr_q && !burst_done_q;
 
   logic start_err;
   logic start_zone_rd;
@@ -376,16 +383,28 @@ module urn_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apb_state_q <= APB_IDLE;
-      addr_q      <= '0;
-      pready_q    <= 1'b0;
-      pslverr_q   <= 1'b0;
-      prdata_q    <= '0;
+      apb_state_q  <= APB_IDLE;
+      addr_q       <= '0;
+      write_q      <= 1'b0;
+      wdata_q      <= '0;
+      strb_q       <= '0;
+      abandon_q    <= 1'b0;
+      burst_done_q <= 1'b0;
+      burst_cmd_q  <= '0;
+      pready_q     <= 1'b0;
+      pslverr_q    <= 1'b0;
+      prdata_q     <= '0;
     end else begin
+      burst_done_q <= (apb_state_q == APB_BURST) && burst_last;
       case (apb_state_q)
         APB_IDLE: begin
           if (start) begin
-            addr_q <= addr;
+            addr_q      <= addr;
+            write_q     <= pwrite_i;
+            wdata_q     <= pwdata_i;
+            strb_q      <= pwrite_i ? pstrb_i : 4'h0;
+            abandon_q   <= 1'b0;
+            burst_cmd_q <= pwdata_i[6:0] & {7{pstrb_i[0]}};
             if (start_zone_rd || start_cap_rd) begin
               apb_state_q <= APB_ZREAD;
             end else if (start_burst) begin
@@ -406,18 +425,25 @@ module urn_regs
           end
         end
         APB_BURST: begin
+          // a master that lets go during the burst gets no ready
+          abandon_q <= abandon_q || !psel_i || !penable_i;
           if (burst_last) begin
-            apb_state_q <= APB_RESP;
-            pready_q    <= 1'b1;
+            if (abandon_q || !psel_i || !penable_i) begin
+              apb_state_q <= APB_DROP;
+            end else begin
+              apb_state_q <= APB_RESP;
+              pready_q    <= 1'b1;
+            end
           end
         end
         APB_RESP: begin
-          if (done || !psel_i) begin
-            apb_state_q <= APB_IDLE;
-            pready_q    <= 1'b0;
-            pslverr_q   <= 1'b0;
-            prdata_q    <= '0;
-          end
+          apb_state_q <= APB_IDLE;
+          pready_q    <= 1'b0;
+          pslverr_q   <= 1'b0;
+          prdata_q    <= '0;
+        end
+        APB_DROP: begin
+          apb_state_q <= APB_IDLE;
         end
         default: apb_state_q <= APB_IDLE;
       endcase
@@ -450,8 +476,11 @@ module urn_regs
   logic [EvW-1:0] sticky_clear;
   logic [EvW-1:0] int_clear;
 
-  assign write_image     = pwdata_i & byte_mask;
-  assign cmd_bits        = (wr_fire && (addr_q == AddrCmd)) ? write_image : '0;
+  // The command bits of a commit burst act when the burst ends, whatever the
+  // master has done meanwhile, so the table is never left without its commit.
+  assign write_image     = wdata_q & byte_mask;
+  assign cmd_bits        = burst_done_q ? 32'(burst_cmd_q) :
+                           (wr_fire && (addr_q == AddrCmd)) ? write_image : '0;
   assign commit_fire     = cmd_bits[CmdCommit];
   assign snap_fire       = cmd_bits[CmdSnapshot];
   assign preset_req_fire = cmd_bits[CmdPresetReq];
@@ -482,14 +511,14 @@ module urn_regs
   logic [31:0] cap_ctrl_write;
   logic [31:0] cap_addr_write;
 
-  assign ctrl_write    = merge(ctrl_image, pwdata_i, byte_mask);
-  assign fmt_write     = merge(fmt_image, pwdata_i, byte_mask);
-  assign pattern_write = merge(shadow_q.sync_pattern, pwdata_i, byte_mask);
-  assign window_write  = merge(32'(shadow_q.sync_window), pwdata_i, byte_mask);
-  assign length_write  = merge(32'(shadow_q.data_len), pwdata_i, byte_mask);
-  assign enable_write  = merge(32'(int_enable_q), pwdata_i, byte_mask);
-  assign cap_ctrl_write = merge(cap_ctrl_image, pwdata_i, byte_mask);
-  assign cap_addr_write = merge(32'(cap_addr_q), pwdata_i, byte_mask);
+  assign ctrl_write    = merge(ctrl_image, wdata_q, byte_mask);
+  assign fmt_write     = merge(fmt_image, wdata_q, byte_mask);
+  assign pattern_write = merge(shadow_q.sync_pattern, wdata_q, byte_mask);
+  assign window_write  = merge(32'(shadow_q.sync_window), wdata_q, byte_mask);
+  assign length_write  = merge(32'(shadow_q.data_len), wdata_q, byte_mask);
+  assign enable_write  = merge(32'(int_enable_q), wdata_q, byte_mask);
+  assign cap_ctrl_write = merge(cap_ctrl_image, wdata_q, byte_mask);
+  assign cap_addr_write = merge(32'(cap_addr_q), wdata_q, byte_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,7 +579,7 @@ module urn_regs
   assign preset_set    = addr_q[6:5];
   assign preset_reader = addr_q[RdrW+2:3];
   assign preset_pair   = addr_q[PairW-1:0];
-  assign preset_write = merge(read_data, pwdata_i, byte_mask);
+  assign preset_write = merge(read_data, wdata_q, byte_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -602,7 +631,7 @@ module urn_regs
     .stage_we_i       (stage_we),
     .stage_zone_i     (addr_q[AW-2:WordW]),
     .stage_word_i     (addr_q[WordW-1:0]),
-    .stage_data_i     (pwdata_i),
+    .stage_data_i     (wdata_q),
     .discard_i        (discard),
     .burst_start_i    (burst_start),
     .commit_i         (commit),
@@ -785,7 +814,7 @@ module urn_regs
   // ===========================================================================
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, burst_busy, ctrl_write[31:20], ctrl_write[15:14],
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], burst_busy, ctrl_write[31:20], ctrl_write[15:14],
                           ctrl_write[7:1], fmt_write[31:29], fmt_write[23:22], fmt_write[15:12],
                           window_write[31:12], length_write[31:20], enable_write[31:EvW],
                           preset_write[31:28], preset_write[15:12], write_image[31:7],
@@ -798,8 +827,8 @@ module urn_regs
 
   `URN_ASSERT(ready_in_access, pready_o |-> psel_i && penable_i)
   `URN_ASSERT(error_with_ready, pslverr_o |-> pready_o)
-  `URN_ASSERT_STABLE(addr_held, psel_i && penable_i, pready_o, paddr_i)
-  `URN_ASSERT_STABLE(write_held, psel_i && penable_i, pready_o, pwrite_i)
+  `URN_ASSERT(burst_ends_in_commit, (apb_state_q == APB_BURST) && burst_last |=> commit_fire)
+  `URN_ASSERT(drop_without_ready, apb_state_q == APB_DROP |-> !pready_o)
   `URN_ASSERT_IMPLY(burst_in_burst_state, burst_busy, apb_state_q == APB_BURST)
   `URN_ASSERT(commit_after_burst, commit_fire |-> !burst_busy)
   `URN_ASSERT(start_with_copy, start_i |-> zone_ready_o && zone_valid_o && glb_q.enable)

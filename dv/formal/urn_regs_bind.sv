@@ -20,6 +20,9 @@ bind urn_regs urn_regs_props u_props (
   .commit       (commit),
   .commit_copy_q(commit_copy_q),
   .burst_busy   (burst_busy),
+  .burst_last   (burst_last),
+  .discard      (discard),
+  .stage_mask   (stage_mask),
   .copy_valid   (copy_valid)
 );
 
@@ -38,5 +41,8 @@ bind urn_zone urn_zone_props u_props (
   .tag_q           (tag_q),
   .ram_req         (ram_req),
   .ram_we          (ram_we),
-  .ram_addr        (ram_addr)
+  .ram_addr        (ram_addr),
+  .apb_rd_i        (apb_rd_i),
+  .apb_rd_grant_o  (apb_rd_grant_o),
+  .req_word_q      (req_word_q)
 );

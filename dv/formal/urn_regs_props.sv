@@ -22,6 +22,9 @@ module urn_regs_props
   input logic        commit,
   input logic        commit_copy_q,
   input logic        burst_busy,
+  input logic        burst_last,
+  input logic        discard,
+  input logic [15:0] stage_mask,
   input logic        copy_valid
 );
 
@@ -66,49 +69,46 @@ module urn_regs_props
   // Properties
   // ===========================================================================
 
+  // A burst always ends in its commit, and a commit that takes staged words
+  // follows a burst, whatever the master does on the bus.
+  logic burst_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_end_q <= 1'b0;
+    end else begin
+      burst_end_q <= burst_last;
+    end
+  end
+
   logic p_ready_not_loading;
   logic p_start_one_epoch;
   logic p_commit_after_burst;
+  logic p_burst_commits;
+  logic p_commit_writes;
 
   assign p_ready_not_loading  = !zone_ready_o || !commit_copy_q;
   assign p_start_one_epoch    = !start_i || (copy_epoch == glb_epoch_q);
   assign p_commit_after_burst = !commit || !burst_busy;
+  assign p_burst_commits      = !burst_end_q || (commit && !discard);
+  assign p_commit_writes      = !(commit && !discard && (stage_mask != '0)) || burst_end_q;
 
 `ifdef FORMAL
   logic        init_q = 1'b1;
-  logic        setup_q;
-  logic        wait_q;
-  logic        done_q;
   logic        start_q;
-  logic [48:0] request_q;
-  logic [48:0] request;
-
-  assign request = {pwrite_i, paddr_i, pwdata_i, pstrb_i};
 
   always_ff @(posedge clk_i) begin
-    init_q    <= 1'b0;
-    setup_q   <= psel_i && !penable_i;
-    wait_q    <= psel_i && penable_i && !pready_o;
-    done_q    <= psel_i && penable_i && pready_o;
-    start_q   <= start_i;
-    request_q <= request;
+    init_q  <= 1'b0;
+    start_q <= start_i;
   end
 
-  // environment: APB4 master rules and the input stage's start rules
+  // Environment: the input stage's start rules only. The APB master is free,
+  // so it can drop the select, change the request or restart at any cycle.
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
     end
     if (!init_q && rst_ni) begin
-      if (penable_i) begin
-        assume (psel_i);
-      end
-      if (setup_q || wait_q) begin
-        assume (psel_i && penable_i && (request == request_q));
-      end
-      if (done_q || !(setup_q || wait_q)) begin
-        assume (!penable_i);
-      end
       if (start_i) begin
         assume (zone_ready_o && enable_o);
       end
@@ -121,6 +121,8 @@ module urn_regs_props
       f_ready_not_loading : assert (p_ready_not_loading);
       f_start_one_epoch : assert (p_start_one_epoch);
       f_commit_after_burst : assert (p_commit_after_burst);
+      f_burst_commits : assert (p_burst_commits);
+      f_commit_writes : assert (p_commit_writes);
     end
   end
 
@@ -133,6 +135,8 @@ module urn_regs_props
   `URN_ASSERT(s_ready_not_loading, zone_ready_o |-> !commit_copy_q)
   `URN_ASSERT(s_start_one_epoch, start_i |-> copy_epoch == glb_epoch_q)
   `URN_ASSERT(s_commit_after_burst, commit |-> !burst_busy)
+  `URN_ASSERT(s_burst_commits, burst_end_q |-> commit && !discard)
+  `URN_ASSERT(s_commit_writes, commit && !discard && (stage_mask != '0) |-> burst_end_q)
 `endif
 
 endmodule

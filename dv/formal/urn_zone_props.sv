@@ -23,7 +23,10 @@ module urn_zone_props
   input logic [ZONE_W-1:0] tag_q,
   input logic              ram_req,
   input logic              ram_we,
-  input logic [ADDR_W-1:0] ram_addr
+  input logic [ADDR_W-1:0] ram_addr,
+  input logic              apb_rd_i,
+  input logic              apb_rd_grant_o,
+  input logic [WORD_W:0]   req_word_q
 );
 
   `include "urn_assert.svh"
@@ -85,6 +88,8 @@ module urn_zone_props
   logic p_copy_frozen;
   logic p_flag_current;
   logic p_flag_written;
+  logic p_fill_steady;
+  logic p_grant_free;
 
   assign p_no_read_in_burst = !(fill_rd && burst_q);
   assign p_burst_writes = !burst_q || !ram_req || ram_we;
@@ -97,6 +102,10 @@ module urn_zone_props
   assign p_copy_frozen = !copy_valid_q || !fill_pend_q;
   assign p_flag_current = !copy_valid_q || (copy_committed_q == committed_q[tag_q]);
   assign p_flag_written = (committed_q & ~written_q) == '0;
+  // the prefetch reads every cycle it can, whatever APB asks for
+  assign p_fill_steady = !(fill_busy_q && !req_word_q[WORD_W] && !burst_q && !restart) || fill_rd;
+  assign p_grant_free  = !apb_rd_grant_o || (apb_rd_i && !fill_rd && !burst_q && ram_req
+                                             && !ram_we);
 
 `ifdef FORMAL
   always_comb begin
@@ -110,6 +119,8 @@ module urn_zone_props
       f_copy_frozen : assert (p_copy_frozen);
       f_flag_current : assert (p_flag_current);
       f_flag_written : assert (p_flag_written);
+      f_fill_steady : assert (p_fill_steady);
+      f_grant_free : assert (p_grant_free);
     end
   end
 `else
@@ -124,6 +135,8 @@ module urn_zone_props
   `URN_ASSERT_IMPLY(s_copy_frozen, copy_valid_q, !fill_pend_q)
   `URN_ASSERT_IMPLY(s_flag_current, copy_valid_q, copy_committed_q == committed_q[tag_q])
   `URN_ASSERT(s_flag_written, (committed_q & ~written_q) == '0)
+  `URN_ASSERT(s_fill_steady, p_fill_steady)
+  `URN_ASSERT(s_grant_free, p_grant_free)
 `endif
 
 endmodule

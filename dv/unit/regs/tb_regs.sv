@@ -918,6 +918,85 @@ module tb_regs;
     check_cfg(start_cfg, 15, 1'b1, "copy of the last zone index");
   endtask
 
+  // A commit write whose master lets go of the bus in the burst, or changes the
+  // request in it. The commit completes with the request as decoded.
+  task automatic commit_under_rogue_master(input int entry, input bit drop, input int waits,
+                                           input string what);
+    int          readies;
+    logic [31:0] pattern;
+
+    for (int w = 0; w < ZONE_WORDS; w++) begin
+      mwrite(hdr("ZONE_BASE") + 12'(entry * 64 + w * 4), $urandom);
+    end
+    mwrite(hdr("SECTOR_FMT"), $urandom);
+
+    readies = 0;
+    fork
+      begin : count_readies
+        forever begin
+          @(posedge clk);
+          if (pready) begin
+            readies++;
+          end
+        end
+      end
+    join_none
+
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = hdr("CMD");
+    pwdata  = hdr32("CMD_COMMIT_MASK");
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (waits) @(negedge clk);
+    pwrite = 1'b0;
+    paddr  = hdr("ZONE_BASE") + 12'(((entry + 1) % ZONES) * 64);
+    pwdata = hdr32("CMD_DISCARD_MASK");
+    pstrb  = 4'($urandom);
+    if (drop) begin
+      psel    = 1'b0;
+      penable = 1'b0;
+
+      // a new transfer started at once waits for the end of the burst
+      model_commit(1'b0);
+      pattern = $urandom;
+      mwrite(hdr("SYNC_PATTERN"), pattern);
+      check(readies == 1, $sformatf("%s: one ready, for the new write (%0d)", what, readies));
+    end else begin
+      while (!pready) begin
+        @(negedge clk);
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      check(readies == 1, $sformatf("%s: one ready (%0d)", what, readies));
+      model_commit(1'b0);
+    end
+    disable count_readies;
+
+    rd_check(hdr("STAGE"), 32'(entry), {what, ": staging emptied"});
+    for (int w = 0; w < ZONE_WORDS; w++) begin
+      mread(hdr("ZONE_BASE") + 12'(entry * 64 + w * 4));
+    end
+    if (drop) begin
+      mread(hdr("SYNC_PATTERN"));
+    end
+    zone = ZONE_W'(entry);
+    wait_ready();
+    start_sector();
+    check_cfg(start_cfg, entry, 1'b1, {what, ": sector after the commit"});
+  endtask
+
+  task automatic test_rogue_master();
+    for (int i = 0; i < 6; i++) begin
+      commit_under_rogue_master(20 + i, i % 2 == 0, $urandom_range(0, 15),
+                                $sformatf("rogue master %0d", i));
+    end
+  endtask
+
   // half-written entry: staged words stay out of the table until the commit
   task automatic test_half_written_entry();
     logic [31:0] old_period;
@@ -1673,6 +1752,7 @@ module tb_regs;
     test_commit_meets_start();
     test_commit_on_sos();
     test_prefetch_against_apb();
+    test_rogue_master();
     test_half_written_entry();
     test_w1c_race();
     test_dead_mask();
