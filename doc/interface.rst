@@ -390,7 +390,7 @@ The prefetch timing is counted from cycle r, the cycle on which the restart
 condition holds (for a zone change, the first cycle on which ``zone_i`` differs
 from the tag). At the end of cycle r the copy is marked invalid and tagged with
 ``zone_i`` of cycle r. The table gives the following cycles when no other
-restart intervenes. APB traffic never changes them.
+restart and no commit burst intervenes. APB reads never change them.
 
 ================  ==============================================================
 Cycle             Event
@@ -412,9 +412,13 @@ restart, so every restart cycle and every cycle after r + 16 is free. The read
 returns the word that the RAM holds on cycle g. It is registered at the end of
 cycle g + 1 and ``pready_o`` is high on cycle g + 2, so the read has g - s + 1
 wait states. ``pready_o`` stays low and the transfer
-waits meanwhile, as APB4 allows. A commit burst has the RAM for its 16 cycles,
-during which no other transfer can start, and the restart at its end begins a
-new count.
+waits meanwhile, as APB4 allows.
+
+A commit burst has the RAM on the 16 cycles c - 16 to c - 1 before its
+completion cycle c (section 2.5), whether or not words of the prefetch remain.
+The prefetch reads no word on those cycles, and a copy that was not complete
+when the burst began stays incomplete, so no sector can start from it. The
+restart on c begins a new count. No other transfer can start during the burst.
 
 The copy is ready (``STATUS.ZONE_READY``) on every cycle on which it is complete
 and its tag equals ``zone_i`` of that same cycle. ZONE_READY combines the
