@@ -894,6 +894,27 @@ module tb_regs;
             $sformatf("copy ready after %0d cycles under a read", ready_at - change_cycle));
     end
 
+    // a commit burst inside a prefetch holds it, and the restart at the
+    // commit begins a new count
+    begin
+      int ready_at;
+      wait_ready();
+      mwrite(hdr("ZONE_BASE") + 12'(30 * 64 + 8 * 4), $urandom);
+      @(negedge clk);
+      zone = (zone == 5'd12) ? 5'd13 : 5'd12;
+      change_cycle = cycle;
+      commit();
+      check(done_cycle - change_cycle == 18,
+            $sformatf("commit completes %0d cycles after the change", done_cycle - change_cycle));
+      ready_at = -1;
+      while (!zone_ready && cycle < done_cycle + 40) begin
+        @(posedge clk);
+      end
+      ready_at = cycle;
+      check(ready_at - done_cycle == 18,
+            $sformatf("copy ready %0d cycles after the commit", ready_at - done_cycle));
+    end
+
     // back-to-back reads through a prefetch
     @(negedge clk);
     zone = 5'd13;
