@@ -79,8 +79,13 @@ enum urn_probe_e {
  * The model sees a commit only on its access cycle, so the prefetch is not
  * held during the 16-cycle write burst before it.
  *
- * urn_model_apb_write() is called before urn_model_cycle() of the same cycle.
- * Its effect is visible to the datapath from the next cycle, as in the block.
+ * urn_model_apb_write() is called before urn_model_cycle() of the cycle on
+ * which the write acts, with the address, data and strobes of its setup cycle.
+ * That is the completion cycle, with pready_o high and pslverr_o low, or, for a
+ * commit burst whose master dropped psel_i or penable_i, the cycle c on which
+ * it would have completed. An abandoned write of any other kind is never
+ * passed. Its effect is visible to the datapath from the next cycle, as in the
+ * block.
  *
  */
 
