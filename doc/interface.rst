@@ -66,7 +66,7 @@ start and end a sector. All outputs are driven from registers.
 While the logic is in reset, every control register holds its reset value,
 ``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o`` and ``irq_o`` are low, and no
 port accepts a transfer. An APB transfer that is in flight when reset asserts
-is dropped. The APB slave decodes a transfer whose select is high on the first
+is dropped. The APB slave takes a transfer whose select is high on the first
 cycle after reset ends, in the setup or in the access phase, so a master that
 holds its transfer through reset is served.
 
@@ -91,14 +91,16 @@ to ``CAP_DATA4`` returns the RAM word at address 0, the reset value of
 ==============
 
 The slave decodes ``paddr_i[11:2]`` as a word address and ignores bits 1:0.
-``pprot_i`` is accepted and ignored on every access. Register accesses
-complete without wait states, so a transfer takes a setup cycle and one access
-cycle. The slave decodes the transfer and takes its read data in the setup
-cycle, so a read returns the register as it was in that cycle. A read of
-``CAP_DATA0`` to ``CAP_DATA4`` that is served adds one wait state. A read of the
-zone table adds one wait state, and more while the zone prefetch is reading the
-table (section 2.6). A write to ``CMD`` that commits staged zone words adds 16
-wait states while the words are written to the table. No other access waits.
+``pprot_i`` is accepted and ignored on every access. The slave registers the
+transfer on its setup cycle s and decodes it on the next cycle d = s + 1, the
+first access cycle, so that no decode logic lies behind the bus inputs. A
+register access therefore has one wait state, and ``pready_o`` is high on cycle
+s + 2. A read returns the register as it was on cycle d. A read of ``CAP_DATA0``
+to ``CAP_DATA4`` that is served has two wait states. A read of the zone table
+has two wait states, and more while the zone prefetch is reading the table
+(section 2.6). A write to ``CMD`` that commits staged zone words has 17 wait
+states, 16 of them while the words are written to the table. Every other access
+has one wait state.
 
 A write acts only on the byte lanes whose ``pstrb_i`` bit is set. This holds for
 read-write fields, for the write-one-to-clear bits of ``STICKY`` and
@@ -117,10 +119,10 @@ the cases below. A read that errors returns zero.
 * A write to the zone table for an entry other than the staged entry while
   staged words are pending (section 2.6).
 * A read of ``CAP_DATA0`` to ``CAP_DATA4`` while the capture is ARMED or
-  RUNNING on the setup cycle (section 12.7).
+  RUNNING on the decode cycle (section 12.7).
 
 The slave takes the whole transfer (address, direction, write data and
-strobes) on the cycle on which it decodes it and acts only on that copy, so
+strobes) into registers on its setup cycle and acts only on that copy, so
 signals that the master changes later have no effect. A write acts on the cycle
 on which it completes, the cycle with ``pready_o`` high, and only if ``psel_i``
 and ``penable_i`` are high on that cycle. Otherwise the master has abandoned the
@@ -128,7 +130,7 @@ transfer, which then changes nothing, and the slave is idle from the next
 cycle.
 
 The exception is a write to ``CMD`` that starts a commit burst. Once the slave
-has decoded it, the commit always completes. Every staged word is written, and
+has decoded it, on cycle d, the commit always completes. Every staged word is written, and
 on cycle c, the cycle on which the write completes or would complete, every
 command bit of the write acts as it does on completion (section 2.5). When
 ``psel_i`` or ``penable_i`` is low on any wait state of the burst, ``pready_o``
@@ -260,7 +262,7 @@ The meaning of each sector-format field (preamble, sync and data lengths, the
 window and the pattern bit order) is given in section 10, and of each freeze
 bit in the section of the loop it holds. The capture registers are described in
 sections 12.4 to 12.7. OFFSETr reads the offset that the alignment estimator
-drives to the skew buffer of reader r on the setup cycle of the read, and the
+drives to the skew buffer of reader r on the decode cycle of the read, and the
 OFFSET2 field reads zero in ``urn_tdmr2``.
 
 STICKY and INT_STATUS share the bit positions below. Bits 3:0 exist only in
@@ -315,7 +317,8 @@ the commit write completes (``pready_o`` high).
 
 * In the 16 cycles before c, the staged words are written to the table, one
   word per cycle in word order, and the prefetch makes no table read. With no
-  staged words there are no such cycles and no wait states.
+  staged words there are no such cycles, and the write has the one wait state
+  of every access.
 * At the end of c, the staging buffer is emptied, the prefetched copy is
   marked invalid and the prefetch restarts.
 * At the end of c + 1, every shadow register and the shadow preset bank are
@@ -403,14 +406,14 @@ r + 18            ``STATUS.COPY_VALID`` reads 1, and the copy is ready if the
 ================  ==============================================================
 
 The prefetch owns the table's port, so an APB read of the table takes the RAM
-only on a cycle on which the prefetch reads no word. Let cycle s be the cycle on
-which the slave decodes the read (the setup cycle, section 2.3). The read is
-made on the first cycle g, from s on, on which the prefetch reads no word, so g
-is s when no prefetch is reading and at most s + 16 otherwise. A prefetch
+only on a cycle on which the prefetch reads no word. Let cycle d be the cycle on
+which the slave decodes the read (section 2.3). The read is made on the first
+cycle g, from d on, on which the prefetch reads no word, so g is d when no
+prefetch is reading and at most d + 16 otherwise. A prefetch
 reads on the cycles r + 1 to r + 16 of its restart r that come before the next
 restart, so every restart cycle and every cycle after r + 16 is free. The read
 returns the word that the RAM holds on cycle g. It is registered at the end of
-cycle g + 1 and ``pready_o`` is high on cycle g + 2, so the read has g - s + 1
+cycle g + 1 and ``pready_o`` is high on cycle g + 2, so the read has g - d + 2
 wait states. ``pready_o`` stays low and the transfer
 waits meanwhile, as APB4 allows.
 

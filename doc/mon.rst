@@ -205,7 +205,7 @@ CMD sets both CAP_ARM and CAP_STOP, the arm is taken and the stop ignored.
 ``CAP_STATUS`` gives the state of the capture, whether it wrapped, the address
 of the oldest stored beat and the number of stored beats. The fields are
 updated at the end of the cycle on which a beat is written, so a read sees the
-beats written before its setup cycle.
+beats written before its decode cycle (section 2.3).
 
 =======  ==================================================================
 Field    Value
@@ -220,11 +220,11 @@ COUNT    Beats stored since the arm, 0 to 2,048
 The stored beats, oldest first, are at addresses OLDEST + i modulo 2,048 for i
 from 0 to COUNT - 1. Software writes the address of a beat to ``CAP_ADDR`` and
 reads ``CAP_DATA0`` to ``CAP_DATA4``. Each data read reads the RAM at
-CAP_ADDR and returns its word of the record, with one wait state as a read of
-the zone table. A data read is served in IDLE and STOPPED. In ARMED and
-RUNNING the capture has the RAM, and a data read completes without a wait
-state with ``pslverr_o`` set and returns zero, so the capture is never
-disturbed. The state is taken on the setup cycle of the read.
+CAP_ADDR on the decode cycle and returns its word of the record, with two wait
+states. A data read is served in IDLE and STOPPED. In ARMED and RUNNING the
+capture has the RAM, and a data read completes with one wait state, with
+``pslverr_o`` set, and returns zero, so the capture is never disturbed. The
+state is taken on the decode cycle of the read.
 
 Reset returns the capture to IDLE with COUNT, WRAPPED and OLDEST zero and does
 not clear the RAM. Beats written before a reset keep their values and can be
