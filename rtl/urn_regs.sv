@@ -131,11 +131,12 @@ module urn_regs
   // ===========================================================================
 
   typedef enum logic [2:0] {
-    APB_IDLE  = 3'd0,
-    APB_RESP  = 3'd1,
-    APB_ZREAD = 3'd2,
-    APB_BURST = 3'd3,
-    APB_DROP  = 3'd4
+    APB_IDLE   = 3'd0,
+    APB_DECODE = 3'd1,
+    APB_RESP   = 3'd2,
+    APB_ZREAD  = 3'd3,
+    APB_BURST  = 3'd4,
+    APB_DROP   = 3'd5
   } apb_state_e;
 
   apb_state_e      apb_state_q;
@@ -145,7 +146,6 @@ module urn_regs
   logic [3:0]      strb_q;
   logic            abandon_q;
   logic            burst_done_q;
-  logic [6:0]      burst_cmd_q;
   logic            pready_q;
   logic            pslverr_q;
   logic [31:0]     prdata_q;
@@ -153,6 +153,7 @@ module urn_regs
   logic [AW-1:0]   addr;
   logic [31:0]     byte_mask;
   logic            start;
+  logic            decode;
   logic            done;
   logic            wr_fire;
 
@@ -351,11 +352,13 @@ module urn_regs
   // APB4 slave
   // ===========================================================================
 
-  // Read data, ready and error are registered. The transfer is decoded in its
-  // setup cycle and kept, so later bus changes cannot reach the registers.
-  assign addr      = (apb_state_q == APB_IDLE) ? paddr_i[11:2] : addr_q;
+  // The transfer is registered in its setup cycle and decoded from the copy on
+  // the next, so no decode lies behind the bus inputs and later bus changes
+  // cannot reach the registers. Read data, ready and error are registered.
+  assign addr      = addr_q;
   assign byte_mask = strobe_mask(strb_q);
   assign start     = (apb_state_q == APB_IDLE) && psel_i;
+  assign decode    = (apb_state_q == APB_DECODE);
   assign done      = (apb_state_q == APB_RESP) && psel_i && penable_i;
   assign wr_fire   = done && write_q && !pslverr_q && !burst_done_q;
 
@@ -369,17 +372,17 @@ module urn_regs
 
   always_comb begin
     start_err = !addr_mapped || (addr_cap_data && cap_busy);
-    if (pwrite_i) begin
+    if (write_q) begin
       start_err = !addr_writable
-                  || (addr_zone && (pstrb_i != 4'hF))
+                  || (addr_zone && (strb_q != 4'hF))
                   || (addr_zone && (stage_mask != '0) && (addr[AW-2:WordW] != stage_zone));
     end
   end
 
-  assign start_zone_rd = start && !pwrite_i && addr_zone;
-  assign start_cap_rd  = start && !pwrite_i && addr_cap_data && !cap_busy;
-  assign start_burst   = start && pwrite_i && (addr == AddrCmd) && pstrb_i[0]
-                         && pwdata_i[CmdCommit] && !pwdata_i[CmdDiscard] && (stage_mask != '0);
+  assign start_zone_rd = decode && !write_q && addr_zone;
+  assign start_cap_rd  = decode && !write_q && addr_cap_data && !cap_busy;
+  assign start_burst   = decode && write_q && (addr == AddrCmd) && strb_q[0]
+                         && wdata_q[CmdCommit] && !wdata_q[CmdDiscard] && (stage_mask != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +393,6 @@ module urn_regs
       strb_q       <= '0;
       abandon_q    <= 1'b0;
       burst_done_q <= 1'b0;
-      burst_cmd_q  <= '0;
       pready_q     <= 1'b0;
       pslverr_q    <= 1'b0;
       prdata_q     <= '0;
@@ -399,22 +401,24 @@ module urn_regs
       case (apb_state_q)
         APB_IDLE: begin
           if (start) begin
-            addr_q      <= addr;
+            apb_state_q <= APB_DECODE;
+            addr_q      <= paddr_i[11:2];
             write_q     <= pwrite_i;
             wdata_q     <= pwdata_i;
             strb_q      <= pwrite_i ? pstrb_i : 4'h0;
-            abandon_q   <= 1'b0;
-            burst_cmd_q <= pwdata_i[6:0] & {7{pstrb_i[0]}};
-            if (start_zone_rd || start_cap_rd) begin
-              apb_state_q <= APB_ZREAD;
-            end else if (start_burst) begin
-              apb_state_q <= APB_BURST;
-            end else begin
-              apb_state_q <= APB_RESP;
-              pready_q    <= 1'b1;
-              pslverr_q   <= start_err;
-              prdata_q    <= (pwrite_i || start_err) ? '0 : read_data;
-            end
+          end
+        end
+        APB_DECODE: begin
+          abandon_q <= !psel_i || !penable_i;
+          if (start_zone_rd || start_cap_rd) begin
+            apb_state_q <= APB_ZREAD;
+          end else if (start_burst) begin
+            apb_state_q <= APB_BURST;
+          end else begin
+            apb_state_q <= APB_RESP;
+            pready_q    <= 1'b1;
+            pslverr_q   <= start_err;
+            prdata_q    <= (write_q || start_err) ? '0 : read_data;
           end
         end
         APB_ZREAD: begin
@@ -479,8 +483,7 @@ module urn_regs
   // The command bits of a commit burst act when the burst ends, whatever the
   // master has done meanwhile, so the table is never left without its commit.
   assign write_image     = wdata_q & byte_mask;
-  assign cmd_bits        = burst_done_q ? 32'(burst_cmd_q) :
-                           (wr_fire && (addr_q == AddrCmd)) ? write_image : '0;
+  assign cmd_bits        = (burst_done_q || (wr_fire && (addr_q == AddrCmd))) ? write_image : '0;
   assign commit_fire     = cmd_bits[CmdCommit];
   assign snap_fire       = cmd_bits[CmdSnapshot];
   assign preset_req_fire = cmd_bits[CmdPresetReq];

@@ -245,7 +245,7 @@ module tb_regs;
   int          last_waits;
   coef_t       [NumReaders-1:0][FIR_TAPS-1:0] done_coef;
   tap_t        [TARGET_TAPS-1:0] done_target;
-  urn_event_t  access_event;   // driven on the first access cycle
+  urn_event_t  access_event;   // driven on the completion cycle
   int          done_cycle;
   int          setup_cycle;
   int          cycle = 0;
@@ -266,17 +266,17 @@ module tb_regs;
     pprot   = 3'($urandom);
     setup_cycle = cycle;
     @(negedge clk);
-    penable     = 1'b1;
-    event_drive = access_event;
-    last_waits  = 0;
+    penable    = 1'b1;
+    last_waits = 0;
+    // the access event falls on the completion cycle, with pready high
     forever begin
+      event_drive = bus_ready ? access_event : '0;
       @(posedge clk);
       if (bus_ready) begin
         break;
       end
       last_waits++;
       @(negedge clk);
-      event_drive = '0;
     end
     last_rdata  = bus_rdata;
     last_err    = bus_err;
@@ -663,7 +663,7 @@ module tb_regs;
       mwrite(hdr("ZONE_BASE") + 12'(entry * 64 + w * 4), $urandom);
     end
     commit();
-    check(last_waits == 16, $sformatf("commit burst wait states %0d", last_waits));
+    check(last_waits == 17, $sformatf("commit burst wait states %0d", last_waits));
   endtask
 
   task automatic test_zone_table();
@@ -673,7 +673,7 @@ module tb_regs;
     wait_ready();
     for (int i = 0; i < 64; i++) begin
       mread(hdr("ZONE_BASE") + 12'($urandom_range(0, 511) * 4));
-      check(last_waits == 1, "zone read has one wait state");
+      check(last_waits == 2, "zone read has two wait states");
     end
   endtask
 
@@ -885,8 +885,15 @@ module tb_regs;
           mread(hdr("ZONE_BASE") + 12'($urandom_range(0, 511) * 4));
         end
       join
-      expected = (setup_cycle > change_cycle && setup_cycle <= change_cycle + 16) ?
-                 change_cycle + 17 - setup_cycle + 1 : 1;
+      // decoded on d, read on the first free cycle g from d, ready on g + 2
+      begin
+        int decoded;
+        int granted;
+        decoded  = setup_cycle + 1;
+        granted  = (decoded > change_cycle && decoded <= change_cycle + 16) ? change_cycle + 17 :
+                   decoded;
+        expected = granted - decoded + 2;
+      end
       check(last_waits == expected,
             $sformatf("read %0d cycles after the restart waits %0d, expected %0d",
                       setup_cycle - change_cycle, last_waits, expected));
@@ -904,7 +911,7 @@ module tb_regs;
       zone = (zone == 5'd12) ? 5'd13 : 5'd12;
       change_cycle = cycle;
       commit();
-      check(done_cycle - change_cycle == 18,
+      check(done_cycle - change_cycle == 19,
             $sformatf("commit completes %0d cycles after the change", done_cycle - change_cycle));
       ready_at = -1;
       while (!zone_ready && cycle < done_cycle + 40) begin
@@ -1061,7 +1068,7 @@ module tb_regs;
     // discard drops staged words
     mwrite(hdr("ZONE_BASE") + 12'(6 * 64 + 8), 32'hFFFF_FFFF);
     commit(1'b1);
-    check(last_waits == 0, "commit with discard has no burst");
+    check(last_waits == 1, "commit with discard has no burst");
     mread(hdr("ZONE_BASE") + 12'(6 * 64 + 8));
   endtask
 
@@ -1234,6 +1241,8 @@ module tb_regs;
     model_reset();
     @(negedge clk);
     penable = 1'b1;
+    @(posedge clk);
+    check(!pready, "access in the first cycle after reset has its wait state");
     @(posedge clk);
     check(pready && !pslverr, "access in the first cycle after reset completes");
     check_eq(prdata, {16'd1, 8'd32, 4'd4, 4'd3}, "INFO read in the first cycle after reset");
@@ -1438,7 +1447,7 @@ module tb_regs;
     for (int w = 0; w < 5; w++) begin
       rd_check(hdr("CAP_DATA0") + 12'(4 * w), padded[32 * w +: 32],
                $sformatf("%s, address %0d word %0d", what, addr, w));
-      check(last_waits == 1, "capture data read has one wait state");
+      check(last_waits == 2, "capture data read has two wait states");
     end
   endtask
 
@@ -1465,7 +1474,7 @@ module tb_regs;
     cap_command("CAP_ARM", arm_cycle);
     repeat (30) @(posedge clk);
     expect_error(1'b0, hdr("CAP_DATA2"), 0, 0, "capture data read while running");
-    check(last_waits == 0, "refused data read has no wait state");
+    check(last_waits == 1, "refused data read has one wait state");
     cap_command("CAP_STOP", stop_cycle);
     count = stop_cycle - arm_cycle;
     rd_check(hdr("CAP_STATUS"), cap_status_word(3, 0, 0, count), "stopped after the command");
