@@ -419,8 +419,9 @@ waits meanwhile, as APB4 allows.
 
 A commit burst has the RAM on the 16 cycles c - 16 to c - 1 before its
 completion cycle c (section 2.5), whether or not words of the prefetch remain.
-The prefetch reads no word on those cycles, and a copy that was not complete
-when the burst began stays incomplete, so no sector can start from it. The
+The prefetch reads no word on those cycles, and a copy with words left to read
+when the burst began stays incomplete, so no sector can start from it. A copy
+whose last word was read on cycle c - 17 still completes at the end of c - 16. The
 restart on c begins a new count. No other transfer can start during the burst.
 
 The copy is ready (``STATUS.ZONE_READY``) on every cycle on which it is complete
