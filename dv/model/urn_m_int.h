@@ -263,7 +263,8 @@ typedef struct {
     /* prefetch */
     uint8_t  pf_restart;             /* restart on the next edge (reset) */
     uint8_t  pf_tag;
-    uint8_t  pf_count;
+    uint8_t  pf_count;               /* words read */
+    uint8_t  burst;                  /* commit burst cycles left, RAM taken */
     uint8_t  pf_valid;
     urn_zone_cfg_t copy;
 
@@ -696,6 +697,7 @@ void urn_m_regs_cycle(urn_model_t *m);
 void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w);
 uint8_t urn_m_mask(const urn_state_t *p, int readers);
 int urn_m_regs_read(const urn_model_t *m, uint32_t addr, uint32_t *data);
+void urn_m_regs_decode(urn_model_t *m, const urn_apb_t *w);
 
 void urn_m_inreg_cycle(urn_model_t *m);
 

@@ -63,7 +63,7 @@
 #define ST_TA(r)        (1u << (20 + (r)))
 #define ST_OFS_LIMIT    (1u << 23)
 
-#define PF_DONE         18
+#define BURST_CYCLES    16
 
 static uint32_t strb_mask(uint8_t strb)
 {
@@ -283,6 +283,16 @@ void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w)
     }
 }
 
+/* a CMD write decoded with staged words starts the burst on the next cycle */
+void urn_m_regs_decode(urn_model_t *m, const urn_apb_t *w)
+{
+    const urn_regs_t *p = &m->p.regs;
+
+    if ((w->addr & 0xFFCu) == A_CMD && (w->strb & 1) && (w->data & 1u) &&
+        !(w->data & (1u << 4)) && p->stage_mask != 0)
+        m->s.regs.burst = BURST_CYCLES;
+}
+
 /* ============================================================================
  * One cycle: commit, prefetch, events, sector start
  * ============================================================================
@@ -325,14 +335,16 @@ void urn_m_regs_cycle(urn_model_t *m)
         n->pf_tag = zone;
         n->pf_count = 0;
         n->pf_valid = 0;
+    } else if (!p->pf_valid && p->pf_count < ZONE_WORDS) {
+        /* a commit burst has the RAM, so the word waits */
+        if (!p->burst)
+            n->pf_count = (uint8_t)(p->pf_count + 1);
     } else if (!p->pf_valid) {
-        n->pf_count = (uint8_t)(p->pf_count + 1);
-        if (n->pf_count >= PF_DONE - 1) {
-            n->pf_valid = 1;
-            n->pf_entry_valid = (uint8_t)((p->zone_valid >> p->pf_tag) & 1u);
-            zone_decode(&n->copy, p->table[p->pf_tag], m->readers);
-        }
+        n->pf_valid = 1;
+        n->pf_entry_valid = (uint8_t)((p->zone_valid >> p->pf_tag) & 1u);
+        zone_decode(&n->copy, p->table[p->pf_tag], m->readers);
     }
+    n->burst = p->burst ? (uint8_t)(p->burst - 1) : 0;
 
     /* sector start issued on this edge */
     if (m->s.in.start_now) {

@@ -94,6 +94,18 @@ void urn_model_apb_write(void *h, int addr, int data, int strb)
     }
 }
 
+void urn_model_apb_decode(void *h, int addr, int data, int strb)
+{
+    urn_model_t *m = h;
+    urn_apb_t w;
+
+    w.valid = 1;
+    w.addr  = (uint32_t)addr & 0xFFFu;
+    w.data  = (uint32_t)data;
+    w.strb  = (uint8_t)(strb & 0xF);
+    urn_m_regs_decode(m, &w);
+}
+
 int urn_model_apb_read(void *h, int addr, int *data)
 {
     uint32_t d;

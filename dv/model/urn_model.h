@@ -30,6 +30,7 @@ void    urn_model_free(void *m);
 void    urn_model_reset(void *m);
 void    urn_model_apb_write(void *m, int addr, int data, int strb);
 int     urn_model_apb_read(void *m, int addr, int *data);
+void    urn_model_apb_decode(void *m, int addr, int data, int strb);
 void    urn_model_cycle(void *m, int64_t rdr0, int64_t rdr1, int64_t rdr2,
                         int valid_mask, int overload_mask, int rd_gate,
                         int servo_gate, int zone, int tready);
@@ -76,8 +77,11 @@ enum urn_probe_e {
  * urn_model_cycle() of that cycle. APB reads do not change the model's state.
  * A read of the zone table waits for the prefetch in the block, and the model
  * gives no wait states, only the word, which no commit can change meanwhile.
- * The model sees a commit only on its access cycle, so the prefetch is not
- * held during the 16-cycle write burst before it.
+ *
+ * urn_model_apb_decode() is called after urn_model_cycle() of the setup cycle
+ * of every write. A CMD write that starts a commit burst takes the table from
+ * the prefetch on the 16 cycles after it, and no other write changes anything
+ * there. Without this call the prefetch is not held during a burst.
  *
  * urn_model_apb_write() is called before urn_model_cycle() of the cycle on
  * which the write acts, with the address, data and strobes of its setup cycle.

@@ -401,6 +401,63 @@ static void prefetch_checks(int *errors)
     check("prefetch: COPY_VALID on r + 18 under reads", first == r + 18, errors);
 }
 
+/* COPY_VALID on cycles r to r + 59 after a zone change on r, with a commit
+   burst decoded on r + lead (none when lead < 0) */
+static void burst_run(int lead, uint8_t *valid, long *commit)
+{
+    cap_bench_t b;
+    long r;
+    int i;
+
+    cap_open(&b);
+    cap_write(&b, A_ZONE + 64 * 7, 0x1234u);
+    cap_step(&b);
+    b.zone = 6;
+    r = b.cycle;
+    *commit = lead < 0 ? -1 : r + lead + 17;
+    for (i = 0; i < 60; i++) {
+        if (b.cycle == *commit)
+            urn_model_apb_write(b.m, A_CMD, CMD_COMMIT, 0xF);
+        cap_step(&b);
+        valid[i] = (cap_read(&b, A_STATUS) & COPY_VALID) != 0;
+        if (b.cycle - 1 == r + lead)
+            urn_model_apb_decode(b.m, A_CMD, CMD_COMMIT, 0xF);
+    }
+    urn_model_free(b.m);
+    *commit -= r;
+}
+
+static int first_valid(const uint8_t *valid, int from)
+{
+    int i;
+    for (i = from; i < 60; i++)
+        if (valid[i])
+            return i;
+    return -1;
+}
+
+static void burst_checks(int *errors)
+{
+    uint8_t valid[60];
+    long c;
+    int i, kept = 1;
+
+    /* burst on r + 5 to r + 20 cuts the copy */
+    burst_run(4, valid, &c);
+    printf("burst on r + 5: commit on r + %ld, COPY_VALID first on r + %d\n", c,
+           first_valid(valid, 1));
+    check("burst in the prefetch: copy on c + 18", first_valid(valid, 1) == c + 18, errors);
+
+    /* burst after the copy completed keeps it until c */
+    burst_run(20, valid, &c);
+    for (i = 18; i <= c; i++)
+        kept &= valid[i];
+    printf("burst on r + 21: commit on r + %ld, COPY_VALID again on r + %d\n", c,
+           first_valid(valid, (int)c + 2));
+    check("burst after the copy: kept, again c + 18",
+          kept && !valid[c + 1] && first_valid(valid, (int)c + 1) == c + 18, errors);
+}
+
 int urn_model_smoke(int verbose)
 {
     run_cfg_t c;
@@ -456,6 +513,7 @@ int urn_model_smoke(int verbose)
 
     cap_checks(&errors);
     prefetch_checks(&errors);
+    burst_checks(&errors);
 
     printf("%s model smoke, %d errors\n", errors ? "FAIL" : "PASS", errors);
     return errors;
