@@ -283,7 +283,7 @@ void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w)
     }
 }
 
-/* a CMD write decoded with staged words starts the burst on the next cycle */
+/* a CMD write decoded with staged words has the table from the next cycle */
 void urn_m_regs_decode(urn_model_t *m, const urn_apb_t *w)
 {
     const urn_regs_t *p = &m->p.regs;
@@ -404,7 +404,7 @@ void urn_m_regs_cycle(urn_model_t *m)
 }
 
 /* ============================================================================
- * APB reads: registers as they are in the setup cycle (m->p), zone_i of it
+ * APB reads: registers as they are on the decode cycle (m->p), zone_i of it
  * ============================================================================
  */
 

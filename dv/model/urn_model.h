@@ -72,13 +72,15 @@ enum urn_probe_e {
  * Figures the model cannot follow exactly
  * ============================================================================
  *
- * urn_model_apb_read() returns the read data and error of a transfer whose
- * setup cycle was the one just stepped, so it is called after the
- * urn_model_cycle() of that cycle. APB reads do not change the model's state.
- * A read of the zone table waits for the prefetch in the block, and the model
- * gives no wait states, only the word, which no commit can change meanwhile.
+ * The block registers an APB transfer on its setup cycle s and decodes it on
+ * the decode cycle d = s + 1. urn_model_apb_read() returns the read data and
+ * error of a transfer whose decode cycle was the one just stepped, so it is
+ * called after the urn_model_cycle() of cycle d. APB reads do not change the
+ * model's state. A read of the zone table waits for the prefetch in the block,
+ * and the model gives no wait states, only the word, which no commit can change
+ * meanwhile.
  *
- * urn_model_apb_decode() is called after urn_model_cycle() of the setup cycle
+ * urn_model_apb_decode() is called after urn_model_cycle() of the decode cycle
  * of every write. A CMD write that starts a commit burst takes the table from
  * the prefetch on the 16 cycles after it, and no other write changes anything
  * there. Without this call the prefetch is not held during a burst.
@@ -86,10 +88,10 @@ enum urn_probe_e {
  * urn_model_apb_write() is called before urn_model_cycle() of the cycle on
  * which the write acts, with the address, data and strobes of its setup cycle.
  * That is the completion cycle, with pready_o high and pslverr_o low, or, for a
- * commit burst whose master dropped psel_i or penable_i, the cycle c on which
- * it would have completed. An abandoned write of any other kind is never
- * passed. Its effect is visible to the datapath from the next cycle, as in the
- * block.
+ * commit burst whose master dropped psel_i or penable_i, the cycle c = d + 17
+ * on which it would have completed. An abandoned write of any other kind is
+ * never passed. Its effect is visible to the datapath from the next cycle, as
+ * in the block.
  *
  */
 
