@@ -17,6 +17,12 @@ package urn_model_dpi_pkg;
     input int     data,
     input int     strb
   );
+  import "DPI-C" function void urn_model_apb_decode(
+    input chandle m,
+    input int     addr,
+    input int     data,
+    input int     strb
+  );
   import "DPI-C" function int urn_model_apb_read(
     input  chandle m,
     input  int     addr,

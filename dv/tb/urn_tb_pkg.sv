@@ -56,7 +56,7 @@ package urn_tb_pkg;
     bit          err;
     bit          dropped;
     logic [31:0] rdata;
-    bit          model_taken;  // the model's read of the setup cycle
+    bit          model_taken;  // the model's read or decode of the decode cycle
     bit          model_err;
     logic [31:0] model_rdata;
   endclass
@@ -184,12 +184,18 @@ package urn_tb_pkg;
       return wrote;
     endfunction
 
-    // after the model's cycle call of a setup cycle: the model's read
+    // After the model's cycle call of the decode cycle, the first access cycle:
+    // the model's read, or the decode of a write that may start a commit burst.
+    // Every access has a wait state, so none completes on its decode cycle.
     function void model_read();
       int data;
-      if (cur != null && cur.op == PROG_READ && !cur.model_taken && state == ApbSetup) begin
-        cur.model_err   = urn_model_apb_read(model, {20'd0, cur.addr}, data) != 0;
-        cur.model_rdata = data;
+      if (cur != null && !cur.model_taken && state == ApbAccess) begin
+        if (cur.op == PROG_READ) begin
+          cur.model_err   = urn_model_apb_read(model, {20'd0, cur.addr}, data) != 0;
+          cur.model_rdata = data;
+        end else begin
+          urn_model_apb_decode(model, {20'd0, cur.addr}, cur.data, {28'd0, cur.strb});
+        end
         cur.model_taken = 1'b1;
       end
     endfunction
