@@ -263,7 +263,10 @@ window and the pattern bit order) is given in section 10, and of each freeze
 bit in the section of the loop it holds. The capture registers are described in
 sections 12.4 to 12.7. OFFSETr reads the offset that the alignment estimator
 drives to the skew buffer of reader r on the decode cycle of the read, and the
-OFFSET2 field reads zero in ``urn_tdmr2``.
+OFFSET2 field reads zero in ``urn_tdmr2``. ``STATUS.RD_GATE`` reads read gate
+as the input registers sampled it, that is ``rd_gate_i`` on the cycle before
+the decode cycle, and ``STATUS.ZONE_READY`` reads the ready flag of the decode
+cycle itself (section 2.6).
 
 STICKY and INT_STATUS share the bit positions below. Bits 3:0 exist only in
 INT_STATUS and read as zero in STICKY. Every bit resets to zero.
