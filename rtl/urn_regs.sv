@@ -264,8 +264,20 @@ module urn_regs
   assign fmt_image  = {3'd0, shadow_q.sync_tol, 2'd0, shadow_q.sync_len, 4'd0,
                        shadow_q.preamble_len};
 
-  assign status_image = {track_anchor_i, home_i, 3'd0, preset_pending_q, 3'd0, active_q.zone_idx, 3'd0, copy_zone,
-                         glb_q.enable, rd_gate_i, copy_valid, zone_ready_o, 1'b0, seq_state_i};
+  // read gate as the input registers sampled it
+  logic rd_gate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_gate_q <= 1'b0;
+    end else begin
+      rd_gate_q <= rd_gate_i;
+    end
+  end
+
+  assign status_image = {track_anchor_i, home_i, 3'd0, preset_pending_q, 3'd0, active_q.zone_idx,
+                         3'd0, copy_zone, glb_q.enable, rd_gate_q, copy_valid, zone_ready_o, 1'b0,
+                         seq_state_i};
 
   assign cap_ctrl_image   = {8'd0, cap_cfg_q.stop_en, 2'd0, cap_cfg_q.stop_sel, cap_cfg_q.start_en,
                              2'd0, cap_cfg_q.start_sel, 1'b0, cap_cfg_q.err_shift, 2'd0,
