@@ -708,7 +708,7 @@ The proofs and their engines are listed below.
 Proof          Unit and size               Engine                           Time
 =============  ==========================  ===============================  ==========
 inreg          urn_inreg                   property-directed reachability   about 5 s
-regs           urn_regs with urn_zone,     property-directed reachability   about 20 s
+regs           urn_regs with urn_zone,     property-directed reachability   about 90 s
                3 readers
 obuf control   urn_obuf, FIFO depth 8      property-directed reachability   about 20 s
 obuf order     urn_obuf, FIFO depth 8      k-induction, depth 6             about 10 s
