@@ -123,20 +123,19 @@ the cases below. A read that errors returns zero.
 
 The slave takes the whole transfer (address, direction, write data and
 strobes) into registers on its setup cycle and acts only on that copy, so
-signals that the master changes later have no effect. A write acts on the cycle
-on which it completes, the cycle with ``pready_o`` high, and only if ``psel_i``
-and ``penable_i`` are high on that cycle. Otherwise the master has abandoned the
-transfer, which then changes nothing, and the slave is idle from the next
-cycle.
+signals that the master changes later have no effect. Let cycle c be the cycle
+on which the transfer completes, or would complete, with ``pready_o`` high. A
+write acts on cycle c, and only if ``psel_i`` and ``penable_i`` are high on every
+wait state and on c. Otherwise the master has abandoned the transfer, which then
+changes nothing. When ``psel_i`` or ``penable_i`` is low on a wait state,
+``pready_o`` stays low on c. The slave is idle from c + 1 in either case.
 
 The exception is a write to ``CMD`` that starts a commit burst. Once the slave
-has decoded it, on cycle d, the commit always completes. Every staged word is written, and
-on cycle c, the cycle on which the write completes or would complete, every
-command bit of the write acts as it does on completion (section 2.5). When
-``psel_i`` or ``penable_i`` is low on any wait state of the burst, ``pready_o``
-stays low on c and the slave is idle from c + 1. The table therefore never holds
-staged words without the commit that empties the staging buffer, marks the
-entry valid and restarts the prefetch.
+has decoded it, on cycle d, the commit always completes. Every staged word is
+written, and on cycle c every command bit of the write acts as it does on
+completion (section 2.5), whatever the master has done. The table therefore
+never holds staged words without the commit that empties the staging buffer,
+marks the entry valid and restarts the prefetch.
 
 Reads of ``CMD`` return zero without error. Fields of reader 2 in the build
 ``urn_tdmr2`` are mapped. They read as zero and writes to them are ignored
