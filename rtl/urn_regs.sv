@@ -145,6 +145,7 @@ module urn_regs
   logic [31:0]     wdata_q;
   logic [3:0]      strb_q;
   logic            abandon_q;
+  logic            abandon;
   logic            burst_done_q;
   logic            pready_q;
   logic            pslverr_q;
@@ -372,6 +373,10 @@ module urn_regs
   assign start     = (apb_state_q == APB_IDLE) && psel_i;
   assign decode    = (apb_state_q == APB_DECODE);
   assign done      = (apb_state_q == APB_RESP) && psel_i && penable_i;
+
+  // A master that lets go in a wait state gets no ready, and its transfer
+  // changes nothing unless it is a commit burst already under way.
+  assign abandon   = abandon_q || !psel_i || !penable_i;
   assign wr_fire   = done && write_q && !pslverr_q && !burst_done_q;
 
   logic start_err;
@@ -418,14 +423,17 @@ module urn_regs
             write_q     <= pwrite_i;
             wdata_q     <= pwdata_i;
             strb_q      <= pwrite_i ? pstrb_i : 4'h0;
+            abandon_q   <= 1'b0;
           end
         end
         APB_DECODE: begin
-          abandon_q <= !psel_i || !penable_i;
+          abandon_q <= abandon;
           if (start_zone_rd || start_cap_rd) begin
             apb_state_q <= APB_ZREAD;
           end else if (start_burst) begin
             apb_state_q <= APB_BURST;
+          end else if (abandon) begin
+            apb_state_q <= APB_DROP;
           end else begin
             apb_state_q <= APB_RESP;
             pready_q    <= 1'b1;
@@ -434,17 +442,21 @@ module urn_regs
           end
         end
         APB_ZREAD: begin
+          abandon_q <= abandon;
           if (zone_rd_got_q || addr_q_cap_data) begin
-            apb_state_q <= APB_RESP;
-            pready_q    <= 1'b1;
-            prdata_q    <= addr_q_cap_data ? cap_word : zone_rd_data;
+            if (abandon) begin
+              apb_state_q <= APB_DROP;
+            end else begin
+              apb_state_q <= APB_RESP;
+              pready_q    <= 1'b1;
+              prdata_q    <= addr_q_cap_data ? cap_word : zone_rd_data;
+            end
           end
         end
         APB_BURST: begin
-          // a master that lets go during the burst gets no ready
-          abandon_q <= abandon_q || !psel_i || !penable_i;
+          abandon_q <= abandon;
           if (burst_last) begin
-            if (abandon_q || !psel_i || !penable_i) begin
+            if (abandon) begin
               apb_state_q <= APB_DROP;
             end else begin
               apb_state_q <= APB_RESP;
@@ -840,7 +852,7 @@ module urn_regs
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT(ready_in_access, pready_o |-> psel_i && penable_i)
+  `URN_ASSERT(ready_after_access, pready_o |-> $past(psel_i && penable_i))
   `URN_ASSERT(error_with_ready, pslverr_o |-> pready_o)
   `URN_ASSERT(burst_ends_in_commit, (apb_state_q == APB_BURST) && burst_last |=> commit_fire)
   `URN_ASSERT(drop_without_ready, apb_state_q == APB_DROP |-> !pready_o)

@@ -1019,9 +1019,33 @@ module tb_regs;
   endtask
 
   task automatic test_rogue_master();
+    logic [31:0] prior;
+    int          readies;
+
     for (int i = 0; i < 6; i++) begin
       commit_under_rogue_master(20 + i, i % 2 == 0, $urandom_range(0, 15),
                                 $sformatf("rogue master %0d", i));
+    end
+
+    // a plain write or a table read let go in its wait state gets no ready
+    for (int i = 0; i < 2; i++) begin
+      prior = model_image[hdr("SYNC_PATTERN")];
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = (i == 0);
+      paddr   = (i == 0) ? hdr("SYNC_PATTERN") : hdr("ZONE_BASE") + 12'h044;
+      pwdata  = ~prior;
+      pstrb   = 4'hF;
+      @(negedge clk);
+      psel    = 1'b0;
+      readies = 0;
+      repeat (8) begin
+        @(posedge clk);
+        readies += int'(pready);
+      end
+      check(readies == 0, $sformatf("no ready for a transfer let go (%0d)", readies));
+      rd_check(hdr("SYNC_PATTERN"), prior, "a write let go changes nothing");
     end
   endtask
 
