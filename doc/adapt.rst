@@ -153,15 +153,28 @@ on cycle D:
 
    h[j]    = sum over contributing lanes k of e[k] x a[k - j]        (s16)
 
-   s[r][t] = (g[r][t] >>> mu_c) + 2 x (t - 8) x (M_r(D) - R_r)       (section 8.8)
+   s[r][t] = rnd(g[r][t], mu_c) + 2 x (t - 8) x (M_r(D) - R_r)     (section 8.8)
 
    A = A - s[r][t]
 
-   T = T + ((h x 256) >>> mu_t)
+   T = T + rnd(h x 256, mu_t)
 
 where mu_c and mu_t are the step sizes of the schedule below (right shifts of
-0 to 15 in acquisition and of 0 to 31 in tracking). Both results are clamped
-to their accumulator range. The step s is limited to -2^25 to
+0 to 15 in acquisition and of 0 to 31 in tracking). Both shifts round to
+nearest, with halves rounded up:
+
+   rnd(x, m) = (x + 2^(m - 1)) >>> m   for m from 1 to 31
+
+   rnd(x, 0) = x
+
+A shift alone would round every step toward minus infinity, which adds half
+an LSB to every coefficient accumulator and takes half an LSB from every
+target accumulator on every update. Over thousands of sectors of one zone that
+bias moves the tap sum of every branch, which the readback does not pull back
+because it has no content at DC, and the target walks with it. The rounded
+step equals x >>> m plus bit m - 1 of x, so the rounding costs a carry-in and
+no adder of its own. For the target that bit is zero while mu_t is 8 or less.
+Both results are clamped to their accumulator range. The step s is limited to -2^25 to
 2^25 - 1 before the subtraction, which never changes the result, because any
 larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
 branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
