@@ -555,11 +555,24 @@ module urn_adapt
 
   assign upd_ok_d = (gen_s3_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
 
+  // Both shifts round to nearest. The half is bit shift - 1 of the shifted
+  // value, which joins an existing add as its carry-in.
+  localparam int unsigned SHIFT_SPAN = 1 << SHIFT_W;
+
+  typedef logic signed [SHIFT_SPAN-1:0] span_t;
+
+  function automatic logic round_bit(input span_t value, input shift_t shift);
+    round_bit = (shift != '0) && value[shift-shift_t'(1)];
+  endfunction
+
+  logic [TARGET_TAPS-1:1] tap_round_q;
+
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
-        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q[r][t]) + rawstep_t'(corr_q[r][t]);
+        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q[r][t]) + rawstep_t'(corr_q[r][t])
+            + rawstep_t'(round_bit(span_t'(grad_q[r][t]), coef_shift_q[r][t]));
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -572,7 +585,8 @@ module urn_adapt
       end
     end
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-      tap_step_q[j] <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
+      tap_step_q[j]  <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
+      tap_round_q[j] <= round_bit(span_t'(tstep_t'(tsum_s3_q[j]) <<< 8), target_shift_q);
     end
   end
 
@@ -677,7 +691,7 @@ module urn_adapt
     tap_clamp_d = '0;
     for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
       tap_sum_t sum;
-      sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
+      sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]) + tap_sum_t'(tap_round_q[j]);
       if (load) begin
         if (3'(j) < cfg_i.zone.target_len) begin
           tap_acc_d[j] = $signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)});
@@ -794,7 +808,7 @@ module urn_adapt
     end
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
       tap_sum_t exact;
-      exact = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
+      exact = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]) + tap_sum_t'(tap_round_q[j]);
       if (!load && tap_upd_q[j] && (exact != tap_sum_t'(tap_acc_t'(exact)))) begin
         tap_overflow = 1'b1;
       end

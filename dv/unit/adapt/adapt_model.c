@@ -84,6 +84,12 @@ static int64_t asr(int64_t value, int shift)
     return q;
 }
 
+/* shift rounded to nearest, halves up */
+static int64_t rnd(int64_t value, int shift)
+{
+    return shift == 0 ? value : asr(value + ((int64_t)1 << (shift - 1)), shift);
+}
+
 void adapt_model_reset(void)
 {
     memset(acc, 0, sizeof(acc));
@@ -249,11 +255,11 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     int mu_t = tracking ? target_mu_trk : target_mu;
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
-            pipe[STAGES - 1].coef_step[r][t] = asr(pipe[STAGES - 1].grad[r][t], mu_c) + corr[r][t];
+            pipe[STAGES - 1].coef_step[r][t] = rnd(pipe[STAGES - 1].grad[r][t], mu_c) + corr[r][t];
         }
     }
     for (int j = 1; j < TTAPS; j++) {
-        pipe[STAGES - 1].tap_step[j] = asr(pipe[STAGES - 1].tap_sum[j] * 256, mu_t);
+        pipe[STAGES - 1].tap_step[j] = rnd(pipe[STAGES - 1].tap_sum[j] * 256, mu_t);
     }
 
     /* centroid registers, from the coefficients before this edge */
