@@ -209,7 +209,8 @@ void urn_m_adapt_cycle(urn_model_t *m)
                     int64_t v, st;
                     if (!a->coef_en[r][t])
                         continue;
-                    st = urn_asr(a->g[r][t], a->mu_c) + 2 * (int64_t)(t - 8) * a->mdiff[r];
+                    st = urn_round_half_up(a->g[r][t], a->mu_c) +
+                         2 * (int64_t)(t - 8) * a->mdiff[r];
                     st = urn_clamp(st, -((int64_t)1 << 25), ((int64_t)1 << 25) - 1);
                     v = (int64_t)pa->acc[r][t] - st;
                     if (v > ACC_MAX || v < ACC_MIN)
@@ -220,7 +221,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 int64_t v;
                 if (!a->tap_en[j])
                     continue;
-                v = (int64_t)pa->tacc[j] + urn_asr(a->h[j] * 256, a->mu_t);
+                v = (int64_t)pa->tacc[j] + urn_round_half_up(a->h[j] * 256, a->mu_t);
                 if (v > TACC_MAX || v < TACC_MIN)
                     na->target_sat_d = 1;
                 na->tacc[j] = (int32_t)urn_clamp(v, TACC_MIN, TACC_MAX);
