@@ -153,7 +153,7 @@ on cycle D:
 
    h[j]    = sum over contributing lanes k of e[k] x a[k - j]        (s16)
 
-   s[r][t] = rnd(g[r][t], mu_c) + 2 x (t - 8) x (M_r(D) - R_r)     (section 8.8)
+   s[r][t] = rnd(g[r][t], mu_c) + 2 x (t - 8) x (M_r(D + 1) - R_r)     (section 8.8)
 
    A = A - s[r][t]
 
@@ -172,13 +172,15 @@ an LSB to every coefficient accumulator and takes half an LSB from every
 target accumulator on every update. Over thousands of sectors of one zone that
 bias moves the tap sum of every branch, which the readback does not pull back
 because it has no content at DC, and the target walks with it. The rounded
-step equals x >>> m plus bit m - 1 of x, so the rounding costs a carry-in and
-no adder of its own. For the target that bit is zero while mu_t is 8 or less.
+step equals x >>> m plus bit m - 1 of x. That bit is registered beside the
+shifted value in stage 4 and enters the addition of stage 5 (section 8.7) as
+its carry-in, so the rounding needs no adder of its own. For the target that
+bit is zero while mu_t is 8 or less.
 Both results are clamped to their accumulator range. The step s is limited to -2^25 to
 2^25 - 1 before the subtraction, which never changes the result, because any
 larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
 branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
-first shows on the outputs (cycle D + 7). The register block keeps them as the
+first shows on the outputs (cycle D + 8). The register block keeps them as the
 sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never goes unreported.
 A coefficient that does not update this beat (section 8.5) receives no
 centroid correction either.
@@ -188,7 +190,7 @@ holds the number of bits that have adapted since the last preset load. The
 beat whose decisions arrive on cycle D carries L, the number of its
 contributing lanes (section 8.5, 0 to 8) when at least one of the registered
 freeze bits (section 8.3) is clear on cycle D, and L = 0 when both are set.
-When the beat reaches stage 5 on cycle D + 5 and is not discarded by a sector
+When the beat reaches stage 6 on cycle D + 6 and is not discarded by a sector
 start (section 8.3), B becomes min(B + L, 65535) at the end of that cycle, so
 B saturates and never wraps. B is cleared by a preset load on cycle S and by
 reset, and it carries over across sectors without ``load_preset``, so the
@@ -202,7 +204,7 @@ Stage 4 of the update on cycle D + 4 uses
 where B is the count at the start of cycle D + 4, after every update written
 up to the end of cycle D + 3, and the fields are those registered at the last
 sector start. A beat's own bits therefore count only for updates whose stage 4
-runs after its own stage 5. With ``mu_switch`` = 0 the tracking steps apply
+runs after its own stage 6. With ``mu_switch`` = 0 the tracking steps apply
 from the start. A beat with a TA or an erasure on any active reader, a beat
 outside the data phase and a beat with no contributing lane add nothing to B.
 Freezing only the coefficients or only the target still counts the bits, since
@@ -211,7 +213,7 @@ the other part adapts on them.
 8.7 Pipeline and update latency
 ===============================
 
-The update is pipelined over six stages, given below.
+The update is pipelined over seven stages, given below.
 
 =====  ========  ==========================================================
 Stage  Cycle     Work
@@ -223,24 +225,24 @@ E      D         Reference level, error, lane conditions, input window,
                  of h
 2      D + 2     Halves joined, two lane pairs per sum
 3      D + 3     Sums of the two, g and h
-4      D + 4     Step-size shifts by the schedule, centroid correction,
-                 step limit
-5      D + 5     Accumulate and clamp, count B, live copies
+4      D + 4     Step-size shifts by the schedule, rounding bits
+5      D + 5     Rounding bits added, centroid correction, step limit
+6      D + 6     Accumulate and clamp, count B, live copies
 =====  ========  ==========================================================
 
 The new values of coefficients and target are on ``coef_o`` and ``target_o``
-from cycle D + 6, five cycles after the beat's error is on ``err_o``. This
-LMS update delay is ADAPT_UPD_LAT = 5 in the reference model. A beat entering
-the combiner on cycle D + 6 is the first one filtered with them. With the
+from cycle D + 7, six cycles after the beat's error is on ``err_o``. This
+LMS update delay is ADAPT_UPD_LAT = 6 in the reference model. A beat entering
+the combiner on cycle D + 7 is the first one filtered with them. With the
 current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made from a
 beat entering the combiner on cycle I first acts on the beat entering on cycle
-I + 16, and the error of that beat is on ``err_o`` on cycle I + 27.
+I + 17, and the error of that beat is on ``err_o`` on cycle I + 28.
 
 Every load of the live values has a register of its own beside it: one per
 combiner branch (``coef_o[r]``), one for the detector's reference levels
 (``target_o``) and one for the error of section 8.4. Each copy takes the
 accumulators' next value on the same clock edge as the accumulators, so all
-loads see an update from the same beat, cycle D + 6. The register block reads
+loads see an update from the same beat, cycle D + 7. The register block reads
 the same ``coef_o`` and ``target_o`` for its snapshot. ``target_o`` is zero at
 and above the registered ``target_len``, so the copies are written with the
 next sector's length on cycle S.
@@ -248,10 +250,10 @@ next sector's length on cycle S.
 The update delay limits the gain of the two adaptive loops. A mode that an
 update scales by 1 - k, with the update written at the end of cycle n from the
 state of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The LMS
-update written at the end of cycle D + 5 comes from the beat that entered the
-combiner on cycle D - 10, so d = 15 and the limit is 0.101 (0.108 for a
-five-stage update, d = 14). The step sizes of a zone must keep the fastest mode's gain
-below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
+update written at the end of cycle D + 6 comes from the beat that entered the
+combiner on cycle D - 10, so d = 16 and the limit is 0.095 (0.101 for the
+six-stage update, d = 15). The step sizes of a zone must keep the fastest
+mode's gain below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
 contributing lanes and P the summed mean square of the FIR input samples over
 every active tap of every branch, in interpolated-sample LSB squared.
 
@@ -267,8 +269,8 @@ ADAPT_UPD_LAT     40%         70%         97% + 1%
 5                 5.34%       4.91%       3.10%
 ================  ==========  ==========  ==========
 
-The centroid correction of section 8.8 is formed from M_r of cycle D and
-written at the end of cycle D + 5, so d = 5. Its largest gain,
+The centroid correction of section 8.8 is formed from M_r of cycle D + 1 and
+written at the end of cycle D + 6, so d = 5. Its largest gain,
 2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.285 (0.347 for
 d = 4).
 
@@ -291,11 +293,11 @@ Every update subtracts 2 x (t - 8) x (M_r - R_r) from the accumulator of tap t (
 (t - 8)^2 over the active window (44 for 8 taps, 344 for 16). The gain stays
 below the stability limit of the loop for every window (section 8.7).
 
-The moment used by the update of the beat on cycle D is M_r(D), formed from
-``coef_o`` on cycle D. It is summed in groups of four taps on cycle D, the
-groups are added on cycle D + 1, M_r - R_r is formed on cycle D + 2, and the
-correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 3 for stage 4 on
-cycle D + 4.
+The moment used by the update of the beat on cycle D is M_r(D + 1), formed
+from ``coef_o`` on cycle D + 1. It is summed in groups of four taps on cycle
+D + 1, the groups are added on cycle D + 2, M_r - R_r is formed on cycle
+D + 3, and the correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 4
+for stage 5 on cycle D + 5.
 
 The constraint is soft. While the equalizer converges, M_r settles at a small
 offset from R_r that is proportional to the rate at which the error pushes the
@@ -392,8 +394,8 @@ over the twelve sectors (0.004 to 0.015 tap per sector and at most 0.17 tap on
 four seeds). The run measures the update delay of section 8.7 after every
 preset load that leaves something to adapt. Cycle D is that of the first beat
 of the sector whose error shows a contributing lane. No accumulator may change
-before cycle D + 6, and one must change on it. The run fails unless at least
-four loads are measured and every one gives six cycles (five loads on each of
+before cycle D + 7, and one must change on it. The run fails unless at least
+four loads are measured and every one gives seven cycles (five loads on each of
 four seeds). The main target tap is checked against the zone's value on every
 cycle after the first load. Assertions in the unit check that every clamp
 raises its flag two cycles later, that the main tap changes only on a load,
