@@ -531,32 +531,17 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 4: step-size shifts and centroid correction
+  // Stage 4: step-size shifts
   // ===========================================================================
 
   // Every tap has its own copy of the coefficient shift, chosen from the
-  // adapted-bit count of stage 5. One shared register drove 48 shifters and
+  // adapted-bit count of stage 6. One shared register drove 48 shifters and
   // was the longest path of the unit.
   (* keep *) shift_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shift_q;
   shift_t                                            target_shift_q;
 
-  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
-  tstep_t  [TARGET_TAPS-1:1]               tap_step_q;
-  logic    [NUM_READERS-1:0]               branch_en_s4_q;
-  lcount_t                                 lanes_s4_q;
-  logic                                    gen_s4_q;
-
-  // Whether stage 5 writes the count and the target is decided a cycle
-  // ahead. The next cycle's sector start is already in the marker delay line,
-  // so the discard of section 8.3 stays off those paths.
-  logic                                    upd_ok_d;
-  logic                                    upd_ok_q;
-  logic    [TARGET_TAPS-1:0]               tap_upd_q;
-
-  assign upd_ok_d = (gen_s3_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
-
-  // Both shifts round to nearest. The half is bit shift - 1 of the shifted
-  // value, which joins an existing add as its carry-in.
+  // Both shifts round to nearest. The half is bit shift - 1 of the unshifted
+  // value, registered beside the shifted one and added in stage 5.
   localparam int unsigned SHIFT_SPAN = 1 << SHIFT_W;
 
   typedef logic signed [SHIFT_SPAN-1:0] span_t;
@@ -565,14 +550,64 @@ module urn_adapt
     round_bit = (shift != '0) && value[shift-shift_t'(1)];
   endfunction
 
-  logic [TARGET_TAPS-1:1] tap_round_q;
+  grad_t  [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shifted_q;
+  logic   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_round_q;
+  tstep_t [TARGET_TAPS-1:1]               tap_shifted_q;
+  logic   [TARGET_TAPS-1:1]               tap_round_q;
+  logic   [NUM_READERS-1:0]               branch_en_s4_q;
+  lcount_t                                lanes_s4_q;
+  logic                                   gen_s4_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        coef_shifted_q[r][t] <= grad_q[r][t] >>> coef_shift_q[r][t];
+        coef_round_q[r][t]   <= round_bit(span_t'(grad_q[r][t]), coef_shift_q[r][t]);
+      end
+    end
+    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+      tap_shifted_q[j] <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
+      tap_round_q[j]   <= round_bit(span_t'(tstep_t'(tsum_s3_q[j]) <<< 8), target_shift_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_s4_q <= '0;
+      lanes_s4_q     <= '0;
+      gen_s4_q       <= 1'b0;
+    end else begin
+      branch_en_s4_q <= branch_en_s3_q;
+      lanes_s4_q     <= lanes_s3_q;
+      gen_s4_q       <= gen_s3_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: rounding, centroid correction and step limit
+  // ===========================================================================
+
+  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t  [TARGET_TAPS-1:0]               tap_step_q;
+  logic    [NUM_READERS-1:0]               branch_en_s5_q;
+  lcount_t                                 lanes_s5_q;
+  logic                                    gen_s5_q;
+
+  // Whether stage 6 writes the count and the target is decided a cycle
+  // ahead. The next cycle's sector start is already in the marker delay line,
+  // so the discard of section 8.3 stays off those paths.
+  logic                                    upd_ok_d;
+  logic                                    upd_ok_q;
+  logic    [TARGET_TAPS-1:0]               tap_upd_q;
+
+  assign upd_ok_d = (gen_s4_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
-        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q[r][t]) + rawstep_t'(corr_q[r][t])
-            + rawstep_t'(round_bit(span_t'(grad_q[r][t]), coef_shift_q[r][t]));
+        raw = rawstep_t'(coef_shifted_q[r][t]) + rawstep_t'(corr_q[r][t])
+            + rawstep_t'(coef_round_q[r][t]);
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -584,23 +619,24 @@ module urn_adapt
         end
       end
     end
+    // the main tap has no step
+    tap_step_q[0] <= '0;
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-      tap_step_q[j]  <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
-      tap_round_q[j] <= round_bit(span_t'(tstep_t'(tsum_s3_q[j]) <<< 8), target_shift_q);
+      tap_step_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      branch_en_s4_q <= '0;
-      lanes_s4_q     <= '0;
-      gen_s4_q       <= 1'b0;
+      branch_en_s5_q <= '0;
+      lanes_s5_q     <= '0;
+      gen_s5_q       <= 1'b0;
       upd_ok_q       <= 1'b1;
       tap_upd_q      <= '0;
     end else begin
-      branch_en_s4_q <= branch_en_s3_q;
-      lanes_s4_q     <= lanes_s3_q;
-      gen_s4_q       <= gen_s3_q;
+      branch_en_s5_q <= branch_en_s4_q;
+      lanes_s5_q     <= lanes_s4_q;
+      gen_s5_q       <= gen_s4_q;
       upd_ok_q       <= upd_ok_d;
       // the main tap never adapts
       tap_upd_q[0] <= 1'b0;
@@ -611,7 +647,7 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 5: accumulate and clamp
+  // Stage 6: accumulate and clamp
   // ===========================================================================
 
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_d;
@@ -625,7 +661,7 @@ module urn_adapt
   logic                                      upd_ok;
 
   // a sector start discards the updates of earlier beats
-  assign upd_ok = (gen_s4_q == gen_d);
+  assign upd_ok = (gen_s5_q == gen_d);
 
   // adapted bits of the zone, saturating, and the shifts they select
   bits_t            bits_q;
@@ -633,7 +669,7 @@ module urn_adapt
   logic  [BITS_W:0] bits_sum;
   logic             tracking_d;
 
-  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s4_q);
+  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s5_q);
   assign tracking_d = (bits_d >= mu_switch_d);
 
   always_comb begin
@@ -671,7 +707,7 @@ module urn_adapt
         sum = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
         if (load) begin
           coef_acc_d[r][t] = $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
-        end else if (upd_ok && branch_en_s4_q[r] && tap_en_q[r][t]) begin
+        end else if (upd_ok && branch_en_s5_q[r] && tap_en_q[r][t]) begin
           if (sum > CoefAccMax) begin
             coef_acc_d[r][t] = coef_acc_t'(CoefAccMax);
             clamp_d[r][t]    = 1'b1;
@@ -691,7 +727,7 @@ module urn_adapt
     tap_clamp_d = '0;
     for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
       tap_sum_t sum;
-      sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]) + tap_sum_t'(tap_round_q[j]);
+      sum = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
       if (load) begin
         if (3'(j) < cfg_i.zone.target_len) begin
           tap_acc_d[j] = $signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)});
@@ -800,7 +836,7 @@ module urn_adapt
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t exact;
         exact = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
-        if (!load && upd_ok && branch_en_s4_q[r] && tap_en_q[r][t]
+        if (!load && upd_ok && branch_en_s5_q[r] && tap_en_q[r][t]
             && (exact != coef_sum_t'(coef_acc_t'(exact)))) begin
           coef_overflow[r] = 1'b1;
         end
@@ -808,7 +844,7 @@ module urn_adapt
     end
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
       tap_sum_t exact;
-      exact = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]) + tap_sum_t'(tap_round_q[j]);
+      exact = tap_sum_t'(tap_acc_q[j]) + tap_sum_t'(tap_step_q[j]);
       if (!load && tap_upd_q[j] && (exact != tap_sum_t'(tap_acc_t'(exact)))) begin
         tap_overflow = 1'b1;
       end

@@ -12,7 +12,7 @@
 #define TTAPS     5
 #define DELAY_X   10   /* LAT_COMB + LAT_PDET_DEEP */
 #define DELAY_C   7    /* LAT_PDET_DEEP */
-#define STAGES    5    /* stages 1 to 5 after stage E */
+#define STAGES    6    /* stages 1 to 6 after stage E */
 #define COEF_MAX  ((1 << 23) - 1)
 #define COEF_MIN  (-(1 << 23))
 #define TAP_MAX   ((1 << 21) - 1)
@@ -242,24 +242,29 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     }
     memcpy(dhist, new_d, sizeof(dhist));
 
-    /* stage 5 of the oldest update */
+    /* stage 6 of the oldest update */
     update_t land = pipe[STAGES - 1];
     for (int s = STAGES - 1; s > 0; s--) {
         pipe[s] = pipe[s - 1];
     }
     pipe[0] = upd;
-    /* stage 4: shifts of the schedule by the count so far, and the centroid
-       correction registered a cycle earlier */
+    /* stage 4: shifts of the schedule by the count so far */
     int tracking = bits >= mu_switch;
     int mu_c = tracking ? coef_mu_trk : coef_mu;
     int mu_t = tracking ? target_mu_trk : target_mu;
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
-            pipe[STAGES - 1].coef_step[r][t] = rnd(pipe[STAGES - 1].grad[r][t], mu_c) + corr[r][t];
+            pipe[STAGES - 2].coef_step[r][t] = rnd(pipe[STAGES - 2].grad[r][t], mu_c);
         }
     }
     for (int j = 1; j < TTAPS; j++) {
-        pipe[STAGES - 1].tap_step[j] = rnd(pipe[STAGES - 1].tap_sum[j] * 256, mu_t);
+        pipe[STAGES - 2].tap_step[j] = rnd(pipe[STAGES - 2].tap_sum[j] * 256, mu_t);
+    }
+    /* stage 5: the centroid correction registered a cycle earlier */
+    for (int r = 0; r < READERS; r++) {
+        for (int t = 0; t < TAPS; t++) {
+            pipe[STAGES - 1].coef_step[r][t] += corr[r][t];
+        }
     }
 
     /* centroid registers, from the coefficients before this edge */

@@ -85,7 +85,7 @@ module tb_adapt;
   localparam real DriftPerSector = 0.02;  // centroid drift, taps per sector
   localparam real DriftMax = 0.25;  // centroid excursion from the first sector, taps
   localparam int unsigned LongSector = 1200;  // beats of each sector of the group
-  localparam int UpdateDelay = 6;  // decisions on cycle D to new values from cycle D + 6
+  localparam int UpdateDelay = 7;  // decisions on cycle D to new values from cycle D + 7
 
   // ===========================================================================
   // DUT: combiner and adaptation engine, detector replaced by the true bits
