@@ -88,15 +88,20 @@ module urn_fe
   // Stage 1: DC removal
   // ===========================================================================
 
+  // The marker arrives late and from far away, so the preset load of the
+  // DC and gain states is written a cycle after the sos beat enters, from a
+  // local register. The sos beat takes its u and G from the load values in
+  // stage 2 instead, and the next beat reads D as zero here.
   dc_t              dc_q;
   dc_t              dc_eff;
   logic             load;
+  logic             load_s1_q;
   logic             active;
   u_t   [LANES-1:0] u_d;
 
   assign load   = mark_i.sos && cfg_i.load_preset;
   assign active = mark_i.in_sector && !mark_i.servo && mask_i;
-  assign dc_eff = load ? dc_t'(0) : dc_q;
+  assign dc_eff = load_s1_q ? dc_t'(0) : dc_q;
 
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
@@ -104,24 +109,28 @@ module urn_fe
     end
   end
 
-  u_t        [LANES-1:0] u_s1_q;
-  urn_mark_t             mark_s1_q;
-  logic                  valid_s1_q;
-  logic                  ovl_s1_q;
-  logic                  active_s1_q;
+  u_t          [LANES-1:0] u_s1_q;
+  adc_sample_t [LANES-1:0] adc_s1_q;
+  urn_mark_t               mark_s1_q;
+  logic                    valid_s1_q;
+  logic                    ovl_s1_q;
+  logic                    active_s1_q;
 
   always_ff @(posedge clk_i) begin
-    u_s1_q <= u_d;
+    u_s1_q   <= u_d;
+    adc_s1_q <= adc_i.sample;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_s1_q   <= '0;
+      load_s1_q   <= 1'b0;
       valid_s1_q  <= 1'b0;
       ovl_s1_q    <= 1'b0;
       active_s1_q <= 1'b0;
     end else begin
       mark_s1_q   <= mark_i;
+      load_s1_q   <= load;
       valid_s1_q  <= adc_i.valid;
       ovl_s1_q    <= adc_i.overload;
       active_s1_q <= active;
@@ -161,13 +170,15 @@ module urn_fe
   // does not merge them back into the gain state.
   (* keep *) logic [LANES-1:0][G_W-1:0] gain_q;
 
-  p_t      [LANES-1:0] p_d;
-  usum_t               usum;
-  usum_t               abs_sum;
-  dcstep_t             dc_prod;
-  dcstep_t             dc_step_d;
-  logic                dc_round_d;
-  logic                run_s1;
+  u_t                 [LANES-1:0] u_s2;
+  logic [LANES-1:0][G_W-1:0]      gain_s2;
+  p_t                 [LANES-1:0] p_d;
+  usum_t                          usum;
+  usum_t                          abs_sum;
+  dcstep_t                        dc_prod;
+  dcstep_t                        dc_step_d;
+  logic                           dc_round_d;
+  logic                           run_s1;
 
   assign run_s1 = active_s1_q && valid_s1_q;
 
@@ -175,9 +186,12 @@ module urn_fe
     usum    = usum_t'(0);
     abs_sum = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      p_d[i]  = p_t'(u_s1_q[i]) * p_t'({1'b0, gain_q[i]});
-      usum    = usum + usum_t'(u_s1_q[i]);
-      abs_sum = abs_sum + ((u_s1_q[i] < 0) ? -usum_t'(u_s1_q[i]) : usum_t'(u_s1_q[i]));
+      // the sos beat of a load sees D = 0 and the initial gain
+      u_s2[i]    = load_s1_q ? (u_t'(adc_s1_q[i]) <<< 2) : u_s1_q[i];
+      gain_s2[i] = load_s1_q ? GainInit[GA_W-1-:G_W] : gain_q[i];
+      p_d[i]     = p_t'(u_s2[i]) * p_t'({1'b0, gain_s2[i]});
+      usum       = usum + usum_t'(u_s2[i]);
+      abs_sum    = abs_sum + ((u_s2[i] < 0) ? -usum_t'(u_s2[i]) : usum_t'(u_s2[i]));
     end
 
     // round to nearest: bit dc_mu - 1 of the product is the state add's carry-in
@@ -420,7 +434,7 @@ module urn_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_q <= '0;
-    end else if (load) begin
+    end else if (load_s1_q) begin
       dc_q <= '0;
     end else if (dc_en_s2_q && (!beat_ta || ta_expired)) begin
       if (dc_sum > DcMax) begin
@@ -582,7 +596,7 @@ module urn_fe
 
   always_comb begin
     ga_d = ga_q;
-    if (load) begin
+    if (load_s1_q) begin
       ga_d = GainInit;
     end else if (gain_en_s4_q) begin
       if (ga_sum < 0) begin
