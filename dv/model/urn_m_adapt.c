@@ -159,7 +159,6 @@ void urn_m_adapt_cycle(urn_model_t *m)
     u.lanes = (uint8_t)((pa->freeze_coef && pa->freeze_target) ? 0 : lanes);
     for (r = 0; r < m->readers; r++) {
         int nn = x->ctl.n > LANES ? LANES : x->ctl.n;
-        u.mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
         for (t = 0; t < FIR_TAPS; t++) {
             int64_t g = 0;
             for (k = 0; k < n; k++) {
@@ -184,16 +183,20 @@ void urn_m_adapt_cycle(urn_model_t *m)
             u.tap_en[j] = j < pa->target_len && !pa->freeze_target;
     }
 
-    /* ---- update pipeline, applied after stage 4 ---- */
+    /* ---- update pipeline, written in stage 6 ---- */
     for (k = ADAPT_UPD_LAT - 1; k > 0; k--)
         na->upd[k] = pa->upd[k - 1];
     na->upd[0] = u;
 
-    /* stage 3: step sizes from the count before this cycle */
+    /* centroid error from coef_o of cycle D + 1 */
+    for (r = 0; r < m->readers; r++)
+        na->upd[1].mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
+
+    /* stage 4: step sizes from B at the start of cycle D + 4 */
     {
         uint8_t trk = pa->bits >= pa->mu_switch;
-        na->upd[ADAPT_UPD_LAT - 1].mu_c = trk ? pa->coef_mu_trk : pa->coef_mu;
-        na->upd[ADAPT_UPD_LAT - 1].mu_t = trk ? pa->target_mu_trk : pa->target_mu;
+        na->upd[4].mu_c = trk ? pa->coef_mu_trk : pa->coef_mu;
+        na->upd[4].mu_t = trk ? pa->target_mu_trk : pa->target_mu;
     }
 
     memcpy(na->coef_sat_q, pa->coef_sat_d, sizeof(na->coef_sat_q));

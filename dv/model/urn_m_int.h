@@ -419,7 +419,7 @@ typedef struct {
  * ============================================================================
  */
 
-#define ADAPT_UPD_LAT   5
+#define ADAPT_UPD_LAT   6
 
 typedef struct {
     uint8_t  valid;
@@ -428,9 +428,9 @@ typedef struct {
     int64_t  h[TARGET_TAPS];
     uint8_t  coef_en[MAX_READERS][FIR_TAPS];
     uint8_t  tap_en[TARGET_TAPS];
-    int64_t  mdiff[MAX_READERS];     /* M_r(D) - R_r */
+    int64_t  mdiff[MAX_READERS];     /* M_r(D + 1) - R_r */
     uint8_t  lanes;                  /* L, adapted bits of the beat */
-    uint8_t  mu_c;                   /* step sizes chosen in stage 3 */
+    uint8_t  mu_c;                   /* step sizes chosen in stage 4 */
     uint8_t  mu_t;
 } urn_adapt_upd_t;
 
