@@ -151,6 +151,17 @@ beat is active, valid, not in TA and ``freeze.gain`` is clear. The update is
 written at the end of cycle c+4. The product p of beat b+4 is the first to use
 it.
 
+``gain_target`` should be the mean absolute level of w_g over the data at the
+gain that the presets assume, which is 4.0 after a preset load. The preamble
+is a periodic pattern whose mean absolute level is not that of the data, so a
+preamble step larger than the data's pulls the gain off that level on every
+sector, and the slow data step does not bring it back within the sector.
+``gain_mu_acq`` should therefore be no smaller than ``gain_mu_trk`` unless
+``gain_target`` is calibrated on the preamble. The zones of the tests use 12
+for both. With ``gain_mu_acq`` at 8 the gain settled 0.9% to 1.5% below 4.0
+at 40%, and with 12 it stays within 0.3% of 4.0 at every rate
+(``make test-gen-budget``).
+
 The preamble is counted in bits from the sector start. A bit counter B (u25,
 bits x 2^-12) is 0 for the ``sos`` beat. A beat is in the preamble when
 B < preamble_len x 2^12 on that beat, and an active beat in the preamble adds
