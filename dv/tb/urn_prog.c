@@ -353,6 +353,14 @@ static const prog_gain_band_t *gain_band(double ratio)
  */
 #define PROG_ZERO_PHASE    (-128)
 
+/*
+ * The gain target is the mean absolute level of the data, and the preamble's
+ * level differs from it, so the preamble adapts the gain no faster than the
+ * data. With a shift of 8 in the preamble the gain settled about 1% low at 40%.
+ */
+#define PROG_GAIN_MU_ACQ   12
+#define PROG_GAIN_MU_TRK   12
+
 void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
 {
     if (zone < 0 || zone >= PROG_ZONES) {
@@ -377,8 +385,8 @@ void urn_prog_zone_defaults(int zone, double ratio, int num_readers)
     urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, gain_band(ratio)->kp);
     urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, gain_band(ratio)->ki);
     urn_prog_zone_field(zone, URN_PROG_ZF_DC_MU, 0, 10);
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_ACQ, 0, 8);
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_TRK, 0, 12);
+    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_ACQ, 0, PROG_GAIN_MU_ACQ);
+    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_MU_TRK, 0, PROG_GAIN_MU_TRK);
     urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0, 40);
     urn_prog_zone_field(zone, URN_PROG_ZF_TA_SUM_THR, 0, 120);
     urn_prog_zone_field(zone, URN_PROG_ZF_TA_OVL_THR, 0, 4);
