@@ -57,8 +57,9 @@ cycles, so it knows on cycle I - 1 that the beat of cycle I is an ``sos`` beat.
 The engine acts on a sector start on cycle S = I - 1, one cycle before the
 ``sos`` beat is on ``interp_ctl_i``. On cycle S it registers the fields
 ``fir_taps``, ``target_len``, ``coef_mu``, ``target_mu``, ``coef_mu_trk``,
-``target_mu_trk``, ``mu_switch`` and the freeze bits ``coef`` and ``target``
-from ``cfg_i``. Sector starts are at least PIPE_CLEAR beats apart, so
+``target_mu_trk``, ``mu_switch``, the zone's target taps 1 to 4 (``target``,
+for the leak of section 8.6) and the freeze bits ``coef`` and ``target`` from
+``cfg_i``. Sector starts are at least PIPE_CLEAR beats apart, so
 ``cfg_i`` already holds the new sector's configuration on cycle S. When
 ``load_preset`` is also set it loads the state below. Without ``load_preset``
 coefficients, target and the adapted-bit count of section 8.6 carry over.
@@ -157,7 +158,7 @@ on cycle D:
 
    A = A - s[r][t]
 
-   T = T + rnd(h x 256, mu_t)
+   T = T + rnd(h x 256, mu_t) - v x rnd(T' - 4096 x z[j], TARGET_LEAK)
 
 where mu_c and mu_t are the step sizes of the schedule below (right shifts of
 0 to 15 in acquisition and of 0 to 31 in tracking). Both shifts round to
@@ -176,7 +177,22 @@ step equals x >>> m plus bit m - 1 of x. That bit is registered beside the
 shifted value in stage 4 and enters the addition of stage 5 (section 8.7) as
 its carry-in, so the rounding needs no adder of its own. For the target that
 bit is zero while mu_t is 8 or less.
-Both results are clamped to their accumulator range. The step s is limited to -2^25 to
+The last term is the leak of the target, in which z[j] is the zone's tap j
+registered at the last sector start (section 8.3), T' is the accumulator as it
+stands at the start of cycle D + 5, TARGET_LEAK = 16, and v is 1 when the beat
+has at least one contributing lane and 0 otherwise. Both results are clamped
+to their accumulator range.
+
+The error fixes the target only together with the equalizer, and some joint
+changes of both leave the MSE almost unchanged. Without the leak, the target
+walked along such a change over thousands of sectors of one zone, tap 1 by
+about 6 LSB every 500 sectors, until the zone's calibrated zero phase no
+longer fitted and sectors found no sync (``make gen-walk``). The leak moves
+every adapted tap toward the zone's value by 2^-16 of its distance on every
+beat that adapts, far less than the error moves it within a sector, and it
+bounds the walk. Its rounding leaves a band of 8 tap LSB on either side of the
+zone's value in which the leak is zero. The leak is formed in stage 5 from the
+accumulator of that cycle, so it stays off the accumulator's own path. The step s is limited to -2^25 to
 2^25 - 1 before the subtraction, which never changes the result, because any
 larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
 branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
@@ -226,7 +242,8 @@ E      D         Reference level, error, lane conditions, input window,
 2      D + 2     Halves joined, two lane pairs per sum
 3      D + 3     Sums of the two, g and h
 4      D + 4     Step-size shifts by the schedule, rounding bits
-5      D + 5     Rounding bits added, centroid correction, step limit
+5      D + 5     Rounding bits added, centroid correction, step limit,
+                 target leak
 6      D + 6     Accumulate and clamp, count B, live copies
 =====  ========  ==========================================================
 
