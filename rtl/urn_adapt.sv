@@ -60,6 +60,7 @@ module urn_adapt
   localparam int unsigned BITS_W     = 16;
   localparam int unsigned SHIFT_W    = 5;
   localparam int unsigned LCOUNT_W   = $clog2(LANES + 1);
+  localparam int unsigned LEAK_W     = TAP_ACC_W + 2;
 
   typedef logic signed [GRAD_W-1:0]     grad_t;
   typedef logic signed [TSUM_W-1:0]     tsum_t;
@@ -77,6 +78,7 @@ module urn_adapt
   typedef logic        [BITS_W-1:0]     bits_t;
   typedef logic        [SHIFT_W-1:0]    shift_t;
   typedef logic        [LCOUNT_W-1:0]   lcount_t;
+  typedef logic signed [LEAK_W-1:0]     leak_t;
 
   localparam rawstep_t  StepMax    = rawstep_t'((1 << (STEP_W - 1)) - 1);
   localparam rawstep_t  StepMin    = rawstep_t'(-(1 << (STEP_W - 1)));
@@ -142,6 +144,7 @@ module urn_adapt
   shift_t                      coef_mu_trk_d;
   shift_t                      target_mu_trk_d;
   bits_t                       mu_switch_d;
+  leak_t [TARGET_TAPS-1:1]     leak_offset_q;
 
   assign coef_mu_d       = sector_start ? shift_t'(cfg_i.zone.coef_mu) : coef_mu_q;
   assign target_mu_d     = sector_start ? shift_t'(cfg_i.zone.target_mu) : target_mu_q;
@@ -161,6 +164,7 @@ module urn_adapt
       mu_switch_q     <= '0;
       freeze_coef_q   <= 1'b1;
       freeze_target_q <= 1'b1;
+      leak_offset_q   <= '0;
     end else begin
       coef_mu_q       <= coef_mu_d;
       target_mu_q     <= target_mu_d;
@@ -174,6 +178,11 @@ module urn_adapt
         end
         freeze_coef_q   <= cfg_i.glb.freeze.coef;
         freeze_target_q <= cfg_i.glb.freeze.target;
+        // the leak's rounding half less the zone's tap, as accumulator values
+        for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+          leak_offset_q[j] <= leak_t'(1 << (TARGET_LEAK - 1))
+                            - leak_t'($signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)}));
+        end
       end
     end
   end
@@ -587,18 +596,19 @@ module urn_adapt
   // Stage 5: rounding, centroid correction and step limit
   // ===========================================================================
 
-  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
-  tstep_t  [TARGET_TAPS-1:0]               tap_step_q;
-  logic    [NUM_READERS-1:0]               branch_en_s5_q;
-  lcount_t                                 lanes_s5_q;
-  logic                                    gen_s5_q;
+  step_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t   [TARGET_TAPS-1:0]               tap_step_q;
+  tap_acc_t [TARGET_TAPS-1:0]               tap_acc_q;
+  logic     [NUM_READERS-1:0]               branch_en_s5_q;
+  lcount_t                                  lanes_s5_q;
+  logic                                     gen_s5_q;
 
   // Whether stage 6 writes the count and the target is decided a cycle
   // ahead. The next cycle's sector start is already in the marker delay line,
   // so the discard of section 8.3 stays off those paths.
-  logic                                    upd_ok_d;
-  logic                                    upd_ok_q;
-  logic    [TARGET_TAPS-1:0]               tap_upd_q;
+  logic                                     upd_ok_d;
+  logic                                     upd_ok_q;
+  logic     [TARGET_TAPS-1:0]               tap_upd_q;
 
   assign upd_ok_d = (gen_s4_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
 
@@ -622,7 +632,10 @@ module urn_adapt
     // the main tap has no step
     tap_step_q[0] <= '0;
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-      tap_step_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j]);
+      leak_t leak;
+      leak          = (leak_t'(tap_acc_q[j]) + leak_offset_q[j]) >>> TARGET_LEAK;
+      tap_step_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j])
+                     - ((lanes_s4_q != '0) ? tstep_t'(leak) : tstep_t'(0));
     end
   end
 
@@ -653,7 +666,6 @@ module urn_adapt
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_d;
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_q;
   tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_d;
-  tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_q;
   logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_d;
   logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_q;
   logic      [TARGET_TAPS-1:0]               tap_clamp_d;

@@ -39,6 +39,7 @@ package urn_tdmr_pkg;
   localparam int unsigned TARGET_TAPS = 5;
   localparam int unsigned TAP_W       = 10;
   localparam int unsigned TAP_ACC_W   = 22;
+  localparam int unsigned TARGET_LEAK = 16;  // leak of the target toward the zone's, right shift
 
   // active FIR taps: N clamped to 8..16, window of N taps centred on tap 8 (comb, adapt)
   function automatic logic [FIR_TAPS-1:0] fir_window(input logic [TAPCNT_W-1:0] taps);

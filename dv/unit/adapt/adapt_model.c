@@ -20,6 +20,7 @@
 #define ERR_MAX   4095
 #define ERR_MIN   (-4096)
 #define BITS_MAX  65535
+#define LEAK      16   /* TARGET_LEAK */
 
 typedef struct {
     int x[READERS][LANES];
@@ -58,6 +59,7 @@ static int64_t tacc[TTAPS];
 static int tap_en[READERS][TAPS];
 static int target_len, coef_mu, target_mu, freeze_coef, freeze_target;
 static int coef_mu_trk, target_mu_trk, mu_switch;
+static int zone_target[TTAPS];
 static int bits;
 static int gen;
 static xbeat_t xpipe[DELAY_X];
@@ -98,6 +100,7 @@ void adapt_model_reset(void)
     target_len = coef_mu = target_mu = 0;
     coef_mu_trk = target_mu_trk = mu_switch = 0;
     bits = 0;
+    memset(zone_target, 0, sizeof(zone_target));
     freeze_coef = freeze_target = 1;
     gen = 0;
     memset(xpipe, 0, sizeof(xpipe));
@@ -260,10 +263,16 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     for (int j = 1; j < TTAPS; j++) {
         pipe[STAGES - 2].tap_step[j] = rnd(pipe[STAGES - 2].tap_sum[j] * 256, mu_t);
     }
-    /* stage 5: the centroid correction registered a cycle earlier */
+    /* stage 5: the centroid correction registered a cycle earlier, and the
+       target's leak toward the zone from the accumulators before this edge */
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
             pipe[STAGES - 1].coef_step[r][t] += corr[r][t];
+        }
+    }
+    for (int j = 1; j < TTAPS; j++) {
+        if (pipe[STAGES - 1].lanes > 0) {
+            pipe[STAGES - 1].tap_step[j] -= rnd(tacc[j] - (int64_t)zone_target[j] * 4096, LEAK);
         }
     }
 
@@ -347,6 +356,9 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
             }
         }
         target_len = len;
+        for (int j = 0; j < TTAPS; j++) {
+            zone_target[j] = in_target[j];
+        }
         coef_mu = cmu;
         target_mu = tmu;
         coef_mu_trk = cmu_trk;
