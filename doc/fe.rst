@@ -294,11 +294,11 @@ synthesis before layout.
 ==============================  ===================================
 Measure                         Value
 ==============================  ===================================
-Cells                           7,810
-Registers                       1,109
-Slack at 1,739 ps               +5 ps
-Slack at 1,539 ps               +3 ps
-Worst path at 1,539 ps          asymmetry copy to low part of m
+Cells                           8,050
+Registers                       1,160
+Slack at 1,739 ps               +31 ps
+Slack at 1,539 ps               +6 ps
+Worst path at 1,539 ps          load register to the gain product
 ==============================  ===================================
 
 Synthesis spends spare time on smaller cells, so the slack it reports stays
@@ -309,6 +309,16 @@ is formed in stage 3 and the asymmetry product in stage 4 as two parts, and
 every lane holds its own copy of the coefficient. With one coefficient
 register driving the multipliers of all eight lanes, the asymmetry path was
 among the longest of the whole design after buffer repair.
+
+The sector marker drives every front end and most other units, so the front
+end gives it as few loads as it can. The
+preset load of the DC and gain states of section 3.6 is written a cycle late,
+at the end of cycle c+1, from a register of its own. The ``sos`` beat takes
+u = 4a and the initial G in stage 2 instead, and the next beat reads D as zero
+in stage 1, so every beat sees the states that section 3.6 gives. With the
+load taken from the marker directly, the marker's path into the front ends
+missed the clock by 114 ps in the synthesis of the whole design
+(``make synth``).
 
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,
