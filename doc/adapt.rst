@@ -403,11 +403,14 @@ at least three switches to the tracking steps, one restart by a preset load,
 two carry-over sector starts that keep the tracking steps and a saturated
 count.
 
+The target adapts far enough from the zone's taps that the leak of section
+8.6 acts, and the run fails against a model whose leak shift is 15.
+
 The run also checks that the error power falls by more than 13 dB between the
 start of the first sector and the end of the twelfth, that the first moment of
 every branch stays within 200 coefficient LSB x taps of the zero reference
-(112 to 139 on four seeds), and the drift rule of section 8.8 on the centroid
-over the twelve sectors (0.004 to 0.015 tap per sector and at most 0.17 tap on
+(112 to 142 on four seeds), and the drift rule of section 8.8 on the centroid
+over the twelve sectors (0.003 to 0.014 tap per sector and at most 0.16 tap on
 four seeds). The run measures the update delay of section 8.7 after every
 preset load that leaves something to adapt. Cycle D is that of the first beat
 of the sector whose error shows a contributing lane. No accumulator may change
