@@ -593,7 +593,7 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 5: rounding, centroid correction and step limit
+  // Stage 5: rounding, centroid correction, step limit and target leak
   // ===========================================================================
 
   step_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
