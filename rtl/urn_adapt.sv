@@ -616,8 +616,9 @@ module urn_adapt
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
-        raw = rawstep_t'(coef_shifted_q[r][t]) + rawstep_t'(corr_q[r][t])
-            + rawstep_t'(coef_round_q[r][t]);
+        // the correction is even, so the rounding bit fills its LSB
+        raw = rawstep_t'(coef_shifted_q[r][t])
+            + rawstep_t'(corr_t'({corr_q[r][t][CORR_W-1:1], coef_round_q[r][t]}));
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -863,9 +864,11 @@ module urn_adapt
     end
   end
 
-  // target as the accumulators give it, and copies of the shift that differ
-  tap_t [TARGET_TAPS-1:0] target_master;
-  logic                   shift_split;
+  // target as the accumulators give it, copies of the shift that differ, and
+  // the LSBs of the centroid correction
+  tap_t [TARGET_TAPS-1:0]                  target_master;
+  logic                                    shift_split;
+  logic [NUM_READERS-1:0][FIR_TAPS-1:0]    corr_lsb;
 
   always_comb begin
     for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
@@ -874,7 +877,8 @@ module urn_adapt
     shift_split = 1'b0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        shift_split = shift_split || (coef_shift_q[r][t] != coef_shift_q[0][0]);
+        shift_split    = shift_split || (coef_shift_q[r][t] != coef_shift_q[0][0]);
+        corr_lsb[r][t] = (corr_q[r][t][0] != 1'b0);
       end
     end
   end
@@ -892,6 +896,7 @@ module urn_adapt
   `URN_ASSERT(coef_copy_a, coef_o == coef)
   `URN_ASSERT(target_copies_a, (target_o == target_master) && (target_err_q == target_master))
   `URN_ASSERT(shift_copies_a, !shift_split)
+  `URN_ASSERT(corr_even_a, corr_lsb == '0)
   `URN_ASSERT_KNOWN(coef_known_a, coef_o)
   `URN_ASSERT_KNOWN(target_known_a, target_o)
   `URN_COVER(coef_sat_c, |coef_sat_o)
