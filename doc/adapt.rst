@@ -174,9 +174,10 @@ target accumulator on every update. Over thousands of sectors of one zone that
 bias moves the tap sum of every branch, which the readback does not pull back
 because it has no content at DC, and the target walks with it. The rounded
 step equals x >>> m plus bit m - 1 of x. That bit is registered beside the
-shifted value in stage 4 and enters the addition of stage 5 (section 8.7) as
-its carry-in, so the rounding needs no adder of its own. For the target that
-bit is zero while mu_t is 8 or less.
+shifted value in stage 4 (section 8.7). For a coefficient it fills the LSB of
+the centroid correction, which is even, and for the target it joins the sum
+that forms the step in stage 5, so the rounding needs no adder of its own. For
+the target the bit is zero while mu_t is 8 or less.
 The last term is the leak of the target, in which z[j] is the zone's tap j
 registered at the last sector start (section 8.3), T' is the accumulator as it
 stands at the start of cycle D + 5, TARGET_LEAK = 16, and v is 1 when the beat
