@@ -94,6 +94,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->mu_switch = cfg->zone.mu_switch;
         na->freeze_coef = cfg->glb.freeze.coef;
         na->freeze_target = cfg->glb.freeze.target;
+        memcpy(na->zone_target, cfg->zone.target, sizeof(na->zone_target));
         na->epoch = pa->epoch + 1;
     }
 
@@ -157,6 +158,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
         lanes += contrib[k];
     }
     u.lanes = (uint8_t)((pa->freeze_coef && pa->freeze_target) ? 0 : lanes);
+    u.contributes = (uint8_t)any;
     for (r = 0; r < m->readers; r++) {
         int nn = x->ctl.n > LANES ? LANES : x->ctl.n;
         for (t = 0; t < FIR_TAPS; t++) {
@@ -199,6 +201,13 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->upd[4].mu_t = trk ? pa->target_mu_trk : pa->target_mu;
     }
 
+    /* stage 5: target leak from the accumulators of cycle D + 5 */
+    for (j = 1; j < TARGET_TAPS; j++) {
+        urn_adapt_upd_t *a = &na->upd[ADAPT_UPD_LAT - 1];
+        int64_t dist = (int64_t)pa->tacc[j] - 4096 * (int64_t)pa->zone_target[j];
+        a->leak[j] = a->contributes ? urn_round_half_up(dist, TARGET_LEAK) : 0;
+    }
+
     memcpy(na->coef_sat_q, pa->coef_sat_d, sizeof(na->coef_sat_q));
     na->target_sat_q = pa->target_sat_d;
     memset(na->coef_sat_d, 0, sizeof(na->coef_sat_d));
@@ -224,7 +233,8 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 int64_t v;
                 if (!a->tap_en[j])
                     continue;
-                v = (int64_t)pa->tacc[j] + urn_round_half_up(a->h[j] * 256, a->mu_t);
+                v = (int64_t)pa->tacc[j] + urn_round_half_up(a->h[j] * 256, a->mu_t) -
+                    a->leak[j];
                 if (v > TACC_MAX || v < TACC_MIN)
                     na->target_sat_d = 1;
                 na->tacc[j] = (int32_t)urn_clamp(v, TACC_MIN, TACC_MAX);

@@ -420,6 +420,7 @@ typedef struct {
  */
 
 #define ADAPT_UPD_LAT   6
+#define TARGET_LEAK     16
 
 typedef struct {
     uint8_t  valid;
@@ -428,6 +429,8 @@ typedef struct {
     int64_t  h[TARGET_TAPS];
     uint8_t  coef_en[MAX_READERS][FIR_TAPS];
     uint8_t  tap_en[TARGET_TAPS];
+    uint8_t  contributes;            /* v, a lane of the beat contributes */
+    int64_t  leak[TARGET_TAPS];      /* leak toward the zone's target, stage 5 */
     int64_t  mdiff[MAX_READERS];     /* M_r(D + 1) - R_r */
     uint8_t  lanes;                  /* L, adapted bits of the beat */
     uint8_t  mu_c;                   /* step sizes chosen in stage 4 */
@@ -453,6 +456,7 @@ typedef struct {
     uint16_t        mu_switch;
     uint8_t         freeze_coef;
     uint8_t         freeze_target;
+    int16_t         zone_target[TARGET_TAPS];
     uint32_t        epoch;
     uint16_t        bits;              /* adapted-bit count B */
 
