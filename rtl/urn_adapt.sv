@@ -61,6 +61,7 @@ module urn_adapt
   localparam int unsigned SHIFT_W    = 5;
   localparam int unsigned LCOUNT_W   = $clog2(LANES + 1);
   localparam int unsigned LEAK_W     = TAP_ACC_W + 2;
+  localparam int unsigned SPLIT      = 13;
 
   typedef logic signed [GRAD_W-1:0]     grad_t;
   typedef logic signed [TSUM_W-1:0]     tsum_t;
@@ -89,6 +90,35 @@ module urn_adapt
   localparam ediff_t    ErrMax     = ediff_t'((1 << (ERR_W - 1)) - 1);
   localparam ediff_t    ErrMin     = ediff_t'(-(1 << (ERR_W - 1)));
   // verilog_format: on
+
+  // ===========================================================================
+  // Split adders
+  // ===========================================================================
+
+  // Synthesis builds a plain sum as one ripple chain, which is too slow at the
+  // step and accumulator widths. These form the upper part for both carries
+  // at once and select it with the carry of the lower part. The two upper
+  // sums are written in different forms so that they are not shared.
+  function automatic rawstep_t add_split(input logic [RAWSTEP_W-1:0] a,
+                                         input logic [RAWSTEP_W-1:0] b);
+    logic [SPLIT:0]             low;
+    logic [RAWSTEP_W-SPLIT-1:0] high;
+    logic [RAWSTEP_W-SPLIT-1:0] high_carry;
+    low        = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]};
+    high       = a[RAWSTEP_W-1:SPLIT] + b[RAWSTEP_W-1:SPLIT];
+    high_carry = a[RAWSTEP_W-1:SPLIT] - ~b[RAWSTEP_W-1:SPLIT];
+    add_split  = $signed({low[SPLIT] ? high_carry : high, low[SPLIT-1:0]});
+  endfunction
+
+  function automatic coef_sum_t sub_split(input logic [STEP_W:0] a, input logic [STEP_W:0] b);
+    logic [SPLIT:0]             low;
+    logic [STEP_W+1-SPLIT-1:0]  high;
+    logic [STEP_W+1-SPLIT-1:0]  high_borrow;
+    low         = {1'b0, a[SPLIT-1:0]} - {1'b0, b[SPLIT-1:0]};
+    high        = a[STEP_W:SPLIT] - b[STEP_W:SPLIT];
+    high_borrow = a[STEP_W:SPLIT] + ~b[STEP_W:SPLIT];
+    sub_split   = $signed({low[SPLIT] ? high_borrow : high, low[SPLIT-1:0]});
+  endfunction
 
   // ===========================================================================
   // Sector start, one cycle ahead of the combiner input
@@ -617,8 +647,9 @@ module urn_adapt
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
         // the correction is even, so the rounding bit fills its LSB
-        raw = rawstep_t'(coef_shifted_q[r][t])
-            + rawstep_t'(corr_t'({corr_q[r][t][CORR_W-1:1], coef_round_q[r][t]}));
+        raw = add_split($unsigned(rawstep_t'(coef_shifted_q[r][t])),
+                        $unsigned(rawstep_t'(corr_t'({corr_q[r][t][CORR_W-1:1],
+                                                      coef_round_q[r][t]}))));
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -717,7 +748,8 @@ module urn_adapt
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t sum;
-        sum = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
+        sum = sub_split($unsigned(coef_sum_t'(coef_acc_q[r][t])),
+                        $unsigned(coef_sum_t'(coef_step_q[r][t])));
         if (load) begin
           coef_acc_d[r][t] = $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
         end else if (upd_ok && branch_en_s5_q[r] && tap_en_q[r][t]) begin
