@@ -234,19 +234,21 @@ when the mean exceeds the share of the row.
 =====================================  =========  =========  =========
 Cause                                  40%        70%        97% + 1%
 =====================================  =========  =========  =========
-LMS misadjustment and lag              2.55%      1.66%      2.74%
+LMS misadjustment and lag              2.28%      2.24%      2.74%
 Coefficient and target quantization    0.01%      0.01%      0.01%
 Sample quantization after the ADC      0.81%      0.52%      0.41%
 Output rounding                        0.77%      0.59%      0.60%
 Timing jitter                          1.22%      1.50%      1.95%
 Residual reader delay                  -0.02%     0.01%      0.36%
-DC and gain loops                      1.64%      -0.47%     -0.14%
+DC and gain loops                      0.03%      -0.02%     0.05%
 =====================================  =========  =========  =========
 
-The DC and gain loops exceed their row at 40% (1.64%, 0.07 dB), so
-``make test-gen-budget`` fails. At 70% and 97% + 1% holding the loops raises
-the MSE, so their share there is negative. Every other row holds at every
-rate, and timing jitter at 97% + 1% comes within 0.05% of its row. The frozen
+The rows of LMS misadjustment and of the DC and gain loops are from the run
+with the rounded LMS steps, the target leak and the seven-stage update of
+section 8, and with a preamble gain step equal to the data's (section 3.5),
+in which every row holds and ``make test-gen-budget`` passes. The DC and gain
+loops take 0.05% at most, and the gain stays within 0.3% of 4.0 at every rate.
+The other rows are from the earlier run. The frozen
 run lies 0.22, 0.12 and 0.21 dB above the MMSE at the three rates, and 0.15,
 0.14 and 0.22 dB with the loops held as well. The measured rows on the frozen
 run add to 0.19, 0.09 and 0.14 dB, so with the interpolation row the table
@@ -257,10 +259,12 @@ Both loops round their step to nearest (sections 3.4 and 3.5). With steps
 that rounded toward minus infinity, the DC and gain loops took 5.28%, 1.40%
 and 0.66% at the three rates and the frozen run lay 0.37 dB above the MMSE at
 40%, because the DC correction D >>> 10 changed between two codes while the
-sector ran. The share that remains at 40% is the gain loop's. With the third
-run's freeze mask reduced to one loop, holding the gain loop alone gives
-1.53% at 40% and holding the DC loop alone 0.02%. At 40% the gain loop
-settles 0.9% to 1.5% below the gain of 4.0 that the presets assume.
+sector ran. With the preamble gain step at 8 and the data's at 12, the loops
+still took 1.64% at 40%. Holding the gain loop alone then gave 1.53% and
+holding the DC loop alone 0.02%, because the gain settled 0.9% to 1.5% below
+the gain of 4.0 that the presets assume. The gain target is the level of the
+data, and the preamble's fast step drew the gain toward the level of the
+preamble, which the slow data step did not undo within the sector.
 
 Scored against the target of the solver's fit to the scored bits instead of
 the preset's, the LMS share at 40% would be 6.97%. The adapted run keeps the
