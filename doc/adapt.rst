@@ -346,18 +346,18 @@ as estimated by synthesis before layout.
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           176,455
-Registers                       24,517
-Slack at 1,739 ps               +1 ps
-Slack at 1,539 ps               -2 ps
-Worst path at 1,539 ps          coefficient accumulator and clamp
+Cells                           182,001
+Registers                       25,965
+Slack at 1,739 ps               +16 ps
+Slack at 1,539 ps               +12 ps
+Worst path at 1,539 ps          error copy to the upper-half products
 ==============================  =======================================
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured by the same
 target with the clock of ``syn/urn_tdmr.sdc`` shortened by 200 ps in a copy,
-the port delays kept at 40% of 1,739 ps. The unit missed that clock by
-2 ps, so its margin at 1,739 ps is about 198 ps.
+the port delays kept at 40% of 1,739 ps. The unit met that clock with 12 ps
+to spare, so its margin at 1,739 ps is about 212 ps.
 
 Several choices in the update path come from timing. Each sample is split into
 a signed upper and an unsigned lower half of five bits, and stage 1 forms the
@@ -379,6 +379,15 @@ accumulator add missed by 2 ps. The gradient products and lane sums are in
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
 update, which had 160,515 cells and 17,833 registers.
+
+The step shift has a stage of its own, because with the shift, the centroid
+correction and the step limit in one stage the path missed the clock by 193 ps
+in the synthesis of the whole design (``make synth``). Synthesis builds a sum
+as one ripple chain, so the step sum of stage 5 and the accumulator difference
+of stage 6 are carry selects. Each forms its upper half for both carries of
+the lower half and takes the one that the lower half's carry selects. As plain
+sums they missed the shortened clock by 117 ps and 94 ps. The seventh stage
+costs about 1,450 registers.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
