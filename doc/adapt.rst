@@ -276,15 +276,17 @@ contributing lanes and P the summed mean square of the FIR input samples over
 every active tap of every branch, in interpolated-sample LSB squared.
 
 On the zones of the accuracy test, ``make test-gen-budget`` (section 13.4)
-gives the LMS share of the MMSE below, from the same sources with either
-delay. The longer loop changes the share by less than 0.1% of the MMSE. The
-share is above its budget of 4.5% at 40% and 70% with either delay.
+gives the LMS share of the MMSE below, with the rounded steps and the target
+leak of section 8.6. The row of ADAPT_UPD_LAT = 5 is from a copy of the
+reference model with the shorter delay and the same sources otherwise. The
+longer loop changes the share by less than 0.15% of the MMSE, and the share
+stays below its budget of 4.5% at every rate.
 
 ================  ==========  ==========  ==========
 ADAPT_UPD_LAT     40%         70%         97% + 1%
 ================  ==========  ==========  ==========
-4 (five stages)   5.31%       5.00%       3.09%
-5                 5.34%       4.91%       3.10%
+5                 2.42%       2.12%       2.61%
+6                 2.28%       2.24%       2.74%
 ================  ==========  ==========  ==========
 
 The centroid correction of section 8.8 is formed from M_r of cycle D + 1 and
