@@ -161,28 +161,37 @@ on cycle D:
    T = T + rnd(h x 256, mu_t) - v x rnd(T' - 4096 x z[j], TARGET_LEAK)
 
 where mu_c and mu_t are the step sizes of the schedule below (right shifts of
-0 to 15 in acquisition and of 0 to 31 in tracking). Both shifts round to
-nearest, with halves rounded up:
+0 to 15 in acquisition and of 0 to 31 in tracking), and rnd is a right shift
+rounded to nearest, with halves rounded up:
 
    rnd(x, m) = (x + 2^(m - 1)) >>> m   for m from 1 to 31
 
    rnd(x, 0) = x
 
-A shift alone would round every step toward minus infinity, which adds half
-an LSB to every coefficient accumulator and takes half an LSB from every
-target accumulator on every update. Over thousands of sectors of one zone that
-bias moves the tap sum of every branch, which the readback does not pull back
-because it has no content at DC, and the target walks with it. The rounded
-step equals x >>> m plus bit m - 1 of x. That bit is registered beside the
-shifted value in stage 4 (section 8.7). For a coefficient it fills the LSB of
-the centroid correction, which is even, and for the target it joins the sum
-that forms the step in stage 5, so the rounding needs no adder of its own. For
-the target the bit is zero while mu_t is 8 or less.
-The last term is the leak of the target, in which z[j] is the zone's tap j
-registered at the last sector start (section 8.3), T' is the accumulator as it
-stands at the start of cycle D + 5, TARGET_LEAK = 16, and v is 1 when the beat
-has at least one contributing lane and 0 otherwise. Both results are clamped
-to their accumulator range.
+The last term of the target update is its leak (below). In it z[j] is the
+zone's tap j registered at the last sector start (section 8.3), T' is the
+accumulator as it stands at the start of cycle D + 5, TARGET_LEAK = 16, and v
+is 1 when the beat has at least one contributing lane and 0 otherwise. Both
+results are clamped to their accumulator range. The step s is limited to
+-2^25 to 2^25 - 1 before the subtraction, which never changes the result,
+because any larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any
+tap of branch r) or ``target_sat_o`` for one cycle, one cycle after the
+clamped value first shows on the outputs (cycle D + 8). The register block
+keeps them as the sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never
+goes unreported. A coefficient that does not update this beat (section 8.5)
+receives no centroid correction either.
+
+Both shifts are rounded because a shift alone rounds every step toward minus
+infinity, which adds half an LSB to every coefficient accumulator and takes
+half an LSB from every target accumulator on every update. Over thousands of
+sectors of one zone that bias moves the tap sum of every branch, which the
+readback does not pull back because it has no content at DC, and the target
+walks with it. The rounded step equals x >>> m plus bit m - 1 of x. That bit
+is registered beside the shifted value in stage 4 (section 8.7). For a
+coefficient it fills the LSB of the centroid correction, which is even, and
+for the target it joins the sum that forms the step in stage 5, so the
+rounding needs no adder of its own. For the target the bit is zero while mu_t
+is 8 or less.
 
 The error fixes the target only together with the equalizer, and some joint
 changes of both leave the MSE almost unchanged. Without the leak, the target
@@ -193,14 +202,7 @@ every adapted tap toward the zone's value by 2^-16 of its distance on every
 beat that adapts, far less than the error moves it within a sector, and it
 bounds the walk. Its rounding leaves a band of 8 tap LSB on either side of the
 zone's value in which the leak is zero. The leak is formed in stage 5 from the
-accumulator of that cycle, so it stays off the accumulator's own path. The step s is limited to -2^25 to
-2^25 - 1 before the subtraction, which never changes the result, because any
-larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
-branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
-first shows on the outputs (cycle D + 8). The register block keeps them as the
-sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never goes unreported.
-A coefficient that does not update this beat (section 8.5) receives no
-centroid correction either.
+accumulator of that cycle, so it stays off the accumulator's own path.
 
 Step sizes follow a schedule over the adapted bits of a zone. A 16-bit count B
 holds the number of bits that have adapted since the last preset load. The
