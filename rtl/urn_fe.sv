@@ -91,11 +91,13 @@ module urn_fe
   // The marker arrives late and from far away, so the preset load of the
   // DC and gain states is written a cycle after the sos beat enters, from a
   // local register. The sos beat takes its u and G from the load values in
-  // stage 2 instead, and the next beat reads D as zero here.
+  // stage 2 instead, and the next beat reads D as zero here. Every lane has
+  // its own copy of the register for its stage-2 selects.
   dc_t              dc_q;
   dc_t              dc_eff;
   logic             load;
   logic             load_s1_q;
+  (* keep *) logic [LANES-1:0] load_lane_q;
   logic             active;
   u_t   [LANES-1:0] u_d;
 
@@ -125,12 +127,14 @@ module urn_fe
     if (!rst_ni) begin
       mark_s1_q   <= '0;
       load_s1_q   <= 1'b0;
+      load_lane_q <= '0;
       valid_s1_q  <= 1'b0;
       ovl_s1_q    <= 1'b0;
       active_s1_q <= 1'b0;
     end else begin
       mark_s1_q   <= mark_i;
       load_s1_q   <= load;
+      load_lane_q <= {LANES{load}};
       valid_s1_q  <= adc_i.valid;
       ovl_s1_q    <= adc_i.overload;
       active_s1_q <= active;
@@ -187,8 +191,8 @@ module urn_fe
     abs_sum = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
       // the sos beat of a load sees D = 0 and the initial gain
-      u_s2[i]    = load_s1_q ? (u_t'(adc_s1_q[i]) <<< 2) : u_s1_q[i];
-      gain_s2[i] = load_s1_q ? GainInit[GA_W-1-:G_W] : gain_q[i];
+      u_s2[i]    = load_lane_q[i] ? (u_t'(adc_s1_q[i]) <<< 2) : u_s1_q[i];
+      gain_s2[i] = load_lane_q[i] ? GainInit[GA_W-1-:G_W] : gain_q[i];
       p_d[i]     = p_t'(u_s2[i]) * p_t'({1'b0, gain_s2[i]});
       usum       = usum + usum_t'(u_s2[i]);
       abs_sum    = abs_sum + ((u_s2[i] < 0) ? -usum_t'(u_s2[i]) : usum_t'(u_s2[i]));
@@ -652,6 +656,7 @@ module urn_fe
                     && $past(rst_ni, 4) && $past(rst_ni, 5), mark_o == $past(mark_i, LAT_FE))
   `URN_ASSERT_IMPLY(erased_is_zero_a, fe_o.erase, fe_o.sample == '0)
   `URN_ASSERT(ta_matches_erase_a, ta_o == fe_o.erase)
+  `URN_ASSERT(load_copies_a, load_lane_q == {LANES{load_s1_q}})
   `URN_ASSERT_IMPLY(start_is_erased_a, ta_start_o, ta_o)
   `URN_ASSERT_IMPLY(start_in_sector_a, ta_start_o || dead_o, mark_o.in_sector)
   `URN_COVER(ta_start_c, ta_start_o)
