@@ -294,11 +294,11 @@ synthesis before layout.
 ==============================  ===================================
 Measure                         Value
 ==============================  ===================================
-Cells                           8,050
-Registers                       1,160
-Slack at 1,739 ps               +31 ps
-Slack at 1,539 ps               +6 ps
-Worst path at 1,539 ps          load register to the gain product
+Cells                           8,197
+Registers                       1,168
+Slack at 1,739 ps               +11 ps
+Slack at 1,539 ps               +11 ps
+Worst path at 1,539 ps          load copy through the beat sum to L
 ==============================  ===================================
 
 Synthesis spends spare time on smaller cells, so the slack it reports stays
@@ -315,7 +315,8 @@ end gives it as few loads as it can. The
 preset load of the DC and gain states of section 3.6 is written a cycle late,
 at the end of cycle c+1, from a register of its own. The ``sos`` beat takes
 u = 4a and the initial G in stage 2 instead, and the next beat reads D as zero
-in stage 1, so every beat sees the states that section 3.6 gives. With the
+in stage 1, so every beat sees the states that section 3.6 gives. Each lane
+has its own copy of that register for its stage-2 selects. With the
 load taken from the marker directly, the marker's path into the front ends
 missed the clock by 114 ps in the synthesis of the whole design
 (``make synth``).
