@@ -207,8 +207,8 @@ accumulator of that cycle, so it stays off the accumulator's own path.
 With the leak, ``make test-gen-anchor`` finds sync in 4,999 of 5,000 sectors
 on each build, and every reader pair lies within 1/16 bit (0.040 bit worst
 with three readers, 0.024 bit with two). Over 12,000 sectors with two readers
-(``make gen-walk``) the target holds within 2 LSB of its value after the first
-500 sectors and 2 sectors find no sync, where without the leak 12 of the first
+(``make gen-walk``) every target tap stays within 1 LSB of its value at sector
+1,000 and 2 sectors find no sync, where without the leak 12 of the first
 5,000 found none, 11 of them after sector 3,000. One of the two, sector 1,080,
 misses sync with or without the leak, with its offsets and target where they
 were in the sectors around it, so the remaining misses are not the walk's.
