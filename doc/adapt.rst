@@ -57,8 +57,9 @@ cycles, so it knows on cycle I - 1 that the beat of cycle I is an ``sos`` beat.
 The engine acts on a sector start on cycle S = I - 1, one cycle before the
 ``sos`` beat is on ``interp_ctl_i``. On cycle S it registers the fields
 ``fir_taps``, ``target_len``, ``coef_mu``, ``target_mu``, ``coef_mu_trk``,
-``target_mu_trk``, ``mu_switch`` and the freeze bits ``coef`` and ``target``
-from ``cfg_i``. Sector starts are at least PIPE_CLEAR beats apart, so
+``target_mu_trk``, ``mu_switch``, the zone's target taps 1 to 4 (``target``,
+for the leak of section 8.6) and the freeze bits ``coef`` and ``target`` from
+``cfg_i``. Sector starts are at least PIPE_CLEAR beats apart, so
 ``cfg_i`` already holds the new sector's configuration on cycle S. When
 ``load_preset`` is also set it loads the state below. Without ``load_preset``
 coefficients, target and the adapted-bit count of section 8.6 carry over.
@@ -153,29 +154,71 @@ on cycle D:
 
    h[j]    = sum over contributing lanes k of e[k] x a[k - j]        (s16)
 
-   s[r][t] = (g[r][t] >>> mu_c) + 2 x (t - 8) x (M_r(D) - R_r)       (section 8.8)
+   s[r][t] = rnd(g[r][t], mu_c) + 2 x (t - 8) x (M_r(D + 1) - R_r)     (section 8.8)
 
    A = A - s[r][t]
 
-   T = T + ((h x 256) >>> mu_t)
+   T = T + rnd(h x 256, mu_t) - v x rnd(T' - 4096 x z[j], TARGET_LEAK)
 
 where mu_c and mu_t are the step sizes of the schedule below (right shifts of
-0 to 15 in acquisition and of 0 to 31 in tracking). Both results are clamped
-to their accumulator range. The step s is limited to -2^25 to
-2^25 - 1 before the subtraction, which never changes the result, because any
-larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any tap of
-branch r) or ``target_sat_o`` for one cycle, one cycle after the clamped value
-first shows on the outputs (cycle D + 7). The register block keeps them as the
-sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never goes unreported.
-A coefficient that does not update this beat (section 8.5) receives no
-centroid correction either.
+0 to 15 in acquisition and of 0 to 31 in tracking), and rnd is a right shift
+rounded to nearest, with halves rounded up:
+
+   rnd(x, m) = (x + 2^(m - 1)) >>> m   for m from 1 to 31
+
+   rnd(x, 0) = x
+
+The last term of the target update is its leak (below). In it z[j] is the
+zone's tap j registered at the last sector start (section 8.3), T' is the
+accumulator as it stands at the start of cycle D + 5, TARGET_LEAK = 16, and v
+is 1 when the beat has at least one contributing lane and 0 otherwise. Both
+results are clamped to their accumulator range. The step s is limited to
+-2^25 to 2^25 - 1 before the subtraction, which never changes the result,
+because any larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any
+tap of branch r) or ``target_sat_o`` for one cycle, one cycle after the
+clamped value first shows on the outputs (cycle D + 8). The register block
+keeps them as the sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never
+goes unreported. A coefficient that does not update this beat (section 8.5)
+receives no centroid correction either.
+
+Both shifts are rounded because a shift alone rounds every step toward minus
+infinity, which adds half an LSB to every coefficient accumulator and takes
+half an LSB from every target accumulator on every update. Over thousands of
+sectors of one zone that bias moves the tap sum of every branch, which the
+readback does not pull back because it has no content at DC, and the target
+walks with it. The rounded step equals x >>> m plus bit m - 1 of x. That bit
+is registered beside the shifted value in stage 4 (section 8.7). For a
+coefficient it fills the LSB of the centroid correction, which is even, and
+for the target it joins the sum that forms the step in stage 5, so the
+rounding needs no adder of its own. For the target the bit is zero while mu_t
+is 8 or less.
+
+The error fixes the target only together with the equalizer, and some joint
+changes of both leave the MSE almost unchanged. Without the leak, the target
+walked along such a change over thousands of sectors of one zone, tap 1 by
+about 6 LSB every 500 sectors, until the zone's calibrated zero phase no
+longer fitted and sectors found no sync (``make gen-walk``). The leak moves
+every adapted tap toward the zone's value by 2^-16 of its distance on every
+beat that adapts, far less than the error moves it within a sector, and it
+bounds the walk. Its rounding leaves a band of 8 tap LSB on either side of the
+zone's value in which the leak is zero. The leak is formed in stage 5 from the
+accumulator of that cycle, so it stays off the accumulator's own path.
+
+With the leak, ``make test-gen-anchor`` finds sync in 4,999 of 5,000 sectors
+on each build, and every reader pair lies within 1/16 bit (0.040 bit worst
+with three readers, 0.024 bit with two). Over 12,000 sectors with two readers
+(``make gen-walk``) every target tap stays within 1 LSB of its value at sector
+1,000 and 2 sectors find no sync, where without the leak 12 of the first
+5,000 found none, 11 of them after sector 3,000. One of the two, sector 1,080,
+misses sync with or without the leak, with its offsets and target where they
+were in the sectors around it, so the remaining misses are not the walk's.
 
 Step sizes follow a schedule over the adapted bits of a zone. A 16-bit count B
 holds the number of bits that have adapted since the last preset load. The
 beat whose decisions arrive on cycle D carries L, the number of its
 contributing lanes (section 8.5, 0 to 8) when at least one of the registered
 freeze bits (section 8.3) is clear on cycle D, and L = 0 when both are set.
-When the beat reaches stage 5 on cycle D + 5 and is not discarded by a sector
+When the beat reaches stage 6 on cycle D + 6 and is not discarded by a sector
 start (section 8.3), B becomes min(B + L, 65535) at the end of that cycle, so
 B saturates and never wraps. B is cleared by a preset load on cycle S and by
 reset, and it carries over across sectors without ``load_preset``, so the
@@ -189,7 +232,7 @@ Stage 4 of the update on cycle D + 4 uses
 where B is the count at the start of cycle D + 4, after every update written
 up to the end of cycle D + 3, and the fields are those registered at the last
 sector start. A beat's own bits therefore count only for updates whose stage 4
-runs after its own stage 5. With ``mu_switch`` = 0 the tracking steps apply
+runs after its own stage 6. With ``mu_switch`` = 0 the tracking steps apply
 from the start. A beat with a TA or an erasure on any active reader, a beat
 outside the data phase and a beat with no contributing lane add nothing to B.
 Freezing only the coefficients or only the target still counts the bits, since
@@ -198,7 +241,7 @@ the other part adapts on them.
 8.7 Pipeline and update latency
 ===============================
 
-The update is pipelined over six stages, given below.
+The update is pipelined over seven stages, given below.
 
 =====  ========  ==========================================================
 Stage  Cycle     Work
@@ -210,24 +253,25 @@ E      D         Reference level, error, lane conditions, input window,
                  of h
 2      D + 2     Halves joined, two lane pairs per sum
 3      D + 3     Sums of the two, g and h
-4      D + 4     Step-size shifts by the schedule, centroid correction,
-                 step limit
-5      D + 5     Accumulate and clamp, count B, live copies
+4      D + 4     Step-size shifts by the schedule, rounding bits
+5      D + 5     Rounding bits added, centroid correction, step limit,
+                 target leak
+6      D + 6     Accumulate and clamp, count B, live copies
 =====  ========  ==========================================================
 
 The new values of coefficients and target are on ``coef_o`` and ``target_o``
-from cycle D + 6, five cycles after the beat's error is on ``err_o``. This
-LMS update delay is ADAPT_UPD_LAT = 5 in the reference model. A beat entering
-the combiner on cycle D + 6 is the first one filtered with them. With the
+from cycle D + 7, six cycles after the beat's error is on ``err_o``. This
+LMS update delay is ADAPT_UPD_LAT = 6 in the reference model. A beat entering
+the combiner on cycle D + 7 is the first one filtered with them. With the
 current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made from a
 beat entering the combiner on cycle I first acts on the beat entering on cycle
-I + 16, and the error of that beat is on ``err_o`` on cycle I + 27.
+I + 17, and the error of that beat is on ``err_o`` on cycle I + 28.
 
 Every load of the live values has a register of its own beside it: one per
 combiner branch (``coef_o[r]``), one for the detector's reference levels
 (``target_o``) and one for the error of section 8.4. Each copy takes the
 accumulators' next value on the same clock edge as the accumulators, so all
-loads see an update from the same beat, cycle D + 6. The register block reads
+loads see an update from the same beat, cycle D + 7. The register block reads
 the same ``coef_o`` and ``target_o`` for its snapshot. ``target_o`` is zero at
 and above the registered ``target_len``, so the copies are written with the
 next sector's length on cycle S.
@@ -235,27 +279,29 @@ next sector's length on cycle S.
 The update delay limits the gain of the two adaptive loops. A mode that an
 update scales by 1 - k, with the update written at the end of cycle n from the
 state of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The LMS
-update written at the end of cycle D + 5 comes from the beat that entered the
-combiner on cycle D - 10, so d = 15 and the limit is 0.101 (0.108 for a
-five-stage update, d = 14). The step sizes of a zone must keep the fastest mode's gain
-below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
+update written at the end of cycle D + 6 comes from the beat that entered the
+combiner on cycle D - 10, so d = 16 and the limit is 0.095 (0.101 for the
+six-stage update, d = 15). The step sizes of a zone must keep the fastest
+mode's gain below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
 contributing lanes and P the summed mean square of the FIR input samples over
 every active tap of every branch, in interpolated-sample LSB squared.
 
 On the zones of the accuracy test, ``make test-gen-budget`` (section 13.4)
-gives the LMS share of the MMSE below, from the same sources with either
-delay. The longer loop changes the share by less than 0.1% of the MMSE. The
-share is above its budget of 4.5% at 40% and 70% with either delay.
+gives the LMS share of the MMSE below, with the rounded steps and the target
+leak of section 8.6. The row of ADAPT_UPD_LAT = 5 is from a copy of the
+reference model with the shorter delay and the same sources otherwise. The
+longer loop changes the share by less than 0.15% of the MMSE, and the share
+stays below its budget of 4.5% at every rate.
 
 ================  ==========  ==========  ==========
 ADAPT_UPD_LAT     40%         70%         97% + 1%
 ================  ==========  ==========  ==========
-4 (five stages)   5.31%       5.00%       3.09%
-5                 5.34%       4.91%       3.10%
+5                 2.42%       2.12%       2.61%
+6                 2.28%       2.24%       2.74%
 ================  ==========  ==========  ==========
 
-The centroid correction of section 8.8 is formed from M_r of cycle D and
-written at the end of cycle D + 5, so d = 5. Its largest gain,
+The centroid correction of section 8.8 is formed from M_r of cycle D + 1 and
+written at the end of cycle D + 6, so d = 5. Its largest gain,
 2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.285 (0.347 for
 d = 4).
 
@@ -278,11 +324,11 @@ Every update subtracts 2 x (t - 8) x (M_r - R_r) from the accumulator of tap t (
 (t - 8)^2 over the active window (44 for 8 taps, 344 for 16). The gain stays
 below the stability limit of the loop for every window (section 8.7).
 
-The moment used by the update of the beat on cycle D is M_r(D), formed from
-``coef_o`` on cycle D. It is summed in groups of four taps on cycle D, the
-groups are added on cycle D + 1, M_r - R_r is formed on cycle D + 2, and the
-correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 3 for stage 4 on
-cycle D + 4.
+The moment used by the update of the beat on cycle D is M_r(D + 1), formed
+from ``coef_o`` on cycle D + 1. It is summed in groups of four taps on cycle
+D + 1, the groups are added on cycle D + 2, M_r - R_r is formed on cycle
+D + 3, and the correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 4
+for stage 5 on cycle D + 5.
 
 The constraint is soft. While the equalizer converges, M_r settles at a small
 offset from R_r that is proportional to the rate at which the error pushes the
@@ -313,18 +359,18 @@ as estimated by synthesis before layout.
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           176,455
-Registers                       24,517
-Slack at 1,739 ps               +1 ps
-Slack at 1,539 ps               -2 ps
-Worst path at 1,539 ps          coefficient accumulator and clamp
+Cells                           182,001
+Registers                       25,965
+Slack at 1,739 ps               +16 ps
+Slack at 1,539 ps               +12 ps
+Worst path at 1,539 ps          error copy to the upper-half products
 ==============================  =======================================
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured by the same
 target with the clock of ``syn/urn_tdmr.sdc`` shortened by 200 ps in a copy,
-the port delays kept at 40% of 1,739 ps. The unit missed that clock by
-2 ps, so its margin at 1,739 ps is about 198 ps.
+the port delays kept at 40% of 1,739 ps. The unit met that clock with 12 ps
+to spare, so its margin at 1,739 ps is about 212 ps.
 
 Several choices in the update path come from timing. Each sample is split into
 a signed upper and an unsigned lower half of five bits, and stage 1 forms the
@@ -346,6 +392,15 @@ accumulator add missed by 2 ps. The gradient products and lane sums are in
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
 update, which had 160,515 cells and 17,833 registers.
+
+The step shift has a stage of its own, because with the shift, the centroid
+correction and the step limit in one stage the path missed the clock by 193 ps
+in the synthesis of the whole design (``make synth``). Synthesis builds a sum
+as one ripple chain, so the step sum of stage 5 and the accumulator difference
+of stage 6 are carry selects. Each forms its upper half for both carries of
+the lower half and takes the one that the lower half's carry selects. As plain
+sums they missed the shortened clock by 117 ps and 94 ps. The seventh stage
+costs about 1,450 registers.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
@@ -371,16 +426,19 @@ at least three switches to the tracking steps, one restart by a preset load,
 two carry-over sector starts that keep the tracking steps and a saturated
 count.
 
+The target adapts far enough from the zone's taps that the leak of section
+8.6 acts, and the run fails against a model whose leak shift is 15.
+
 The run also checks that the error power falls by more than 13 dB between the
 start of the first sector and the end of the twelfth, that the first moment of
 every branch stays within 200 coefficient LSB x taps of the zero reference
-(112 to 139 on four seeds), and the drift rule of section 8.8 on the centroid
-over the twelve sectors (0.004 to 0.015 tap per sector and at most 0.17 tap on
+(112 to 142 on four seeds), and the drift rule of section 8.8 on the centroid
+over the twelve sectors (0.003 to 0.014 tap per sector and at most 0.16 tap on
 four seeds). The run measures the update delay of section 8.7 after every
 preset load that leaves something to adapt. Cycle D is that of the first beat
 of the sector whose error shows a contributing lane. No accumulator may change
-before cycle D + 6, and one must change on it. The run fails unless at least
-four loads are measured and every one gives six cycles (five loads on each of
+before cycle D + 7, and one must change on it. The run fails unless at least
+four loads are measured and every one gives seven cycles (five loads on each of
 four seeds). The main target tap is checked against the zone's value on every
 cycle after the first load. Assertions in the unit check that every clamp
 raises its flag two cycles later, that the main tap changes only on a load,

@@ -151,6 +151,17 @@ beat is active, valid, not in TA and ``freeze.gain`` is clear. The update is
 written at the end of cycle c+4. The product p of beat b+4 is the first to use
 it.
 
+``gain_target`` should be the mean absolute level of w_g over the data at the
+gain that the presets assume, which is 4.0 after a preset load. The preamble
+is a periodic pattern whose mean absolute level is not that of the data, so a
+preamble step larger than the data's pulls the gain off that level on every
+sector, and the slow data step does not bring it back within the sector.
+``gain_mu_acq`` should therefore be no smaller than ``gain_mu_trk`` unless
+``gain_target`` is calibrated on the preamble. The zones of the tests use 12
+for both. With ``gain_mu_acq`` at 8 the gain settled 0.9% to 1.5% below 4.0
+at 40%, and with 12 it stays within 0.3% of 4.0 at every rate
+(``make test-gen-budget``).
+
 The preamble is counted in bits from the sector start. A bit counter B (u25,
 bits x 2^-12) is 0 for the ``sos`` beat. A beat is in the preamble when
 B < preamble_len x 2^12 on that beat, and an active beat in the preamble adds
@@ -283,11 +294,11 @@ synthesis before layout.
 ==============================  ===================================
 Measure                         Value
 ==============================  ===================================
-Cells                           7,810
-Registers                       1,109
-Slack at 1,739 ps               +5 ps
-Slack at 1,539 ps               +3 ps
-Worst path at 1,539 ps          asymmetry copy to low part of m
+Cells                           8,197
+Registers                       1,168
+Slack at 1,739 ps               +11 ps
+Slack at 1,539 ps               +11 ps
+Worst path at 1,539 ps          load copy through the beat sum to L
 ==============================  ===================================
 
 Synthesis spends spare time on smaller cells, so the slack it reports stays
@@ -298,6 +309,17 @@ is formed in stage 3 and the asymmetry product in stage 4 as two parts, and
 every lane holds its own copy of the coefficient. With one coefficient
 register driving the multipliers of all eight lanes, the asymmetry path was
 among the longest of the whole design after buffer repair.
+
+The sector marker drives every front end and most other units, so the front
+end gives it as few loads as it can. The
+preset load of the DC and gain states of section 3.6 is written a cycle late,
+at the end of cycle c+1, from a register of its own. The ``sos`` beat takes
+u = 4a and the initial G in stage 2 instead, and the next beat reads D as zero
+in stage 1, so every beat sees the states that section 3.6 gives. Each lane
+has its own copy of that register for its stage-2 selects. With the
+load taken from the marker directly, the marker's path into the front ends
+missed the clock by 114 ps in the synthesis of the whole design
+(``make synth``).
 
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,

@@ -60,6 +60,8 @@ module urn_adapt
   localparam int unsigned BITS_W     = 16;
   localparam int unsigned SHIFT_W    = 5;
   localparam int unsigned LCOUNT_W   = $clog2(LANES + 1);
+  localparam int unsigned LEAK_W     = TAP_ACC_W + 2;
+  localparam int unsigned SPLIT      = 13;
 
   typedef logic signed [GRAD_W-1:0]     grad_t;
   typedef logic signed [TSUM_W-1:0]     tsum_t;
@@ -77,6 +79,7 @@ module urn_adapt
   typedef logic        [BITS_W-1:0]     bits_t;
   typedef logic        [SHIFT_W-1:0]    shift_t;
   typedef logic        [LCOUNT_W-1:0]   lcount_t;
+  typedef logic signed [LEAK_W-1:0]     leak_t;
 
   localparam rawstep_t  StepMax    = rawstep_t'((1 << (STEP_W - 1)) - 1);
   localparam rawstep_t  StepMin    = rawstep_t'(-(1 << (STEP_W - 1)));
@@ -87,6 +90,35 @@ module urn_adapt
   localparam ediff_t    ErrMax     = ediff_t'((1 << (ERR_W - 1)) - 1);
   localparam ediff_t    ErrMin     = ediff_t'(-(1 << (ERR_W - 1)));
   // verilog_format: on
+
+  // ===========================================================================
+  // Split adders
+  // ===========================================================================
+
+  // Synthesis builds a plain sum as one ripple chain, which is too slow at the
+  // step and accumulator widths. These form the upper part for both carries
+  // at once and select it with the carry of the lower part. The two upper
+  // sums are written in different forms so that they are not shared.
+  function automatic rawstep_t add_split(input logic [RAWSTEP_W-1:0] a,
+                                         input logic [RAWSTEP_W-1:0] b);
+    logic [SPLIT:0]             low;
+    logic [RAWSTEP_W-SPLIT-1:0] high;
+    logic [RAWSTEP_W-SPLIT-1:0] high_carry;
+    low        = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]};
+    high       = a[RAWSTEP_W-1:SPLIT] + b[RAWSTEP_W-1:SPLIT];
+    high_carry = a[RAWSTEP_W-1:SPLIT] - ~b[RAWSTEP_W-1:SPLIT];
+    add_split  = $signed({low[SPLIT] ? high_carry : high, low[SPLIT-1:0]});
+  endfunction
+
+  function automatic coef_sum_t sub_split(input logic [STEP_W:0] a, input logic [STEP_W:0] b);
+    logic [SPLIT:0]             low;
+    logic [STEP_W+1-SPLIT-1:0]  high;
+    logic [STEP_W+1-SPLIT-1:0]  high_borrow;
+    low         = {1'b0, a[SPLIT-1:0]} - {1'b0, b[SPLIT-1:0]};
+    high        = a[STEP_W:SPLIT] - b[STEP_W:SPLIT];
+    high_borrow = a[STEP_W:SPLIT] + ~b[STEP_W:SPLIT];
+    sub_split   = $signed({low[SPLIT] ? high_borrow : high, low[SPLIT-1:0]});
+  endfunction
 
   // ===========================================================================
   // Sector start, one cycle ahead of the combiner input
@@ -142,6 +174,7 @@ module urn_adapt
   shift_t                      coef_mu_trk_d;
   shift_t                      target_mu_trk_d;
   bits_t                       mu_switch_d;
+  leak_t [TARGET_TAPS-1:1]     leak_offset_q;
 
   assign coef_mu_d       = sector_start ? shift_t'(cfg_i.zone.coef_mu) : coef_mu_q;
   assign target_mu_d     = sector_start ? shift_t'(cfg_i.zone.target_mu) : target_mu_q;
@@ -161,6 +194,7 @@ module urn_adapt
       mu_switch_q     <= '0;
       freeze_coef_q   <= 1'b1;
       freeze_target_q <= 1'b1;
+      leak_offset_q   <= '0;
     end else begin
       coef_mu_q       <= coef_mu_d;
       target_mu_q     <= target_mu_d;
@@ -174,6 +208,11 @@ module urn_adapt
         end
         freeze_coef_q   <= cfg_i.glb.freeze.coef;
         freeze_target_q <= cfg_i.glb.freeze.target;
+        // the leak's rounding half less the zone's tap, as accumulator values
+        for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+          leak_offset_q[j] <= leak_t'(1 << (TARGET_LEAK - 1))
+                            - leak_t'($signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)}));
+        end
       end
     end
   end
@@ -531,35 +570,86 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 4: step-size shifts and centroid correction
+  // Stage 4: step-size shifts
   // ===========================================================================
 
   // Every tap has its own copy of the coefficient shift, chosen from the
-  // adapted-bit count of stage 5. One shared register drove 48 shifters and
+  // adapted-bit count of stage 6. One shared register drove 48 shifters and
   // was the longest path of the unit.
   (* keep *) shift_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shift_q;
   shift_t                                            target_shift_q;
 
-  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
-  tstep_t  [TARGET_TAPS-1:1]               tap_step_q;
-  logic    [NUM_READERS-1:0]               branch_en_s4_q;
-  lcount_t                                 lanes_s4_q;
-  logic                                    gen_s4_q;
+  // Both shifts round to nearest. The half is bit shift - 1 of the unshifted
+  // value, registered beside the shifted one and added in stage 5.
+  localparam int unsigned SHIFT_SPAN = 1 << SHIFT_W;
 
-  // Whether stage 5 writes the count and the target is decided a cycle
+  typedef logic signed [SHIFT_SPAN-1:0] span_t;
+
+  function automatic logic round_bit(input span_t value, input shift_t shift);
+    round_bit = (shift != '0) && value[shift-shift_t'(1)];
+  endfunction
+
+  grad_t  [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shifted_q;
+  logic   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_round_q;
+  tstep_t [TARGET_TAPS-1:1]               tap_shifted_q;
+  logic   [TARGET_TAPS-1:1]               tap_round_q;
+  logic   [NUM_READERS-1:0]               branch_en_s4_q;
+  lcount_t                                lanes_s4_q;
+  logic                                   gen_s4_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        coef_shifted_q[r][t] <= grad_q[r][t] >>> coef_shift_q[r][t];
+        coef_round_q[r][t]   <= round_bit(span_t'(grad_q[r][t]), coef_shift_q[r][t]);
+      end
+    end
+    for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
+      tap_shifted_q[j] <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
+      tap_round_q[j]   <= round_bit(span_t'(tstep_t'(tsum_s3_q[j]) <<< 8), target_shift_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_s4_q <= '0;
+      lanes_s4_q     <= '0;
+      gen_s4_q       <= 1'b0;
+    end else begin
+      branch_en_s4_q <= branch_en_s3_q;
+      lanes_s4_q     <= lanes_s3_q;
+      gen_s4_q       <= gen_s3_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: rounding, centroid correction, step limit and target leak
+  // ===========================================================================
+
+  step_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t   [TARGET_TAPS-1:0]               tap_step_q;
+  tap_acc_t [TARGET_TAPS-1:0]               tap_acc_q;
+  logic     [NUM_READERS-1:0]               branch_en_s5_q;
+  lcount_t                                  lanes_s5_q;
+  logic                                     gen_s5_q;
+
+  // Whether stage 6 writes the count and the target is decided a cycle
   // ahead. The next cycle's sector start is already in the marker delay line,
   // so the discard of section 8.3 stays off those paths.
-  logic                                    upd_ok_d;
-  logic                                    upd_ok_q;
-  logic    [TARGET_TAPS-1:0]               tap_upd_q;
+  logic                                     upd_ok_d;
+  logic                                     upd_ok_q;
+  logic     [TARGET_TAPS-1:0]               tap_upd_q;
 
-  assign upd_ok_d = (gen_s3_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
+  assign upd_ok_d = (gen_s4_q == (mark_ahead_q[AHEAD-2].sos ? !gen_d : gen_d));
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
-        raw = (rawstep_t'(grad_q[r][t]) >>> coef_shift_q[r][t]) + rawstep_t'(corr_q[r][t]);
+        // the correction is even, so the rounding bit fills its LSB
+        raw = add_split($unsigned(rawstep_t'(coef_shifted_q[r][t])),
+                        $unsigned(rawstep_t'(corr_t'({corr_q[r][t][CORR_W-1:1],
+                                                      coef_round_q[r][t]}))));
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -571,22 +661,27 @@ module urn_adapt
         end
       end
     end
+    // the main tap has no step
+    tap_step_q[0] <= '0;
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-      tap_step_q[j] <= (tstep_t'(tsum_s3_q[j]) <<< 8) >>> target_shift_q;
+      leak_t leak;
+      leak          = (leak_t'(tap_acc_q[j]) + leak_offset_q[j]) >>> TARGET_LEAK;
+      tap_step_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j])
+                     - ((lanes_s4_q != '0) ? tstep_t'(leak) : tstep_t'(0));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      branch_en_s4_q <= '0;
-      lanes_s4_q     <= '0;
-      gen_s4_q       <= 1'b0;
+      branch_en_s5_q <= '0;
+      lanes_s5_q     <= '0;
+      gen_s5_q       <= 1'b0;
       upd_ok_q       <= 1'b1;
       tap_upd_q      <= '0;
     end else begin
-      branch_en_s4_q <= branch_en_s3_q;
-      lanes_s4_q     <= lanes_s3_q;
-      gen_s4_q       <= gen_s3_q;
+      branch_en_s5_q <= branch_en_s4_q;
+      lanes_s5_q     <= lanes_s4_q;
+      gen_s5_q       <= gen_s4_q;
       upd_ok_q       <= upd_ok_d;
       // the main tap never adapts
       tap_upd_q[0] <= 1'b0;
@@ -597,13 +692,12 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 5: accumulate and clamp
+  // Stage 6: accumulate and clamp
   // ===========================================================================
 
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_d;
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_q;
   tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_d;
-  tap_acc_t  [TARGET_TAPS-1:0]               tap_acc_q;
   logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_d;
   logic      [NUM_READERS-1:0][FIR_TAPS-1:0] clamp_q;
   logic      [TARGET_TAPS-1:0]               tap_clamp_d;
@@ -611,7 +705,7 @@ module urn_adapt
   logic                                      upd_ok;
 
   // a sector start discards the updates of earlier beats
-  assign upd_ok = (gen_s4_q == gen_d);
+  assign upd_ok = (gen_s5_q == gen_d);
 
   // adapted bits of the zone, saturating, and the shifts they select
   bits_t            bits_q;
@@ -619,7 +713,7 @@ module urn_adapt
   logic  [BITS_W:0] bits_sum;
   logic             tracking_d;
 
-  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s4_q);
+  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s5_q);
   assign tracking_d = (bits_d >= mu_switch_d);
 
   always_comb begin
@@ -654,10 +748,11 @@ module urn_adapt
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t sum;
-        sum = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
+        sum = sub_split($unsigned(coef_sum_t'(coef_acc_q[r][t])),
+                        $unsigned(coef_sum_t'(coef_step_q[r][t])));
         if (load) begin
           coef_acc_d[r][t] = $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
-        end else if (upd_ok && branch_en_s4_q[r] && tap_en_q[r][t]) begin
+        end else if (upd_ok && branch_en_s5_q[r] && tap_en_q[r][t]) begin
           if (sum > CoefAccMax) begin
             coef_acc_d[r][t] = coef_acc_t'(CoefAccMax);
             clamp_d[r][t]    = 1'b1;
@@ -786,7 +881,7 @@ module urn_adapt
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t exact;
         exact = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step_q[r][t]);
-        if (!load && upd_ok && branch_en_s4_q[r] && tap_en_q[r][t]
+        if (!load && upd_ok && branch_en_s5_q[r] && tap_en_q[r][t]
             && (exact != coef_sum_t'(coef_acc_t'(exact)))) begin
           coef_overflow[r] = 1'b1;
         end
@@ -801,9 +896,11 @@ module urn_adapt
     end
   end
 
-  // target as the accumulators give it, and copies of the shift that differ
-  tap_t [TARGET_TAPS-1:0] target_master;
-  logic                   shift_split;
+  // target as the accumulators give it, copies of the shift that differ, and
+  // the LSBs of the centroid correction
+  tap_t [TARGET_TAPS-1:0]                  target_master;
+  logic                                    shift_split;
+  logic [NUM_READERS-1:0][FIR_TAPS-1:0]    corr_lsb;
 
   always_comb begin
     for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
@@ -812,7 +909,8 @@ module urn_adapt
     shift_split = 1'b0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        shift_split = shift_split || (coef_shift_q[r][t] != coef_shift_q[0][0]);
+        shift_split    = shift_split || (coef_shift_q[r][t] != coef_shift_q[0][0]);
+        corr_lsb[r][t] = (corr_q[r][t][0] != 1'b0);
       end
     end
   end
@@ -830,6 +928,7 @@ module urn_adapt
   `URN_ASSERT(coef_copy_a, coef_o == coef)
   `URN_ASSERT(target_copies_a, (target_o == target_master) && (target_err_q == target_master))
   `URN_ASSERT(shift_copies_a, !shift_split)
+  `URN_ASSERT(corr_even_a, corr_lsb == '0)
   `URN_ASSERT_KNOWN(coef_known_a, coef_o)
   `URN_ASSERT_KNOWN(target_known_a, target_o)
   `URN_COVER(coef_sat_c, |coef_sat_o)

@@ -94,6 +94,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->mu_switch = cfg->zone.mu_switch;
         na->freeze_coef = cfg->glb.freeze.coef;
         na->freeze_target = cfg->glb.freeze.target;
+        memcpy(na->zone_target, cfg->zone.target, sizeof(na->zone_target));
         na->epoch = pa->epoch + 1;
     }
 
@@ -157,9 +158,9 @@ void urn_m_adapt_cycle(urn_model_t *m)
         lanes += contrib[k];
     }
     u.lanes = (uint8_t)((pa->freeze_coef && pa->freeze_target) ? 0 : lanes);
+    u.contributes = (uint8_t)any;
     for (r = 0; r < m->readers; r++) {
         int nn = x->ctl.n > LANES ? LANES : x->ctl.n;
-        u.mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
         for (t = 0; t < FIR_TAPS; t++) {
             int64_t g = 0;
             for (k = 0; k < n; k++) {
@@ -184,16 +185,27 @@ void urn_m_adapt_cycle(urn_model_t *m)
             u.tap_en[j] = j < pa->target_len && !pa->freeze_target;
     }
 
-    /* ---- update pipeline, applied after stage 4 ---- */
+    /* ---- update pipeline, written in stage 6 ---- */
     for (k = ADAPT_UPD_LAT - 1; k > 0; k--)
         na->upd[k] = pa->upd[k - 1];
     na->upd[0] = u;
 
-    /* stage 3: step sizes from the count before this cycle */
+    /* centroid error from coef_o of cycle D + 1 */
+    for (r = 0; r < m->readers; r++)
+        na->upd[1].mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
+
+    /* stage 4: step sizes from B at the start of cycle D + 4 */
     {
         uint8_t trk = pa->bits >= pa->mu_switch;
-        na->upd[ADAPT_UPD_LAT - 1].mu_c = trk ? pa->coef_mu_trk : pa->coef_mu;
-        na->upd[ADAPT_UPD_LAT - 1].mu_t = trk ? pa->target_mu_trk : pa->target_mu;
+        na->upd[4].mu_c = trk ? pa->coef_mu_trk : pa->coef_mu;
+        na->upd[4].mu_t = trk ? pa->target_mu_trk : pa->target_mu;
+    }
+
+    /* stage 5: target leak from the accumulators of cycle D + 5 */
+    for (j = 1; j < TARGET_TAPS; j++) {
+        urn_adapt_upd_t *a = &na->upd[ADAPT_UPD_LAT - 1];
+        int64_t dist = (int64_t)pa->tacc[j] - 4096 * (int64_t)pa->zone_target[j];
+        a->leak[j] = a->contributes ? urn_round_half_up(dist, TARGET_LEAK) : 0;
     }
 
     memcpy(na->coef_sat_q, pa->coef_sat_d, sizeof(na->coef_sat_q));
@@ -209,7 +221,8 @@ void urn_m_adapt_cycle(urn_model_t *m)
                     int64_t v, st;
                     if (!a->coef_en[r][t])
                         continue;
-                    st = urn_asr(a->g[r][t], a->mu_c) + 2 * (int64_t)(t - 8) * a->mdiff[r];
+                    st = urn_round_half_up(a->g[r][t], a->mu_c) +
+                         2 * (int64_t)(t - 8) * a->mdiff[r];
                     st = urn_clamp(st, -((int64_t)1 << 25), ((int64_t)1 << 25) - 1);
                     v = (int64_t)pa->acc[r][t] - st;
                     if (v > ACC_MAX || v < ACC_MIN)
@@ -220,7 +233,8 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 int64_t v;
                 if (!a->tap_en[j])
                     continue;
-                v = (int64_t)pa->tacc[j] + urn_asr(a->h[j] * 256, a->mu_t);
+                v = (int64_t)pa->tacc[j] + urn_round_half_up(a->h[j] * 256, a->mu_t) -
+                    a->leak[j];
                 if (v > TACC_MAX || v < TACC_MIN)
                     na->target_sat_d = 1;
                 na->tacc[j] = (int32_t)urn_clamp(v, TACC_MIN, TACC_MAX);

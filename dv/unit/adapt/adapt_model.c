@@ -12,7 +12,7 @@
 #define TTAPS     5
 #define DELAY_X   10   /* LAT_COMB + LAT_PDET_DEEP */
 #define DELAY_C   7    /* LAT_PDET_DEEP */
-#define STAGES    5    /* stages 1 to 5 after stage E */
+#define STAGES    6    /* stages 1 to 6 after stage E */
 #define COEF_MAX  ((1 << 23) - 1)
 #define COEF_MIN  (-(1 << 23))
 #define TAP_MAX   ((1 << 21) - 1)
@@ -20,6 +20,7 @@
 #define ERR_MAX   4095
 #define ERR_MIN   (-4096)
 #define BITS_MAX  65535
+#define LEAK      16   /* TARGET_LEAK */
 
 typedef struct {
     int x[READERS][LANES];
@@ -58,6 +59,7 @@ static int64_t tacc[TTAPS];
 static int tap_en[READERS][TAPS];
 static int target_len, coef_mu, target_mu, freeze_coef, freeze_target;
 static int coef_mu_trk, target_mu_trk, mu_switch;
+static int zone_target[TTAPS];
 static int bits;
 static int gen;
 static xbeat_t xpipe[DELAY_X];
@@ -84,6 +86,12 @@ static int64_t asr(int64_t value, int shift)
     return q;
 }
 
+/* shift rounded to nearest, halves up */
+static int64_t rnd(int64_t value, int shift)
+{
+    return shift == 0 ? value : asr(value + ((int64_t)1 << (shift - 1)), shift);
+}
+
 void adapt_model_reset(void)
 {
     memset(acc, 0, sizeof(acc));
@@ -92,6 +100,7 @@ void adapt_model_reset(void)
     target_len = coef_mu = target_mu = 0;
     coef_mu_trk = target_mu_trk = mu_switch = 0;
     bits = 0;
+    memset(zone_target, 0, sizeof(zone_target));
     freeze_coef = freeze_target = 1;
     gen = 0;
     memset(xpipe, 0, sizeof(xpipe));
@@ -236,24 +245,35 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     }
     memcpy(dhist, new_d, sizeof(dhist));
 
-    /* stage 5 of the oldest update */
+    /* stage 6 of the oldest update */
     update_t land = pipe[STAGES - 1];
     for (int s = STAGES - 1; s > 0; s--) {
         pipe[s] = pipe[s - 1];
     }
     pipe[0] = upd;
-    /* stage 4: shifts of the schedule by the count so far, and the centroid
-       correction registered a cycle earlier */
+    /* stage 4: shifts of the schedule by the count so far */
     int tracking = bits >= mu_switch;
     int mu_c = tracking ? coef_mu_trk : coef_mu;
     int mu_t = tracking ? target_mu_trk : target_mu;
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
-            pipe[STAGES - 1].coef_step[r][t] = asr(pipe[STAGES - 1].grad[r][t], mu_c) + corr[r][t];
+            pipe[STAGES - 2].coef_step[r][t] = rnd(pipe[STAGES - 2].grad[r][t], mu_c);
         }
     }
     for (int j = 1; j < TTAPS; j++) {
-        pipe[STAGES - 1].tap_step[j] = asr(pipe[STAGES - 1].tap_sum[j] * 256, mu_t);
+        pipe[STAGES - 2].tap_step[j] = rnd(pipe[STAGES - 2].tap_sum[j] * 256, mu_t);
+    }
+    /* stage 5: the centroid correction registered a cycle earlier, and the
+       target's leak toward the zone from the accumulators before this edge */
+    for (int r = 0; r < READERS; r++) {
+        for (int t = 0; t < TAPS; t++) {
+            pipe[STAGES - 1].coef_step[r][t] += corr[r][t];
+        }
+    }
+    for (int j = 1; j < TTAPS; j++) {
+        if (pipe[STAGES - 1].lanes > 0) {
+            pipe[STAGES - 1].tap_step[j] -= rnd(tacc[j] - (int64_t)zone_target[j] * 4096, LEAK);
+        }
     }
 
     /* centroid registers, from the coefficients before this edge */
@@ -336,6 +356,9 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
             }
         }
         target_len = len;
+        for (int j = 0; j < TTAPS; j++) {
+            zone_target[j] = in_target[j];
+        }
         coef_mu = cmu;
         target_mu = tmu;
         coef_mu_trk = cmu_trk;
