@@ -773,21 +773,44 @@ Value       Format  Definition
 ==========  ======  ==============================================================
 R'_r(i)     s16     R_r(i) >>> 4, for i = 0 to 15
 g(i)        s17     R'_a(i + 1) - R'_a(i - 1), for i = 1 to 14
+g_r(i)      s17     R'_r(i + 1) - R'_r(i - 1), for i = 1 to 14
 P_r         s37     sum over i = 1 to 14 of R'_r(i) x g(i), each product s33
+U'_r        s38     sum over i = 1 to 14 of g_r(i) x g(i), each product s34
 t_r         s38     Res_r - P_r
 ==========  ======  ==============================================================
 
 The sign S of the loop is -1, so t_r = S x P_r + Res_r. Each reader has a
 residue register Res_r (u15), the part of its scaled term that has not yet
-reached the offset. With the shift h = ``align_mu`` (0 to 15):
+reached the offset. The shift of reader r is h_r = min(h + x_r, 15), with
+h = ``align_mu`` (0 to 15) and the noise shift x_r (0 to 3) below:
 
-* q_r = t_r >>> h,
-* the new residue is t_r - q_r x 2^h, the low h bits of t_r (0 to 2^h - 1),
+* q_r = t_r >>> h_r,
+* the new residue is t_r - q_r x 2^h_r, the low h_r bits of t_r,
 * the step is q_r clamped to -256 to 255 and sign-extended to s19.
 
 Because the residue carries what the floor drops, the steps add up to the
 scaled term over many blocks, with no bias and no dead zone. The clamp limits
 one block's step to 1/16 sample and leaves the residue as computed.
+
+Interference that one reader sees alone passes into its response and its
+slope term as noise, without moving their means, so such a reader's offset
+wanders more than the others. The noise shift slows the loop of that reader
+alone. Each reader has a noise average N_r (u38), a stored curvature U_r
+(s38), the previous slope term Pold_r (s37) and a flag v_r. U'_r is the slope
+of P_r against the reader's delay in lag units, so N_r / U_r is the
+block-to-block noise of the slope term as a delay. For an enabled reader the noise shift is
+taken from N_r and U_r as they stand before the close:
+
+* x_r = 0 when U_r is zero or negative,
+* otherwise x_r counts the conditions 32 N_r >= U_r, 128 N_r >= 5 U_r and
+  64 N_r >= 3 U_r that hold (exact comparisons).
+
+After the step is formed, N_r takes N_r + ((abs(P_r - Pold_r) - N_r) >>> 4)
+if v_r is set, and then Pold_r takes P_r, U_r takes U'_r and v_r is set. A reader
+that is not enabled keeps all four. They are cleared with the residues on an
+``sos`` beat and after reset, so the first two blocks of a sector use x_r = 0.
+The anchor's own noise enters P_r through g(i), so it slows every reader that
+follows a noisy anchor.
 
 Reader r is enabled at a block close when all of the following hold, all on
 cycle D:
@@ -802,9 +825,10 @@ An enabled reader takes its step and its new residue. Every other reader has a
 step of zero and keeps its residue, and every step is zero when no block
 closes.
 
-On an ``sos`` beat every residue is cleared. An ``sos`` beat on ``deep_i`` on
-any cycle from D + 1 to D + 19 also cancels the block that closed on cycle D,
-so every step of that block is zero and the residues stay cleared. A block
+On an ``sos`` beat every residue is cleared, and so are N_r, U_r, Pold_r and
+v_r. An ``sos`` beat on ``deep_i`` on any cycle from D + 1 to D + 19 also
+cancels the block that closed on cycle D, so every step of that block is zero
+and the residues and noise values stay cleared. A block
 whose steps are on ``step_o`` on or before the cycle of the ``sos`` beat keeps
 them. The first block of the new sector starts from zero residues. The fields
 ``align_mu`` and ``glb.freeze.align`` in force for a beat are those of the
@@ -830,7 +854,8 @@ acquisition measures the offsets against the zone's anchor again.
 The steps of a block are on ``step_o`` on cycle D + 20 for that one cycle, and
 ``step_o`` is zero on every other cycle. The table gives the register stages,
 counted from the cycle D on which the closing beat is on ``deep_i``. Each
-reader has one multiplier, which forms one product of P_r per cycle.
+reader has two multipliers, which form one product of P_r and one of U'_r per
+cycle.
 
 =============  ================================================================
 Cycle          Action
@@ -843,12 +868,14 @@ D + 1          Block counter, history updated, p_r(i) reduced to two
                carry-save rows and registered
 D + 2          p_r(i) completed and added to the accumulators, R'_r(i)
                registered in a shift register of 16 lags per reader
-D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i) and g(i) registered
-D + 4 to 17    R'_r(i) x g(i) formed in two parts, with g(i) split at bit 9
-D + 5 to 18    Parts added to P_r
-D + 19         Residue, sign, shift, clamp and gating, ``step_o`` and Res_r
+D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i), g_r(i) and g(i)
                registered
-D + 20         Steps on ``step_o``
+D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in two parts each,
+               with g(i) split at bit 9
+D + 5 to 18    Parts added to P_r and U'_r
+D + 19         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
+               N_r, U_r, Pold_r and v_r registered
+D + 20         Steps on ``step_o``, x_r of the next block registered
 D + 21         New offsets on ``ofs_o``
 =============  ================================================================
 
