@@ -44,8 +44,14 @@ module urn_align_track
   localparam int unsigned HIGH_W    = SLOPE_W - LOW_W;
   localparam int unsigned PART_LO_W = SNAP_W + LOW_W + 1;
   localparam int unsigned PART_HI_W = SNAP_W + HIGH_W;
+  localparam int unsigned OWN_LO_W  = SLOPE_W + LOW_W + 1;
+  localparam int unsigned OWN_HI_W  = SLOPE_W + HIGH_W;
   localparam int unsigned CROSS_W   = 37;   // P_r
   localparam int unsigned TOTAL_W   = CROSS_W + 1;   // t_r, s38
+  localparam int unsigned CURVE_W   = 38;   // U'_r
+  localparam int unsigned NOISE_W   = 38;   // N_r
+  localparam int unsigned LIMIT_W   = NOISE_W + 8;   // noise and curvature compared
+  localparam int unsigned EXTRA_MAX = 15;
   localparam int unsigned RES_W     = 15;
   localparam int unsigned SHIFT_W   = 4;
   localparam int unsigned SLOPE_N   = TRACK_LAGS - 2;   // lags 1 to 14
@@ -59,7 +65,12 @@ module urn_align_track
   typedef logic signed [SLOPE_W-1:0]   slope_t;
   typedef logic signed [PART_LO_W-1:0] part_lo_t;
   typedef logic signed [PART_HI_W-1:0] part_hi_t;
+  typedef logic signed [OWN_LO_W-1:0]  own_lo_t;
+  typedef logic signed [OWN_HI_W-1:0]  own_hi_t;
   typedef logic signed [CROSS_W-1:0]   cross_t;
+  typedef logic signed [CURVE_W-1:0]   curve_t;
+  typedef logic        [NOISE_W-1:0]   noise_t;
+  typedef logic signed [LIMIT_W-1:0]   limit_t;
   typedef logic signed [TOTAL_W-1:0]   total_t;
   typedef logic        [RES_W-1:0]     res_t;
   typedef logic        [SHIFT_W-1:0]   shift_t;
@@ -414,6 +425,7 @@ module urn_align_track
   // ===========================================================================
 
   snap_t  [NUM_READERS-1:0] operand_q;
+  slope_t [NUM_READERS-1:0] own_slope_q;   // g_r(i)
   slope_t                   slope_q;
   logic                     operand_valid_q;
   logic                     operand_first_q;
@@ -422,6 +434,7 @@ module urn_align_track
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operand_q       <= '0;
+      own_slope_q     <= '0;
       slope_q         <= '0;
       operand_valid_q <= 1'b0;
       operand_first_q <= 1'b0;
@@ -432,7 +445,8 @@ module urn_align_track
       anchor_next = '0;
       anchor_prev = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        operand_q[r] <= snap_q[r][1];
+        operand_q[r]   <= snap_q[r][1];
+        own_slope_q[r] <= slope_t'(snap_q[r][2]) - slope_t'(snap_q[r][0]);
         if (reader_t'(r) == block_anchor_q) begin
           anchor_next = snap_q[r][2];
           anchor_prev = snap_q[r][0];
@@ -453,6 +467,8 @@ module urn_align_track
   // spans this stage and the sum below
   part_lo_t [NUM_READERS-1:0] part_lo_q;
   part_hi_t [NUM_READERS-1:0] part_hi_q;
+  own_lo_t  [NUM_READERS-1:0] own_lo_q;
+  own_hi_t  [NUM_READERS-1:0] own_hi_q;
   logic                       part_valid_q;
   logic                       part_first_q;
   logic                       part_last_q;
@@ -461,6 +477,8 @@ module urn_align_track
     if (!rst_ni) begin
       part_lo_q    <= '0;
       part_hi_q    <= '0;
+      own_lo_q     <= '0;
+      own_hi_q     <= '0;
       part_valid_q <= 1'b0;
       part_first_q <= 1'b0;
       part_last_q  <= 1'b0;
@@ -470,6 +488,10 @@ module urn_align_track
                         * part_lo_t'($signed({1'b0, slope_q[LOW_W-1:0]}));
         part_hi_q[r] <= part_hi_t'(operand_q[r])
                         * part_hi_t'($signed(slope_q[SLOPE_W-1:LOW_W]));
+        own_lo_q[r]  <= own_lo_t'(own_slope_q[r])
+                        * own_lo_t'($signed({1'b0, slope_q[LOW_W-1:0]}));
+        own_hi_q[r]  <= own_hi_t'(own_slope_q[r])
+                        * own_hi_t'($signed(slope_q[SLOPE_W-1:LOW_W]));
       end
       part_valid_q <= operand_valid_q;
       part_first_q <= operand_first_q;
@@ -482,17 +504,21 @@ module urn_align_track
   // ===========================================================================
 
   cross_t [NUM_READERS-1:0] cross_q;   // P_r
+  curve_t [NUM_READERS-1:0] curve_q;   // U'_r
   logic                     cross_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cross_q      <= '0;
+      curve_q      <= '0;
       cross_done_q <= 1'b0;
     end else begin
       if (part_valid_q) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           cross_q[r] <= (part_first_q ? cross_t'(0) : cross_q[r])
                         + (cross_t'(part_hi_q[r]) <<< LOW_W) + cross_t'(part_lo_q[r]);
+          curve_q[r] <= (part_first_q ? curve_t'(0) : curve_q[r])
+                        + (curve_t'(own_hi_q[r]) <<< LOW_W) + curve_t'(own_lo_q[r]);
         end
       end
       cross_done_q <= part_valid_q && part_last_q;
@@ -524,9 +550,10 @@ module urn_align_track
   // Residue, sign, shift and clamp (D + 19)
   // ===========================================================================
 
-  res_t [NUM_READERS-1:0] res_q;
-  res_t [NUM_READERS-1:0] res_d;
-  ofs_t [NUM_READERS-1:0] step_d;
+  res_t   [NUM_READERS-1:0] res_q;
+  res_t   [NUM_READERS-1:0] res_d;
+  ofs_t   [NUM_READERS-1:0] step_d;
+  shift_t [NUM_READERS-1:0] reader_shift_q;   // h_r
 
   // the loop sign is negative: t = Res - P
   always_comb begin
@@ -535,8 +562,8 @@ module urn_align_track
       total_t quot;
       total_t low_mask;
       total     = total_t'($signed({1'b0, res_q[r]})) - total_t'(cross_q[r]);
-      quot      = total >>> block_shift_q;
-      low_mask  = ~(total_t'(-1) << block_shift_q);
+      quot      = total >>> reader_shift_q[r];
+      low_mask  = ~(total_t'(-1) << reader_shift_q[r]);
       res_d[r]  = res_q[r];
       step_d[r] = '0;
       if (sos_in) begin
@@ -561,6 +588,70 @@ module urn_align_track
     end else begin
       res_q  <= res_d;
       step_o <= step_d;
+    end
+  end
+
+  // ===========================================================================
+  // Noise shift (D + 19, and every cycle for the next block)
+  // ===========================================================================
+
+  noise_t [NUM_READERS-1:0] noise_q;   // N_r
+  curve_t [NUM_READERS-1:0] stored_q;  // U_r
+  cross_t [NUM_READERS-1:0] prev_q;    // Pold_r
+  logic   [NUM_READERS-1:0] seen_q;    // v_r
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_q  <= '0;
+      stored_q <= '0;
+      prev_q   <= '0;
+      seen_q   <= '0;
+    end else if (sos_in) begin
+      noise_q  <= '0;
+      stored_q <= '0;
+      prev_q   <= '0;
+      seen_q   <= '0;
+    end else if (cross_done_q && block_live) begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (block_enable_q[r]) begin
+          logic signed [NOISE_W-1:0] change;
+          logic signed [NOISE_W-1:0] size;
+          logic signed [NOISE_W:0]   gap;
+          change = NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]);
+          size   = change[NOISE_W-1] ? -change : change;
+          gap    = $signed({1'b0, size}) - $signed({1'b0, noise_q[r]});
+          if (seen_q[r]) begin
+            noise_q[r] <= noise_t'($signed({1'b0, noise_q[r]}) + (gap >>> 4));
+          end
+          prev_q[r]   <= cross_q[r];
+          stored_q[r] <= curve_q[r];
+          seen_q[r]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The shift is formed ahead from the stored values, so the step stage keeps
+  // only the barrel shift.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_shift_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        limit_t      noise;
+        limit_t      curve;
+        logic [2:0]  extra;
+        logic [4:0]  sum;
+        noise = limit_t'($signed({1'b0, noise_q[r]}));
+        curve = limit_t'(stored_q[r]);
+        extra = '0;
+        if (curve > 0) begin
+          extra = 3'(noise <<< 5 >= curve) + 3'(noise <<< 7 >= curve * 5)
+                  + 3'(noise <<< 6 >= curve * 3);
+        end
+        sum = 5'(block_shift_q) + 5'(extra);
+        reader_shift_q[r] <= sum > 5'(EXTRA_MAX) ? shift_t'(EXTRA_MAX) : shift_t'(sum);
+      end
     end
   end
 

@@ -37,6 +37,10 @@ typedef struct {
   int     shift;
   int     freeze;
   int64_t res[READERS];
+  int64_t noise[READERS];           /* N_r */
+  int64_t curve[READERS];           /* U_r */
+  int64_t prev[READERS];            /* Pold_r */
+  int     seen[READERS];            /* v_r */
   int     pipe[STEP_LAT][READERS];  /* pipe[j] formed j cycles ago */
 } track_t;
 
@@ -119,6 +123,10 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   if (sos) {
     memset(nx.acc, 0, sizeof(nx.acc));
     memset(nx.res, 0, sizeof(nx.res));
+    memset(nx.noise, 0, sizeof(nx.noise));
+    memset(nx.curve, 0, sizeof(nx.curve));
+    memset(nx.prev, 0, sizeof(nx.prev));
+    memset(nx.seen, 0, sizeof(nx.seen));
     nx.count = 0;
     nx.shift = align_mu;
     nx.freeze = freeze_align;
@@ -140,13 +148,34 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
           continue;
         }
         int64_t slope = 0;
+        int64_t curve = 0;
         for (int i = 1; i < LAGS - 1; i++) {
-          slope += corr[r][i] * (corr[a][i + 1] - corr[a][i - 1]);
+          int64_t g = corr[a][i + 1] - corr[a][i - 1];
+          slope += corr[r][i] * g;
+          curve += (corr[r][i + 1] - corr[r][i - 1]) * g;
         }
+
+        /* noise shift from the values before this close */
+        int extra = 0;
+        if (t->curve[r] > 0) {
+          extra = (32 * t->noise[r] >= t->curve[r]) + (128 * t->noise[r] >= 5 * t->curve[r]) +
+                  (64 * t->noise[r] >= 3 * t->curve[r]);
+        }
+        int h = t->shift + extra > 15 ? 15 : t->shift + extra;
+
         int64_t total = SLOPE_SIGN * slope + t->res[r];
-        int64_t q = floor_shift(total, t->shift);
-        nx.res[r] = total - q * ((int64_t)1 << t->shift);
+        int64_t q = floor_shift(total, h);
+        nx.res[r] = total - q * ((int64_t)1 << h);
         formed[r] = (int)(q < -256 ? -256 : (q > 255 ? 255 : q));
+
+        if (t->seen[r]) {
+          int64_t d = slope - t->prev[r];
+          d = d < 0 ? -d : d;
+          nx.noise[r] = t->noise[r] + floor_shift(d - t->noise[r], 4);
+        }
+        nx.prev[r] = slope;
+        nx.curve[r] = curve;
+        nx.seen[r] = 1;
       }
     }
   }
