@@ -826,7 +826,7 @@ step of zero and keeps its residue, and every step is zero when no block
 closes.
 
 On an ``sos`` beat every residue is cleared, and so are N_r, U_r, Pold_r and
-v_r. An ``sos`` beat on ``deep_i`` on any cycle from D + 1 to D + 19 also
+v_r. An ``sos`` beat on ``deep_i`` on any cycle from D + 1 to D + 20 also
 cancels the block that closed on cycle D, so every step of that block is zero
 and the residues and noise values stay cleared. A block
 whose steps are on ``step_o`` on or before the cycle of the ``sos`` beat keeps
@@ -851,11 +851,11 @@ acquisition measures the offsets against the zone's anchor again.
 6.10.7 Pipeline and latency
 ---------------------------
 
-The steps of a block are on ``step_o`` on cycle D + 20 for that one cycle, and
-``step_o`` is zero on every other cycle. The table gives the register stages,
-counted from the cycle D on which the closing beat is on ``deep_i``. Each
-reader has two multipliers, which form one product of P_r and one of U'_r per
-cycle.
+The steps of a block are on ``step_o`` on cycle D + 21 (TRACK_STEP_LAT) for
+that one cycle, and ``step_o`` is zero on every other cycle. The table gives
+the register stages, counted from the cycle D on which the closing beat is on
+``deep_i``. Each reader forms one product of P_r and one of U'_r per cycle,
+each over two stages.
 
 =============  ================================================================
 Cycle          Action
@@ -870,19 +870,20 @@ D + 2          p_r(i) completed and added to the accumulators, R'_r(i)
                registered in a shift register of 16 lags per reader
 D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i), g_r(i) and g(i)
                registered
-D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in two parts each,
-               with g(i) split at bit 9
-D + 5 to 18    Parts added to P_r and U'_r
-D + 19         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
+D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in four parts each,
+               with R'_r(i) and g_r(i) split at bit 8 and g(i) at bit 9
+D + 5 to 18    Parts added into the two products
+D + 6 to 19    Products added to P_r and U'_r
+D + 20         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
                N_r, U_r, Pold_r and v_r registered
-D + 20         Steps on ``step_o``, x_r of the next block registered
-D + 21         New offsets on ``ofs_o``
+D + 21         Steps on ``step_o``, x_r of the next block registered
+D + 22         New offsets on ``ofs_o``
 =============  ================================================================
 
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 17
 cycles later, so the loop delay from a block's closing beat to the first
-decisions that see its step is 38 cycles. The next block has closed by then,
+decisions that see its step is 39 cycles. The next block has closed by then,
 so the block after the next one is the first to see the step in full.
 
 6.10.8 Step size
