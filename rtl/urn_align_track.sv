@@ -41,11 +41,9 @@ module urn_align_track
   localparam int unsigned SNAP_W    = CORR_W - TRACK_CORR_SHIFT;   // R'_r(i), s16
   localparam int unsigned SLOPE_W   = SNAP_W + 1;                  // g(i), s17
   localparam int unsigned LOW_W     = 9;
-  localparam int unsigned HIGH_W    = SLOPE_W - LOW_W;
-  localparam int unsigned PART_LO_W = SNAP_W + LOW_W + 1;
-  localparam int unsigned PART_HI_W = SNAP_W + HIGH_W;
-  localparam int unsigned OWN_LO_W  = SLOPE_W + LOW_W + 1;
-  localparam int unsigned OWN_HI_W  = SLOPE_W + HIGH_W;
+  localparam int unsigned BYTE_W    = 8;
+  localparam int unsigned QUARTER_W = 20;
+  localparam int unsigned PRODUCT_W = 2 * SLOPE_W;    // g_r(i) x g(i), s34
   localparam int unsigned CROSS_W   = 37;   // P_r
   localparam int unsigned TOTAL_W   = CROSS_W + 1;   // t_r, s38
   localparam int unsigned CURVE_W   = 38;   // U'_r
@@ -63,10 +61,7 @@ module urn_align_track
   typedef logic signed [CORR_W-1:0]    corr_t;
   typedef logic signed [SNAP_W-1:0]    snap_t;
   typedef logic signed [SLOPE_W-1:0]   slope_t;
-  typedef logic signed [PART_LO_W-1:0] part_lo_t;
-  typedef logic signed [PART_HI_W-1:0] part_hi_t;
-  typedef logic signed [OWN_LO_W-1:0]  own_lo_t;
-  typedef logic signed [OWN_HI_W-1:0]  own_hi_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CROSS_W-1:0]   cross_t;
   typedef logic signed [CURVE_W-1:0]   curve_t;
   typedef logic        [NOISE_W-1:0]   noise_t;
@@ -460,38 +455,48 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Partial products (D + 4 to D + 17)
+  // Quarter products (D + 4 to D + 17)
   // ===========================================================================
 
-  // g(i) is cut into an unsigned low and a signed high part, so each multiply
-  // spans this stage and the sum below
-  part_lo_t [NUM_READERS-1:0] part_lo_q;
-  part_hi_t [NUM_READERS-1:0] part_hi_q;
-  own_lo_t  [NUM_READERS-1:0] own_lo_q;
-  own_hi_t  [NUM_READERS-1:0] own_hi_q;
-  logic                       part_valid_q;
-  logic                       part_first_q;
-  logic                       part_last_q;
+  // Both factors are cut at a byte boundary and g(i) also at bit 9, so each
+  // multiply is four narrow products here and their sum in the next stage.
+  typedef logic signed [QUARTER_W-1:0] quarter_t;
+  typedef quarter_t [3:0]              quarters_t;   // ll, lh, hl, hh
+
+  quarters_t [NUM_READERS-1:0] cross_part_q;
+  quarters_t [NUM_READERS-1:0] curve_part_q;
+  logic                        part_valid_q;
+  logic                        part_first_q;
+  logic                        part_last_q;
+
+  function automatic quarters_t quarters(input slope_t a, input slope_t g);
+    quarters_t q;
+    quarter_t a_lo;
+    quarter_t a_hi;
+    quarter_t g_lo;
+    quarter_t g_hi;
+    a_lo = quarter_t'($signed({1'b0, a[BYTE_W-1:0]}));
+    a_hi = quarter_t'($signed(a[SLOPE_W-1:BYTE_W]));
+    g_lo = quarter_t'($signed({1'b0, g[LOW_W-1:0]}));
+    g_hi = quarter_t'($signed(g[SLOPE_W-1:LOW_W]));
+    q[0] = a_lo * g_lo;
+    q[1] = a_lo * g_hi;
+    q[2] = a_hi * g_lo;
+    q[3] = a_hi * g_hi;
+    return q;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_lo_q    <= '0;
-      part_hi_q    <= '0;
-      own_lo_q     <= '0;
-      own_hi_q     <= '0;
+      cross_part_q <= '0;
+      curve_part_q <= '0;
       part_valid_q <= 1'b0;
       part_first_q <= 1'b0;
       part_last_q  <= 1'b0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        part_lo_q[r] <= part_lo_t'(operand_q[r])
-                        * part_lo_t'($signed({1'b0, slope_q[LOW_W-1:0]}));
-        part_hi_q[r] <= part_hi_t'(operand_q[r])
-                        * part_hi_t'($signed(slope_q[SLOPE_W-1:LOW_W]));
-        own_lo_q[r]  <= own_lo_t'(own_slope_q[r])
-                        * own_lo_t'($signed({1'b0, slope_q[LOW_W-1:0]}));
-        own_hi_q[r]  <= own_hi_t'(own_slope_q[r])
-                        * own_hi_t'($signed(slope_q[SLOPE_W-1:LOW_W]));
+        cross_part_q[r] <= quarters(slope_t'(operand_q[r]), slope_q);
+        curve_part_q[r] <= quarters(own_slope_q[r], slope_q);
       end
       part_valid_q <= operand_valid_q;
       part_first_q <= operand_first_q;
@@ -500,7 +505,40 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Slope sums (D + 5 to D + 18)
+  // Products (D + 5 to D + 18)
+  // ===========================================================================
+
+  product_t [NUM_READERS-1:0] cross_prod_q;
+  product_t [NUM_READERS-1:0] curve_prod_q;
+  logic                       prod_valid_q;
+  logic                       prod_first_q;
+  logic                       prod_last_q;
+
+  function automatic product_t combine(input quarters_t q);
+    return (product_t'(q[3]) <<< (BYTE_W + LOW_W)) + (product_t'(q[2]) <<< BYTE_W)
+           + (product_t'(q[1]) <<< LOW_W) + product_t'(q[0]);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cross_prod_q <= '0;
+      curve_prod_q <= '0;
+      prod_valid_q <= 1'b0;
+      prod_first_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        cross_prod_q[r] <= combine(cross_part_q[r]);
+        curve_prod_q[r] <= combine(curve_part_q[r]);
+      end
+      prod_valid_q <= part_valid_q;
+      prod_first_q <= part_first_q;
+      prod_last_q  <= part_last_q;
+    end
+  end
+
+  // ===========================================================================
+  // Slope sums (D + 6 to D + 19)
   // ===========================================================================
 
   cross_t [NUM_READERS-1:0] cross_q;   // P_r
@@ -513,20 +551,18 @@ module urn_align_track
       curve_q      <= '0;
       cross_done_q <= 1'b0;
     end else begin
-      if (part_valid_q) begin
+      if (prod_valid_q) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          cross_q[r] <= (part_first_q ? cross_t'(0) : cross_q[r])
-                        + (cross_t'(part_hi_q[r]) <<< LOW_W) + cross_t'(part_lo_q[r]);
-          curve_q[r] <= (part_first_q ? curve_t'(0) : curve_q[r])
-                        + (curve_t'(own_hi_q[r]) <<< LOW_W) + curve_t'(own_lo_q[r]);
+          cross_q[r] <= (prod_first_q ? cross_t'(0) : cross_q[r]) + cross_t'(cross_prod_q[r]);
+          curve_q[r] <= (prod_first_q ? curve_t'(0) : curve_q[r]) + curve_t'(curve_prod_q[r]);
         end
       end
-      cross_done_q <= part_valid_q && part_last_q;
+      cross_done_q <= prod_valid_q && prod_last_q;
     end
   end
 
   // ===========================================================================
-  // Cancellation by a new sector (D + 1 to D + 19)
+  // Cancellation by a new sector (D + 1 to D + 20)
   // ===========================================================================
 
   // An sos beat behind the closing beat clears the residues, so the block's
@@ -547,7 +583,7 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Residue, sign, shift and clamp (D + 19)
+  // Residue, sign, shift and clamp (D + 20)
   // ===========================================================================
 
   res_t   [NUM_READERS-1:0] res_q;
@@ -592,7 +628,7 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Noise shift (D + 19, and every cycle for the next block)
+  // Noise shift (D + 20, and every cycle for the next block)
   // ===========================================================================
 
   noise_t [NUM_READERS-1:0] noise_q;   // N_r
@@ -670,7 +706,7 @@ module urn_align_track
   `URN_ASSERT(count_range, count_q < count_t'(TRACK_BLOCK))
   `URN_ASSERT(close_not_sos, !(close && sos1_q))
   `URN_ASSERT_IMPLY(close_while_idle, close2_q, issue_q == '0 && !operand_valid_q
-                    && !part_valid_q && !cross_done_q)
+                    && !part_valid_q && !prod_valid_q && !cross_done_q)
   `URN_ASSERT_IMPLY(step_only_at_end, !cross_done_q, step_d == '0)
   `URN_ASSERT_IMPLY(handover_to_clean, !anchor_load_i && !anchor_clean && (clean != '0),
                     anchor_d != anchor_q)
@@ -681,7 +717,7 @@ module urn_align_track
                       && !anchor_load_i, clean[r])
   end
   `URN_ASSERT_IMPLY(step_after_done, step_o != '0, $past(cross_done_q))
-  `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(part_valid_q && part_last_q))
+  `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(prod_valid_q && prod_last_q))
   `URN_ASSERT_IMPLY(issue_after_close, issue_q == issue_t'(SLOPE_N), $past(close2_q))
   `URN_ASSERT_KNOWN(step_known, step_o)
   `URN_ASSERT_KNOWN(anchor_known, anchor_o)

@@ -92,7 +92,7 @@ module tb_track;
   localparam int SHAPE_LORENTZ = 2;
 
   // closing beat on deep_i to step_o
-  localparam int STEP_LAT = 20;
+  localparam int STEP_LAT = 21;
 
   // mean and RMS delay error over the last 4,000 beats of a run, in samples
   localparam real CONVERGED_MEAN = 0.01;
@@ -554,7 +554,7 @@ module tb_track;
   initial begin
     int ofs_before [READERS];
     int steps_before;
-    static int sos_after [4] = '{0, 1, 10, 19};
+    static int sos_after [4] = '{0, 1, 10, 20};
 
     errors      = 0;
     cycles      = 0;

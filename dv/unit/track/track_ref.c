@@ -21,7 +21,7 @@
 #define BLOCK      31
 #define CORR_SHIFT 4
 #define SLOPE_SIGN (-1)
-#define STEP_LAT   20
+#define STEP_LAT   21
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
@@ -180,7 +180,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     }
   }
 
-  /* twenty cycles to step_o, cancelled by an sos beat on the way */
+  /* twenty-one cycles to step_o, cancelled by an sos beat on the way */
   for (int j = STEP_LAT - 1; j > 0; j--) {
     memcpy(nx.pipe[j], t->pipe[j - 1], sizeof(nx.pipe[j]));
   }
