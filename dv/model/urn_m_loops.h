@@ -98,6 +98,10 @@ typedef struct {
     uint8_t  align_mu;
     uint8_t  freeze;
     int64_t  residue[MAX_READERS];
+    int64_t  noise[MAX_READERS];                /* N_r, block-to-block noise */
+    int64_t  curvature[MAX_READERS];            /* U_r */
+    int64_t  slope_old[MAX_READERS];            /* Pold_r */
+    uint8_t  slope_seen[MAX_READERS];           /* v_r */
     int32_t  pend[TRACK_STEP_LAT - 1][MAX_READERS];
     int32_t  step[MAX_READERS];                /* step_o */
 } urn_track_t;

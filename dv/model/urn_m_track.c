@@ -12,6 +12,8 @@
 #define BLOCK_BEATS     31
 #define CORR_SHIFT      4
 #define SLOPE_SIGN      (-1)
+#define SHIFT_MAX       15
+#define NOISE_SHIFT     4
 
 void urn_m_track_reset(urn_track_t *t)
 {
@@ -19,13 +21,21 @@ void urn_m_track_reset(urn_track_t *t)
     memset(t, 0, sizeof(*t));
 }
 
-/* steps of one block close, residues updated in place */
+/* noise shift x_r from the noise average and curvature before the close */
+static int noise_shift(int64_t noise, int64_t curvature)
+{
+    if (curvature <= 0)
+        return 0;
+    return (32 * noise >= curvature) + (128 * noise >= 5 * curvature) +
+           (64 * noise >= 3 * curvature);
+}
+
+/* steps of one block close, residues and noise values updated */
 static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_READERS][TRACK_LAGS],
                         int a, const uint8_t *clean, uint8_t mask, uint8_t any_ta, int32_t *step)
 {
     const urn_track_t *pt = &m->p.track;
     int64_t rs[MAX_READERS][TRACK_LAGS];
-    int h = pt->align_mu;
     int r, i;
 
     for (r = 0; r < m->readers; r++)
@@ -33,19 +43,36 @@ static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_R
             rs[r][i] = urn_asr(acc[r][i], CORR_SHIFT);
 
     for (r = 0; r < m->readers; r++) {
-        int64_t pr = 0, t, q;
+        int64_t pr = 0, curvature = 0, t, q, change;
         uint8_t en = ((mask >> r) & 1) && r != a && clean[a] && !any_ta && !pt->freeze;
+        int h;
         if (!en)
             continue;
 
-        /* reader against the anchor's slope */
-        for (i = 1; i < TRACK_LAGS - 1; i++)
-            pr += rs[r][i] * (rs[a][i + 1] - rs[a][i - 1]);
+        /* reader against the anchor's slope, and its own slope against it */
+        for (i = 1; i < TRACK_LAGS - 1; i++) {
+            int64_t slope = rs[a][i + 1] - rs[a][i - 1];
+            pr += rs[r][i] * slope;
+            curvature += (rs[r][i + 1] - rs[r][i - 1]) * slope;
+        }
 
+        h = pt->align_mu + noise_shift(pt->noise[r], pt->curvature[r]);
+        if (h > SHIFT_MAX)
+            h = SHIFT_MAX;
         t = SLOPE_SIGN * pr + pt->residue[r];
         q = urn_asr(t, h);
         nt->residue[r] = t - q * ((int64_t)1 << h);
         step[r] = (int32_t)urn_clamp(q, STEP_MIN, STEP_MAX);
+
+        /* noise of the slope term after the step */
+        if (pt->slope_seen[r]) {
+            change = pr - pt->slope_old[r];
+            change = change < 0 ? -change : change;
+            nt->noise[r] = pt->noise[r] + urn_asr(change - pt->noise[r], NOISE_SHIFT);
+        }
+        nt->slope_old[r] = pr;
+        nt->curvature[r] = curvature;
+        nt->slope_seen[r] = 1;
     }
 }
 
@@ -105,6 +132,10 @@ void urn_m_track_cycle(urn_model_t *m)
     if (sos) {
         memset(nt->acc, 0, sizeof(nt->acc));
         memset(nt->residue, 0, sizeof(nt->residue));
+        memset(nt->noise, 0, sizeof(nt->noise));
+        memset(nt->curvature, 0, sizeof(nt->curvature));
+        memset(nt->slope_old, 0, sizeof(nt->slope_old));
+        memset(nt->slope_seen, 0, sizeof(nt->slope_seen));
         nt->count = 0;
         nt->align_mu = cfg->zone.align_mu;
         nt->freeze = cfg->glb.freeze.align;
