@@ -35,6 +35,7 @@ module tb_track;
     output int anchor_out
   );
   import "DPI-C" function int trk_count(input int inst);
+  import "DPI-C" function int trk_slowed(input int inst, input int r);
   import "DPI-C" function void chan_seed(input int seed);
   import "DPI-C" function void chan_shape(input int shape);
   import "DPI-C" function int chan_bit(input longint k);
@@ -83,6 +84,7 @@ module tb_track;
   // samples
   localparam real AMP      = 100.0;
   localparam real NOISE    = 8.0;
+  localparam real NOISY    = 6.0;   // noise of the noisy reader, times NOISE
   localparam real PERIOD   = 1.25;
   localparam int  ALIGN_MU = 12;
 
@@ -98,6 +100,8 @@ module tb_track;
   localparam real CONVERGED_MEAN = 0.01;
   localparam real CONVERGED_RMS  = 0.03;
   localparam int  AVERAGE_BEATS  = 4000;
+  localparam real NOISY_MEAN = 0.02;   // the noisy reader, in samples
+  localparam real NOISY_RMS  = 0.03;
   localparam int  CONVERGE_BEATS = 8000;
 
   // a change reaches every step after the open block, the next one and the
@@ -847,6 +851,48 @@ module tb_track;
     expect_held("anchor without signal", 1);
     expect_held("anchor without signal", 2);
     gain  = '{1.0, 0.8, 0.9};
+    noise = '{NOISE, NOISE, NOISE};
+
+    // -------------------------------------------------------------------------
+    // A reader with noise of its own takes the noise shift, the others do not
+    // -------------------------------------------------------------------------
+
+    noise = '{NOISE, NOISE, NOISY * NOISE};
+    ofs   = truth;
+    ofs[2] += ONE / 4;
+    settle_offsets();
+    new_sector(ALIGN_MU, 1'b0, 0);
+    clear_counts();
+    for (int r = 0; r < READERS; r++) begin
+      void'(trk_slowed(0, r));
+    end
+    run_converge(CONVERGE_BEATS);
+    begin
+      int slow1;
+      int slow2;
+      slow1 = trk_slowed(0, 1);
+      slow2 = trk_slowed(0, 2);
+      $display("noisy reader: readers 1 and 2 took the noise shift in %0d and %0d blocks",
+               slow1, slow2);
+      if (slow2 == 0 || slow1 != 0) begin
+        $error("noisy reader: noise shift in %0d blocks of reader 1 and %0d of reader 2",
+               slow1, slow2);
+        errors++;
+      end
+    end
+    expect_converged("noisy reader", 1);
+    begin
+      real mean;
+      real rms;
+      mean = eps_sum[2] / real'(eps_count);
+      rms  = $sqrt(eps_sq[2] / real'(eps_count));
+      $display("noisy reader: reader 2 delay error against anchor %0d %0.4f sample mean, %0.4f RMS",
+               anchor3, mean, rms);
+      if (mean > NOISY_MEAN || mean < -NOISY_MEAN || rms > NOISY_RMS) begin
+        $error("noisy reader: reader 2 delay error %0.4f mean, %0.4f RMS", mean, rms);
+        errors++;
+      end
+    end
     noise = '{NOISE, NOISE, NOISE};
 
     // -------------------------------------------------------------------------

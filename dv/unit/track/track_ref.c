@@ -45,6 +45,7 @@ typedef struct {
 } track_t;
 
 static track_t trk[INSTANCES];
+static int     slowed[INSTANCES][READERS];   /* enabled blocks with a noise shift */
 
 static int64_t floor_shift(int64_t v, int h) {
   int64_t d = (int64_t)1 << h;
@@ -55,9 +56,17 @@ static int64_t floor_shift(int64_t v, int h) {
   return q;
 }
 
+/* blocks of reader r that took a noise shift since the reset or the last read */
+int trk_slowed(int inst, int r) {
+  int n = slowed[inst][r];
+  slowed[inst][r] = 0;
+  return n;
+}
+
 void trk_reset(int inst, int readers) {
   track_t *t = &trk[inst];
   memset(t, 0, sizeof(*t));
+  memset(slowed[inst], 0, sizeof(slowed[inst]));
   t->readers = readers;
 }
 
@@ -162,6 +171,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
                   (64 * t->noise[r] >= 3 * t->curve[r]);
         }
         int h = t->shift + extra > 15 ? 15 : t->shift + extra;
+        slowed[inst][r] += extra > 0;
 
         int64_t total = SLOPE_SIGN * slope + t->res[r];
         int64_t q = floor_shift(total, h);
