@@ -875,8 +875,9 @@ D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in four parts each,
 D + 5 to 18    Parts added into the two products
 D + 6 to 19    Products added to P_r and U'_r
 D + 20         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
-               N_r, U_r, Pold_r and v_r registered
-D + 21         Steps on ``step_o``, x_r of the next block registered
+               U_r, Pold_r, v_r and abs(P_r - Pold_r) registered
+D + 21         Steps on ``step_o``, N_r updated, x_r of the next block
+               registered
 D + 22         New offsets on ``ofs_o``
 =============  ================================================================
 
