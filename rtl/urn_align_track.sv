@@ -628,40 +628,59 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Noise shift (D + 20, and every cycle for the next block)
+  // Noise shift (D + 20 and D + 21, and every cycle for the next block)
   // ===========================================================================
 
   noise_t [NUM_READERS-1:0] noise_q;   // N_r
   curve_t [NUM_READERS-1:0] stored_q;  // U_r
   cross_t [NUM_READERS-1:0] prev_q;    // Pold_r
   logic   [NUM_READERS-1:0] seen_q;    // v_r
+  noise_t [NUM_READERS-1:0] size_q;    // abs(P_r - Pold_r)
+  logic   [NUM_READERS-1:0] average_q;
+
+  // The change of the slope term is registered first and enters N_r on the
+  // next cycle, which no block reads before its own close.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q  <= '0;
+      prev_q    <= '0;
+      seen_q    <= '0;
+      size_q    <= '0;
+      average_q <= '0;
+    end else if (sos_in) begin
+      stored_q  <= '0;
+      prev_q    <= '0;
+      seen_q    <= '0;
+      average_q <= '0;
+    end else begin
+      average_q <= '0;
+      if (cross_done_q && block_live) begin
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          if (block_enable_q[r]) begin
+            logic signed [NOISE_W-1:0] change;
+            change       = NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]);
+            size_q[r]    <= noise_t'(change[NOISE_W-1] ? -change : change);
+            average_q[r] <= seen_q[r];
+            prev_q[r]    <= cross_q[r];
+            stored_q[r]  <= curve_q[r];
+            seen_q[r]    <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      noise_q  <= '0;
-      stored_q <= '0;
-      prev_q   <= '0;
-      seen_q   <= '0;
+      noise_q <= '0;
     end else if (sos_in) begin
-      noise_q  <= '0;
-      stored_q <= '0;
-      prev_q   <= '0;
-      seen_q   <= '0;
-    end else if (cross_done_q && block_live) begin
+      noise_q <= '0;
+    end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (block_enable_q[r]) begin
-          logic signed [NOISE_W-1:0] change;
-          logic signed [NOISE_W-1:0] size;
-          logic signed [NOISE_W:0]   gap;
-          change = NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]);
-          size   = change[NOISE_W-1] ? -change : change;
-          gap    = $signed({1'b0, size}) - $signed({1'b0, noise_q[r]});
-          if (seen_q[r]) begin
-            noise_q[r] <= noise_t'($signed({1'b0, noise_q[r]}) + (gap >>> 4));
-          end
-          prev_q[r]   <= cross_q[r];
-          stored_q[r] <= curve_q[r];
-          seen_q[r]   <= 1'b1;
+        if (average_q[r]) begin
+          logic signed [NOISE_W:0] gap;
+          gap        = $signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]});
+          noise_q[r] <= noise_t'($signed({1'b0, noise_q[r]}) + (gap >>> 4));
         end
       end
     end
