@@ -954,25 +954,28 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               24,312
-Registers           4,087
-Slack at 1,739 ps   +9 ps
-Slack for speed     612 ps, estimated without loads
-Worst path          g(i) register to the low partial product
+Cells               31,094
+Registers           5,182
+Slack at 1,739 ps   +13 ps
+Slack for speed     605 ps, estimated without loads
+Worst path          Product into the P_r accumulator
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
-small. To measure the margin, the same target was run with the period of the
-unit constraints set to 1,539 ps, and the unit met it with 2 ps to spare and
-0.4% more area. The whole design was not synthesized with this unit.
+small. The products of P_r and U'_r are formed from four narrow parts each and
+added in the next stage, so no multiplier lies on a path of its own stage
+with an adder. The whole design was not synthesized with this unit.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every
 cycle, and closes the loop in the testbench on a channel with a Lorentzian
 transition response and on one with an erf transition response. With seed 1
-it passes on 100,748 cycles with 2,889 step cycles. On both channels readers
-with delay errors of +0.3 and -0.25 sample move by -782 and +860 offset LSBs
-(erf) and by -1,070 and +997 (Lorentzian) in their first 400 beats, which
+it passes on 108,804 cycles with 3,137 step cycles. On both channels readers
+with delay errors of +0.3 and -0.25 sample move by -805 and +943 offset LSBs
+(erf) and by -1,023 and +1,025 (Lorentzian) in their first 400 beats, which
 confirms the negative sign of section 6.10.5, and the delay errors settle
-within 0.004 sample mean and 0.0062 sample RMS in every run of the test. An
-``sos`` beat on cycle D + 1, D + 10 or D + 19 cancels the block's step.
+within 0.0041 sample mean and 0.0062 sample RMS in every run of the test. A
+reader with six times the noise of the others takes the noise shift in 122
+blocks, the other readers in none, and settles within 0.011 sample mean and
+0.015 sample RMS. An ``sos`` beat on cycle D + 1, D + 10 or D + 20 cancels the
+block's step.
