@@ -622,7 +622,41 @@ adjacent-track interference of 0.14 and 0.22 of the pulse peak is not
 cancelled by a second reader, the solver's MMSE with that reader alone is
 about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
 fast decisions err too often for the detector. No change of acquisition
-removes these failures.
+removes these failures. A lone reader must therefore reach a solver MMSE of
+-15 dB or lower on its own, which reader 0 does with side tracks of 0.06 and
+0.04 of the pulse peak. The table gives the sectors that did not lock or
+slipped with one reader enabled, 250 per rate and reader on urn_tdmr3 at the
+six rates of the range (``make test-gen-lock``,
+``LOCK_ARGS='sectors=0 lone=1000 points=127 kinds=2'``).
+
+========  ===============  ========================
+Reader    Solver MMSE      Not locked or slipped
+========  ===============  ========================
+0         -15.9 dB         1 of 500
+1         -12.6 dB         9 of 500
+2         -10.1 dB         106 of 500
+========  ===============  ========================
+
+Every failure had a loaded period error of 0.05% or more, and the one sector
+of reader 0 slipped at 97% - 1% with an error of -0.133%, so a lone reader
+inside the condition slips about as often as the full head does from the
+same period error (section 6.9.1). Its frequency sum has one member, which
+is where its larger period errors come from.
+
+With the other readers in TA over the window, the lone reader acquires
+correctly, and the sectors that miss sync at 97% + 1% do so with loaded
+period errors within 0.1%. The asperity of the test from preamble bit 10
+stays above the TA threshold for about four beats and the zone's hang of
+8 beats follows it, so the TA flags of the other readers fall one beat
+before the first sync bit reaches the input at that rate. The combination is
+erased until then (section 7.4), and the equalizer and the detector have no
+run-in before the sync mark. The other readers' TA flags, hang included,
+must therefore fall at least 4 beats before the first sync bit reaches the
+input. On the model with ``ta_hang`` = 4, where the flags fall 4 to 5 beats
+before it, 100 of 100 such sectors at 97% + 1% found sync, against 93 of 100
+with the hang of 8 (``make test-gen-lock``,
+``LOCK_ARGS='sectors=0 lone=400 points=32 kinds=4'``, the first on a copy of
+the program that sets the field).
 
 6.10 Offset tracking
 ====================
