@@ -87,7 +87,7 @@ typedef struct {
 
 #define TRACK_HIST      15
 #define TRACK_LAGS      16
-#define TRACK_STEP_LAT  20
+#define TRACK_STEP_LAT  21
 
 typedef struct {
     int16_t  hist[MAX_READERS][TRACK_HIST];    /* h_r[0..14], newest last */

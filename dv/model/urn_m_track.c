@@ -154,7 +154,7 @@ void urn_m_track_cycle(urn_model_t *m)
         }
     }
 
-    /* ---- steps to step_o on cycle D + 20 ---- */
+    /* ---- steps to step_o on cycle D + TRACK_STEP_LAT ---- */
     for (k = TRACK_STEP_LAT - 2; k > 0; k--)
         memcpy(nt->pend[k], pt->pend[k - 1], sizeof(nt->pend[k]));
     memcpy(nt->pend[0], step, sizeof(nt->pend[0]));
