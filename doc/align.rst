@@ -195,8 +195,8 @@ cycle.
 ============================
 
 Each reader has a CORDIC for its whole-window sum and one for its last
-sub-window, and two more take the frequency sums S and S' of section 6.6. All
-of them make the same ten iterations with the rules below. The input x = I,
+sub-window, and one more CORDIC takes the frequency sum of section 6.6. All of
+them make the same ten iterations with the rules below. The input x = I,
 y = Q is sign-extended by two bits, and the angle z is in units of 2^-16 cycle,
 modulo 1.
 
@@ -228,16 +228,15 @@ frequency CORDIC makes four iterations in its first stage and three in each of
 the other two. With the correlator signs of section 6.4, a sample stream
 x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
 
-Each frequency sum (s31, section 6.6) is normalized before its CORDIC, so that
-the precision of the angle does not depend on the signal level. The rules are
-given for S, and S' takes the same ones. Each part v is
+The frequency sum S (s31, section 6.6) is normalized before its CORDIC, so that
+the precision of the angle does not depend on the signal level. Each part v is
 folded to a = v for v >= 0 and a = -v - 1 (its one's complement) for v < 0.
 With M = max(a_re, a_im) and n the bit length of M (the smallest n with
 M < 2^n, zero for M = 0), the shift is s = max(0, n - 14), and the inputs are
 x = S_re >>> s and y = S_im >>> s, both in [-2^14, 2^14). The fold keeps a
 negation off the path and still bounds both inputs. This CORDIC has 16-bit x
 and y inputs (18 bits inside), and its angle read as s16 is e, the phase
-advance per sub-window in units of 2^-16 cycle. The angle of S' is e'.
+advance per sub-window in units of 2^-16 cycle.
 
 6.6 Estimates
 =============
@@ -299,33 +298,13 @@ S is normalized and its angle e (s16) is taken as in section 6.5. The rate
 error is epsilon = e / (C x 2^16), because a sub-window holds C preamble
 cycles.
 
-Interference that one reader sees alone turns its sub-window phasors at
-random, and because S weights each member by its signal power, and
-interference adds to that power, such a reader can dominate S. Each reader is
-therefore also judged by the spread of its three sub-windows against their
-sum, with A = z[r][0] + z[r][1] + z[r][2] (s16 parts):
-
-* W[r] = A_re^2 + A_im^2 (u31),
-* V[r] = sum over the pairs (j, k) = (0, 1), (0, 2), (1, 2) of
-  (z_re[r][j] - z_re[r][k])^2 + (z_im[r][j] - z_im[r][k])^2 (u31),
-* reader r is coherent when W[r] >= 40 x V[r], exact.
-
-For a clean preamble the three sub-windows are nearly equal, so V is small,
-and the bound of 40 (16 dB) lies below every reader of the standard channel
-and above a reader at 0 dB signal-to-interference in most sectors. The second
-frequency sum S' is formed like S over the members that are coherent, or over
-every member when no member is coherent, and its angle is e'. The period and
-the zero phase use e' and the offsets use e (table below), because the
-offsets are due earlier than S' can be formed.
-
 One clean reader, the acquisition anchor p, keeps its offset and gives the zero
 phase. The zone's anchor is held in the register ``home`` (a reader index,
 zero after reset), and p is chosen as follows.
 
 * On a sector with ``cfg_i.load_preset`` set (the first sector of a zone or a
-  software request), p is the coherent clean reader with the largest mag, the
-  lowest number on a tie. When no clean reader is coherent, p is the clean
-  reader with the largest mag.
+  software request), p is the clean reader with the largest mag, the lowest
+  number on a tie.
 * On every other sector, p is the first clean reader in the cyclic order
   ``home``, ``home`` + 1, ..., NUM_READERS - 1, 0, ...
 
@@ -345,19 +324,17 @@ shift that the line gives.
 ========  ==============================================================  =========
 Value     Definition                                                      Width
 ========  ==============================================================  =========
-p1        (P6 x e') >>> 16                                                s26
-e6        (e' x K) >>> 18                                                 s16
+p1        (P6 x e) >>> 16                                                 s26
+e6        (e x K) >>> 18                                                  s16
 p2        (p1 x e6) >>> 16                                                s26
 T_lin     P - p1, the period to first order, mod 2^24                     u24
 T_est     clamp(T_lin + p2, 0, 2^24 - 1)                                  u24
-kd[r]     (lambda6[r] x e') >>> 8, mod 2^16                               u16
-q1        (P6 x e) >>> 16                                                 s26
-T_ofs     P - q1, mod 2^24                                                u24
+kd[r]     (lambda6[r] x e) >>> 8, mod 2^16                                u16
 X[r]      G6[r] x e                                                       s35
 adj[r]    (psi[r] + g[r]) mod 2^16                                        u16
 u         (zr - h[p] - (psi2[p] << 2) - kd[p]) mod 2^16                   u16
 rel[r]    (adj[r] - adj[p] - ((X[r] - X[p]) >>> 16)) mod 2^16, signed     s16
-corr[r]   ((T_ofs >> 8) x rel[r]) >>> 16                                  s18
+corr[r]   ((T_lin >> 8) x rel[r]) >>> 16                                  s18
 phase     ((T_lin >> 8) x u) >> 8                                         u24
 ========  ==============================================================  =========
 
@@ -391,8 +368,8 @@ front-end beat A = L + 7 of the sector. That beat reaches the interpolator
 input LAT_SKEW = 4 cycles later, on cycle L + 16. Timing recovery registers a
 load and starts its first loaded beat three cycles after the pulse, so
 ``acq_load_o`` pulses with ``acq_phase_o`` and ``acq_period_o`` valid on cycle
-L + 9 + LAT_SKEW (L + 13), the cycle after they are formed. Both then act on
-beat A. Position x of interpolator beat b
+L + 9 + LAT_SKEW (L + 13), and the estimates formed on cycle L + 10 wait
+LAT_SKEW - 2 cycles in registers. Both then act on beat A. Position x of interpolator beat b
 holds raw sample 8b + x - SKEW_BASE - d (section 4), so the first position of
 the apply beat holds raw sample 8A - SKEW_BASE - d of each reader, which the
 constants h and lambda use.
@@ -410,30 +387,25 @@ t      Action
        values and weights
 1      Products of beat L formed
 2      Sub-window and whole-window sums updated with beat L
-3      Conjugate products, sub-window differences and A formed,
-       reader CORDICs start
-4      Member flags taken, frequency sum S formed and normalized,
-       squares of the differences and of A formed
-5      Frequency CORDIC of S starts, W, V and the coherent flags formed
-6      Frequency sum S' formed and normalized
-7      Frequency CORDIC of S' starts
+3      Conjugate products formed, reader CORDICs start
+4      Member flags taken, frequency sum S formed and normalized
+5      Frequency CORDIC starts
 8      psi, psi2 and mag of every reader, strength and pairwise
-       magnitude comparisons formed, e leaves its CORDIC, q1 and X
-       formed
-9      Clean flags and acquisition anchor p, and with them rel and
-       T_ofs formed
-10     corr formed, e' leaves its CORDIC, p1, e6 and kd formed
+       magnitude comparisons formed, e leaves the frequency CORDIC,
+       p1, e6, kd and X formed
+9      Clean flags and acquisition anchor p, and with them u, rel,
+       T_lin and p2 formed
+10     phase, T_est and corr formed
 11     New offsets formed, the tracking anchor takes p, and ``home``
-       takes p on a sector with ``cfg_i.load_preset``, u, T_lin and p2
-       formed
-12     Offsets on ``ofs_o``, steps start, phase and T_est formed
+       takes p on a sector with ``cfg_i.load_preset``
+12     Offsets on ``ofs_o``, steps start
 13     ``acq_load_o``, ``acq_phase_o`` and ``acq_period_o`` on the
        ports
 16     Apply beat A = L + 7 at the interpolator input
 =====  ==============================================================
 
 The members are known on cycle L + 4 and e is needed on cycle L + 8, so the
-sum over the members shares a stage with its normalization and each frequency
+sum over the members shares a stage with its normalization and the frequency
 CORDIC has three stages. The first stage of each reader CORDIC also holds the
 prerotation. These stages are longer than the others of the unit.
 
