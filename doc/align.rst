@@ -658,6 +658,24 @@ with the hang of 8 (``make test-gen-lock``,
 ``LOCK_ARGS='sectors=0 lone=400 points=32 kinds=4'``, the first on a copy of
 the program that sets the field).
 
+6.9.4 Interference on one reader
+--------------------------------
+
+A reader at 0 dB signal-to-interference has about the correlation power of a
+clean one, so it can become the preset anchor, and it weights the frequency
+sum as much as a clean reader while its sub-window phasors turn at random.
+The model runs the cases of the ``mixed`` test with 300 sectors each
+(``make gen-sir SIR_MODEL=dv/model SIR_SECTORS=300``). With reader 1 at 0 dB
+at 70%, 10.0% of the sectors of urn_tdmr3 and 16.3% of urn_tdmr2 find no
+sync, and with reader 0 at 0 dB at 40%, 11.7% and 18.3%. A copy of the model
+(named by ``SIR_MODEL``) excluded from the preset anchor, and from the sum
+that gives the period and the zero phase, every reader whose three
+sub-windows spread by more than 1/40 of the power of their sum. The losses
+fell to 2.0%, 6.7%, 0.3% and 4.3%, and the standard and anchor channels were
+unchanged. The rule is not in the design, because in the one sector of
+``mixed`` case 2 at seed 1 it loaded a period from which the loop lost lock
+in the data.
+
 6.10 Offset tracking
 ====================
 
