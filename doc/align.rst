@@ -647,16 +647,16 @@ With the other readers in TA over the window, the lone reader acquires
 correctly, and the sectors that miss sync at 97% + 1% do so with loaded
 period errors within 0.1%. The asperity of the test from preamble bit 10
 stays above the TA threshold for about four beats and the zone's hang of
-8 beats follows it, so the TA flags of the other readers fall one beat
-before the first sync bit reaches the input at that rate. The combination is
-erased until then (section 7.4), and the equalizer and the detector have no
-run-in before the sync mark. The other readers' TA flags, hang included,
-must therefore fall at least 4 beats before the first sync bit reaches the
-input. On the model with ``ta_hang`` = 4, where the flags fall 4 to 5 beats
-before it, 100 of 100 such sectors at 97% + 1% found sync, against 93 of 100
-with the hang of 8 (``make test-gen-lock``,
-``LOCK_ARGS='sectors=0 lone=400 points=32 kinds=4'``, the first on a copy of
-the program that sets the field).
+8 beats follows it, so the TA flags of the other readers fall at the
+front-end output one cycle before the beat that holds the first sync bit
+enters the block. The combination is erased until then (section 7.4), which
+leaves the equalizer and the detector too short a run-in before the sync
+mark. The other readers' TA flags, hang included, must therefore fall at
+least 4 cycles before that beat enters the block. On the model with
+``ta_hang`` = 4, where the flags fall 4 to 5 cycles before it, 100 of 100
+such sectors at 97% + 1% found sync, against 93 of 100 with the hang of 8
+(``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=400 points=32
+kinds=4'``, the first on a copy of the program that sets the field).
 
 6.9.4 Interference on one reader
 --------------------------------
