@@ -223,7 +223,7 @@ shares are isolated as follows:
   scatter by 0.006, 0.007 and 0.011 bit RMS at the three rates.
 * Residual reader delay is the solver refitted with the samples of every
   reader moved by the model's offset error on each beat, which is 0.003, 0.006
-  and 0.017 bit RMS at the three rates.
+  and 0.007 bit RMS at the three rates.
 * The DC and gain loops are the second run less a third one that also holds
   the DC and gain loops of every reader (``freeze.dc`` and ``freeze.gain``) at
   their load values of section 3.6, D = 0 and a gain of 4.0.
