@@ -862,8 +862,8 @@ if v_r is set, and then Pold_r takes P_r, U_r takes U'_r and v_r is set. A
 reader that is not enabled keeps all four. They are cleared with the residues
 on an ``sos`` beat and after reset, so the first two blocks of a sector use
 x_r = 0. The anchor's own noise enters P_r through g(i), so it slows every
-reader that follows a noisy anchor. A clean reader keeps x_r = 0 on the
-channels of the top-level tests, and with one reader at 0 dB
+reader that follows a noisy anchor. On the standard channel of the top-level
+tests a clean reader seldom takes a noise shift, and with one reader at 0 dB
 signal-to-interference the worst reader-pair error of the ``mixed`` test is
 0.036 bit on urn_tdmr3 and 0.033 bit on urn_tdmr2
 (``make test-top-mixed-urn_tdmr3`` and ``make test-top-mixed-urn_tdmr2``).
