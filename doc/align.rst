@@ -622,7 +622,59 @@ adjacent-track interference of 0.14 and 0.22 of the pulse peak is not
 cancelled by a second reader, the solver's MMSE with that reader alone is
 about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
 fast decisions err too often for the detector. No change of acquisition
-removes these failures.
+removes these failures. A lone reader must therefore reach a solver MMSE of
+-15 dB or lower on its own, which reader 0 does with side tracks of 0.06 and
+0.04 of the pulse peak. The table gives the sectors that did not lock or
+slipped with one reader enabled, 250 per rate and reader on urn_tdmr3 at the
+six rates of the range (``make test-gen-lock``,
+``LOCK_ARGS='sectors=0 lone=1000 points=127 kinds=2'``).
+
+========  ===============  ========================
+Reader    Solver MMSE      Not locked or slipped
+========  ===============  ========================
+0         -15.9 dB         1 of 500
+1         -12.6 dB         9 of 500
+2         -10.1 dB         106 of 500
+========  ===============  ========================
+
+Every failure had a loaded period error of 0.05% or more, and the one sector
+of reader 0 slipped at 97% - 1% with an error of -0.133%, so a lone reader
+inside the condition slips about as often as the full head does from the
+same period error (section 6.9.1). Its frequency sum has one member, which
+is where its larger period errors come from.
+
+With the other readers in TA over the window, the lone reader acquires
+correctly, and the sectors that miss sync at 97% + 1% do so with loaded
+period errors within 0.1%. The asperity of the test from preamble bit 10
+stays above the TA threshold for about four beats and the zone's hang of
+8 beats follows it, so the TA flags of the other readers fall at the
+front-end output one cycle before the beat that holds the first sync bit
+enters the block. The combination is erased until then (section 7.4), which
+leaves the equalizer and the detector too short a run-in before the sync
+mark. The other readers' TA flags, hang included, must therefore fall at
+least 4 cycles before that beat enters the block. On the model with
+``ta_hang`` = 4, where the flags fall 4 to 5 cycles before it, 100 of 100
+such sectors at 97% + 1% found sync, against 93 of 100 with the hang of 8
+(``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=400 points=32
+kinds=4'``, the first on a copy of the program that sets the field).
+
+6.9.4 Interference on one reader
+--------------------------------
+
+A reader at 0 dB signal-to-interference has about the correlation power of a
+clean one, so it can become the preset anchor, and it weights the frequency
+sum as much as a clean reader while its sub-window phasors turn at random.
+The model runs the cases of the ``mixed`` test with 300 sectors each
+(``make gen-sir SIR_MODEL=dv/model SIR_SECTORS=300``). With reader 1 at 0 dB
+at 70%, 10.0% of the sectors of urn_tdmr3 and 16.3% of urn_tdmr2 find no
+sync, and with reader 0 at 0 dB at 40%, 11.7% and 18.3%. A copy of the model
+(named by ``SIR_MODEL``) excluded from the preset anchor, and from the sum
+that gives the period and the zero phase, every reader whose three
+sub-windows spread by more than 1/40 of the power of their sum. The losses
+fell to 2.0%, 6.7%, 0.3% and 4.3%, and the standard and anchor channels were
+unchanged. The rule is not in the design, because in the one sector of
+``mixed`` case 2 at seed 1 it loaded a period from which the loop lost lock
+in the data.
 
 6.10 Offset tracking
 ====================
@@ -773,21 +825,48 @@ Value       Format  Definition
 ==========  ======  ==============================================================
 R'_r(i)     s16     R_r(i) >>> 4, for i = 0 to 15
 g(i)        s17     R'_a(i + 1) - R'_a(i - 1), for i = 1 to 14
+g_r(i)      s17     R'_r(i + 1) - R'_r(i - 1), for i = 1 to 14
 P_r         s37     sum over i = 1 to 14 of R'_r(i) x g(i), each product s33
+U'_r        s38     sum over i = 1 to 14 of g_r(i) x g(i), each product s34
 t_r         s38     Res_r - P_r
 ==========  ======  ==============================================================
 
 The sign S of the loop is -1, so t_r = S x P_r + Res_r. Each reader has a
 residue register Res_r (u15), the part of its scaled term that has not yet
-reached the offset. With the shift h = ``align_mu`` (0 to 15):
+reached the offset. The shift of reader r is h_r = min(h + x_r, 15), with
+h = ``align_mu`` (0 to 15) and the noise shift x_r (0 to 3) below:
 
-* q_r = t_r >>> h,
-* the new residue is t_r - q_r x 2^h, the low h bits of t_r (0 to 2^h - 1),
+* q_r = t_r >>> h_r,
+* the new residue is t_r - q_r x 2^h_r, the low h_r bits of t_r,
 * the step is q_r clamped to -256 to 255 and sign-extended to s19.
 
 Because the residue carries what the floor drops, the steps add up to the
 scaled term over many blocks, with no bias and no dead zone. The clamp limits
 one block's step to 1/16 sample and leaves the residue as computed.
+
+Interference that one reader sees alone passes into its response and its
+slope term as noise, without moving their means, so such a reader's offset
+wanders more than the others. The noise shift slows the loop of that reader
+alone. Each reader has a noise average N_r (u38), a stored curvature U_r
+(s38), the previous slope term Pold_r (s37) and a flag v_r. U'_r is the slope
+of P_r against the reader's delay in lag units, so N_r / U_r is the
+block-to-block noise of the slope term as a delay. For an enabled reader the
+noise shift is taken from N_r and U_r as they stand before the close:
+
+* x_r = 0 when U_r is zero or negative,
+* otherwise x_r counts the conditions 32 N_r >= U_r, 128 N_r >= 5 U_r and
+  64 N_r >= 3 U_r that hold (exact comparisons).
+
+After the step is formed, N_r takes N_r + ((abs(P_r - Pold_r) - N_r) >>> 4)
+if v_r is set, and then Pold_r takes P_r, U_r takes U'_r and v_r is set. A
+reader that is not enabled keeps all four. They are cleared with the residues
+on an ``sos`` beat and after reset, so the first two blocks of a sector use
+x_r = 0. The anchor's own noise enters P_r through g(i), so it slows every
+reader that follows a noisy anchor. On the standard channel of the top-level
+tests a clean reader seldom takes a noise shift, and with one reader at 0 dB
+signal-to-interference the worst reader-pair error of the ``mixed`` test is
+0.036 bit on urn_tdmr3 and 0.033 bit on urn_tdmr2
+(``make test-top-mixed-urn_tdmr3`` and ``make test-top-mixed-urn_tdmr2``).
 
 Reader r is enabled at a block close when all of the following hold, all on
 cycle D:
@@ -802,11 +881,11 @@ An enabled reader takes its step and its new residue. Every other reader has a
 step of zero and keeps its residue, and every step is zero when no block
 closes.
 
-On an ``sos`` beat every residue is cleared. An ``sos`` beat on ``deep_i`` on
-any cycle from D + 1 to D + 19 also cancels the block that closed on cycle D,
-so every step of that block is zero and the residues stay cleared. A block
-whose steps are on ``step_o`` on or before the cycle of the ``sos`` beat keeps
-them. The first block of the new sector starts from zero residues. The fields
+On an ``sos`` beat every residue is cleared, and so are N_r, U_r, Pold_r and
+v_r. An ``sos`` beat on ``deep_i`` on any cycle from D + 1 to D + 20 also
+cancels the block that closed on cycle D, so every step of that block is zero
+and the residues and noise values stay cleared. A block whose steps are on
+``step_o`` on or before the cycle of the ``sos`` beat keeps them. The first block of the new sector starts from zero residues. The fields
 ``align_mu`` and ``glb.freeze.align`` in force for a beat are those of the
 sector the beat belongs to. They are taken from ``cfg_i`` on cycle D of the
 ``sos`` beat and apply from that beat on. After reset every residue is zero,
@@ -827,10 +906,11 @@ acquisition measures the offsets against the zone's anchor again.
 6.10.7 Pipeline and latency
 ---------------------------
 
-The steps of a block are on ``step_o`` on cycle D + 20 for that one cycle, and
-``step_o`` is zero on every other cycle. The table gives the register stages,
-counted from the cycle D on which the closing beat is on ``deep_i``. Each
-reader has one multiplier, which forms one product of P_r per cycle.
+The steps of a block are on ``step_o`` on cycle D + 21 (TRACK_STEP_LAT) for
+that one cycle, and ``step_o`` is zero on every other cycle. The table gives
+the register stages, counted from the cycle D on which the closing beat is on
+``deep_i``. Each reader forms one product of P_r and one of U'_r per cycle,
+each over two stages.
 
 =============  ================================================================
 Cycle          Action
@@ -843,19 +923,23 @@ D + 1          Block counter, history updated, p_r(i) reduced to two
                carry-save rows and registered
 D + 2          p_r(i) completed and added to the accumulators, R'_r(i)
                registered in a shift register of 16 lags per reader
-D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i) and g(i) registered
-D + 4 to 17    R'_r(i) x g(i) formed in two parts, with g(i) split at bit 9
-D + 5 to 18    Parts added to P_r
-D + 19         Residue, sign, shift, clamp and gating, ``step_o`` and Res_r
+D + 3 to 16    One lag i per cycle, from 1 to 14: R'_r(i), g_r(i) and g(i)
                registered
-D + 20         Steps on ``step_o``
-D + 21         New offsets on ``ofs_o``
+D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in four parts each,
+               with R'_r(i) and g_r(i) split at bit 8 and g(i) at bit 9
+D + 5 to 18    Parts added into the two products
+D + 6 to 19    Products added to P_r and U'_r
+D + 20         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
+               U_r, Pold_r, v_r and abs(P_r - Pold_r) registered
+D + 21         Steps on ``step_o``, N_r updated, x_r of the next block
+               registered
+D + 22         New offsets on ``ofs_o``
 =============  ================================================================
 
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 17
 cycles later, so the loop delay from a block's closing beat to the first
-decisions that see its step is 38 cycles. The next block has closed by then,
+decisions that see its step is 39 cycles. The next block has closed by then,
 so the block after the next one is the first to see the step in full.
 
 6.10.8 Step size
@@ -925,25 +1009,28 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               24,312
-Registers           4,087
-Slack at 1,739 ps   +9 ps
-Slack for speed     612 ps, estimated without loads
-Worst path          g(i) register to the low partial product
+Cells               31,094
+Registers           5,182
+Slack at 1,739 ps   +13 ps
+Slack for speed     605 ps, estimated without loads
+Worst path          Product into the P_r accumulator
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
-small. To measure the margin, the same target was run with the period of the
-unit constraints set to 1,539 ps, and the unit met it with 2 ps to spare and
-0.4% more area. The whole design was not synthesized with this unit.
+small. The products of P_r and U'_r are formed from four narrow parts each and
+added in the next stage, so no multiplier lies on a path of its own stage
+with an adder. The whole design was not synthesized with this unit.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every
 cycle, and closes the loop in the testbench on a channel with a Lorentzian
 transition response and on one with an erf transition response. With seed 1
-it passes on 100,748 cycles with 2,889 step cycles. On both channels readers
-with delay errors of +0.3 and -0.25 sample move by -782 and +860 offset LSBs
-(erf) and by -1,070 and +997 (Lorentzian) in their first 400 beats, which
+it passes on 108,804 cycles with 3,137 step cycles. On both channels readers
+with delay errors of +0.3 and -0.25 sample move by -805 and +943 offset LSBs
+(erf) and by -1,023 and +1,025 (Lorentzian) in their first 400 beats, which
 confirms the negative sign of section 6.10.5, and the delay errors settle
-within 0.004 sample mean and 0.0062 sample RMS in every run of the test. An
-``sos`` beat on cycle D + 1, D + 10 or D + 19 cancels the block's step.
+within 0.0041 sample mean and 0.0062 sample RMS in every run of the test. A
+reader with six times the noise of the others takes the noise shift in 122
+blocks, the other readers in none, and settles within 0.011 sample mean and
+0.015 sample RMS. An ``sos`` beat on cycle D + 1, D + 10 or D + 20 cancels the
+block's step.

@@ -41,11 +41,15 @@ module urn_align_track
   localparam int unsigned SNAP_W    = CORR_W - TRACK_CORR_SHIFT;   // R'_r(i), s16
   localparam int unsigned SLOPE_W   = SNAP_W + 1;                  // g(i), s17
   localparam int unsigned LOW_W     = 9;
-  localparam int unsigned HIGH_W    = SLOPE_W - LOW_W;
-  localparam int unsigned PART_LO_W = SNAP_W + LOW_W + 1;
-  localparam int unsigned PART_HI_W = SNAP_W + HIGH_W;
+  localparam int unsigned BYTE_W    = 8;
+  localparam int unsigned QUARTER_W = 20;
+  localparam int unsigned PRODUCT_W = 2 * SLOPE_W;    // g_r(i) x g(i), s34
   localparam int unsigned CROSS_W   = 37;   // P_r
   localparam int unsigned TOTAL_W   = CROSS_W + 1;   // t_r, s38
+  localparam int unsigned CURVE_W   = 38;   // U'_r
+  localparam int unsigned NOISE_W   = 38;   // N_r
+  localparam int unsigned LIMIT_W   = NOISE_W + 8;   // noise and curvature compared
+  localparam int unsigned EXTRA_MAX = 15;
   localparam int unsigned RES_W     = 15;
   localparam int unsigned SHIFT_W   = 4;
   localparam int unsigned SLOPE_N   = TRACK_LAGS - 2;   // lags 1 to 14
@@ -57,9 +61,11 @@ module urn_align_track
   typedef logic signed [CORR_W-1:0]    corr_t;
   typedef logic signed [SNAP_W-1:0]    snap_t;
   typedef logic signed [SLOPE_W-1:0]   slope_t;
-  typedef logic signed [PART_LO_W-1:0] part_lo_t;
-  typedef logic signed [PART_HI_W-1:0] part_hi_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CROSS_W-1:0]   cross_t;
+  typedef logic signed [CURVE_W-1:0]   curve_t;
+  typedef logic        [NOISE_W-1:0]   noise_t;
+  typedef logic signed [LIMIT_W-1:0]   limit_t;
   typedef logic signed [TOTAL_W-1:0]   total_t;
   typedef logic        [RES_W-1:0]     res_t;
   typedef logic        [SHIFT_W-1:0]   shift_t;
@@ -414,6 +420,7 @@ module urn_align_track
   // ===========================================================================
 
   snap_t  [NUM_READERS-1:0] operand_q;
+  slope_t [NUM_READERS-1:0] own_slope_q;   // g_r(i)
   slope_t                   slope_q;
   logic                     operand_valid_q;
   logic                     operand_first_q;
@@ -422,6 +429,7 @@ module urn_align_track
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operand_q       <= '0;
+      own_slope_q     <= '0;
       slope_q         <= '0;
       operand_valid_q <= 1'b0;
       operand_first_q <= 1'b0;
@@ -432,7 +440,8 @@ module urn_align_track
       anchor_next = '0;
       anchor_prev = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        operand_q[r] <= snap_q[r][1];
+        operand_q[r]   <= snap_q[r][1];
+        own_slope_q[r] <= slope_t'(snap_q[r][2]) - slope_t'(snap_q[r][0]);
         if (reader_t'(r) == block_anchor_q) begin
           anchor_next = snap_q[r][2];
           anchor_prev = snap_q[r][0];
@@ -446,30 +455,48 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Partial products (D + 4 to D + 17)
+  // Quarter products (D + 4 to D + 17)
   // ===========================================================================
 
-  // g(i) is cut into an unsigned low and a signed high part, so each multiply
-  // spans this stage and the sum below
-  part_lo_t [NUM_READERS-1:0] part_lo_q;
-  part_hi_t [NUM_READERS-1:0] part_hi_q;
-  logic                       part_valid_q;
-  logic                       part_first_q;
-  logic                       part_last_q;
+  // Both factors are cut at a byte boundary and g(i) also at bit 9, so each
+  // multiply is four narrow products here and their sum in the next stage.
+  typedef logic signed [QUARTER_W-1:0] quarter_t;
+  typedef quarter_t [3:0]              quarters_t;   // ll, lh, hl, hh
+
+  quarters_t [NUM_READERS-1:0] cross_part_q;
+  quarters_t [NUM_READERS-1:0] curve_part_q;
+  logic                        part_valid_q;
+  logic                        part_first_q;
+  logic                        part_last_q;
+
+  function automatic quarters_t quarters(input slope_t a, input slope_t g);
+    quarters_t q;
+    quarter_t a_lo;
+    quarter_t a_hi;
+    quarter_t g_lo;
+    quarter_t g_hi;
+    a_lo = quarter_t'($signed({1'b0, a[BYTE_W-1:0]}));
+    a_hi = quarter_t'($signed(a[SLOPE_W-1:BYTE_W]));
+    g_lo = quarter_t'($signed({1'b0, g[LOW_W-1:0]}));
+    g_hi = quarter_t'($signed(g[SLOPE_W-1:LOW_W]));
+    q[0] = a_lo * g_lo;
+    q[1] = a_lo * g_hi;
+    q[2] = a_hi * g_lo;
+    q[3] = a_hi * g_hi;
+    return q;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_lo_q    <= '0;
-      part_hi_q    <= '0;
+      cross_part_q <= '0;
+      curve_part_q <= '0;
       part_valid_q <= 1'b0;
       part_first_q <= 1'b0;
       part_last_q  <= 1'b0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        part_lo_q[r] <= part_lo_t'(operand_q[r])
-                        * part_lo_t'($signed({1'b0, slope_q[LOW_W-1:0]}));
-        part_hi_q[r] <= part_hi_t'(operand_q[r])
-                        * part_hi_t'($signed(slope_q[SLOPE_W-1:LOW_W]));
+        cross_part_q[r] <= quarters(slope_t'(operand_q[r]), slope_q);
+        curve_part_q[r] <= quarters(own_slope_q[r], slope_q);
       end
       part_valid_q <= operand_valid_q;
       part_first_q <= operand_first_q;
@@ -478,29 +505,64 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Slope sums (D + 5 to D + 18)
+  // Products (D + 5 to D + 18)
+  // ===========================================================================
+
+  product_t [NUM_READERS-1:0] cross_prod_q;
+  product_t [NUM_READERS-1:0] curve_prod_q;
+  logic                       prod_valid_q;
+  logic                       prod_first_q;
+  logic                       prod_last_q;
+
+  function automatic product_t combine(input quarters_t q);
+    return (product_t'(q[3]) <<< (BYTE_W + LOW_W)) + (product_t'(q[2]) <<< BYTE_W)
+           + (product_t'(q[1]) <<< LOW_W) + product_t'(q[0]);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cross_prod_q <= '0;
+      curve_prod_q <= '0;
+      prod_valid_q <= 1'b0;
+      prod_first_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        cross_prod_q[r] <= combine(cross_part_q[r]);
+        curve_prod_q[r] <= combine(curve_part_q[r]);
+      end
+      prod_valid_q <= part_valid_q;
+      prod_first_q <= part_first_q;
+      prod_last_q  <= part_last_q;
+    end
+  end
+
+  // ===========================================================================
+  // Slope sums (D + 6 to D + 19)
   // ===========================================================================
 
   cross_t [NUM_READERS-1:0] cross_q;   // P_r
+  curve_t [NUM_READERS-1:0] curve_q;   // U'_r
   logic                     cross_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cross_q      <= '0;
+      curve_q      <= '0;
       cross_done_q <= 1'b0;
     end else begin
-      if (part_valid_q) begin
+      if (prod_valid_q) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          cross_q[r] <= (part_first_q ? cross_t'(0) : cross_q[r])
-                        + (cross_t'(part_hi_q[r]) <<< LOW_W) + cross_t'(part_lo_q[r]);
+          cross_q[r] <= (prod_first_q ? cross_t'(0) : cross_q[r]) + cross_t'(cross_prod_q[r]);
+          curve_q[r] <= (prod_first_q ? curve_t'(0) : curve_q[r]) + curve_t'(curve_prod_q[r]);
         end
       end
-      cross_done_q <= part_valid_q && part_last_q;
+      cross_done_q <= prod_valid_q && prod_last_q;
     end
   end
 
   // ===========================================================================
-  // Cancellation by a new sector (D + 1 to D + 19)
+  // Cancellation by a new sector (D + 1 to D + 20)
   // ===========================================================================
 
   // An sos beat behind the closing beat clears the residues, so the block's
@@ -521,12 +583,13 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Residue, sign, shift and clamp (D + 19)
+  // Residue, sign, shift and clamp (D + 20)
   // ===========================================================================
 
-  res_t [NUM_READERS-1:0] res_q;
-  res_t [NUM_READERS-1:0] res_d;
-  ofs_t [NUM_READERS-1:0] step_d;
+  res_t   [NUM_READERS-1:0] res_q;
+  res_t   [NUM_READERS-1:0] res_d;
+  ofs_t   [NUM_READERS-1:0] step_d;
+  shift_t [NUM_READERS-1:0] reader_shift_q;   // h_r
 
   // the loop sign is negative: t = Res - P
   always_comb begin
@@ -535,8 +598,8 @@ module urn_align_track
       total_t quot;
       total_t low_mask;
       total     = total_t'($signed({1'b0, res_q[r]})) - total_t'(cross_q[r]);
-      quot      = total >>> block_shift_q;
-      low_mask  = ~(total_t'(-1) << block_shift_q);
+      quot      = total >>> reader_shift_q[r];
+      low_mask  = ~(total_t'(-1) << reader_shift_q[r]);
       res_d[r]  = res_q[r];
       step_d[r] = '0;
       if (sos_in) begin
@@ -565,6 +628,89 @@ module urn_align_track
   end
 
   // ===========================================================================
+  // Noise shift (D + 20 and D + 21, and every cycle for the next block)
+  // ===========================================================================
+
+  noise_t [NUM_READERS-1:0] noise_q;   // N_r
+  curve_t [NUM_READERS-1:0] stored_q;  // U_r
+  cross_t [NUM_READERS-1:0] prev_q;    // Pold_r
+  logic   [NUM_READERS-1:0] seen_q;    // v_r
+  noise_t [NUM_READERS-1:0] size_q;    // abs(P_r - Pold_r)
+  logic   [NUM_READERS-1:0] average_q;
+
+  // The change of the slope term is registered first and enters N_r on the
+  // next cycle, which no block reads before its own close.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q  <= '0;
+      prev_q    <= '0;
+      seen_q    <= '0;
+      size_q    <= '0;
+      average_q <= '0;
+    end else if (sos_in) begin
+      stored_q  <= '0;
+      prev_q    <= '0;
+      seen_q    <= '0;
+      average_q <= '0;
+    end else begin
+      average_q <= '0;
+      if (cross_done_q && block_live) begin
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          if (block_enable_q[r]) begin
+            logic signed [NOISE_W-1:0] change;
+            change       = NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]);
+            size_q[r]    <= noise_t'(change[NOISE_W-1] ? -change : change);
+            average_q[r] <= seen_q[r];
+            prev_q[r]    <= cross_q[r];
+            stored_q[r]  <= curve_q[r];
+            seen_q[r]    <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_q <= '0;
+    end else if (sos_in) begin
+      noise_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (average_q[r]) begin
+          logic signed [NOISE_W:0] gap;
+          gap        = $signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]});
+          noise_q[r] <= noise_t'($signed({1'b0, noise_q[r]}) + (gap >>> 4));
+        end
+      end
+    end
+  end
+
+  // The shift is formed ahead from the stored values, so the step stage keeps
+  // only the barrel shift.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_shift_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        limit_t      noise;
+        limit_t      curve;
+        logic [2:0]  extra;
+        logic [4:0]  sum;
+        noise = limit_t'($signed({1'b0, noise_q[r]}));
+        curve = limit_t'(stored_q[r]);
+        extra = '0;
+        if (curve > 0) begin
+          extra = 3'(noise <<< 5 >= curve) + 3'(noise <<< 7 >= curve * 5)
+                  + 3'(noise <<< 6 >= curve * 3);
+        end
+        sum = 5'(block_shift_q) + 5'(extra);
+        reader_shift_q[r] <= sum > 5'(EXTRA_MAX) ? shift_t'(EXTRA_MAX) : shift_t'(sum);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -579,7 +725,7 @@ module urn_align_track
   `URN_ASSERT(count_range, count_q < count_t'(TRACK_BLOCK))
   `URN_ASSERT(close_not_sos, !(close && sos1_q))
   `URN_ASSERT_IMPLY(close_while_idle, close2_q, issue_q == '0 && !operand_valid_q
-                    && !part_valid_q && !cross_done_q)
+                    && !part_valid_q && !prod_valid_q && !cross_done_q)
   `URN_ASSERT_IMPLY(step_only_at_end, !cross_done_q, step_d == '0)
   `URN_ASSERT_IMPLY(handover_to_clean, !anchor_load_i && !anchor_clean && (clean != '0),
                     anchor_d != anchor_q)
@@ -590,7 +736,7 @@ module urn_align_track
                       && !anchor_load_i, clean[r])
   end
   `URN_ASSERT_IMPLY(step_after_done, step_o != '0, $past(cross_done_q))
-  `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(part_valid_q && part_last_q))
+  `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(prod_valid_q && prod_last_q))
   `URN_ASSERT_IMPLY(issue_after_close, issue_q == issue_t'(SLOPE_N), $past(close2_q))
   `URN_ASSERT_KNOWN(step_known, step_o)
   `URN_ASSERT_KNOWN(anchor_known, anchor_o)

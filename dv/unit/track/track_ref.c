@@ -21,7 +21,7 @@
 #define BLOCK      31
 #define CORR_SHIFT 4
 #define SLOPE_SIGN (-1)
-#define STEP_LAT   20
+#define STEP_LAT   21
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
@@ -37,10 +37,15 @@ typedef struct {
   int     shift;
   int     freeze;
   int64_t res[READERS];
+  int64_t noise[READERS];           /* N_r */
+  int64_t curve[READERS];           /* U_r */
+  int64_t prev[READERS];            /* Pold_r */
+  int     seen[READERS];            /* v_r */
   int     pipe[STEP_LAT][READERS];  /* pipe[j] formed j cycles ago */
 } track_t;
 
 static track_t trk[INSTANCES];
+static int     slowed[INSTANCES][READERS];   /* enabled blocks with a noise shift */
 
 static int64_t floor_shift(int64_t v, int h) {
   int64_t d = (int64_t)1 << h;
@@ -51,9 +56,17 @@ static int64_t floor_shift(int64_t v, int h) {
   return q;
 }
 
+/* blocks of reader r that took a noise shift since the reset or the last read */
+int trk_slowed(int inst, int r) {
+  int n = slowed[inst][r];
+  slowed[inst][r] = 0;
+  return n;
+}
+
 void trk_reset(int inst, int readers) {
   track_t *t = &trk[inst];
   memset(t, 0, sizeof(*t));
+  memset(slowed[inst], 0, sizeof(slowed[inst]));
   t->readers = readers;
 }
 
@@ -119,6 +132,10 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   if (sos) {
     memset(nx.acc, 0, sizeof(nx.acc));
     memset(nx.res, 0, sizeof(nx.res));
+    memset(nx.noise, 0, sizeof(nx.noise));
+    memset(nx.curve, 0, sizeof(nx.curve));
+    memset(nx.prev, 0, sizeof(nx.prev));
+    memset(nx.seen, 0, sizeof(nx.seen));
     nx.count = 0;
     nx.shift = align_mu;
     nx.freeze = freeze_align;
@@ -140,18 +157,40 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
           continue;
         }
         int64_t slope = 0;
+        int64_t curve = 0;
         for (int i = 1; i < LAGS - 1; i++) {
-          slope += corr[r][i] * (corr[a][i + 1] - corr[a][i - 1]);
+          int64_t g = corr[a][i + 1] - corr[a][i - 1];
+          slope += corr[r][i] * g;
+          curve += (corr[r][i + 1] - corr[r][i - 1]) * g;
         }
+
+        /* noise shift from the values before this close */
+        int extra = 0;
+        if (t->curve[r] > 0) {
+          extra = (32 * t->noise[r] >= t->curve[r]) + (128 * t->noise[r] >= 5 * t->curve[r]) +
+                  (64 * t->noise[r] >= 3 * t->curve[r]);
+        }
+        int h = t->shift + extra > 15 ? 15 : t->shift + extra;
+        slowed[inst][r] += extra > 0;
+
         int64_t total = SLOPE_SIGN * slope + t->res[r];
-        int64_t q = floor_shift(total, t->shift);
-        nx.res[r] = total - q * ((int64_t)1 << t->shift);
+        int64_t q = floor_shift(total, h);
+        nx.res[r] = total - q * ((int64_t)1 << h);
         formed[r] = (int)(q < -256 ? -256 : (q > 255 ? 255 : q));
+
+        if (t->seen[r]) {
+          int64_t d = slope - t->prev[r];
+          d = d < 0 ? -d : d;
+          nx.noise[r] = t->noise[r] + floor_shift(d - t->noise[r], 4);
+        }
+        nx.prev[r] = slope;
+        nx.curve[r] = curve;
+        nx.seen[r] = 1;
       }
     }
   }
 
-  /* twenty cycles to step_o, cancelled by an sos beat on the way */
+  /* twenty-one cycles to step_o, cancelled by an sos beat on the way */
   for (int j = STEP_LAT - 1; j > 0; j--) {
     memcpy(nx.pipe[j], t->pipe[j - 1], sizeof(nx.pipe[j]));
   }
