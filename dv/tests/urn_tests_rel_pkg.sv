@@ -1,0 +1,715 @@
+// =============================================================================
+// urn_tests_rel_pkg.sv
+// Release tests of events, anchors, capture and APB timing
+// =============================================================================
+
+package urn_tests_rel_pkg;
+
+  import urn_tdmr_pkg::*;
+  import urn_model_dpi_pkg::*;
+  import urn_gen_dpi_pkg::*;
+  import urn_prog_dpi_pkg::*;
+  import urn_tb_pkg::*;
+  import urn_tests_pkg::*;
+  import urn_tests_rdr_pkg::*;
+  import urn_tests_trk_pkg::*;
+
+  localparam int CapArmCmd    = 32'h20;
+  localparam int CapStopCmd   = 32'h40;
+  localparam int CapStopped   = 3;
+  localparam int ZoneWords    = 16;
+  localparam int PrefetchLast = 16;  // the prefetch reads on r + 1 to r + 16
+  localparam int ZoneInvalidBit = 11;
+
+  // ===========================================================================
+  // Base: sticky bits by position and port-cycle helpers
+  // ===========================================================================
+
+  class urn_rel_test extends urn_trk_test;
+    function new(urn_env env);
+      super.new(env);
+    endfunction
+
+    function int bit_of(int event_code, int reader = 0);
+      return urn_prog_event_mask(event_code, reader);
+    endfunction
+
+    // waits until the generator beat just driven is beat b
+    task wait_driven(longint b);
+      while (env.head.beat < b) begin
+        @(env.tick);
+      end
+    endtask
+
+    // the model's move to DATA in sector s, not in the tail of the one before
+    task wait_sync(int s, output bit found);
+      wait_beat(urn_gen_sector_beat(env.gen, s, SEC_RISE) + 8);
+      wait_data(s, found);
+      if (!found) begin
+        log.error($sformatf("sector %0d never reached the data", s), 1'b1);
+      end
+    endtask
+
+    // the last sector needs no lock: written-bit and no-loss checks are off
+    function void no_lock();
+      urn_plan_t p = plan[$];
+      p.lock  = 1'b0;
+      plan[$] = p;
+    endfunction
+
+    task check_staged(string where, int want);
+      logic [31:0] v;
+      apb_read(urn_prog_addr(REG_STAGE), v);
+      if (int'(v[31:16]) != want) begin
+        log.error($sformatf("%s: STAGE_MASK %04h, expected %04h", where, v[31:16], want));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // ofslimit: OFS_LIMIT cleared while an offset stays within a sample of the
+  // clamp, then after the offset has left it, and for a masked reader
+  // ===========================================================================
+
+  class urn_test_ofslimit extends urn_rel_test;
+    localparam real FarDelay = 51.5;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    // W1C of OFS_LIMIT in STICKY and INT_STATUS, then both read back
+    task clear_and_check(string where, bit held);
+      int mask = 1 << OfsLimitBit;
+      wr("STICKY", 0, mask);
+      wr("INT_STATUS", 0, mask);
+      expect_bit("STICKY", 0, mask, held, {where, ": STICKY.OFS_LIMIT after its clear"});
+      expect_bit("INT_STATUS", 0, mask, held, {where, ": INT_STATUS.OFS_LIMIT after its clear"});
+    endtask
+
+    task far_offset(int far, string where, output real ofs);
+      read_offset(far, ofs);
+      notes.push_back($sformatf("%s: OFFSET%0d %.4f sample", where, far, ofs));
+    endtask
+
+    virtual task run();
+      int  far = num_readers - 1;
+      int  s;
+      bit  found;
+      real ofs;
+      real near_delay = delay[far];
+      int  all = (1 << num_readers) - 1;
+      bring_up(401, 0);
+      clear_and_check("after bring-up", 1'b0);
+
+      // zone 1: the far reader half a sample inside the upper clamp
+      delay[far] = FarDelay;
+      make_channel(402);
+      program_zone(1, 1);
+      enter_zone(1);
+      s = add_sector(data_len, OutDone);
+      wait_sync(s, found);
+      far_offset(far, "zone 1 at sync", ofs);
+      if (ofs <= OfsHigh) begin
+        log.error($sformatf("zone 1: OFFSET%0d %.4f is not within a sample of the clamp", far, ofs),
+                  1'b1);
+      end
+      clear_and_check("zone 1 at sync", 1'b1);
+      wait_beat(bit_beat(s, SEC_DATA, data_len / 2));
+      clear_and_check("zone 1 in the data", 1'b1);
+      wait_beat(sector_end_beat(s) + 100);
+      clear_and_check("zone 1 after the sector", 1'b1);
+
+      // zone 2: every delay inside, so the clear lasts once the offsets reload
+      delay[far] = near_delay;
+      make_channel(403);
+      program_zone(2, 2);
+      enter_zone(2);
+      s = add_sector(data_len, OutDone);
+      wait_sync(s, found);
+      far_offset(far, "zone 2 at sync", ofs);
+      clear_and_check("zone 2 at sync", 1'b0);
+      wait_beat(sector_end_beat(s) + 100);
+      expect_bit("STICKY", 0, 1 << OfsLimitBit, 1'b0, "zone 2 after the sector: OFS_LIMIT");
+
+      // zone 3: the far reader back at the clamp but left out of reader_en
+      delay[far] = FarDelay;
+      make_channel(404);
+      urn_gen_set_reader(env.gen, far, delay[far], 0.0, 0.0, 0.0, 0.0);
+      program_zone_with(3, 3, '{ZF_READER_EN}, '{all & ~(1 << far)});
+      enter_zone(3);
+      s = add_sector(data_len, OutDone);
+      wait_sync(s, found);
+      far_offset(far, "zone 3 at sync, reader masked", ofs);
+      if (ofs <= OfsHigh) begin
+        log.error($sformatf("zone 3: masked OFFSET%0d %.4f is not within a sample of the clamp",
+                            far, ofs), 1'b1);
+      end
+      expect_bit("STICKY", 0, 1 << OfsLimitBit, 1'b0, "zone 3 at sync: OFS_LIMIT");
+      wait_beat(sector_end_beat(s) + 100);
+      clear_and_check("zone 3 after the sector", 1'b0);
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // standin: the zone's anchor in TA over the estimation window of a later
+  // sector, a stand-in carries that sector, and the anchor takes it back
+  // ===========================================================================
+
+  class urn_test_standin extends urn_rel_test;
+    localparam int  Home      = 1;
+    localparam real GapDb     = 1.5;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    virtual task run();
+      int  s[3];
+      bit  found;
+      real worst;
+      int  standin = (Home + 1) % num_readers;
+      real sets[3] = '{4.0, 17.3, 38.6};
+      logic [31:0] v;
+      for (int r = 0; r < MaxReaders; r++) begin
+        delay[r]       = sets[r];
+        delay_error[r] = r == Home ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+      end
+      bring_up(411, 0);
+
+      // the channel of make_channel with the home reader strongest
+      make_channel(412);
+      for (int r = 0; r < num_readers; r++) begin
+        real w_side = 0.06 + 0.08 * r;
+        real centre = r == Home ? 1.0 : $pow(10.0, -GapDb / 20.0);
+        urn_gen_set_reader(env.gen, r, delay[r], 0.0, r == 1 ? 0.04 : w_side, centre,
+                           r == 1 ? w_side : 0.04);
+      end
+      program_zone(1, 1);
+      enter_zone(1);
+
+      // The asperity of the second sector keeps the home reader in TA from
+      // preamble bit 10 to about bit 125, over the whole estimation window.
+      s[0] = add_sector(data_len, OutDone);
+      s[1] = add_sector_after(40, data_len, OutDone);
+      urn_gen_add_ta(env.gen, Home, bit_beat(s[1], SEC_PREAMBLE, 10), 28.0, 2.0);
+      s[2] = add_sector_after(40, data_len, OutDone);
+      notes.push_back($sformatf("home reader %0d, stand-in reader %0d", Home, standin));
+
+      wait_sync(s[0], found);
+      check_anchor("sector 0 at sync", Home, Home);
+      wait_beat(sector_end_beat(s[0]) + 10);
+      check_anchor("after sector 0", Home, Home);
+
+      // STATUS every 16 cycles from the rise to sync, each read against the model
+      while (env.head.beat < urn_gen_sector_beat(env.gen, s[1], SEC_RISE)) begin
+        @(env.tick);
+      end
+      while (urn_model_probe(env.model, PROBE_SEQ_STATE) != SEQ_DATA &&
+             env.head.beat < sector_end_beat(s[1])) begin
+        rd("STATUS", 0, v);
+        wait_cycles(14);
+      end
+      check_anchor("sector 1 at sync", Home, standin);
+      wait_beat(bit_beat(s[1], SEC_DATA, data_len / 2));
+      check_anchor("sector 1 in the data", Home, standin);
+      wait_beat(bit_beat(s[1], SEC_END, -160));
+      measure_pairs("sector 1 near its end", worst);
+      wait_beat(sector_end_beat(s[1]) + 10);
+      check_anchor("after sector 1", Home, standin);
+
+      wait_sync(s[2], found);
+      check_anchor("sector 2 at sync", Home, Home);
+      wait_beat(bit_beat(s[2], SEC_END, -160));
+      measure_pairs("sector 2 near its end", worst);
+      check_anchor("sector 2 near its end", Home, Home);
+      run_sectors();
+      drain();
+      for (int r = 0; r < num_readers; r++) begin
+        expect_bit("STICKY", 0, bit_of(EV_TA, r), r == Home, $sformatf("TA[%0d]", r));
+      end
+      rd("TA_COUNT", Home, v);
+      if (v != 1) begin
+        log.error($sformatf("TA_COUNT%0d %0d, expected 1", Home, v));
+      end
+      judge_pairs("reader pairs near the end of sectors 1 and 2");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // adaptsat: the adapted-bit count saturates over two sectors of one zone,
+  // then zero step shifts clamp the target and every branch
+  // ===========================================================================
+
+  class urn_test_adaptsat extends urn_rel_test;
+    localparam int LongData = 36000;
+    localparam int CountMax = 65535;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = LongData;
+    endfunction
+
+    virtual task run();
+      int s;
+      bring_up(421, 0);
+
+      // tracking steps from the saturation of the count on
+      make_channel(422);
+      program_zone_with(1, 1, '{ZF_MU_SWITCH}, '{CountMax});
+      enter_zone(1);
+      s = add_sector(LongData, OutDone);
+      s = add_sector_after(40, LongData, OutDone);
+      wait_beat(sector_end_beat(s) + 100);
+      clear_sticky();
+
+      // every step at a shift of zero
+      make_channel(423);
+      program_zone_with(2, 2, '{ZF_COEF_MU, ZF_TARGET_MU, ZF_COEF_MU_TRK, ZF_TARGET_MU_TRK,
+                                 ZF_MU_SWITCH}, '{0, 0, 0, 0, 0});
+      enter_zone(2);
+      s = add_sector(2048, OutAny);
+      no_lock();
+      run_sectors();
+      drain();
+      expect_sticky(EV_TARGET_SAT, 1'b1);
+      for (int r = 0; r < num_readers; r++) begin
+        expect_sticky(EV_COEF_SAT, 1'b1, r);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // deadeach: an asperity and then a death on every reader in turn
+  // ===========================================================================
+
+  class urn_test_deadeach extends urn_rel_test;
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    virtual task run();
+      int s, ta_beat, dead_beat;
+      bring_up(431, 0);
+      make_channel(432);
+      program_zone_with(1, 1, '{ZF_DEAD_BEATS, ZF_DEAD_LEVEL}, '{24, 6});
+      enter_zone(1);
+      clear_sticky();
+      for (int r = 0; r < num_readers; r++) begin
+        int dead_mask = bit_of(EV_DEAD, r);
+        int ta_mask = bit_of(EV_TA, r);
+
+        // A reader left alone may lose the bits after the death, so only the
+        // stream against the model is judged in these sectors.
+        s = r == 0 ? add_sector(data_len, OutAny) : add_sector_after(60, data_len, OutAny);
+        no_lock();
+        ta_beat   = bit_beat(s, SEC_DATA, 400);
+        dead_beat = bit_beat(s, SEC_DATA, 1400);
+        urn_gen_add_ta(env.gen, r, ta_beat, 28.0, 6.0);
+        urn_gen_set_dead(env.gen, r, dead_beat, GEN_NO_SIGNAL);
+        wait_beat(sector_end_beat(s) + 20);
+        expect_bit("STICKY", 0, ta_mask, 1'b1, $sformatf("TA[%0d]", r));
+        expect_bit("STICKY", 0, dead_mask, 1'b1, $sformatf("DEAD[%0d]", r));
+        if (((urn_model_probe(env.model, PROBE_MASK) >> r) & 1) != 0) begin
+          log.error($sformatf("reader %0d still in the mask after its death", r));
+        end
+
+        // alive again and unmasked before the next sector
+        urn_gen_set_dead(env.gen, r, 0, GEN_ALIVE);
+        wr("STICKY", 0, dead_mask | ta_mask);
+        wait_cycles(4);
+        if (((urn_model_probe(env.model, PROBE_MASK) >> r) & 1) == 0) begin
+          log.error($sformatf("reader %0d stays masked after DEAD[%0d] was cleared", r, r));
+        end
+        read_status();
+      end
+      s = add_sector_after(60, data_len, OutDone);
+      run_sectors();
+      drain();
+      for (int r = 0; r < num_readers; r++) begin
+        expect_bit("STICKY", 0, bit_of(EV_DEAD, r), 1'b0, $sformatf("DEAD[%0d] at the end", r));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // capstop: capture stops around the start event, one cycle apart
+  // ===========================================================================
+
+  class urn_test_capstop extends urn_rel_test;
+    localparam int Spread   = 6;
+    localparam int ShortLen = 512;
+
+    int stop_delta[$];
+    int stop_count[$];
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = ShortLen;
+    endfunction
+
+    task cap_status(output int state, output int count);
+      logic [31:0] v;
+      rd("CAP_STATUS", 0, v);
+      state = int'(v[1:0]);
+      count = int'(v[27:16]);
+    endtask
+
+    function void judge_stops();
+      int d0 = 0;
+      bit have_d0 = 1'b0;
+      bit met_zero = 1'b0;
+      bit met_one = 1'b0;
+      foreach (stop_count[i]) begin
+        if (stop_count[i] != 0 && !have_d0) begin
+          d0      = stop_delta[i] - stop_count[i];
+          have_d0 = 1'b1;
+        end
+      end
+      if (!have_d0) begin
+        log.error("no stop kept a beat, so the sweep never passed the start", 1'b1);
+        return;
+      end
+      foreach (stop_count[i]) begin
+        int want = stop_delta[i] > d0 ? stop_delta[i] - d0 : 0;
+        met_zero |= stop_count[i] == 0;
+        met_one |= stop_delta[i] == d0 + 1;
+        if (stop_count[i] != want) begin
+          log.error($sformatf("stop %0d cycles after the model's start: COUNT %0d, expected %0d",
+                              stop_delta[i], stop_count[i], want));
+        end
+      end
+      notes.push_back($sformatf("the first beat kept is that of the stop %0d cycles after the model's start",
+                                d0 + 1));
+      if (!met_zero || !met_one) begin
+        log.error("the sweep holds no stop before the start or none on the cycle after it", 1'b1);
+      end
+    endfunction
+
+    // An APB write pushed after edge X completes on edge X + 3. The sector
+    // start event of sector s is on the model's start cycle plus a fixed
+    // offset, so stops are placed by the model's start of the first sector.
+    virtual task run();
+      int s, c_stop, rise_gap, sos_n, state, count;
+      int ctrl = (1 << 15) | (EV_SECTOR_START << 8);
+      urn_apb_req req;
+      bring_up(441, 0);
+
+      // the cycles from the rise on the ports to the model's sector start
+      s = add_sector(ShortLen, OutDone);
+      sos_n = env.sos_cycle.size();
+      wait_beat(sector_end_beat(s) + 20);
+      if (env.sos_cycle.size() == sos_n || env.rise_cycle.size() == 0) begin
+        log.error("no sector start to calibrate on", 1'b1);
+        return;
+      end
+      rise_gap = env.sos_cycle[$] - env.rise_cycle[$];
+      notes.push_back($sformatf("model sector start %0d cycles after the rise", rise_gap));
+
+      for (int d = -Spread; d <= Spread; d++) begin
+        int rise_beat, target;
+        s = add_sector_after(120, ShortLen, OutDone);
+        rise_beat = urn_gen_sector_beat(env.gen, s, SEC_RISE);
+        wait_beat(rise_beat - 60);
+        wr("CAP_CTRL", 0, ctrl);
+        apb_write(addr("CMD"), CapArmCmd);
+
+        // The rise is seen on edge cycle0 + rise_beat, and a stop pushed
+        // after edge X completes on edge X + 3.
+        target = env.cycle0_of(env.gen) + rise_beat + rise_gap + d - 3;
+        while (env.cycle < target) begin
+          @(env.tick);
+        end
+        req = env.apb.push(PROG_WRITE, addr("CMD"), CapStopCmd, 4'hf, 0);
+        while (!req.done) begin
+          @(env.tick);
+        end
+        c_stop = env.cycle;
+        wait_beat(sector_end_beat(s) + 20);
+        cap_status(state, count);
+        stop_delta.push_back(c_stop - env.sos_cycle[$]);
+        stop_count.push_back(count);
+        log.info($sformatf("stop %0d cycles after the model's sector start: state %0d, COUNT %0d",
+                           c_stop - env.sos_cycle[$], state, count));
+        if (state != CapStopped) begin
+          log.error($sformatf("stop at %0d: CAP_STATUS state %0d, expected stopped",
+                              stop_delta[$], state));
+        end
+      end
+
+      // A stop on delta keeps the beats from the start up to the cycle before
+      // it, so COUNT is delta - d0 after the start and zero up to it. Every
+      // stop that keeps beats must give the same d0, and the sweep must hold
+      // a stop that keeps none and the stop that keeps exactly one.
+      judge_stops();
+      run_sectors();
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // zoneread: zone-table reads during a prefetch wait for it, and neither the
+  // reads nor their waits move ZONE_LATE
+  // ===========================================================================
+
+  class urn_test_zoneread extends urn_rel_test;
+    localparam int ReadyAfter = 18;  // the copy is ready on r + 18
+    localparam int IdleWaits  = 2;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 512;
+    endfunction
+
+    // A read pushed after edge X is set up on cycle X + 1 and decoded on
+    // d = X + 2. With W wait states pready is high on cycle X + 2 + W, which
+    // completes it on edge X + 3 + W.
+    task table_read(int zone, int word, output int waits);
+      urn_apb_req req;
+      int pushed = env.cycle;
+      req = env.apb.push(PROG_READ, addr("ZONE", ZoneWords * zone + word), 0, 0, 0);
+      while (!req.done) begin
+        @(env.tick);
+      end
+      waits = env.cycle - pushed - 3;
+    endtask
+
+    virtual task run();
+      int s, w, zone, late, want_waits, want_late, cases;
+      logic [31:0] v;
+      bring_up(451, 0);
+
+      // one entry at a time, because the staging buffer holds one
+      for (int z = 1; z <= 2; z++) begin
+        program_zone(z, z);
+        urn_prog_commit();
+        apb_flush();
+      end
+      wait_cycles(40);
+
+      // a read with the prefetch idle waits two cycles
+      table_read(1, 3, w);
+      if (w != IdleWaits) begin
+        log.error($sformatf("zone-table read with the prefetch idle: %0d wait states, expected %0d",
+                            w, IdleWaits));
+      end
+
+      // A zone change driven with beat rise - lead restarts the prefetch on
+      // r = rise - lead. With a read, one table read is decoded on d = r + j
+      // and made on r + 17, so it has 19 - j wait states.
+      cases = 0;
+      for (int lead = 14; lead <= 21; lead++) begin
+        for (int with_read = 0; with_read < 2; with_read++) begin
+          int rise_beat, j;
+          zone = 1 + (cases % 2);
+          cases++;
+          s = cases == 1 ? add_sector(data_len, OutDone) : add_sector_after(100, data_len, OutDone);
+          rise_beat = urn_gen_sector_beat(env.gen, s, SEC_RISE);
+          wait_beat(rise_beat - 40);
+          clear_sticky();
+          wait_driven(rise_beat - lead - 1);
+          env.ctl.zone = 5'(zone);
+          cur_zone = zone;
+          if (with_read) begin
+            j = 1 + (lead * 5) % PrefetchLast;
+            wait_cycles(j - 1);
+            table_read(zone, lead % ZoneWords, w);
+            want_waits = PrefetchLast + 3 - j;
+            if (w != want_waits) begin
+              log.error($sformatf(
+                        "table read decoded on r + %0d: %0d wait states, expected %0d", j, w,
+                        want_waits));
+            end
+          end
+          wait_beat(rise_beat + 40);
+          rd("STICKY", 0, v);
+          late      = int'(v[EV_ZONE_LATE]);
+          want_late = lead < ReadyAfter;
+          log.info($sformatf("rise on r + %0d%s: ZONE_LATE %0d", lead,
+                             with_read ? $sformatf(", read decoded on r + %0d", j) : "", late));
+          if (late != want_late) begin
+            log.error($sformatf("rise on r + %0d%s: ZONE_LATE %0d, expected %0d", lead,
+                                with_read ? " with a table read" : "", late, want_late));
+          end
+          wait_beat(sector_end_beat(s) + 20);
+        end
+      end
+      run_sectors();
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // apbdrop: transfers abandoned by the master, and a commit burst whose psel
+  // falls during its wait states
+  // ===========================================================================
+
+  class urn_test_apbdrop extends urn_rel_test;
+    localparam int Enabled = 32'h00ff_ffff;
+
+    int burst;  // edges from the push of a commit to its completion
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 1024;
+    endfunction
+
+    function int int_enable_addr();
+      return urn_prog_addr(REG_INT_ENABLE);
+    endfunction
+
+    // A write pushed after edge X is set up on cycle s = X + 1. The master is
+    // reset after edge X + k, so psel and penable are low from cycle s + k.
+    task drop_write(int address, int data, int k, output int pushed);
+      urn_apb_req req = env.apb.push(PROG_WRITE, address, data, 4'hf, 0);
+      pushed = env.cycle;
+      wait_cycles(k);
+      env.apb.reset();
+    endtask
+
+    // stages every word of a zone entry with its presets
+    task stage_zone(int zone);
+      program_zone(zone, zone % 4);
+      apb_flush();
+    endtask
+
+    // every word of an entry, each read compared with the model
+    task read_entry(int zone);
+      logic [31:0] v;
+      for (int w = 0; w < ZoneWords; w++) begin
+        rd("ZONE", ZoneWords * zone + w, v);
+      end
+    endtask
+
+    virtual task run();
+      int pushed, done_at, k, s;
+      logic [31:0] v;
+      urn_apb_req req;
+      bring_up(461, 0);
+
+      // a normal commit burst, for its length
+      stage_zone(3);
+      pushed = env.cycle;
+      req = env.apb.push(PROG_WRITE, addr("CMD"), 1, 4'hf, 0);
+      while (!req.done) begin
+        @(env.tick);
+      end
+      burst = env.cycle - pushed;
+      notes.push_back($sformatf("commit burst completes %0d edges after its push", burst));
+      if (burst != ZoneWords + 4) begin
+        log.error($sformatf("commit burst of %0d edges, expected %0d", burst, ZoneWords + 4));
+      end
+      check_staged("after a normal commit", 0);
+
+      // a write abandoned after its setup cycle changes nothing
+      drop_write(int_enable_addr(), 0, 1, pushed);
+      wait_cycles(4);
+      apb_read(int_enable_addr(), v);
+      if (v != Enabled) begin
+        log.error($sformatf("INT_ENABLE %08h after an abandoned write, expected %08h", v, Enabled));
+      end
+
+      // write data and strobes changed after the decode have no effect
+      req = env.apb.push(PROG_WRITE, int_enable_addr(), 32'h00ff_00ff, 4'hf, 0);
+      wait_cycles(1);
+      env.apb.pwdata = 32'h0000_0f0f;
+      env.apb.pstrb  = 4'h1;
+      while (!req.done) begin
+        @(env.tick);
+      end
+      apb_read(int_enable_addr(), v);
+      if (v != 32'h00ff_00ff) begin
+        log.error($sformatf("INT_ENABLE %08h after a write changed in its access phase, expected %08h",
+                            v, 32'h00ff_00ff));
+      end
+      apb_write(int_enable_addr(), Enabled);
+
+      // Psel dropped from wait state k of a commit burst: the commit completes
+      // on the cycle it would have, without pready. From k = 3 on the master
+      // has passed the decode of cycle s + 1 to the model before its reset.
+      for (int n = 0; n < 3; n++) begin
+        int zone = 4 + n;
+        int ready_seen = 0;
+        k = n == 0 ? 3 : (n == 1 ? 9 : ZoneWords + 1);
+        stage_zone(zone);
+        check_staged($sformatf("zone %0d staged", zone), 16'hffff);
+        drop_write(addr("CMD"), 1, k, pushed);
+
+        // the model takes the commit before its cycle call of completion cycle c
+        while (env.cycle < pushed + burst - 1) begin
+          @(env.tick);
+          ready_seen += env.pready === 1'b1;
+        end
+        urn_model_apb_write(env.model, addr("CMD"), 1, 4'hf);
+        repeat (2) begin
+          @(env.tick);
+          ready_seen += env.pready === 1'b1;
+        end
+        if (ready_seen != 0) begin
+          log.error($sformatf("commit with psel dropped on wait state %0d: pready high %0d times",
+                              k, ready_seen));
+        end
+        check_staged($sformatf("zone %0d after the dropped commit", zone), 0);
+        read_entry(zone);
+      end
+
+      // a sector in the last entry committed that way
+      clear_sticky();
+      enter_zone(6);
+      s = add_sector(data_len, OutDone);
+      run_sectors();
+      drain();
+      expect_bit("STICKY", 0, 1 << ZoneInvalidBit, 1'b0, "ZONE_INVALID");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test by name
+  // ===========================================================================
+
+  function automatic urn_test urn_rel_test_create(string name, urn_env env);
+    urn_test_ofslimit t_ofslimit;
+    urn_test_standin  t_standin;
+    urn_test_adaptsat t_adaptsat;
+    urn_test_deadeach t_deadeach;
+    urn_test_capstop  t_capstop;
+    urn_test_zoneread t_zoneread;
+    urn_test_apbdrop  t_apbdrop;
+    case (name)
+      "ofslimit": begin
+        t_ofslimit = new(env);
+        return t_ofslimit;
+      end
+      "standin": begin
+        t_standin = new(env);
+        return t_standin;
+      end
+      "adaptsat": begin
+        t_adaptsat = new(env);
+        return t_adaptsat;
+      end
+      "deadeach": begin
+        t_deadeach = new(env);
+        return t_deadeach;
+      end
+      "capstop": begin
+        t_capstop = new(env);
+        return t_capstop;
+      end
+      "zoneread": begin
+        t_zoneread = new(env);
+        return t_zoneread;
+      end
+      "apbdrop": begin
+        t_apbdrop = new(env);
+        return t_apbdrop;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
