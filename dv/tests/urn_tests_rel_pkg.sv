@@ -343,6 +343,8 @@ package urn_tests_rel_pkg;
   class urn_test_capstop extends urn_rel_test;
     localparam int Spread   = 6;
     localparam int ShortLen = 512;
+    localparam int WrapLen  = 12000;
+    localparam int WrapCtrl = 32'h2;
 
     int stop_delta[$];
     int stop_count[$];
@@ -395,12 +397,13 @@ package urn_tests_rel_pkg;
     // offset, so stops are placed by the model's start of the first sector.
     virtual task run();
       int s, c_stop, rise_gap, sos_n, state, count;
+      logic [31:0] v;
       int ctrl = (1 << 15) | (EV_SECTOR_START << 8);
       urn_apb_req req;
       bring_up(441, 0);
 
       // the cycles from the rise on the ports to the model's sector start
-      s = add_sector(ShortLen, OutDone);
+      s = add_sector(ShortLen, OutDone, ShortLen);
       sos_n = env.sos_cycle.size();
       wait_beat(sector_end_beat(s) + 20);
       if (env.sos_cycle.size() == sos_n || env.rise_cycle.size() == 0) begin
@@ -412,7 +415,7 @@ package urn_tests_rel_pkg;
 
       for (int d = -Spread; d <= Spread; d++) begin
         int rise_beat, target;
-        s = add_sector_after(120, ShortLen, OutDone);
+        s = add_sector_after(120, ShortLen, OutDone, ShortLen);
         rise_beat = urn_gen_sector_beat(env.gen, s, SEC_RISE);
         wait_beat(rise_beat - 60);
         wr("CAP_CTRL", 0, ctrl);
@@ -446,6 +449,25 @@ package urn_tests_rel_pkg;
       // stop that keeps beats must give the same d0, and the sweep must hold
       // a stop that keeps none and the stop that keeps exactly one.
       judge_stops();
+
+      // A wrapping capture from the arm, stopped by the end of a long sector.
+      // The arm waits for the SECTOR_DONE of the last sweep sector.
+      wait_beat(sector_end_beat(s) + 200);
+      data_len = WrapLen;
+      program_format();
+      urn_prog_commit();
+      apb_flush();
+      wait_cycles(24);
+      wr("CAP_CTRL", 0, WrapCtrl | (1 << 23) | (EV_SECTOR_DONE << 16));
+      apb_write(addr("CMD"), CapArmCmd);
+      s = add_sector_after(40, WrapLen, OutDone, WrapLen);
+      wait_beat(sector_end_beat(s) + 60);
+      rd("CAP_STATUS", 0, v);
+      notes.push_back($sformatf("wrapping capture stopped by SECTOR_DONE: CAP_STATUS %08h", v));
+      if (v[1:0] != CapStopped || !v[3] || v[27:16] != 2048) begin
+        log.error($sformatf("wrapping capture: CAP_STATUS %08h, expected stopped, wrapped, 2,048 beats",
+                            v));
+      end
       run_sectors();
       drain();
     endtask
@@ -549,7 +571,8 @@ package urn_tests_rel_pkg;
   // ===========================================================================
 
   class urn_test_apbdrop extends urn_rel_test;
-    localparam int Enabled = 32'h00ff_ffff;
+    localparam int Enabled     = 32'h00ff_ffff;
+    localparam int HalfEnabled = 32'h00ff_00ff;
 
     int burst;  // edges from the push of a commit to its completion
 
@@ -586,8 +609,8 @@ package urn_tests_rel_pkg;
     endtask
 
     virtual task run();
-      int pushed, done_at, k, s;
-      logic [31:0] v;
+      int pushed, k, s;
+      logic [31:0] v, stored;
       urn_apb_req req;
       bring_up(461, 0);
 
@@ -606,15 +629,16 @@ package urn_tests_rel_pkg;
       check_staged("after a normal commit", 0);
 
       // a write abandoned after its setup cycle changes nothing
+      apb_read(int_enable_addr(), stored);
       drop_write(int_enable_addr(), 0, 1, pushed);
       wait_cycles(4);
       apb_read(int_enable_addr(), v);
-      if (v != Enabled) begin
-        log.error($sformatf("INT_ENABLE %08h after an abandoned write, expected %08h", v, Enabled));
+      if (v != stored) begin
+        log.error($sformatf("INT_ENABLE %08h after an abandoned write, expected %08h", v, stored));
       end
 
-      // write data and strobes changed after the decode have no effect
-      req = env.apb.push(PROG_WRITE, int_enable_addr(), 32'h00ff_00ff, 4'hf, 0);
+      // write data and strobes changed after the setup cycle have no effect
+      req = env.apb.push(PROG_WRITE, int_enable_addr(), HalfEnabled, 4'hf, 0);
       wait_cycles(1);
       env.apb.pwdata = 32'h0000_0f0f;
       env.apb.pstrb  = 4'h1;
@@ -622,9 +646,9 @@ package urn_tests_rel_pkg;
         @(env.tick);
       end
       apb_read(int_enable_addr(), v);
-      if (v != 32'h00ff_00ff) begin
+      if (v != (stored & HalfEnabled)) begin
         log.error($sformatf("INT_ENABLE %08h after a write changed in its access phase, expected %08h",
-                            v, 32'h00ff_00ff));
+                            v, stored & HalfEnabled));
       end
       apb_write(int_enable_addr(), Enabled);
 
