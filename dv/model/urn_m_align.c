@@ -356,7 +356,7 @@ void urn_m_align_cycle(urn_model_t *m)
     if (cyc == last + CYC_OFS) {
         if (na->est_vld)
             memcpy(na->ofs, na->ofs_est, sizeof(na->ofs));
-        if (na->est_vld)
+        if (na->est_vld && na->load_preset)
             na->home = na->anchor_est;
         na->steps_on = 1;
     }
