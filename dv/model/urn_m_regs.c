@@ -48,6 +48,7 @@
 #define CAP_ADDR_MASK   0x000007FFu
 #define FMT_MASK        0x1F3F0FFFu
 #define INT_MASK        0x00F77FFFu
+#define INT_R2_BITS     0x00444000u
 #define STICKY_MASK     0x00F77FF0u
 
 #define ST_ABORT        (1u << 4)
@@ -250,7 +251,8 @@ void urn_m_regs_apb(urn_model_t *m, const urn_apb_t *w)
     } else if (a == A_INT_STATUS) {
         n->int_status &= ~(d & strb_mask(w->strb) & INT_MASK);
     } else if (a == A_INT_ENABLE) {
-        n->int_enable = merge(n->int_enable, d, w->strb, INT_MASK);
+        n->int_enable = merge(n->int_enable, d, w->strb,
+                              m->readers < 3 ? INT_MASK & ~INT_R2_BITS : INT_MASK);
     } else if (a == A_SECTOR_FMT) {
         n->sector_fmt[0] = merge(n->sector_fmt[0], d, w->strb, FMT_MASK);
     } else if (a == A_SYNC_PATTERN) {
@@ -401,7 +403,7 @@ static const uint32_t zone_word_mask[ZONE_WORDS] = {
     0x00FFFFFFu, 0x00FFFFFFu, 0x0FFF0FFFu, 0x73070FFFu,
     0x001F1F1Fu, 0x03FF03FFu, 0x03FF03FFu, 0x000003FFu,
     0x00FF0FFFu, 0x00FF0FFFu, 0x00FFFFFFu, 0xFF0F03FFu,
-    0x0FFF0FFFu, 0x0FFF00FFu, 0x0FFF0FFFu, 0x00FFFFFFu
+    0x0FFF0FFFu, 0x0FFF00FFu, 0x0FFF0FFFu, 0xFFFF1F1Fu
 };
 
 static const uint32_t zone_word_r2[ZONE_WORDS] = {

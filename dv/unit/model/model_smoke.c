@@ -236,6 +236,43 @@ static int check(const char *name, int cond, int *errors)
     return cond;
 }
 
+/* ============================================================================
+ * Register readback, sections 2.3 and 2.6
+ * ============================================================================
+ */
+
+static uint32_t write_read(int readers, int addr, uint32_t data, int commit)
+{
+    void *m = urn_model_create(readers);
+    int d = 0, i;
+
+    for (i = 0; i < 4; i++)
+        urn_model_reset(m);
+    for (i = 0; i < 2; i++)
+        urn_model_cycle(m, 0, 0, 0, 7, 0, 0, 0, 0, 1);
+    apb(m, addr, data);
+    if (commit)
+        apb(m, 0x008, 1u);
+    urn_model_apb_read(m, addr, &d);
+    urn_model_free(m);
+    return (uint32_t)d;
+}
+
+static void readback_checks(int *errors)
+{
+    uint32_t w15_3 = write_read(3, 0x800 + 64 * 3 + 4 * 15, 0xFFFFFFFFu, 1);
+    uint32_t w15_2 = write_read(2, 0x800 + 64 * 3 + 4 * 15, 0xFFFFFFFFu, 1);
+    uint32_t ie_3 = write_read(3, 0x018, 0x00FFFFFFu, 0);
+    uint32_t ie_2 = write_read(2, 0x018, 0x00FFFFFFu, 0);
+
+    printf("readback: zone word 15 %08x %08x, INT_ENABLE %08x %08x\n", w15_3, w15_2, ie_3,
+           ie_2);
+    check("zone word 15 keeps 31:16, 12:8 and 4:0", w15_3 == 0xFFFF1F1Fu && w15_2 == 0xFFFF1F1Fu,
+          errors);
+    check("INT_ENABLE drops reader 2 in two readers", ie_3 == 0x00F77FFFu && ie_2 == 0x00B33FFFu,
+          errors);
+}
+
 int urn_model_smoke(int verbose)
 {
     run_cfg_t c;
@@ -288,6 +325,8 @@ int urn_model_smoke(int verbose)
     check("overflow: OVERFLOW set", (r.status & 0x80) != 0, &errors);
     check("overflow: every sector closes with tlast", r.last == 2, &errors);
     check("overflow: lost sector sent as one marker", r.markers == 1, &errors);
+
+    readback_checks(&errors);
 
     printf("%s model smoke, %d errors\n", errors ? "FAIL" : "PASS", errors);
     return errors;
