@@ -121,11 +121,18 @@ formal-sim:
 formal-sim: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
 
 # =============================================================================
-# Line, branch and user coverage of the unit testbenches with Verilator
+# Line, branch and cover-point coverage of the unit and top-level tests with
+# Verilator
 # =============================================================================
 
+# Top-level tests of the coverage run: every test but the ones below, which
+# are left out for their run time with the reasons of section 14.11
+COV_TOP_SKIP  ?= long accuracy mixed dstep anchor
+COV_TOP_TESTS ?= $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS))
+
 coverage:
-	$(URN_ROOT)/dv/coverage/run_coverage.sh $(BUILD)/coverage
+	COV_TOP_TESTS="$(COV_TOP_TESTS)" COV_KNOWN="$(KNOWN_ISSUES)" \
+	  $(URN_ROOT)/dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 # =============================================================================
 # Layout of each unit, routed netlists against the RTL, gate-level runs
