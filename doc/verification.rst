@@ -397,7 +397,38 @@ dstep     One 16 kbit sector at 70% with a 3-tap target and     Every pair under
 anchor    200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
           reader 1 strongest and the others 1.5 dB down, only   name reader 1, every pair under
           the anchor's zone delay exact                         1/16 bit, no OFS_LIMIT, bit-exact
+ofslimit  The last reader at 51.5 samples in zone 1, with       OFS_LIMIT set again after every      28 s
+          OFS_LIMIT cleared at sync, in the data and after the  clear in zone 1 and clear after
+          sector, then zone 2 with every delay inside, then     every clear in zones 2 and 3,
+          zone 3 with the last reader at 51.5 samples and left  OFFSETr above 51 samples, bit-exact
+          out of reader_en
+standin   Three 2,048-bit sectors at 70% in one zone with       STATUS.ANCHOR 1 throughout,          32 s
+          reader 1 strongest, and an asperity on reader 1 over  TRACK_ANCHOR the next reader in the
+          the estimation window of the second                   second sector and 1 in the third,
+                                                                every pair under 1/16 bit,
+                                                                bit-exact
+adaptsat  Two 36,000-bit sectors in one zone with mu_switch     The adapted-bit count saturates,     50 s
+          65,535, then a sector of a zone whose four step       TARGET_SAT and COEF_SAT[r] of every
+          shifts are zero                                       branch, bit-exact
+deadeach  An asperity at data bit 400 and a death at data bit   TA[r] and DEAD[r] of every reader,   26 s
+          1,400 on each reader in turn, the reader revived and  the reader out of the mask after
+          its bits cleared before the next sector               its death and back after the clear,
+                                                                bit-exact
+capstop   Captures armed to start on SECTOR_START and stopped   COUNT 0 up to the start and then     22 s
+          by CAP_STOP writes one cycle apart, from 6 cycles     1, 2, 3 and so on, STOPPED after
+          before to 6 after the model's sector start            every stop, bit-exact
+zoneread  Zone changes 14 to 21 cycles before a rise, each      2 wait states with the prefetch      26 s
+          once alone and once with a zone-table read decoded    idle and 19 - j on r + j, ZONE_LATE
+          on cycle r + j of the prefetch                        for a rise before r + 18 with or
+                                                                without the read, bit-exact
+apbdrop   A write abandoned after its setup cycle, a write      Neither change acts, the bursts      19 s
+          whose data and strobes change after it, and three     complete on c without pready_o and
+          commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
+          or 17                                                 sector completes, bit-exact
 ========  ====================================================  ===================================  =======
+
+The last seven tests were timed with two runs at once on a loaded machine,
+compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -548,6 +579,13 @@ Asperity on one reader over the sync mark             taone
 APB transfer held through reset                       reset
 APB error on an unmapped address, a read-only         reset
 register and a partial zone write
+OFS_LIMIT cleared while an offset stays near a limit  ofslimit
+A stand-in anchor serving a sector of the zone        standin
+Adapted-bit count at 65,535, every clamp              adaptsat
+TA start and death on every reader                    deadeach
+CAP_STOP on each cycle around the start event        capstop
+Zone-table read decoded during a prefetch            zoneread
+psel_i dropped during a commit burst                  apbdrop
 ====================================================  ==============
 
 14.7 Running the tests
@@ -837,17 +875,56 @@ or FAIL line per proof and per simulation, and takes about one minute.
 14.11 Coverage
 ==============
 
-Line and branch coverage is collected with Verilator from the unit
-testbenches and from the smoke test of both builds. Every testbench is built
-with line and user coverage. In the Verilator release used (5.052), line
-coverage also records both outcomes of every if and every case item as branch
-points, and no separate branch option exists. The C sources of a testbench
-are compiled as C and linked in. Flops start from random values, and the
-top-level builds also take the time-zero edge of their reset, because their
-reset synchronizer would otherwise start released. The results of all runs are
+Line, branch and cover-point coverage is collected with Verilator from the
+unit testbenches and from the top-level tests of both builds. Every testbench
+is built with line and user coverage. In the Verilator release used (5.052),
+line coverage also records both outcomes of every if and every case item as
+branch points, and no separate branch option exists. The C sources of a
+testbench are compiled as C and linked in. Flops start from random values, and
+the top-level builds also take the time-zero edge of their reset, because
+their reset synchronizer would otherwise start released.
+
+The top-level testbench is built once for each build, and each test runs on
+that model in a folder of its own, so that every run writes its own data. The
+top-level model is compiled without C++ optimization, because its testbench
+classes take far longer to compile optimized than the runs would save. Up to
+two builds or runs go at once (``COV_JOBS``). The results of all runs are
 merged, and each RTL file is held against a target of 90% for lines and for
-branches. A testbench that does not build, fails or ends without a PASS line
-fails the target, even when every file meets it.
+branches. A unit run that does not build, fails or ends without a PASS line
+fails the target, even when every file meets it. A top-level run that
+``dv/tests/known_issues.txt`` lists may fail without failing the target, but a
+failing test stops before the simulator writes its data, so the points that
+only it reaches are missing from the merged data.
+
+Every top-level test of section 14.5 takes part except the ones below, which
+are left out for their run time.
+
+========  ==================================================================
+Test      Reason
+========  ==================================================================
+long      60,088 cycles, which took 389 s on one build in Verilator, against
+          19 s in the simulator
+accuracy  Fifteen sectors of 8,192 bits, the longest of the other timed tests
+          in section 14.5 (23 s in the simulator)
+capture   Over 835 s on urn_tdmr3 in Verilator, for its many capture
+          readbacks. Both capture points at the top level are reached by
+          capstop, and every line of the capture buffer by its own testbench
+mixed     Five sectors of 64 kbit, and it fails on both builds (section
+          14.9), so it would give no data
+dstep     Two sectors of 16 kbit, and it fails on urn_tdmr3
+anchor    200 sectors of 1,024 bits. The adapted-bit count at saturation,
+          which it reaches, is reached by adaptsat as well
+========  ==================================================================
+
+The lines and points that these six tests alone would reach were not measured.
+
+The cover points of the RTL (``URN_COVER``) are counted for every instance
+path in the merged data, so a unit counts once at the top level and once in
+each unit testbench that instantiates it. Where Verilator records the
+instances of a generate loop under one path, as for the interpolator lanes
+(``g_reader[*]``), that path counts once. Every point must
+be reached by some run or excluded with its reason in
+``dv/coverage/exclusions.txt``, and a point that is neither fails the target.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with its
 reason, and are listed again below.
@@ -866,60 +943,83 @@ interpolator bank
 Two function bodies of   Called on every cycle from the block comparison, but the
 the detector block       simulator records no hits inside them, so the calling lines
                          carry the coverage
+Capture points of the    The register testbench carries the monitor only to reach the
+register testbench       capture registers over APB, and capstop and the capture
+                         testbench reach both points
+Register points of the   The 2-reader instance checks the fields of reader 2, and the
+2-reader instance in     3-reader instance and the top level reach both points
+the register testbench
+Skew buffer and          Instantiated only to feed the unit, and reached in their own
+interpolator points of   testbenches and at the top level
+the tracking testbench
+Lowest base position     Base position -2 comes only from a ninth instant left over from
+of the interpolator      a beat, which needs a rate above 112% of the sample rate, outside
+lanes                    the specified 40% - 1% to 97% + 1%. The interpolator testbench
+                         reaches it
+Beat of one instant at   A beat carries the NCO instants of eight samples, at least 3 at
+the detector             40% - 1%, so one instant needs a rate below 25%. The detector
+                         testbench reaches it
 =======================  ===================================================================
 
-The figures below are from the last run (``make coverage``). Every unit
-testbench built and passed in Verilator, the tracking and capture units
-included, but the testbench of both top-level builds did not build, because
-Verilator rejects the ``%+`` format code in a note of the dstep test
-(``dv/tests/urn_tests_trk_pkg.sv``). The smoke test is therefore missing from
-the merged data, no test reaches the core file and the reset synchronizer, and
-the target fails. The reference model self-test contains no RTL and is not
-part of the run. The top files of both builds and the one-read one-write RAM
-wrapper contain only instances and continuous assignments, which carry no
-coverage points. The table lists the files that the unit testbenches reach.
+The figures below are from the last run (``make coverage``, seed 1), which
+took 1,487 s (about 25 minutes) from a clean build folder, on eight cores with
+a load average of 15 to 20 from other work. The unit builds took about 15 minutes of
+it, the two top-level builds 241 s and 171 s, and the longest top-level run
+was adaptsat (72 s). Every unit testbench and every top-level run built and
+passed, except that capstop, zoneread and apbdrop fail on both builds as the
+known-issues list gives, until the design of sections 2.3, 2.6 and 12.6 is
+merged. The reference model self-test contains no RTL and is not part of the
+run. The top files of both builds and the one-read one-write RAM wrapper
+contain only instances and continuous assignments, which carry no coverage
+points. Every file meets the target.
 
 ===================  ==========  ============
 File                 Lines       Branches
 ===================  ==========  ============
-urn_adapt.sv         99.1%       99.4%
+urn_adapt.sv         99.1%       99.0%
 urn_adapt_grad.sv    100.0%      100.0%
-urn_align.sv         97.5%       97.5%
+urn_align.sv         98.8%       98.1%
 urn_align_cordic.sv  100.0%      100.0%
 urn_align_corr.sv    100.0%      100.0%
-urn_align_est.sv     98.2%       98.4%
+urn_align_est.sv     98.2%       98.0%
 urn_align_track.sv   100.0%      100.0%
 urn_comb.sv          98.5%       97.3%
-urn_fe.sv            97.9%       96.3%
+urn_fe.sv            98.9%       98.2%
 urn_inreg.sv         100.0%      100.0%
 urn_interp.sv        100.0%      100.0%
 urn_interp_bank.sv   100.0%      100.0%
 urn_interp_lane.sv   100.0%      100.0%
 urn_mon.sv           100.0%      100.0%
 urn_mon_cap.sv       100.0%      100.0%
-urn_obuf.sv          100.0%      96.4%
+urn_obuf.sv          100.0%      99.2%
 urn_obuf_pack.sv     100.0%      100.0%
-urn_pdet.sv          100.0%      90.9%
-urn_pdet_acs.sv      97.4%       93.0%
+urn_pdet.sv          100.0%      96.2%
+urn_pdet_acs.sv      98.3%       97.0%
 urn_pdet_block.sv    100.0%      100.0%
 urn_pdet_bm.sv       100.0%      100.0%
 urn_pdet_half.sv     100.0%      100.0%
-urn_pdet_ref.sv      97.5%       93.8%
+urn_pdet_ref.sv      97.5%       95.7%
 urn_ram_1p.sv        100.0%      100.0%
 urn_regs.sv          99.6%       99.3%
+urn_rst_sync.sv      100.0%      100.0%
 urn_seq.sv           100.0%      100.0%
-urn_skew.sv          96.2%       95.6%
-urn_timing.sv        99.1%       95.9%
+urn_skew.sv          100.0%      100.0%
+urn_tdmr_core.sv     100.0%      100.0%
+urn_timing.sv        99.1%       97.8%
 urn_zone.sv          98.7%       98.9%
-Total                99.0%       98.5%
+Total                99.3%       98.9%
 ===================  ==========  ============
 
-Every file listed meets the target. The unit testbenches hit 27 of the 34
-user cover point instances that they elaborate. The cover points of the test
-plan (section 14.6) are counted by the testbench itself and are not part of
-these figures.
+Of the 59 cover-point paths, 47 are reached, 9 are excluded and 3 are neither,
+so the target fails. The three are the stop while armed and the wrap then stop
+of the capture buffer and the prefetch waiting for an APB read of the zone
+table, all at the top level. Only capstop and zoneread reach them, and both
+fail on this design, so their data is missing. On the design that follows
+those sections, capstop, zoneread and apbdrop pass and reach both capture
+points, and the prefetch point is gone, because under section 2.6 the
+prefetch never waits for an APB read.
 
 ``make coverage`` builds and runs every testbench, merges the results and
-prints the table with a PASS or FAIL line. It takes under ten minutes. The
-merged data, an lcov file and annotated sources are written to the coverage
-folder of the build.
+prints the file table, the cover points and a PASS or FAIL line. The merged
+data, an lcov file and annotated sources are written to the coverage folder of
+the build.
