@@ -17,7 +17,7 @@ def read_exclusions(path):
     rules = []
     covers = []
     if not os.path.exists(path):
-        return rules
+        return rules, covers
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
