@@ -60,44 +60,81 @@ module urn_interp_bank
   end
 
   // ===========================================================================
-  // Constant products as signed digits, in two registered halves
+  // Constant products as signed digits, reduced to carry-save form
   // ===========================================================================
 
   // Sub-filters 0 and 2 are symmetric about the base interval and take the pair
-  // sums, 1 and 3 are antisymmetric and take the differences. The digits of a
-  // sub-filter are dealt alternately to two partial sums, which are registered
-  // and added in the next cycle.
-  localparam int unsigned PARTS = 2;
+  // sums, 1 and 3 are antisymmetric and take the differences. Every digit is
+  // one word, a negative digit entering as its complement, and the +1 of each
+  // complement joins the rounding constant. The words are reduced by 3:2
+  // compressors modulo 2^ACC_W to a sum and a carry word, which are registered
+  // and added in the next cycle, so this cycle holds no carry-propagate add.
+  localparam int MAX_WORDS = NPAIRS * NDIGITS + 1;
+  localparam int LEVELS = 10;
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  acc_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0][PARTS-1:0] part_d;
-  acc_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0][PARTS-1:0] part_q;
-  acc_t                                                      term;
-  int unsigned                                               dealt;
+  typedef struct packed {
+    acc_t sum;
+    acc_t carry;
+  } redundant_t;
+
+  redundant_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] part_d;
+  redundant_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] part_q;
 
   always_comb begin
-    term  = '0;
-    dealt = 0;
     for (int base = 0; base < NBASES; base++) begin
       for (int k = 0; k <= NORDER; k++) begin
-        part_d[base][k][0] = acc_t'(V_ROUND);
-        part_d[base][k][1] = '0;
-        dealt              = 0;
+        acc_t [MAX_WORDS-1:0] word;
+        acc_t [MAX_WORDS-1:0] next;
+        acc_t                 term;
+        int                   count;
+        int                   groups;
+        int                   complements;
+
+        // rounding constant and the +1 of every complement first, then one
+        // word per digit
+        word        = '0;
+        count       = 1;
+        complements = 0;
         for (int q = 0; q < NPAIRS; q++) begin
           term = (k % 2 == 0) ? acc_t'(pair_sum[base][q]) : acc_t'(pair_diff[base][q]);
           for (int digit = 0; digit < NDIGITS; digit++) begin
             if (FARROW_SIGN[k][q][digit] > 0) begin
-              part_d[base][k][dealt%PARTS] = part_d[base][k][dealt%PARTS]
-                                           + (term <<< FARROW_SHIFT[k][q][digit]);
-              dealt++;
+              word[count] = term <<< FARROW_SHIFT[k][q][digit];
+              count++;
             end else if (FARROW_SIGN[k][q][digit] < 0) begin
-              part_d[base][k][dealt%PARTS] = part_d[base][k][dealt%PARTS]
-                                           - (term <<< FARROW_SHIFT[k][q][digit]);
-              dealt++;
+              word[count] = ~(term <<< FARROW_SHIFT[k][q][digit]);
+              count++;
+              complements++;
             end
           end
         end
+        word[0] = acc_t'(int'(V_ROUND) + complements);
+
+        // 3:2 levels until two words are left
+        for (int level = 0; level < LEVELS; level++) begin
+          groups = count / 3;
+          next   = word;
+          if (count > 2) begin
+            for (int g = 0; g < groups; g++) begin
+              next[2*g]   = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
+              next[2*g+1] = ((word[3*g] & word[3*g+1]) | (word[3*g] & word[3*g+2])
+                          | (word[3*g+1] & word[3*g+2])) <<< 1;
+            end
+            for (int rest = 0; rest < count - 3 * groups; rest++) begin
+              next[2*groups+rest] = word[3*groups+rest];
+            end
+            for (int spare = 2 * groups + count - 3 * groups; spare < MAX_WORDS; spare++) begin
+              next[spare] = '0;
+            end
+            count = 2 * groups + count - 3 * groups;
+          end
+          word = next;
+        end
+
+        part_d[base][k].sum   = word[0];
+        part_d[base][k].carry = word[1];
       end
     end
   end
@@ -108,7 +145,7 @@ module urn_interp_bank
   end
 
   // ===========================================================================
-  // Sum of the halves, rounded to five fraction bits
+  // Sum of the two words, rounded to five fraction bits
   // ===========================================================================
 
   acc_t [FARROW_BASES-1:0][FARROW_SUBFILTERS-1:0] acc;
@@ -116,7 +153,7 @@ module urn_interp_bank
   always_comb begin
     for (int base = 0; base < NBASES; base++) begin
       for (int k = 0; k <= NORDER; k++) begin
-        acc[base][k] = part_q[base][k][0] + part_q[base][k][1];
+        acc[base][k] = part_q[base][k].sum + part_q[base][k].carry;
         v_o[base][k] = farrow_v_t'(acc[base][k] >>> V_SHIFT);
       end
     end
@@ -142,6 +179,20 @@ module urn_interp_bank
   endfunction
 
   `URN_STATIC_ASSERT(digits_sum_to_coef, digits_match_coef())
+
+  function automatic int levels_needed(input int words);
+    int count;
+    int levels;
+    count  = words;
+    levels = 0;
+    while (count > 2) begin
+      count = 2 * (count / 3) + count % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  `URN_STATIC_ASSERT(levels_reach_two, levels_needed(MAX_WORDS) <= LEVELS)
 
   `URN_STATIC_ASSERT(subfilters_match, FARROW_SUBFILTERS == FARROW_ORDER + 1)
 
