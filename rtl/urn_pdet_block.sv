@@ -48,6 +48,26 @@ module urn_pdet_block
     endcase
   endfunction
 
+  // Sign of (a - b + c - d) from one carry-save level of the four values, so
+  // the compare needs no sum ahead of it. The two inverted operands take their
+  // +1 as the free carry-in bits.
+  typedef logic [PDET_BLOCK_W:0] diff_t;
+
+  function automatic logic negative(input diff_t a, input diff_t b, input diff_t c, input diff_t d);
+    diff_t first_sum;
+    diff_t first_carry;
+    diff_t second_sum;
+    diff_t second_carry;
+    diff_t total;
+    first_sum    = a ^ ~b ^ c;
+    first_carry  = (((a & ~b) | (a & c) | (~b & c)) << 1) | diff_t'(1);
+    second_sum   = first_sum ^ first_carry ^ ~d;
+    second_carry = (((first_sum & first_carry) | (first_sum & ~d) | (first_carry & ~d)) << 1)
+                 | diff_t'(1);
+    total        = second_sum + second_carry;
+    return total[PDET_BLOCK_W];
+  endfunction
+
   // ===========================================================================
   // Best middle state for every start context and end state
   // ===========================================================================
@@ -59,37 +79,56 @@ module urn_pdet_block
   always_comb begin
     for (int unsigned h = 0; h < 16; h++) begin
       for (int unsigned e = 0; e < 4; e++) begin
-        block_t [3:0]      sum;
-        logic   [3:0]      valid;
-        logic   [3:0][1:0] end_older;
-        logic   [2:0][3:0] later;
-        logic   [1:0]      best;
+        diff_t  [3:0]            first;
+        diff_t  [3:0]            second;
+        block_t [3:0]            sum;
+        logic   [3:0]            valid;
+        logic   [3:0][      1:0] end_older;
+        logic   [3:0][LANES-1:0] bits;
+        logic   [2:0][      3:0] later;
+        logic   [3:0]            win;
 
         // candidates through middle state m
         for (int unsigned m = 0; m < 4; m++) begin
           logic [3:0] middle;
-          middle = {first_older_i[h][m], m[1:0]};
-          sum[m] = PDET_BLOCK_W'(first_metric_i[h][m]) + PDET_BLOCK_W'(second_metric_i[middle][e]);
+          middle       = {first_older_i[h][m], m[1:0]};
+          first[m]     = diff_t'(first_metric_i[h][m]);
+          second[m]    = diff_t'(second_metric_i[middle][e]);
+          sum[m]       = PDET_BLOCK_W'(first_metric_i[h][m]) + PDET_BLOCK_W'(second_metric_i[middle][e]);
           end_older[m] = second_older_i[middle][e];
-          valid[m] = reachable(first_steps_i, h[1:0], m[1:0]) &&
+          bits[m]      = {
+            half_bits(second_steps_i, {second_older_i[middle][e], e[1:0]}),
+            half_bits(first_steps_i, {first_older_i[h][m], m[1:0]})
+          };
+          valid[m]     = reachable(first_steps_i, h[1:0], m[1:0]) &&
             reachable(second_steps_i, m[1:0], e[1:0]);
         end
 
-        // pairwise compares, lowest index on ties
+        // pairwise signs of the metric differences, lowest index on ties
         later = '0;
         for (int unsigned i = 0; i < 3; i++) begin
           for (int unsigned j = i + 1; j < 4; j++) begin
-            later[i][j] = valid[j] && (!valid[i] || (sum[j] < sum[i]));
+            later[i][j] = valid[j] &&
+              (!valid[i] || negative(first[j], first[i], second[j], second[i]));
           end
         end
-        best = pdet_winner(later);
 
-        metric_d[4*h+e] = sum[best];
-        older_d[4*h+e] = end_older[best];
-        bits_d[4*h+e] = {
-          half_bits(second_steps_i, {end_older[best], e[1:0]}),
-          half_bits(first_steps_i, {first_older_i[h][best], best})
-        };
+        // one-hot form of pdet_winner, so that the selects are AND-OR
+        win[1] = later[0][1] && !later[1][2] && !later[1][3];
+        win[2] = later[0][2] && later[1][2] && !later[2][3];
+        win[3] = later[0][3] && later[1][3] && later[2][3];
+        win[0] = !(win[1] || win[2] || win[3]);
+
+        metric_d[4*h+e] = '0;
+        older_d[4*h+e]  = '0;
+        bits_d[4*h+e]   = '0;
+        for (int unsigned m = 0; m < 4; m++) begin
+          if (win[m]) begin
+            metric_d[4*h+e] = metric_d[4*h+e] | sum[m];
+            older_d[4*h+e]  = older_d[4*h+e] | end_older[m];
+            bits_d[4*h+e]   = bits_d[4*h+e] | bits[m];
+          end
+        end
       end
     end
   end
