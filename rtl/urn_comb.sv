@@ -34,13 +34,13 @@ module urn_comb
   localparam int unsigned HIST_LEN    = FIR_TAPS - 1;
   localparam int unsigned SEQ_LEN     = HIST_LEN + LANES;
   localparam int unsigned COEF_FRAC_W = 9;
-  localparam int unsigned LOW_W       = 5;
-  localparam int unsigned PART_W      = COEF_W + LOW_W;
+  localparam int unsigned DIGITS      = INTERP_W / 2;
+  localparam int unsigned ROW_W       = COEF_W + 1;
   localparam int unsigned PROD_W      = COEF_W + INTERP_W;
   localparam int unsigned SUM_W       = PROD_W + 4;
   localparam int unsigned TOTAL_W     = SUM_W + 2;
 
-  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic [PROD_W-1:0] part_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic [FIR_TAPS-1:0] tap_mask_t;
 
@@ -49,6 +49,27 @@ module urn_comb
     total_t sum;
     total_t carry;
   } redundant_t;
+
+  // radix-4 Booth digit of a sample: magnitude one or two, and a sign that is
+  // never set on a zero digit
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
+
+  typedef booth_t [DIGITS-1:0] digits_t;
+
+  // a product held as two words whose sum is the product plus ProdBias
+  typedef struct packed {
+    part_t sum;
+    part_t carry;
+  } product_t;
+
+  // Each row of a product is biased by half its range, so that every word is
+  // positive and the two words add to the product plus this sum of the biases.
+  localparam int unsigned ProdBias = (1 << (ROW_W - 1)) * (((1 << (2 * DIGITS)) - 1) / 3);
+  localparam total_t TreeBias = total_t'(FIR_TAPS * ProdBias);
 
   localparam total_t CombMax  = total_t'((1 << (COMB_W - 1)) - 1);
   localparam total_t CombMin  = total_t'(-(1 << (COMB_W - 1)));
@@ -81,6 +102,61 @@ module urn_comb
     redundant_t partial;
     partial = add3(x.sum, x.carry, y.sum);
     add4    = add3(partial.sum, partial.carry, y.carry);
+  endfunction
+
+  function automatic digits_t booth(input interp_sample_t value);
+    logic [INTERP_W:0] bits;
+    bits = {value, 1'b0};
+    for (int unsigned i = 0; i < DIGITS; i++) begin
+      booth[i].one = bits[2*i+1] ^ bits[2*i];
+      booth[i].two = (bits[2*i+2] & ~bits[2*i+1] & ~bits[2*i])
+                   | (~bits[2*i+2] & bits[2*i+1] & bits[2*i]);
+      booth[i].neg = bits[2*i+2] & ~(bits[2*i+1] & bits[2*i]);
+    end
+  endfunction
+
+  // Rows of coef times the digits, each row with its sign bit inverted, which
+  // adds half its range, and the +1 of every negative row in a word of its
+  // own. The six words are reduced by 3:2 compressors to two.
+  function automatic product_t product(input coef_t coef, input digits_t digit);
+    part_t [DIGITS:0] word;
+    logic  [ROW_W-1:0] multiple;
+    logic  [ROW_W-1:0] row;
+    part_t            low;
+    part_t            high;
+
+    word[DIGITS] = '0;
+    for (int unsigned i = 0; i < DIGITS; i++) begin
+      multiple = '0;
+      if (digit[i].one) begin
+        multiple = $unsigned(ROW_W'(coef));
+      end else if (digit[i].two) begin
+        multiple = $unsigned(ROW_W'(coef)) << 1;
+      end
+      row                   = digit[i].neg ? ~multiple : multiple;
+      row[ROW_W-1]          = ~row[ROW_W-1];
+      word[i]               = part_t'(row) << (2 * i);
+      word[DIGITS][2*i]     = digit[i].neg;
+    end
+
+    // 6 to 4 to 3 to 2 words
+    low     = word[0] ^ word[1] ^ word[2];
+    high    = ((word[0] & word[1]) | (word[0] & word[2]) | (word[1] & word[2])) << 1;
+    word[0] = low;
+    word[1] = high;
+    low     = word[3] ^ word[4] ^ word[5];
+    high    = ((word[3] & word[4]) | (word[3] & word[5]) | (word[4] & word[5])) << 1;
+    word[2] = low;
+    word[3] = high;
+    low     = word[0] ^ word[1] ^ word[2];
+    high    = ((word[0] & word[1]) | (word[0] & word[2]) | (word[1] & word[2])) << 1;
+    word[0] = low;
+    word[1] = high;
+    low     = word[0] ^ word[1] ^ word[3];
+    high    = ((word[0] & word[1]) | (word[0] & word[3]) | (word[1] & word[3])) << 1;
+
+    product.sum   = low;
+    product.carry = high;
   endfunction
 
   function automatic logic saturates(input total_t value);
@@ -153,13 +229,13 @@ module urn_comb
   end
 
   // ===========================================================================
-  // Stage 1: products in two parts
+  // Stage 1: products in carry-save form
   // ===========================================================================
 
-  // Each product is registered as the coefficient times the low five sample
-  // bits and times the high five, so that no stage holds a full multiplier.
-  part_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] low_q;
-  part_t         [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] high_q;
+  // Each product is registered as two words from the Booth rows of its sample,
+  // with no carry-propagate add, so that no stage holds a full multiplier.
+  product_t      [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] prod_q;
+  digits_t       [NUM_READERS-1:0][ SEQ_LEN-1:0]            seq_digits;
   tap_mask_t     [NUM_READERS-1:0][LANES-1:0]               term_en_d;
   urn_baud_ctl_t                                            ctl_s1_q;
   logic          [NUM_READERS-1:0]                          contrib_s1_q;
@@ -173,24 +249,25 @@ module urn_comb
           term_en_d[r][k][t] = tap_en[r][t] && !(ctl_i.mark.sos && (t > k));
         end
       end
+      for (int unsigned i = 0; i < SEQ_LEN; i++) begin
+        seq_digits[r][i] = booth(seq[r][i]);
+      end
     end
   end
 
   // Products are data only and need no reset. A product outside the window is
-  // cleared at its register, behind the multiplier, so that the sos decode
-  // stays off the multiplier path and the adder tree gets no enable fan-out.
+  // set to the bias alone at its register, behind the rows, so that the sos
+  // decode stays off the product path and the adder tree gets no enable
+  // fan-out.
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
           if (term_en_d[r][k][t]) begin
-            low_q[r][k][t]  <= part_t'(coef_i[r][t])
-                             * part_t'($signed({1'b0, seq[r][HIST_LEN+k-t][LOW_W-1:0]}));
-            high_q[r][k][t] <= part_t'(coef_i[r][t])
-                             * part_t'($signed(seq[r][HIST_LEN+k-t][INTERP_W-1:LOW_W]));
+            prod_q[r][k][t] <= product(coef_i[r][t], seq_digits[r][HIST_LEN+k-t]);
           end else begin
-            low_q[r][k][t]  <= part_t'(0);
-            high_q[r][k][t] <= part_t'(0);
+            prod_q[r][k][t].sum   <= part_t'(ProdBias);
+            prod_q[r][k][t].carry <= '0;
           end
         end
       end
@@ -222,23 +299,24 @@ module urn_comb
   logic          [NUM_READERS-1:0]               contrib_s2_q;
   logic                                          erase_s2_q;
 
-  // The two parts of a product start as one redundant pair, and pairs are
-  // merged by 4:2 compressors. The stage ends without a carry-propagate add,
-  // which the next stage does once for the branch and once for the sum.
+  // The two words of a product start as one redundant pair, and pairs are
+  // merged by 4:2 compressors. The biases of the 16 products leave with one
+  // more 3:2 level. The stage ends without a carry-propagate add, which the
+  // next stage does once for the branch and once for the sum.
   always_comb begin
     node = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          node[0][t].sum   = total_t'(high_q[r][k][t]) <<< LOW_W;
-          node[0][t].carry = total_t'(low_q[r][k][t]);
+          node[0][t].sum   = total_t'(prod_q[r][k][t].sum);
+          node[0][t].carry = total_t'(prod_q[r][k][t].carry);
         end
         for (int unsigned level = 1; level <= TREE_LEVELS; level++) begin
           for (int unsigned i = 0; i < (FIR_TAPS >> level); i++) begin
             node[level][i] = add4(node[level-1][2*i], node[level-1][2*i+1]);
           end
         end
-        sum_d[r][k] = node[TREE_LEVELS][0];
+        sum_d[r][k] = add3(node[TREE_LEVELS][0].sum, node[TREE_LEVELS][0].carry, -TreeBias);
       end
     end
   end
