@@ -70,102 +70,87 @@ ASAP7 library (regular threshold, SS) with the constraints of
 ``syn/urn_tdmr.sdc``: a 1739 ps clock with 50 ps uncertainty, and port delays
 of 40 % of the period. The three memory macros stay black boxes timed by their
 Liberty models. Every module is kept in the netlist so that cells can be
-counted by unit, and logic is still optimised across module borders. A flat
-build of urn_tdmr3 from the same sources gave the same cells, area and worst
-slack. Worst slack is the synthesis estimate of the layout, which counts wires,
-the clock tree and buffers at the ports. The whole builds use the same
-libraries, cell exclusions, constraints, effort and goal as the synthesis of
-single units.
+counted by unit, and logic is still optimised across module borders. The
+estimate of the layout counts wires, the clock tree and buffers at the ports.
+The whole builds use the same libraries, cell exclusions, constraints, effort
+and goal as the synthesis of single units.
 
 The table gives the figures of both builds. Area is the sum of the Liberty
-cell areas, macros included.
+cell areas, macros included. The estimate is the synthesis estimate of the
+layout, and the unrepaired slack is the static timing of the netlist with an
+ideal clock and wire loads by fan-out.
 
 ==========================  ==============  ==============
 Figure                      urn_tdmr3       urn_tdmr2
 ==========================  ==============  ==============
-Cells                       543,994         407,872
-Registers                   57,678          44,412
-Memory macros               3               3
-Area (um2)                  80,707          60,487
-Worst slack (ps)            -38             -0.1
-Failing endpoints           7,850           5,249
-Run time, wall (s)          100             73
-Peak memory (MB)            2,238           1,711
+Cells                       789,178         567,632
+Registers                   94,593          69,108
+Memory macros               7               7
+Area (um2)                  132,025         99,292
+Estimate                    misses by 180   misses by 160
+Unrepaired worst slack      -312 ps         -373 ps
+Failing endpoints           5,492           4,342
+Run time, wall (s)          306             295
+Peak memory (MB)            2,577           1,834
 ==========================  ==============  ==============
 
-Every unit met the clock alone, while the whole builds first missed it by
-about 1.06 ns. The cause was one path out of reach in the combiner, which
-summed its 16 products under per-tap tests. Synthesis of the whole design built
-that sum as a chain of adders, and with the clock out of reach it relaxed every
-other path to the same miss. The combiner now clears a product outside the tap
-window at its stage-1 register and sums all 16 products without tests, with
-the same result on every beat. Both builds now miss by less than the 3 % that
-layout is expected to differ from the estimate.
+Both estimates are set by the CORDICs of the alignment estimator. The next
+table lists the ten units with the most cells. A unit counts all its instances
+(three front ends and three skew buffers in urn_tdmr3, two of each in
+urn_tdmr2).
 
-Failing endpoints are counted by the static timing of the netlist with an
-ideal clock and wire loads by fan-out, which gives a worst slack of -416 ps
-for urn_tdmr3 and -333 ps for urn_tdmr2. By the layout estimate the latest
-path of urn_tdmr3 runs inside the alignment unit, from the summed magnitudes
-(``mag_q``) through the member selection, the mean of the phase advances and
-its product with one third to ``delta_avg_q``. The latest path of urn_tdmr2 is
-the coefficient accumulator of the adaptation engine (``coef_acc_q`` back to
-itself through the subtraction and the clamp).
-
-The next table lists the ten units with the most cells. A unit counts all its
-instances (three front ends and three skew buffers in urn_tdmr3, two of each
-in urn_tdmr2).
-
-==========  =========  =========  =========  =========
-Unit        Cells,     Registers  Cells,     Registers
-            tdmr3      tdmr3      tdmr2      tdmr2
-==========  =========  =========  =========  =========
-urn_adapt   187,326    23,979     126,422    16,406
-urn_comb    158,234    14,990     105,416    10,023
-urn_skew    96,342     15,321     64,258     10,214
-urn_pdet    77,631     6,878      77,523     6,878
-urn_align   42,359     3,470      29,801     2,467
-urn_interp  44,029     3,722      29,482     2,495
-urn_regs    25,987     7,497      19,213     5,500
-urn_fe      22,467     3,034      15,074     2,063
-urn_timing  14,613     1,895      14,833     1,895
-urn_mon     9,655      2,134      9,652      2,134
-==========  =========  =========  =========  =========
+=============  =========  =========  =========  =========
+Unit           Cells,     Registers  Cells,     Registers
+               tdmr3      tdmr3      tdmr2      tdmr2
+=============  =========  =========  =========  =========
+urn_adapt      189,521    24,048     127,807    16,408
+urn_comb       156,332    16,766     99,383     11,207
+urn_skew       119,739    15,024     79,834     10,016
+urn_pdet       85,569     6,937      85,433     6,892
+urn_align      80,082     5,515      55,435     3,956
+urn_interp     44,467     3,722      29,296     2,495
+urn_regs       25,616     7,648      19,425     5,648
+urn_align_tr.  24,583     4,081      16,379     2,761
+urn_fe         22,701     3,088      15,135     2,067
+urn_timing     15,568     1,898      15,027     1,895
+=============  =========  =========  =========  =========
 
 The failing paths of urn_tdmr3 are grouped below by the unit that launches
-them and the unit that captures them, with the worst slack of each group by
-the ideal-clock timing. Groups with a slack above -150 ps are left out.
+them and the unit that captures them, with the worst unrepaired slack of each
+group.
 
 ===================  =====================  =========  ========
 Launch               Capture                Endpoints  Slack ps
 ===================  =====================  =========  ========
-urn_align            urn_align              534        -354
-APB inputs           urn_regs               661        -279
-urn_adapt            urn_adapt              3,498      -276
-urn_seq              urn_align_track        66         -254
-urn_interp           urn_interp             416        -215
-urn_pdet             urn_pdet               1,364      -211
-urn_obuf             urn_obuf               42         -196
-urn_skew             urn_skew               678        -183
-urn_timing           urn_timing             351        -183
-urn_mon              urn_mon                58         -167
-urn_pdet             urn_adapt              709        -154
+urn_align            urn_align              1,128      -312
+urn_adapt            urn_adapt              2,901      -185
+urn_align_track      urn_align_track        51         -174
+urn_interp           urn_interp             359        -162
+urn_pdet             urn_timing             170        -136
+urn_fe               urn_fe                 78         -117
+urn_mon              urn_mon                45         -101
+urn_timing           urn_timing             192        -100
+APB inputs           urn_mon                15         -98
+urn_pdet             urn_pdet               361        -66
+urn_seq              urn_obuf               64         -58
+urn_obuf             urn_obuf               1          -34
+APB inputs           urn_regs               97         -32
+urn_comb             urn_comb               20         -26
+urn_skew             urn_interp             1          -21
+urn_skew             urn_skew               9          -20
 ===================  =====================  =========  ========
 
-Every figure above is that of the sources at the time ``make synth`` was run.
-The rows of urn_adapt and urn_mon in the unit table, and the groups launched by
-urn_adapt, urn_mon, urn_seq and urn_obuf or captured by urn_adapt, come from a
-later run with the six-stage update of section 8.7 and the decision-directed
-offset tracking of section 6.10, in which urn_tdmr3 missed by 269 ps and
-urn_tdmr2 by 234 ps. The rows of urn_comb, urn_pdet, urn_skew, urn_interp,
-urn_fe and urn_timing, and the groups among them, come from a run of both
-together with the pipelined signal path of sections 3, 4, 5, 7 and 9, in which
-urn_tdmr3 missed by 315 ps and urn_tdmr2 by 205 ps, both on their latest paths
-inside urn_align_track. In that run the worst group of the front end is at -141
-ps and that of the combiner at -96 ps, and no path from urn_adapt into
-urn_comb, from urn_regs into urn_pdet or from urn_align into urn_skew fails.
-The other figures are from the earlier run.
-The run writes the netlist and its reports to ``synth/TOP`` in the build
-folder, and ``units.rpt`` there holds both tables.
+Three datapaths of the signal path were put in carry-save form for this run.
+The skew buffer's sub-filter digits, the detector's block compares and the
+combiner's products each end their cycle without a carry-propagate add, which
+took the worst groups of urn_skew from -204 to -20 ps, of urn_pdet from -160
+to -66 ps and of urn_comb from -108 to -26 ps in urn_tdmr3, for about 33,000
+cells and 1,700 registers. The worst path of urn_pdet is now the half-beat
+table of stage 2. The interpolator's second and third stages each hold a
+product and a carry-propagate add of 30 bits. Kept in carry-save form they
+need a fourth stage, which the 14-cycle loop has no room for, so they are
+unchanged. The run writes the netlist and its reports to ``synth/TOP`` in the
+build folder, and ``units.rpt`` there holds both tables.
 
 13.4 Accuracy
 =============

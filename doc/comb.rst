@@ -107,24 +107,30 @@ The three register stages are given below. Beat b enters on cycle c.
 =====  =========  ==========================================================
 Stage  Cycle      Work
 =====  =========  ==========================================================
-1      c          History select (nine-way), 768 part products with coef_i
-                  of cycle c, parts outside the tap window or before the
-                  sector start cleared as they are registered
-2      c+1        Carry-save tree of the 32 parts per branch and lane, S_r
+1      c          History select (nine-way), radix-4 Booth digits of every
+                  sample, 384 products with coef_i of cycle c as two
+                  carry-save words each, products outside the tap window or
+                  before the sector start set to their bias as they are
+                  registered
+2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
 3      c+2        One carry-propagate add per branch and one for the
                   three-way sum, rounding, saturation, erasure and
                   saturation flags
 =====  =========  ==========================================================
 
-Each product is split by the sample's bits. The coefficient times the low five
-bits (unsigned) and the coefficient times the high five bits (signed) are
-registered as two s17 parts, and the product is the high part times 32 plus the
-low part. Stage 2 adds the 32 parts of a branch with 4:2 compressors modulo
-2^28 and registers the result as two words whose sum is S_r. Stage 3 adds the
-two words once for the branch output and, after a further compressor level per
-reader, once for the combined sum. Every value stays exact, so the results of
-section 7.3 are unchanged.
+Each product is formed from the five radix-4 Booth digits of its sample. Row
+i is the coefficient times digit i (0, 1, 2, -1 or -2), a 13-bit value whose
+sign bit is inverted, which adds 2^12 and makes the row positive. A negative
+digit takes the complement of its multiple and a +1 in a sixth word. The six
+words of a product, row i shifted by 2i, are reduced by 3:2 compressors to two
+positive 22-bit words, whose sum is the product plus the bias 2^12 x 341. A
+product outside the window is registered as the bias alone. Stage 2 adds the
+32 words of a branch with 4:2 compressors modulo 2^28, removes the sixteen
+biases with one 3:2 level and registers the result as two words whose sum is
+S_r. Stage 3 adds the two words once for the branch output and, after a
+further compressor level per reader, once for the combined sum. Every value
+stays exact, so the results of section 7.3 are unchanged.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -132,38 +138,38 @@ When a sector loads its preset, the engine loads it one cycle before the
 ``sos`` beat enters (section 8.3), so ``coef_i`` already carries the preset
 for the ``sos`` beat.
 
-The tap window and the empty history of an ``sos`` beat clear the parts at
-their registers, after the multipliers. Applying them in front of the
-multipliers put the ``sos`` decode on the multiplier path, and applying them
-inside the stage-2 sum made the adder tree too slow in the whole design, so
-stage 2 adds all 32 parts with no condition.
+The tap window and the empty history of an ``sos`` beat set the products to
+their bias at their registers, after the rows. Applying them in front of the
+rows put the ``sos`` decode on the product path, and applying them inside the
+stage-2 sum made the adder tree too slow in the whole design, so stage 2 adds
+all 32 words with no condition.
 
 7.7 Synthesis and verification
 ==============================
 
 The unit was synthesized alone with three readers at the slow corner for the
 1,739 ps clock (``make syn-unit UNIT=urn_comb``). The unit constraints give
-every input 40% of the period as external delay, so the worst path, from
-``coef_i`` through one part multiplier into its register, has far more room in
-the core, where ``coef_i`` comes straight from a register of the adaptation
-engine. The table gives the result as estimated by synthesis before layout.
+every input 40% of the period as external delay, so the paths from
+``coef_i`` and ``sample_i`` into the product registers have far more room in
+the core, where both come straight from registers. The table gives the result
+as estimated by synthesis before layout.
 
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           140,402
-Registers                       15,255
-Slack at 1,739 ps               +30 ps
-Slack at 1,539 ps               -50 ps
-Worst path                      ``coef_i`` to part register
+Cells                           153,348
+Registers                       17,031
+Slack at 1,739 ps               +5 ps
+Slack at 1,539 ps               +23 ps
+Worst path                      contributing readers to ``sat_o``
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
 target with the clock shortened by 200 ps in a copy of the constraints, the
-port delays kept at 40% of 1,739 ps, so the margin is about 150 ps. It is lost
-on the input delay of ``coef_i``. The parts and the carry-save sums add 5,300
-registers to the unit.
+port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. The
+carry-save products add 1,800 registers to the unit against the two registered
+parts of each product, and take the carry-propagate add out of stage 1.
 
 The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
 written from this section, with random lane counts from 0 to 8, coefficients

@@ -88,18 +88,22 @@ Cycle  Action
 1      Five consecutive beats are read and shifted by (s + 24) mod 8 to form the
        window. The pair sums and differences of every base position (section
        4.2.2), comp and the erase flag are registered.
-2      The signed digits of each sub-filter are dealt alternately to two partial
-       sums, which are registered.
-3      The two partial sums of each sub-filter are added and rounded, and the
+2      The signed digits of each sub-filter are reduced to a sum word and a
+       carry word, which are registered.
+3      The two words of each sub-filter are added and rounded, and the
        sub-filter outputs are registered on ``win_o`` with comp and the erase
        flag.
 =====  ==========================================================================
 
 The twenty-tap sub-filters take three cycles. Formed in one, they left no room
 for the wires of the whole design. The pair sums and differences are
-registered in place of the window, and each sub-filter sum is split in two
-halves of about equal depth, so that only the final add and rounding are left
-for the last cycle. The rounding constant is part of the first half.
+registered in place of the window. In cycle 2 each signed digit of a
+sub-filter is one word, shifted from its pair sum or difference, and a negative
+digit enters as the complement of that word. The words are reduced by 3:2
+compressors modulo 2^22 to two words, so the cycle holds no carry-propagate
+add, and the final add and rounding are left for the last cycle. The rounding
+constant and the +1 of every complement form one further word. The sum of the
+two words modulo 2^22 is acc_k, which never leaves s22.
 
 4.2 Interpolator
 ================
@@ -294,7 +298,7 @@ which give every input 40% of the period.
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 Module          Instances    Cells       Registers   Slack    Margin      Latest path
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
-urn_skew        per reader   31,579      5,085       +1 ps    > 200 ps    pair sum to partial sum
+urn_skew        per reader   39,980      5,008       +5 ps    > 200 ps    window rows to pair difference
 urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 
@@ -303,9 +307,12 @@ The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and
 reports stays small whatever the logic depth. The margin is measured by the
 same target with the clock shortened by 200 ps in a copy of the constraints,
 the port delays kept at 40% of 1,739 ps. Both modules met that clock. The
-three-reader build holds three skew buffers, about 95,000 cells, and one
+three-reader build holds three skew buffers, about 120,000 cells, and one
 interpolator. The sub-filters of the twenty-tap table take most of the skew
-buffer, and its registered pair sums most of its registers.
+buffer, and its registered pair sums and carry-save words most of its
+registers. The carry-save words cost about 8,000 cells per reader over two
+partial sums added in cycle 2, whose carry-propagate adds left that cycle
+204 ps short in the whole design.
 
 Each lane of the interpolator holds three copies of m, one beside each
 product of stage 2, and the output range is tested on the bits of y above the

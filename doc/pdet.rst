@@ -181,6 +181,10 @@ as in section 9.6. A block entry exists when e can be reached from the state s
 = H mod 4 in n steps: always for n >= 2, for n = 1 when bit 1 of e equals bit
 0 of s, and for n = 0 when e = s.
 
+The six pairwise compares take the sign of the difference of two candidates
+from one 3:2 level of their four half metrics, beside the candidate sums
+rather than after them, and the winner selects its entry by a one-hot AND-OR.
+
 9.8 Stage 4: add-compare-select
 ===============================
 
@@ -306,11 +310,11 @@ estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           81,217
+Cells                           87,713
 Registers                       6,942
-Slack at 1,739 ps               +21 ps
-Slack at 1,539 ps               +22 ps
-Worst path                      half-table older bits to block bits
+Slack at 1,739 ps               +5 ps
+Slack at 1,539 ps               +11 ps
+Worst path                      sector start to path metric (stage 4)
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
@@ -321,4 +325,6 @@ registers the branch metrics and leaves the pair sums to stage 2, because the
 samples reach it over the wires from the combiner, and the target length code
 is registered beside the branch metrics. Stage 4 gives each end state its own
 register of the sector start and of the states it can be reached from, formed
-from the beat one stage ahead.
+from the beat one stage ahead. Stage 3 forms its compares from carry-save
+differences (section 9.7), which costs about 6,500 cells and took the stage
+from 160 ps short of the clock in the whole design to 14 ps (section 13.3).
