@@ -128,8 +128,10 @@ otherwise:
 * for k = 0, the history is valid,
 * the beat is tracked (section 5.6).
 
-The detector outputs are formed, shifted and registered in the cycle after the
-beat meets its decisions (LAT_TED = 1). Each z[k] = a[k] - b[k], with
+The detector outputs z[k] are formed and registered with their lane gates in
+the cycle after the beat meets its decisions (LAT_TED = 1), and the shifts
+below act on the registered values in the candidate stage. The shift amounts
+are those in force when the products were formed. Each z[k] = a[k] - b[k], with
 a[k] = y[k] d[k-1] and b[k] = y[k-1] d[k], is shifted right arithmetically
 (floor) once for each path, by s_p = ``timing_kp`` and s_i = ``timing_ki``, and
 saturated to -65536..65535. With sat() for that saturation:
@@ -282,9 +284,9 @@ Cycle  Stage
 6      Combiner output (LAT_COMB)
 11     Fast decisions on ``fast_i``, combined beat from the internal delay,
        lane flags and erased-beat flag of the next beat registered
-12     Products a, b shifted and gated, registered (LAT_TED)
-13     Candidates P[j] with p as a sum and a carry word, and T_acc with delta,
-       registered
+12     Differences z and their lane gates registered (LAT_TED)
+13     Terms shifted and saturated, candidates P[j] with p as a sum and a
+       carry word, and T_acc with delta, registered
 14     Phase stage: phi + P[j] from both words, the beat on ``nco_o`` moves
 =====  ==================================================================
 

@@ -251,10 +251,15 @@ module urn_timing
   prod_t [LANES-1:0]  prod_a;
   prod_t [LANES-1:0]  prod_b;
   diff_t [LANES-1:0]  mm_diff;
-  term_t [LANES-1:0]  prop_d;
-  term_t [LANES-1:0]  intg_d;
-  term_t [LANES-1:0]  prop_q;
-  term_t [LANES-1:0]  intg_q;
+  logic [LANES-1:0]   prop_en;
+  logic [LANES-1:0]   intg_en;
+  diff_t [LANES-1:0]  diff_q;
+  logic [LANES-1:0]   prop_en_q;
+  logic [LANES-1:0]   intg_en_q;
+  logic [3:0]         kp_term_q;
+  logic [3:0]         ki_term_q;
+  mask_t              kp_term_over_q;
+  mask_t              ki_term_over_q;
   comb_sample_t       hist_y_q;
   comb_sample_t       hist_d_q;
   logic               hist_e_q;
@@ -316,17 +321,9 @@ module urn_timing
       prod_a[k]  = prod_t'(comb_d.sample[k]) * prod_t'(d_prev[k]);
       prod_b[k]  = prod_t'(y_prev[k]) * prod_t'(fast_i.level[k]);
       mm_diff[k] = diff_t'(prod_a[k]) - diff_t'(prod_b[k]);
-      prop_d[k]  = '0;
-      intg_d[k]  = '0;
-      if (contrib[k]) begin
-        // p of the reload cycle is zero
-        if (!reload_next) begin
-          prop_d[k] = shift_sat(mm_diff[k], kp_act_q, kp_over_q);
-        end
-        if (integrate) begin
-          intg_d[k] = shift_sat(mm_diff[k], ki_act_q, ki_over_q);
-        end
-      end
+      // p of the reload cycle is zero
+      prop_en[k] = contrib[k] && !reload_next;
+      intg_en[k] = contrib[k] && integrate;
     end
   end
 
@@ -347,15 +344,26 @@ module urn_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prop_q   <= '0;
-      intg_q   <= '0;
-      hist_y_q <= '0;
+      diff_q         <= '0;
+      prop_en_q      <= '0;
+      intg_en_q      <= '0;
+      kp_term_q      <= '0;
+      ki_term_q      <= '0;
+      kp_term_over_q <= over_bits('0);
+      ki_term_over_q <= over_bits('0);
+      hist_y_q       <= '0;
       hist_d_q <= '0;
       hist_e_q <= 1'b0;
       hist_v_q <= 1'b0;
     end else begin
-      prop_q <= prop_d;
-      intg_q <= intg_d;
+      // the shifts of the products' cycle go with them
+      diff_q         <= mm_diff;
+      prop_en_q      <= prop_en;
+      intg_en_q      <= intg_en;
+      kp_term_q      <= kp_act_q;
+      ki_term_q      <= ki_act_q;
+      kp_term_over_q <= kp_over_q;
+      ki_term_over_q <= ki_over_q;
 
       // last valid lane of the beat
       if (!beat_tag) begin
@@ -373,6 +381,8 @@ module urn_timing
   // Candidates and period
   // ===========================================================================
 
+  term_t [LANES-1:0]           prop_term;
+  term_t [LANES-1:0]           intg_term;
   logic [LANES-1:0][ACC_W-1:0] p_ops;
   logic [LANES-1:0][ACC_W-1:0] i_ops;
   pair_t                  p_pair;
@@ -392,10 +402,21 @@ module urn_timing
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
 
+  // Terms of the registered differences. The shift and saturation sit
+  // here rather than beside the multipliers, because the decisions arrive
+  // late in the product cycle.
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      p_ops[k] = unsigned'(ACC_W'(prop_q[k]));
-      i_ops[k] = unsigned'(ACC_W'(intg_q[k]));
+      prop_term[k] = '0;
+      intg_term[k] = '0;
+      if (prop_en_q[k]) begin
+        prop_term[k] = shift_sat(diff_q[k], kp_term_q, kp_term_over_q);
+      end
+      if (intg_en_q[k]) begin
+        intg_term[k] = shift_sat(diff_q[k], ki_term_q, ki_term_over_q);
+      end
+      p_ops[k] = unsigned'(ACC_W'(prop_term[k]));
+      i_ops[k] = unsigned'(ACC_W'(intg_term[k]));
     end
   end
 
