@@ -20,8 +20,8 @@ Lane positions, reader complements, base select     1       4
 Farrow cubic in Estrin form                         2       4
 Combiner products, adder tree, branch sum           3       7
 Preliminary detector to fast decisions              5       9
-Mueller-Muller products                             1       5
-Error sum merged into the NCO candidates            1       5
+Mueller-Muller differences                          1       5
+Terms shifted and merged into the NCO candidates    1       5
 NCO phase register                                  1       5
 Total (requirement: at most 14)                     14
 ==================================================  ======  =============
