@@ -179,16 +179,24 @@ n is erased, on a beat that is not tracked and while the timing freeze bit
 (``glb.freeze.timing`` of the sector, section 5.6) is set. The freeze bit does
 not stop the proportional path.
 
-For the first 256 bits after a load the loop runs one gain step faster, which
-widens its pull-in range (section 5.8). The gear count G (u9) is set to 256 at
-the end of the reload cycle of a load and to zero at the end of the reload cycle
-of a sector start. On every other cycle on which the beat at the product stage
-is tracked, G decreases by that beat's count (``fast_i.n``) and stops at zero.
-The products formed on a cycle on which G is above zero use the shifts s_p - 1
-and s_i - 1, where a shift of zero stays zero, and those of any other cycle use
-s_p and s_i. The first tracked beat reaches the product stage 12 cycles after
-the reload cycle, so the gear covers the first 256 bits that drive the loop,
-about 32 beats at 97% plus 1% and 81 beats at 40% minus 1%.
+For the first 1,024 bits after a load the loop runs with higher gains, which
+widens its pull-in range (section 5.8). The gear count G (u11) is set to 1,024
+at the end of the reload cycle of a load and to zero at the end of the reload
+cycle of a sector start. On every other cycle on which the beat at the product
+stage is tracked, G decreases by that beat's count (``fast_i.n``) and stops at
+zero. The products formed on a cycle on which G is above zero use the shifts
+s_p - 1 and s_i - 1, where a shift of zero stays zero, except that an integral
+shift s_i of 6 or more becomes s_i - 2. The products of any other cycle use s_p
+and s_i. The first tracked beat reaches the product stage 12 cycles after the
+reload cycle, so the gear covers the first 1,024 bits that drive the loop,
+about 131 beats at 97% plus 1% and 323 beats at 40% minus 1%.
+
+The gear must last until the integrator has taken up most of the loaded period
+error, because with its own gains the loop holds only about 0.1% of period
+error once the fast decisions err (section 6.9.2). The integral shift drops by
+two only from 6 up, which the recommended gains of section 5.9 use in the
+fastest band alone. At the top of the middle band, where the proportional gain
+is highest, the same step would leave the gear without phase margin.
 
 With the proportional correction bounded by 0.125 sample and 8 (T_MIN - 1) =
 0.125, phi never falls below -0.125 sample plus the small step that a period
