@@ -36,8 +36,9 @@ module urn_timing
   localparam int unsigned DIFF_W    = PROD_W + 1;        // a - b
   localparam int unsigned TERM_W    = 17;                // shifted difference, saturated
   localparam int unsigned TAG_DEPTH = LAT_INTERP + LAT_COMB + LAT_PDET_FAST + 1;
-  localparam int unsigned GEAR_BITS = 256;               // bits at raised gain after a load
-  localparam int unsigned GEAR_W    = 9;
+  localparam int unsigned GEAR_BITS = 1024;              // bits at raised gain after a load
+  localparam int unsigned GEAR_W    = 11;
+  localparam int unsigned GEAR_WIDE = 6;                 // integral shifts from here drop by two
 
   typedef logic signed [CAND_W-1:0] cand_t;
   typedef logic [ACC_W-1:0] acc_t;
@@ -155,7 +156,8 @@ module urn_timing
   // Acquisition gear
   // ===========================================================================
 
-  // Both shifts drop by one for the first GEAR_BITS tracked bits after a load.
+  // For the first GEAR_BITS tracked bits after a load both shifts drop by
+  // one, and an integral shift from GEAR_WIDE up by two.
   // The shifts in use are registered, so the product path sees no select.
   always_comb begin
     kp_next   = mark_i.sos ? cfg_i.zone.timing_kp : kp_q;
@@ -170,7 +172,11 @@ module urn_timing
     ki_use = ki_next;
     if (gear_next != '0) begin
       kp_use = (kp_next != '0) ? kp_next - 4'd1 : '0;
-      ki_use = (ki_next != '0) ? ki_next - 4'd1 : '0;
+      if (ki_next >= 4'(GEAR_WIDE)) begin
+        ki_use = ki_next - 4'd2;
+      end else begin
+        ki_use = (ki_next != '0) ? ki_next - 4'd1 : '0;
+      end
     end
   end
 

@@ -20,7 +20,8 @@ import math
 LAT_P = 14          # beats from an error to the phase it moves
 LAT_I = 15          # beats from an error to the period it moves
 MAIN_TAP = 384.0    # target main tap of the zone, combined LSBs
-GEAR_BITS = 256
+GEAR_BITS = 1024    # bits after a load at the gear's shifts
+GEAR_WIDE = 6       # integral shifts from here drop by two in the gear
 TERM_MAX = 65535
 
 # Targets of the readback solver with three taps (Lorentzian transitions,
@@ -247,7 +248,7 @@ def pull_in_ok(rate, sp, si, f, lead, gear, beats=3000, measured=False):
         shift_i = si
         if gear and bits < GEAR_BITS:
             shift_p = max(sp - 1, 0)
-            shift_i = max(si - 1, 0)
+            shift_i = si - 2 if si >= GEAR_WIDE else max(si - 1, 0)
         z = -scale * s_lookup(table, x - round(x))
         term_p = max(-TERM_MAX - 1, min(TERM_MAX, math.floor(z / 2 ** shift_p)))
         term_i = max(-TERM_MAX - 1, min(TERM_MAX, math.floor(z / 2 ** shift_i)))

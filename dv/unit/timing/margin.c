@@ -28,6 +28,7 @@ int  tm_period(void);
 #define AMP       1000.0
 #define TAU0      0.4
 #define PI        3.14159265358979
+#define DESIGN_GEAR 1024
 
 typedef struct {
     int n;
@@ -139,14 +140,14 @@ int tm_margin(double rate, int kp, int ki, int gear, int runs, double lever)
         }
         limit = step;
     }
-    tm_set_gear(256);
+    tm_set_gear(DESIGN_GEAR);
     return limit;
 }
 
 /* one closed loop from a delivered pair of errors, with the gear */
 int tm_locks(double rate, double e, double f, int kp, int ki, int seed)
 {
-    tm_set_gear(256);
+    tm_set_gear(DESIGN_GEAR);
     rng_state = 13u * (unsigned)seed + 5u;
     return locks(1.0 / rate, e, f, kp, ki);
 }

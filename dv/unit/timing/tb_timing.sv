@@ -53,6 +53,7 @@ module tb_timing;
   localparam real         MarginErr[4] = '{-0.0022, -0.0015, 0.0015, 0.0022};
   localparam int unsigned MarginRuns   = 10;
   localparam int unsigned AcqRuns      = 1000;
+  localparam int unsigned GearBits     = 1024;
 
   // ===========================================================================
   // Clock, reset and devices
@@ -802,7 +803,7 @@ module tb_timing;
       lever = real'(8 * (last_window_beat(code) + 7) - int'(SKEW_BASE))
               - 2.5 * real'(subwin_bits(code)) / PointRate[pt];
       stat[pt].limit = 1.0e-4 * real'(tm_margin(PointRate[pt] * (1.0 + PointOffset[pt]),
-                                                 PointKp[pt], PointKi[pt], 256, MarginRuns,
+                                                 PointKp[pt], PointKi[pt], GearBits, MarginRuns,
                                                  lever));
       for (int i = 0; i < AcqRuns; i++) begin
         int kind;

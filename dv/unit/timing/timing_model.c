@@ -15,7 +15,8 @@
 #define FRAC       22
 #define TAG_DEPTH  12
 #define COMB_DELAY 5
-#define GEAR_BITS  256
+#define GEAR_BITS  1024
+#define GEAR_WIDE  6
 
 static const int64_t t_min      = 0x410000;
 static const int64_t t_max      = 0xB00000;
@@ -181,10 +182,10 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
     int64_t d_sum    = 0;
     int     sp       = st.kp;
     int     si       = st.ki;
-    /* acquisition gear: one step more gain while the count is above zero */
+    /* acquisition gear: lower shifts while the count is above zero */
     if (st.gear > 0) {
         sp = (sp > 0) ? sp - 1 : 0;
-        si = (si > 0) ? si - 1 : 0;
+        si = (si >= GEAR_WIDE) ? si - 2 : (si > 0) ? si - 1 : 0;
     }
     if (reload) {
         nx.gear = st.sos_q ? 0 : gear_bits;
