@@ -381,8 +381,8 @@ Rate        Shifts   Pull-in range  Period error, RMS   Period error, max
 39.6%       4 / 4    0.43%          0.035%              0.165%
 40.4%       4 / 4    0.43%          0.032%              0.110%
 70%         5 / 5    0.35%          0.033%              0.137%
-96.0%       6 / 7    0.26%          0.040%              0.133%
-98.0%       6 / 7    0.26%          0.038%              0.161%
+96.0%       6 / 7    0.27%          0.040%              0.133%
+98.0%       6 / 7    0.27%          0.038%              0.161%
 ==========  =======  =============  ==================  ==================
 
 No estimate lay outside the range and every loop locked. The shifts of the
@@ -481,7 +481,7 @@ Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
 56.6%       3 / 4    0.043   45 deg    0.026    0.41%        0.49%
 55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.41%
 79.8%       4 / 5    0.049   37 deg    0.036    0.31%        0.36%
-78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.31%
+78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.32%
 98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.29%
 ==========  =======  ======  ========  =======  ===========  ================
 
@@ -500,9 +500,9 @@ range of ``dv/unit/timing/loop_gains.py`` with the recommended gains.
 Rate        Period error, largest       Pull-in range, gear
 ==========  ==========================  ========================
 39.6%       0.165%                      0.57%
-40.4%       0.110%                      0.56%
+40.4%       0.110%                      0.57%
 70%         0.137%                      0.39%
-96.0%       0.133%                      0.29%
+96.0%       0.133%                      0.30%
 98.0%       0.161%                      0.29%
 ==========  ==========================  ========================
 
@@ -510,13 +510,20 @@ The margin is smallest at 98.0%, 0.13% of period error. It leaves room for
 the zone's zero-phase calibration error only when that error is small
 (section 5.8).
 
-The gear of section 5.5 is kept. It widens the pull-in range at the low end
-of each band (0.37% to 0.56% at 40% minus 1%) and changes it little at the
-high end, where the doubled gains leave a margin of only 6 to 18 degrees for
-the first 256 bits. Runs of a copy of the reference model with the gear
-removed gave the same median gap to the solver within 0.05 dB at both ends of
-every band, and one more sector of 32 at 56% minus 1% more than 3 dB from
-the solver.
+The gear of section 5.5 widens the pull-in range at the low end of each band
+(0.37% to 0.57% at 40% minus 1%) and changes it little at the high end, where
+the 14-beat delay sets the range. Its gains leave a margin of 6 to 17 degrees
+at the top of each band and 24 to 49 degrees at the bottom for the first 1,024
+bits. What the gear adds at the high rates is time. The proportional path of
+the normal gains holds only about 0.1% of period error on the measured
+S-curve, so a sector loaded with more must have its integrator take up the
+excess before the gear ends. A gear of 256 bits with both shifts one step
+lower left about two thirds of the error in place. On the measured S-curve
+the present gear raises the pull-in range of ``loop_gains.py`` by up to
+0.02% over that one at the band ends. Runs of a copy of the reference model
+with the earlier gear removed gave the same median gap to the solver within
+0.05 dB at both ends of every band, and one more sector of 32 at 56% minus 1%
+more than 3 dB from the solver.
 
 The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
 19 degrees at 70% and give an unstable loop above about 79% (Kp of 0.10 to
