@@ -542,20 +542,21 @@ estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           14,529
-Registers                       1,871
-Slack at 1,739 ps               +24 ps
-Slack at 1,539 ps               +9 ps
+Cells                           14,498
+Registers                       1,873
+Slack at 1,739 ps               +16 ps
+Slack at 1,539 ps               +3 ps
 Worst path at 1,739 ps          integral shift to period register
-Worst path at 1,539 ps          ``fast_i`` to the differences
+Worst path at 1,539 ps          integral shift to period register
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
 target with the clock shortened by 200 ps in a copy of the constraints, the
 port delays kept at 40% of 1,739 ps, so the unit has about 200 ps of margin
-on its own. The path from ``fast_i`` still carries the input delay, although
-in the core it comes straight from a register of the detector. The product
+on its own. The path from ``fast_i`` into the differences, which carries the
+input delay although in the core it comes straight from a register of the
+detector, now meets the shortened clock as well. The product
 stage ends at the difference of the two products, and its shift and
 saturation are done in the candidate stage, whose carry-save tree has time to
 spare. The candidates are registered as sum and carry words, which moves
