@@ -10,7 +10,7 @@
 #define T_MAX           0xB00000
 #define CAND_W          29
 #define TERM_W          17
-#define GEAR_BITS       256
+#define GEAR_BITS       1024
 #define EIGHT           ((int64_t)8 << NCO_FRAC_W)
 
 void urn_m_timing_reset(urn_timing_t *t)
@@ -68,10 +68,10 @@ void urn_m_timing_cycle(urn_model_t *m)
         uint8_t any_erase = 0;
         int n = fast->n > LANES ? LANES : fast->n;
 
-        /* acquisition gear, one gain step faster while G is above zero */
+        /* acquisition gear while G is above zero, integral shifts from 6 by two */
         if (pt->gear > 0) {
             sp = sp > 0 ? sp - 1 : 0;
-            si = si > 0 ? si - 1 : 0;
+            si = si >= 6 ? si - 2 : (si > 0 ? si - 1 : 0);
         }
 
         for (k = 0; k < n; k++) {
