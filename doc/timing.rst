@@ -525,6 +525,24 @@ with the earlier gear removed gave the same median gap to the solver within
 0.05 dB at both ends of every band, and one more sector of 32 at 56% minus 1%
 more than 3 dB from the solver.
 
+The lock margin of section 6.9.1 was measured with both gears on the same
+sectors, every reader clean, 10,000 sectors per rate (``make test-gen-lock``,
+``LOCK_ARGS='sectors=10000 points=56 kinds=1 lone=0'``). The table gives the
+sectors that slipped and the largest error in the transient, mean plus five
+standard deviations, in bits. Every slipped sector of the earlier gear had a
+loaded period error of 0.142% or more.
+
+==========  ===================  ===================  ===============  ===============
+Rate        Slipped, 256 bits    Slipped, 1,024 bits  m + 5 s, 256     m + 5 s, 1,024
+==========  ===================  ===================  ===============  ===============
+96%         3 of 10,000          0 of 10,000          0.271            0.309
+97% - 1%    2 of 10,000          0 of 10,000          0.273            0.311
+97% + 1%    0 of 10,000          0 of 10,000          0.278            0.332
+==========  ===================  ===================  ===============  ===============
+
+The longer gear costs about 0.04 bit of transient error at these rates, well
+inside the half bit.
+
 The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
 19 degrees at 70% and give an unstable loop above about 79% (Kp of 0.10 to
 0.16 per beat), which explains the slips seen in sectors that had found sync at
