@@ -128,8 +128,10 @@ otherwise:
 * for k = 0, the history is valid,
 * the beat is tracked (section 5.6).
 
-The detector outputs are formed, shifted and registered in the cycle after the
-beat meets its decisions (LAT_TED = 1). Each z[k] = a[k] - b[k], with
+The detector outputs z[k] are formed and registered with their lane gates in
+the cycle after the beat meets its decisions (LAT_TED = 1), and the shifts
+below act on the registered values in the candidate stage. The shift amounts
+are those in force when the products were formed. Each z[k] = a[k] - b[k], with
 a[k] = y[k] d[k-1] and b[k] = y[k-1] d[k], is shifted right arithmetically
 (floor) once for each path, by s_p = ``timing_kp`` and s_i = ``timing_ki``, and
 saturated to -65536..65535. With sat() for that saturation:
@@ -177,16 +179,24 @@ n is erased, on a beat that is not tracked and while the timing freeze bit
 (``glb.freeze.timing`` of the sector, section 5.6) is set. The freeze bit does
 not stop the proportional path.
 
-For the first 256 bits after a load the loop runs one gain step faster, which
-widens its pull-in range (section 5.8). The gear count G (u9) is set to 256 at
-the end of the reload cycle of a load and to zero at the end of the reload cycle
-of a sector start. On every other cycle on which the beat at the product stage
-is tracked, G decreases by that beat's count (``fast_i.n``) and stops at zero.
-The products formed on a cycle on which G is above zero use the shifts s_p - 1
-and s_i - 1, where a shift of zero stays zero, and those of any other cycle use
-s_p and s_i. The first tracked beat reaches the product stage 12 cycles after
-the reload cycle, so the gear covers the first 256 bits that drive the loop,
-about 32 beats at 97% plus 1% and 81 beats at 40% minus 1%.
+For the first 1,024 bits after a load the loop runs with higher gains, which
+widens its pull-in range (section 5.8). The gear count G (u11) is set to 1,024
+at the end of the reload cycle of a load and to zero at the end of the reload
+cycle of a sector start. On every other cycle on which the beat at the product
+stage is tracked, G decreases by that beat's count (``fast_i.n``) and stops at
+zero. The products formed on a cycle on which G is above zero use the shifts
+s_p - 1 and s_i - 1, where a shift of zero stays zero, except that an integral
+shift s_i of 6 or more becomes s_i - 2. The products of any other cycle use s_p
+and s_i. The first tracked beat reaches the product stage 12 cycles after the
+reload cycle, so the gear covers the first 1,024 bits that drive the loop,
+about 131 beats at 97% plus 1% and 323 beats at 40% minus 1%.
+
+The gear must last until the integrator has taken up most of the loaded period
+error, because with its own gains the loop holds only about 0.1% of period
+error once the fast decisions err (section 6.9.2). The integral shift drops by
+two only from 6 up, which the recommended gains of section 5.9 use in the
+fastest band alone. At the top of the middle band, where the proportional gain
+is highest, the same step would leave the gear without phase margin.
 
 With the proportional correction bounded by 0.125 sample and 8 (T_MIN - 1) =
 0.125, phi never falls below -0.125 sample plus the small step that a period
@@ -282,9 +292,9 @@ Cycle  Stage
 6      Combiner output (LAT_COMB)
 11     Fast decisions on ``fast_i``, combined beat from the internal delay,
        lane flags and erased-beat flag of the next beat registered
-12     Products a, b shifted and gated, registered (LAT_TED)
-13     Candidates P[j] with p as a sum and a carry word, and T_acc with delta,
-       registered
+12     Differences z and their lane gates registered (LAT_TED)
+13     Terms shifted and saturated, candidates P[j] with p as a sum and a
+       carry word, and T_acc with delta, registered
 14     Phase stage: phi + P[j] from both words, the beat on ``nco_o`` moves
 =====  ==================================================================
 
@@ -371,8 +381,8 @@ Rate        Shifts   Pull-in range  Period error, RMS   Period error, max
 39.6%       4 / 4    0.43%          0.035%              0.165%
 40.4%       4 / 4    0.43%          0.032%              0.110%
 70%         5 / 5    0.35%          0.033%              0.137%
-96.0%       6 / 7    0.26%          0.040%              0.133%
-98.0%       6 / 7    0.26%          0.038%              0.161%
+96.0%       6 / 7    0.27%          0.040%              0.133%
+98.0%       6 / 7    0.27%          0.038%              0.161%
 ==========  =======  =============  ==================  ==================
 
 No estimate lay outside the range and every loop locked. The shifts of the
@@ -471,7 +481,7 @@ Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
 56.6%       3 / 4    0.043   45 deg    0.026    0.41%        0.49%
 55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.41%
 79.8%       4 / 5    0.049   37 deg    0.036    0.31%        0.36%
-78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.31%
+78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.32%
 98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.29%
 ==========  =======  ======  ========  =======  ===========  ================
 
@@ -490,9 +500,9 @@ range of ``dv/unit/timing/loop_gains.py`` with the recommended gains.
 Rate        Period error, largest       Pull-in range, gear
 ==========  ==========================  ========================
 39.6%       0.165%                      0.57%
-40.4%       0.110%                      0.56%
+40.4%       0.110%                      0.57%
 70%         0.137%                      0.39%
-96.0%       0.133%                      0.29%
+96.0%       0.133%                      0.30%
 98.0%       0.161%                      0.29%
 ==========  ==========================  ========================
 
@@ -500,13 +510,38 @@ The margin is smallest at 98.0%, 0.13% of period error. It leaves room for
 the zone's zero-phase calibration error only when that error is small
 (section 5.8).
 
-The gear of section 5.5 is kept. It widens the pull-in range at the low end
-of each band (0.37% to 0.56% at 40% minus 1%) and changes it little at the
-high end, where the doubled gains leave a margin of only 6 to 18 degrees for
-the first 256 bits. Runs of a copy of the reference model with the gear
-removed gave the same median gap to the solver within 0.05 dB at both ends of
-every band, and one more sector of 32 at 56% minus 1% more than 3 dB from
-the solver.
+The gear of section 5.5 widens the pull-in range at the low end of each band
+(0.37% to 0.57% at 40% minus 1%) and changes it little at the high end, where
+the 14-beat delay sets the range. Its gains leave a margin of 6 to 17 degrees
+at the top of each band and 24 to 49 degrees at the bottom for the first 1,024
+bits. What the gear adds at the high rates is time. The proportional path of
+the normal gains holds only about 0.1% of period error on the measured
+S-curve, so a sector loaded with more must have its integrator take up the
+excess before the gear ends. A gear of 256 bits with both shifts one step
+lower left about two thirds of the error in place. On the measured S-curve
+the present gear raises the pull-in range of ``loop_gains.py`` by up to
+0.02% over that one at the band ends. Runs of a copy of the reference model
+with the earlier gear removed gave the same median gap to the solver within
+0.05 dB at both ends of every band, and one more sector of 32 at 56% minus 1%
+more than 3 dB from the solver.
+
+The lock margin of section 6.9.1 was measured with both gears on the same
+sectors, every reader clean, 10,000 sectors per rate (``make test-gen-lock``,
+``LOCK_ARGS='sectors=10000 points=56 kinds=1 lone=0'``). The table gives the
+sectors that slipped and the largest error in the transient, mean plus five
+standard deviations, in bits. Every slipped sector of the earlier gear had a
+loaded period error of 0.142% or more.
+
+==========  ===================  ===================  ===============  ===============
+Rate        Slipped, 256 bits    Slipped, 1,024 bits  m + 5 s, 256     m + 5 s, 1,024
+==========  ===================  ===================  ===============  ===============
+96%         3 of 10,000          0 of 10,000          0.271            0.309
+97% - 1%    2 of 10,000          0 of 10,000          0.273            0.311
+97% + 1%    0 of 10,000          0 of 10,000          0.278            0.332
+==========  ===================  ===================  ===============  ===============
+
+The longer gear costs about 0.04 bit of transient error at these rates, well
+inside the half bit.
 
 The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
 19 degrees at 70% and give an unstable loop above about 79% (Kp of 0.10 to
@@ -525,19 +560,23 @@ estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           15,423
-Registers                       1,912
-Slack at 1,739 ps               +5 ps
-Slack at 1,539 ps               -78 ps
-Worst path at 1,739 ps          phase register to itself
-Worst path at 1,539 ps          ``fast_i`` to proportional term
+Cells                           14,498
+Registers                       1,873
+Slack at 1,739 ps               +16 ps
+Slack at 1,539 ps               +3 ps
+Worst path at 1,739 ps          integral shift to period register
+Worst path at 1,539 ps          integral shift to period register
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
 target with the clock shortened by 200 ps in a copy of the constraints, the
-port delays kept at 40% of 1,739 ps, so the margin is about 120 ps. It is lost
-on the input delay of ``fast_i``, which in the core comes straight from a
-register of the detector. The candidates are registered as sum and carry
-words, which moves their carry-propagate add into the phase stage, where it
-merges with the add of phi.
+port delays kept at 40% of 1,739 ps, so the unit has about 200 ps of margin
+on its own. The path from ``fast_i`` into the differences, which carries the
+input delay although in the core it comes straight from a register of the
+detector, now meets the shortened clock as well. The product
+stage ends at the difference of the two products, and its shift and
+saturation are done in the candidate stage, whose carry-save tree has time to
+spare. The candidates are registered as sum and carry words, which moves
+their carry-propagate add into the phase stage, where it merges with the add
+of phi.
