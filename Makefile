@@ -29,12 +29,43 @@ check-tools:
 VERILATOR_LINT := verilator --lint-only -Wall --timing \
                   $(URN_ROOT)/rtl/lint_waivers.vlt -f $(URN_ROOT)/rtl/macros.f
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: format-check $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR_LINT) -f $(URN_ROOT)/rtl/$*.f --top-module $*
 	slang --quiet -Weverything -Wno-unused -f $(URN_ROOT)/rtl/macros.f \
 	  -f $(URN_ROOT)/rtl/$*.f --top $*
+
+# =============================================================================
+# Layout of the RTL: make format rewrites every file in place, and lint fails
+# on a file that differs from its formatted text
+# =============================================================================
+
+FORMAT       ?= verible-verilog-format
+FORMAT_FLAGS := --flagfile=$(URN_ROOT)/.verible-format.flags --failsafe_success=false
+TOOLS_NEEDED += $(FORMAT)
+
+# the coefficient package keeps the layout of its generator
+FORMAT_FILES  = $(filter-out %/urn_farrow_coef_pkg.sv,$(wildcard $(URN_ROOT)/rtl/*.sv \
+                $(URN_ROOT)/rtl/*.svh $(URN_ROOT)/rtl/macros/*.sv))
+
+.PHONY: format format-check
+
+format:
+	$(FORMAT) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+format-check:
+	@command -v $(FORMAT) > /dev/null || { echo "missing tool: $(FORMAT)"; exit 1; }
+	@mkdir -p $(BUILD)/format
+	@fail=0; for f in $(FORMAT_FILES); do \
+	  out=$(BUILD)/format/$$(basename $$f); \
+	  if ! $(FORMAT) $(FORMAT_FLAGS) $$f > $$out 2> $$out.log; then \
+	    cat $$out.log; echo "format error: $$f"; fail=1; \
+	  elif ! cmp -s $$f $$out; then \
+	    echo "not formatted: $$f"; fail=1; \
+	  fi; \
+	done; \
+	test $$fail -eq 0 && echo "PASS format-check" || { echo "FAIL format-check, run make format"; exit 1; }
 
 # =============================================================================
 # Elaboration with chip rules
