@@ -12,7 +12,8 @@
 
 #include "urn_gen.h"
 #include "urn_gen_int.h"
-#include "../model/urn_model.h"
+#include "urn_model.h"
+#include "urn_run.h"
 #include "../tb/urn_prog.h"
 
 #define DATA_BITS    8192
@@ -20,7 +21,6 @@
 #define MAX_BEATS    16384
 #define TAPS         16
 #define TARGET_LEN   3
-#define FE_GAIN      4.0
 #define LIMIT_DB     0.5
 #define SEEDS        3
 #define RATES        3
@@ -45,61 +45,33 @@ typedef struct {
     int    data_samples;
     int    in_data;
     int    closed;
-    int    zone;
 } run_t;
 
-static void cycle(void *model, void *gen, int readers, run_t *run, int traffic)
+static void take_beat(void *ctx, urn_run_t *rn, int64_t tdata, int tkeep, int tuser, int tlast)
 {
-    int64_t sample[3] = {0, 0, 0};
-    int valid = 0, overload = 0, gate = 0;
-    if (traffic) {
-        urn_gen_step(gen);
-        for (int r = 0; r < readers; r++) {
-            sample[r] = urn_gen_sample(gen, r);
-            valid |= urn_gen_valid(gen, r) << r;
-            overload |= urn_gen_overload(gen, r) << r;
-        }
-        gate = urn_gen_gate(gen);
+    run_t *run = (run_t *)ctx;
+    int n = __builtin_popcount((unsigned)tkeep);
+    (void)rn;
+    if (tuser & 1) {
+        run->started = 1;
     }
-    urn_model_cycle(model, sample[0], sample[1], sample[2], valid, overload, gate, 0, run->zone, 1);
-
-    int64_t tdata;
-    int tkeep, tuser, tlast;
-    while (urn_model_out(model, &tdata, &tkeep, &tuser, &tlast)) {
-        int n = __builtin_popcount((unsigned)tkeep);
-        if (tuser & 1) {
-            run->started = 1;
-        }
-        if (!run->started || run->closed) {
-            continue;
-        }
-        if (tuser & 2) {
-            run->sync_found = 1;
-            run->data_first = run->out_len;
-            run->in_data = 1;
-        }
-        if (run->in_data) {
-            run->data_samples += n;
-        }
-        if (tlast) {
-            run->closed = 1;
-            run->in_data = 0;
-        }
-        for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
-            run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-        }
+    if (!run->started || run->closed) {
+        return;
     }
-}
-
-static void flush_prog(void *model, void *gen, int readers, run_t *run)
-{
-    int op, addr, data, strb, expect_err;
-    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
-        cycle(model, gen, readers, run, 0);
-        if (op == URN_PROG_WRITE) {
-            urn_model_apb_write(model, addr, data, strb);
-        }
-        cycle(model, gen, readers, run, 0);
+    if (tuser & 2) {
+        run->sync_found = 1;
+        run->data_first = run->out_len;
+        run->in_data = 1;
+    }
+    if (run->in_data) {
+        run->data_samples += n;
+    }
+    if (tlast) {
+        run->closed = 1;
+        run->in_data = 0;
+    }
+    for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
+        run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
     }
 }
 
@@ -173,61 +145,43 @@ static result_t run_setting(const setting_t *s)
 {
     static run_t run;
     result_t res = {0, 0.0, 0.0, 0};
-    void *model = urn_model_create(s->readers);
-    void *g = make_channel(s);
     int zone = 1 + SKEWS * s->rate + s->skew;
     double target[TARGET_LEN];
+    int sector;
+    urn_run_t rn;
 
     memset(&run, 0, sizeof(run));
-    run.zone = zone;
-    urn_prog_clear();
-    for (int i = 0; i < 6; i++) {
-        urn_model_reset(model);
-    }
-    for (int i = 0; i < 4; i++) {
-        cycle(model, g, s->readers, &run, 0);
-    }
+    urn_run_init(&rn, s->readers, make_channel(s), &run);
+    rn.zone_in = zone;
+    rn.on_beat = take_beat;
+    urn_run_reset(&rn);
 
     /* zone programming of the test */
-    urn_prog_sector_fmt(160, 0x000b4c73, 20, 2, 64, DATA_BITS);
-    urn_prog_zone_defaults(zone, rates[s->rate], s->readers);
+    urn_run_zone_t z = {
+        .preamble_len = 160, .sync_tol = 2, .sync_window = 64, .data_len = DATA_BITS,
+        .zone = zone, .preset = zone % 4, .ratio = rates[s->rate]
+    };
     for (int r = 0; r < s->readers; r++) {
-        urn_prog_zone_delay(zone, r, skews[s->skew][r]);
+        z.delay[r] = skews[s->skew][r];
     }
-    urn_gen_solve(g, TAPS, TARGET_LEN, 6000);
+    urn_run_program(&rn, &z);
     for (int j = 0; j < TARGET_LEN; j++) {
-        target[j] = urn_gen_solve_target(g, j);
-    }
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
-                        (int)floor(FE_GAIN * urn_gen_solve_mean_abs(g) + 0.5));
-    urn_prog_preset_from_solver(g, zone % 4, zone, FE_GAIN);
-    urn_prog_zone_write(zone);
-    urn_prog_preset_write(zone % 4);
-    urn_prog_int_enable(0x00ffffff);
-    urn_prog_ctrl(1, 0, 8);
-    urn_prog_commit();
-    flush_prog(model, g, s->readers, &run);
-    for (int i = 0; i < 24; i++) {
-        cycle(model, g, s->readers, &run, 0);
+        target[j] = urn_gen_solve_target(rn.gen, j);
     }
 
     /* one sector, then the drain */
-    int sector = urn_gen_add_sector(g, 16, 160, 0x000b4c73, 20, DATA_BITS);
-    int fall = urn_gen_sector_beat(g, sector, URN_GEN_SEC_FALL);
-    while (urn_gen_beat(g) < fall + 400 && urn_gen_beat(g) < MAX_BEATS - 1) {
-        cycle(model, g, s->readers, &run, 1);
-    }
-    for (int i = 0; i < 2000 && urn_model_probe(model, URN_PROBE_FIFO_LEVEL) != 0; i++) {
-        cycle(model, g, s->readers, &run, 0);
-    }
+    urn_run_plan_t plan = {
+        .sectors = 1, .lead_bits = 16, .preamble_len = 160, .data_len = DATA_BITS,
+        .tail_beats = 400, .beat_limit = MAX_BEATS - 1, .drain = 2000
+    };
+    urn_run_sectors(&rn, &plan, &sector);
 
     res.locked = run.sync_found && run.closed && run.data_samples == DATA_BITS;
-    res.mmse_db = 10.0 * log10(urn_gen_solve_sector(g, sector, TAPS, TARGET_LEN));
+    res.mmse_db = 10.0 * log10(urn_gen_solve_sector(rn.gen, sector, TAPS, TARGET_LEN));
     if (res.locked) {
-        res.output_db = 10.0 * log10(output_mse(g, sector, &run, target, &res.lag));
+        res.output_db = 10.0 * log10(output_mse(rn.gen, sector, &run, target, &res.lag));
     }
-    urn_model_free(model);
-    urn_gen_free(g);
+    urn_run_free(&rn);
     return res;
 }
 

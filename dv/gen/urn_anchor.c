@@ -12,7 +12,8 @@
 #include <time.h>
 
 #include "urn_gen.h"
-#include "../model/urn_model.h"
+#include "urn_model.h"
+#include "urn_run.h"
 #include "../tb/urn_prog.h"
 
 #define RUN_READERS_MAX 3
@@ -23,8 +24,6 @@
 #define OFS_HIGH        51.0
 #define BIT_LIMIT       (1.0 / 16.0)
 #define ANCHOR_GAP_DB   1.5
-#define SYNC_PATTERN    0x000b4c73
-#define SYNC_LEN        20
 
 /* ============================================================================
  * Settings and results
@@ -66,64 +65,30 @@ typedef struct {
 static run_result_t res;
 
 /* ============================================================================
- * Model stepping
+ * Output beats
  * ============================================================================
  */
 
-static void cycle(void *m, void *g, int traffic)
+static void take_beat(void *ctx, urn_run_t *run, int64_t tdata, int tkeep, int tuser, int tlast)
 {
-    int64_t s[RUN_READERS_MAX] = {0, 0, 0};
-    int valid = 0;
-    int ovl = 0;
-    int gate = 0;
-    if (traffic) {
-        urn_gen_step(g);
-        for (int r = 0; r < RUN_READERS_MAX; r++) {
-            s[r] = urn_gen_sample(g, r);
-            valid |= urn_gen_valid(g, r) << r;
-            ovl |= urn_gen_overload(g, r) << r;
-        }
-        gate = urn_gen_gate(g);
+    (void)ctx;
+    (void)run;
+    (void)tdata;
+    (void)tkeep;
+    if (tuser & 1) {
+        res.started++;
+        res.synced = 0;
     }
-    urn_model_cycle(m, s[0], s[1], s[2], valid, ovl, gate, 0, 1, 1);
-
-    int64_t tdata;
-    int tkeep, tuser, tlast;
-    while (urn_model_out(m, &tdata, &tkeep, &tuser, &tlast)) {
-        if (tuser & 1) {
-            res.started++;
-            res.synced = 0;
-        }
-        if (tuser & 2) {
-            res.sync++;
-            res.synced = 1;
-        }
-        if (tlast) {
-            res.closed += !((tuser >> 2) & 1);
-            if (!res.synced && res.no_sync_count++ < 8) {
-                printf("  sector %d closed without sync\n", res.started - 1);
-            }
+    if (tuser & 2) {
+        res.sync++;
+        res.synced = 1;
+    }
+    if (tlast) {
+        res.closed += !((tuser >> 2) & 1);
+        if (!res.synced && res.no_sync_count++ < 8) {
+            printf("  sector %d closed without sync\n", res.started - 1);
         }
     }
-}
-
-static void flush_prog(void *m, void *g)
-{
-    int op, addr, data, strb, expect_err;
-    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
-        cycle(m, g, 0);
-        if (op == URN_PROG_WRITE) {
-            urn_model_apb_write(m, addr, data, strb);
-        }
-        cycle(m, g, 0);
-    }
-}
-
-static uint32_t reg_read(void *m, int addr)
-{
-    int data = 0;
-    urn_model_apb_read(m, addr, &data);
-    return (uint32_t)data;
 }
 
 /* ============================================================================
@@ -151,12 +116,16 @@ static void *make_channel(const run_cfg_t *c, int seed)
  * ============================================================================
  */
 
-static void check_sector(void *m, void *g, const run_cfg_t *c, int sector)
+static void check_sector(void *ctx, urn_run_t *run, int sector, int gen_sector, int batch_last)
 {
+    const run_cfg_t *c = (const run_cfg_t *)ctx;
+    void *g = run->gen;
     double ofs[RUN_READERS_MAX];
+    (void)gen_sector;
+    (void)batch_last;
     int bad = 0;
     for (int r = 0; r < c->readers; r++) {
-        uint32_t v = reg_read(m, urn_prog_addr_name("OFFSET", r));
+        uint32_t v = urn_run_read(run, urn_prog_addr_name("OFFSET", r));
         int32_t x = (int32_t)(v << 13) >> 13;
         ofs[r] = (double)x / 4096.0;
         if (ofs[r] < OFS_LOW || ofs[r] > OFS_HIGH) {
@@ -180,8 +149,8 @@ static void check_sector(void *m, void *g, const run_cfg_t *c, int sector)
             }
         }
     }
-    uint32_t status = reg_read(m, urn_prog_addr(URN_PROG_REG_STATUS));
-    uint32_t sticky = reg_read(m, urn_prog_addr(URN_PROG_REG_STICKY));
+    uint32_t status = urn_run_read(run, urn_prog_addr(URN_PROG_REG_STATUS));
+    uint32_t sticky = urn_run_read(run, urn_prog_addr(URN_PROG_REG_STICKY));
     if ((int)((status >> ANCHOR_LSB) & 3) != c->strongest) {
         res.anchor_wrong++;
         bad = 1;
@@ -212,82 +181,44 @@ static void check_sector(void *m, void *g, const run_cfg_t *c, int sector)
  * ============================================================================
  */
 
+static void *next_channel(void *ctx, int batch)
+{
+    const run_cfg_t *c = (const run_cfg_t *)ctx;
+    return make_channel(c, c->seed + 7919 * batch);
+}
+
 static int run(const run_cfg_t *c)
 {
-    void *m = urn_model_create(c->readers);
-    void *g = make_channel(c, c->seed);
-    int zone = 1;
+    urn_run_t r;
+    urn_run_init(&r, c->readers, make_channel(c, c->seed), (void *)c);
+    r.zone_in = 1;
+    r.on_beat = take_beat;
 
     memset(&res, 0, sizeof(res));
     res.first_bad = -1;
-    urn_prog_clear();
-    for (int i = 0; i < 6; i++) {
-        urn_model_reset(m);
-    }
-    for (int i = 0; i < 4; i++) {
-        cycle(m, g, 0);
-    }
+    urn_run_reset(&r);
 
     /* format, zone and presets as the top-level test programs them */
-    urn_prog_sector_fmt(160, SYNC_PATTERN, SYNC_LEN, 2, 64, c->data_len);
-    urn_prog_zone_defaults(zone, c->ratio, c->readers);
-    for (int r = 0; r < c->readers; r++) {
-        urn_prog_zone_delay(zone, r, c->delay[r] + c->delay_error[r]);
+    urn_run_zone_t z = {
+        .preamble_len = 160, .sync_tol = 2, .sync_window = 64, .data_len = c->data_len,
+        .zone = 1, .preset = 1, .ratio = c->ratio
+    };
+    for (int k = 0; k < c->readers; k++) {
+        z.delay[k] = c->delay[k] + c->delay_error[k];
     }
-    urn_gen_solve(g, 16, 3, 6000);
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
-                        (int)floor(4.0 * urn_gen_solve_mean_abs(g) + 0.5));
-    urn_prog_preset_from_solver(g, 1, zone, 4.0);
-    urn_prog_zone_write(zone);
-    urn_prog_preset_write(1);
-    urn_prog_int_enable(0x00ffffff);
-    urn_prog_ctrl(1, 0, 8);
-    urn_prog_commit();
-    flush_prog(m, g);
-    for (int i = 0; i < 24; i++) {
-        cycle(m, g, 0);
-    }
-    urn_model_apb_write(m, urn_prog_addr(URN_PROG_REG_STICKY), -1, 0xf);
-    cycle(m, g, 0);
+    urn_run_program(&r, &z);
+    urn_model_apb_write(r.model, urn_prog_addr(URN_PROG_REG_STICKY), -1, 0xf);
+    urn_run_cycle(&r, 0);
 
     /* Sectors in batches on fresh generators of the same channel, so the
      * stored bits and samples stay small. The gate is low between batches. */
-    int done = 0;
-    int batch_index = 0;
-    while (done < c->sectors) {
-        int n = c->sectors - done < c->batch ? c->sectors - done : c->batch;
-        int sec[URN_GEN_MAX_SECTORS];
-        if (batch_index > 0) {
-            urn_gen_free(g);
-            g = make_channel(c, c->seed + 7919 * batch_index);
-        }
-        urn_gen_add_gap(g, 200);
-        for (int i = 0; i < n; i++) {
-            if (i > 0) {
-                urn_gen_add_gap(g, 300);
-            }
-            sec[i] = urn_gen_add_sector(g, 16, 160, SYNC_PATTERN, SYNC_LEN, c->data_len);
-        }
-        for (int i = 0; i < n; i++) {
-            int64_t k = urn_gen_sector_bit(g, sec[i], URN_GEN_SEC_END) - 160;
-            int at = (int)floor(urn_gen_instant(g, k) / 8.0);
-            while (urn_gen_beat(g) < at) {
-                cycle(m, g, 1);
-            }
-            check_sector(m, g, c, done + i);
-        }
-        int fall = urn_gen_sector_beat(g, sec[n - 1], URN_GEN_SEC_FALL);
-        while (urn_gen_beat(g) < fall + 100) {
-            cycle(m, g, 1);
-        }
-        done += n;
-        batch_index++;
-    }
-    for (int i = 0; i < 2000 && urn_model_probe(m, URN_PROBE_FIFO_LEVEL) != 0; i++) {
-        cycle(m, g, 0);
-    }
-    urn_model_free(m);
-    urn_gen_free(g);
+    urn_run_plan_t plan = {
+        .sectors = c->sectors, .batch = c->batch, .lead_bits = 16, .preamble_len = 160,
+        .data_len = c->data_len, .first_gap = 200, .gap = 300, .check_bits = 160,
+        .tail_beats = 100, .drain = 2000, .next_gen = next_channel, .sector = check_sector
+    };
+    urn_run_sectors(&r, &plan, NULL);
+    urn_run_free(&r);
     /* A sector without sync is counted and printed, not judged, because the
      * sync search is not what this run measures. */
     return res.over == 0 && res.limit_hits == 0 && res.anchor_wrong == 0 &&

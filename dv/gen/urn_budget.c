@@ -12,8 +12,9 @@
 
 #include "urn_gen.h"
 #include "urn_gen_int.h"
-#include "../model/urn_m_int.h"
-#include "../model/urn_model.h"
+#include "urn_m_int.h"
+#include "urn_model.h"
+#include "urn_run.h"
 #include "../tb/urn_prog.h"
 
 #define READERS            3
@@ -81,23 +82,12 @@ typedef struct {
     int32_t gain[READERS][MAX_BEATS];   /* front-end gain G, 1024 for 4.0 */
 } run_t;
 
-static void cycle(void *model, void *gen, run_t *run, int traffic)
+/* loop state after the cycle that took generator beat b */
+static void record_loops(void *ctx, urn_run_t *rn, int traffic)
 {
-    int64_t sample[READERS] = {0, 0, 0};
-    int valid = 0, overload = 0, gate = 0;
-    if (traffic) {
-        urn_gen_step(gen);
-        for (int r = 0; r < READERS; r++) {
-            sample[r] = urn_gen_sample(gen, r);
-            valid |= urn_gen_valid(gen, r) << r;
-            overload |= urn_gen_overload(gen, r) << r;
-        }
-        gate = urn_gen_gate(gen);
-    }
-    urn_model_cycle(model, sample[0], sample[1], sample[2], valid, overload, gate, 0, 0, 1);
-
-    /* loop state after the cycle that took generator beat b */
-    int64_t b = urn_gen_beat(gen);
+    run_t *run = (run_t *)ctx;
+    void *model = rn->model;
+    int64_t b = urn_gen_beat(rn->gen);
     if (traffic && b >= 0 && b < MAX_BEATS) {
         run->instants[b] = urn_model_probe(model, URN_PROBE_NCO_INSTANTS);
         run->phase[b] = urn_model_probe(model, URN_PROBE_PHASE);
@@ -107,44 +97,33 @@ static void cycle(void *model, void *gen, run_t *run, int traffic)
             run->gain[r][b] = ((urn_model_t *)model)->s.fe[r].ga >> 8;
         }
     }
-
-    int64_t tdata;
-    int tkeep, tuser, tlast;
-    while (urn_model_out(model, &tdata, &tkeep, &tuser, &tlast)) {
-        int n = __builtin_popcount((unsigned)tkeep);
-        if (tuser & 1) {
-            run->started = 1;
-        }
-        if (!run->started || run->closed) {
-            continue;
-        }
-        if (tuser & 2) {
-            run->sync_found = 1;
-            run->data_first = run->out_len;
-            run->in_data = 1;
-        }
-        if (run->in_data) {
-            run->data_samples += n;
-        }
-        if (tlast) {
-            run->closed = 1;
-            run->in_data = 0;
-        }
-        for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
-            run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-        }
-    }
 }
 
-static void flush_prog(void *model, void *gen, run_t *run)
+static void take_beat(void *ctx, urn_run_t *rn, int64_t tdata, int tkeep, int tuser, int tlast)
 {
-    int op, addr, data, strb, expect_err;
-    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
-        cycle(model, gen, run, 0);
-        if (op == URN_PROG_WRITE) {
-            urn_model_apb_write(model, addr, data, strb);
-        }
-        cycle(model, gen, run, 0);
+    run_t *run = (run_t *)ctx;
+    int n = __builtin_popcount((unsigned)tkeep);
+    (void)rn;
+    if (tuser & 1) {
+        run->started = 1;
+    }
+    if (!run->started || run->closed) {
+        return;
+    }
+    if (tuser & 2) {
+        run->sync_found = 1;
+        run->data_first = run->out_len;
+        run->in_data = 1;
+    }
+    if (run->in_data) {
+        run->data_samples += n;
+    }
+    if (tlast) {
+        run->closed = 1;
+        run->in_data = 0;
+    }
+    for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
+        run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
     }
 }
 
@@ -185,54 +164,33 @@ static void *make_channel(const setting_t *s)
 static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, int freeze, run_t *run,
                      void **gen_out, int *sector_out)
 {
-    void *model = urn_model_create(READERS);
-    void *g = make_channel(s);
+    urn_run_t rn;
     int sector;
-    int zone = 0;
 
     memset(run, 0, sizeof(*run));
-    urn_prog_clear();
-    for (int i = 0; i < 6; i++) {
-        urn_model_reset(model);
-    }
-    for (int i = 0; i < 4; i++) {
-        cycle(model, g, run, 0);
-    }
+    urn_run_init(&rn, READERS, make_channel(s), run);
+    rn.on_cycle = record_loops;
+    rn.on_beat = take_beat;
+    urn_run_reset(&rn);
 
-    urn_prog_sector_fmt(160, 0x000b4c73, 20, 2, 48, DATA_BITS);
-    urn_prog_zone_defaults(zone, s->nominal, READERS);
-    for (int r = 0; r < READERS; r++) {
-        urn_prog_zone_delay(zone, r, s->delay[r]);
-    }
-    urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_LEN, 0, TARGET_LEN);
+    urn_run_zone_t z = {
+        .preamble_len = 160, .sync_tol = 2, .sync_window = 48, .data_len = DATA_BITS,
+        .ratio = s->nominal, .target_len = TARGET_LEN, .freeze = freeze
+    };
+    memcpy(z.delay, s->delay, sizeof(z.delay));
     if (fixed) {
-        ((urn_gen_t *)g)->solution = *fixed;
-    } else {
-        urn_gen_solve(g, TAPS, TARGET_LEN, 6000);
+        ((urn_gen_t *)rn.gen)->solution = *fixed;
+        z.solved = 1;
     }
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
-                        (int)floor(FE_GAIN * urn_gen_solve_mean_abs(g) + 0.5));
-    urn_prog_preset_from_solver(g, 0, zone, FE_GAIN);
-    urn_prog_zone_write(zone);
-    urn_prog_preset_write(0);
-    urn_prog_int_enable(0x00ffffff);
-    urn_prog_ctrl(1, freeze, 8);
-    urn_prog_commit();
-    flush_prog(model, g, run);
-    for (int i = 0; i < 24; i++) {
-        cycle(model, g, run, 0);
-    }
+    urn_run_program(&rn, &z);
 
-    sector = urn_gen_add_sector(g, 16, 160, 0x000b4c73, 20, DATA_BITS);
-    int fall = urn_gen_sector_beat(g, sector, URN_GEN_SEC_FALL);
-    while (urn_gen_beat(g) < fall + 400 && urn_gen_beat(g) < MAX_BEATS - 1) {
-        cycle(model, g, run, 1);
-    }
-    for (int i = 0; i < 2000 && urn_model_probe(model, URN_PROBE_FIFO_LEVEL) != 0; i++) {
-        cycle(model, g, run, 0);
-    }
-    urn_model_free(model);
-    *gen_out = g;
+    urn_run_plan_t plan = {
+        .sectors = 1, .lead_bits = 16, .preamble_len = 160, .data_len = DATA_BITS,
+        .tail_beats = 400, .beat_limit = MAX_BEATS - 1, .drain = 2000
+    };
+    urn_run_sectors(&rn, &plan, &sector);
+    urn_model_free(rn.model);
+    *gen_out = rn.gen;
     *sector_out = sector;
     return run->sync_found && run->closed && run->data_samples == DATA_BITS;
 }

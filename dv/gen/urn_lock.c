@@ -17,16 +17,15 @@
 #include <unistd.h>
 
 #include "urn_gen.h"
-#include "../model/urn_m_int.h"
-#include "../model/urn_model.h"
+#include "urn_m_int.h"
+#include "urn_model.h"
+#include "urn_run.h"
 #include "../tb/urn_prog.h"
 
 #define READERS_MAX    3
 #define DATA_BITS      2000
 #define PREAMBLE_BITS  160
 #define LEAD_BITS      16
-#define SYNC_PATTERN   0x000b4c73
-#define SYNC_LEN       20
 #define SYNC_TOL       2
 #define SYNC_WINDOW    64
 #define GAP_BEATS      40
@@ -146,9 +145,12 @@ typedef struct {
 } start_t;
 
 typedef struct {
-    void    *model;
-    void    *gen;
-    int      readers;
+    urn_run_t rn;
+    double   ratio;
+    int      lone;
+    int      in_ta;
+    int      reader_en;   /* zone READER_EN when nonzero */
+    int      gs[URN_GEN_MAX_SECTORS];
     int8_t  *stream;
     int      stream_len;
     int      stream_cap;
@@ -206,96 +208,74 @@ static void detector_output(const urn_model_t *m, double *sum, int *lanes)
     }
 }
 
-static void cycle(run_t *r, int traffic)
+static void record_loops(void *ctx, urn_run_t *rn, int traffic)
 {
-    int64_t s[READERS_MAX] = {0, 0, 0};
-    int valid = 0, ovl = 0, gate = 0;
-    urn_model_t *m = r->model;
-    if (traffic) {
-        urn_gen_step(r->gen);
-        for (int k = 0; k < r->readers; k++) {
-            s[k] = urn_gen_sample(r->gen, k);
-            valid |= urn_gen_valid(r->gen, k) << k;
-            ovl |= urn_gen_overload(r->gen, k) << k;
-        }
-        gate = urn_gen_gate(r->gen);
+    run_t *r = (run_t *)ctx;
+    urn_model_t *m = rn->model;
+    if (!traffic) {
+        return;
     }
-    urn_model_cycle(m, s[0], s[1], s[2], valid, ovl, gate, 0, 0, 1);
-
-    if (traffic) {
-        int64_t b = urn_gen_beat(r->gen);
-        grow_beats(r, b);
-        r->instants[b] = urn_model_probe(m, URN_PROBE_NCO_INSTANTS);
-        r->phase[b] = urn_model_probe(m, URN_PROBE_PHASE);
-        r->period[b] = urn_model_probe(m, URN_PROBE_PERIOD);
-        if (s_curve_mode) {
-            detector_output(m, &r->z_sum[b], &r->z_lanes[b]);
-        }
-
-        /* the sector-start beat was on adc_i in this cycle, driven one earlier */
-        if (m->p.in.mark.sos && m->s.align.run && m->s.align.cyc == 0 &&
-            r->nstart < URN_GEN_MAX_SECTORS) {
-            start_t *st = &r->start[r->nstart++];
-            memset(st, 0, sizeof(*st));
-            st->sos_beat = (int)b - 1;
-            st->last = (int)m->s.align.last;
-        }
-        if (m->s.align.acq_load && r->nstart > 0) {
-            start_t *st = &r->start[r->nstart - 1];
-            st->loaded = 1;
-            st->acq_phase = m->s.align.acq_phase;
-            st->acq_period = m->s.align.acq_period;
-        }
+    int64_t b = urn_gen_beat(rn->gen);
+    grow_beats(r, b);
+    r->instants[b] = urn_model_probe(m, URN_PROBE_NCO_INSTANTS);
+    r->phase[b] = urn_model_probe(m, URN_PROBE_PHASE);
+    r->period[b] = urn_model_probe(m, URN_PROBE_PERIOD);
+    if (s_curve_mode) {
+        detector_output(m, &r->z_sum[b], &r->z_lanes[b]);
     }
 
-    int64_t tdata;
-    int tkeep, tuser, tlast;
-    while (urn_model_out(m, &tdata, &tkeep, &tuser, &tlast)) {
-        int n = __builtin_popcount((unsigned)tkeep);
-        if ((tuser & 1) && r->nsec < URN_GEN_MAX_SECTORS) {
-            memset(&r->sec[r->nsec], 0, sizeof(r->sec[0]));
-            r->sec[r->nsec].first_sample = r->stream_len;
-            r->nsec++;
-            r->in_data = 0;
-        }
-        if (r->nsec == 0) {
-            continue;
-        }
-        stream_sec_t *sc = &r->sec[r->nsec - 1];
-        if (tuser & 2) {
-            sc->sync_found = 1;
-            sc->data_first = r->stream_len - sc->first_sample;
-            r->in_data = 1;
-        }
-        if (r->in_data) {
-            sc->data_samples += n;
-        }
-        if (tlast) {
-            sc->closed = 1;
-            sc->erasure = (tuser >> 2) & 1;
-            r->in_data = 0;
-        }
-        if (r->stream_len + n > r->stream_cap) {
-            r->stream_cap = r->stream_cap ? 2 * r->stream_cap : 65536;
-            r->stream = realloc(r->stream, (size_t)r->stream_cap);
-        }
-        for (int lane = 0; lane < n; lane++) {
-            r->stream[r->stream_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-        }
-        sc->samples += n;
+    /* the sector-start beat was on adc_i in this cycle, driven one earlier */
+    if (m->p.in.mark.sos && m->s.align.run && m->s.align.cyc == 0 &&
+        r->nstart < URN_GEN_MAX_SECTORS) {
+        start_t *st = &r->start[r->nstart++];
+        memset(st, 0, sizeof(*st));
+        st->sos_beat = (int)b - 1;
+        st->last = (int)m->s.align.last;
+    }
+    if (m->s.align.acq_load && r->nstart > 0) {
+        start_t *st = &r->start[r->nstart - 1];
+        st->loaded = 1;
+        st->acq_phase = m->s.align.acq_phase;
+        st->acq_period = m->s.align.acq_period;
     }
 }
 
-static void flush_prog(run_t *r)
+static void take_beat(void *ctx, urn_run_t *rn, int64_t tdata, int tkeep, int tuser, int tlast)
 {
-    int op, addr, data, strb, expect_err;
-    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
-        cycle(r, 0);
-        if (op == URN_PROG_WRITE) {
-            urn_model_apb_write(r->model, addr, data, strb);
-        }
-        cycle(r, 0);
+    run_t *r = (run_t *)ctx;
+    int n = __builtin_popcount((unsigned)tkeep);
+    (void)rn;
+    if ((tuser & 1) && r->nsec < URN_GEN_MAX_SECTORS) {
+        memset(&r->sec[r->nsec], 0, sizeof(r->sec[0]));
+        r->sec[r->nsec].first_sample = r->stream_len;
+        r->nsec++;
+        r->in_data = 0;
     }
+    if (r->nsec == 0) {
+        return;
+    }
+    stream_sec_t *sc = &r->sec[r->nsec - 1];
+    if (tuser & 2) {
+        sc->sync_found = 1;
+        sc->data_first = r->stream_len - sc->first_sample;
+        r->in_data = 1;
+    }
+    if (r->in_data) {
+        sc->data_samples += n;
+    }
+    if (tlast) {
+        sc->closed = 1;
+        sc->erasure = (tuser >> 2) & 1;
+        r->in_data = 0;
+    }
+    if (r->stream_len + n > r->stream_cap) {
+        r->stream_cap = r->stream_cap ? 2 * r->stream_cap : 65536;
+        r->stream = realloc(r->stream, (size_t)r->stream_cap);
+    }
+    for (int lane = 0; lane < n; lane++) {
+        r->stream[r->stream_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
+    }
+    sc->samples += n;
 }
 
 /* ============================================================================
@@ -331,7 +311,7 @@ static int bits_ok(const run_t *r, const stream_sec_t *sc, int64_t data_bit, con
         for (int shift = -3; shift <= 3; shift++) {
             double oo = 0.0, oy = 0.0, yy = 0.0;
             for (int k = b0; k < b1; k++) {
-                double y = target_out(r->gen, taps, data_bit + k - d0 + shift);
+                double y = target_out(r->rn.gen, taps, data_bit + k - d0 + shift);
                 oo += (double)o[k] * o[k];
                 oy += (double)o[k] * y;
                 yy += y * y;
@@ -379,8 +359,8 @@ static void s_curve_sector(run_t *r, int s, int gs, double ratio, job_t *j)
     static int beat_of[65536];
     const start_t *st = &r->start[s];
     double baud = 1.0 / ratio;
-    double t0 = urn_gen_instant(r->gen, 0);
-    int fall = urn_gen_sector_beat(r->gen, gs, URN_GEN_SEC_FALL);
+    double t0 = urn_gen_instant(r->rn.gen, 0);
+    int fall = urn_gen_sector_beat(r->rn.gen, gs, URN_GEN_SEC_FALL);
     int n = sector_instants(r, st->sos_beat, fall, pos, beat_of, 65536);
     for (int k = 0; st->loaded && k < n; k++) {
         int b = beat_of[k];
@@ -405,7 +385,7 @@ static void score_sector(run_t *r, int s, int gs, double ratio, const double *ta
     static int beat_of[65536];
     const stream_sec_t *sc = &r->sec[s];
     const start_t *st = &r->start[s];
-    void *g = r->gen;
+    void *g = r->rn.gen;
     double baud = 1.0 / ratio;
     double t0 = urn_gen_instant(g, 0);
 
@@ -514,6 +494,42 @@ static void score_sector(run_t *r, int s, int gs, double ratio, const double *ta
  * ============================================================================
  */
 
+static void enable_lone(void *ctx, int zone)
+{
+    const run_t *r = (const run_t *)ctx;
+    if (r->reader_en) {
+        urn_prog_zone_field(zone, URN_PROG_ZF_READER_EN, 0, r->reader_en);
+    }
+}
+
+/* sectors, each starting GAP_BEATS after the previous fall */
+static int place_sector(void *ctx, urn_run_t *rn, int s, int count)
+{
+    run_t *r = (run_t *)ctx;
+    void *g = rn->gen;
+    (void)count;
+    if (s > 0) {
+        int fall = urn_gen_sector_beat(g, r->gs[s - 1], URN_GEN_SEC_FALL);
+        int64_t end_bit = urn_gen_sector_bit(g, r->gs[s - 1], URN_GEN_SEC_END);
+        int64_t want = (int64_t)ceil((8.0 * (fall + GAP_BEATS) - urn_gen_instant(g, 0)) *
+                                     r->ratio);
+        int gap = (int)(want - end_bit) - LEAD_BITS;
+        urn_gen_add_gap(g, gap > 0 ? gap : 0);
+    }
+    r->gs[s] = urn_gen_add_sector(g, LEAD_BITS, PREAMBLE_BITS, URN_RUN_SYNC_PATTERN,
+                                  URN_RUN_SYNC_LEN, DATA_BITS);
+    if (r->in_ta) {
+        int64_t k = urn_gen_sector_bit(g, r->gs[s], URN_GEN_SEC_PREAMBLE) + TA_BIT;
+        int beat = (int)floor(urn_gen_instant(g, k) / 8.0);
+        for (int q = 0; q < rn->readers; q++) {
+            if (q != r->lone) {
+                urn_gen_add_ta(g, q, beat, TA_AMP, TA_TAU);
+            }
+        }
+    }
+    return r->gs[s];
+}
+
 static void run_job(const job_t *j)
 {
     const point_t *pt = &points[j->point];
@@ -523,111 +539,74 @@ static void run_job(const job_t *j)
     double delay[READERS_MAX] = {0.0, 0.0, 0.0};
     int lone = j->kind == KIND_CLEAN ? -1 : j->seed % readers;
     int masked = j->kind == KIND_MASK3 || j->kind == KIND_MASK2;
-    int in_ta = j->kind == KIND_TA3 || j->kind == KIND_TA2;
-    int zone = 0;
+    void *g = urn_gen_create(readers, j->seed);
     run_t r;
 
     memset(&r, 0, sizeof(r));
-    r.readers = readers;
+    r.ratio = ratio;
+    r.lone = lone;
+    r.in_ta = j->kind == KIND_TA3 || j->kind == KIND_TA2;
+    r.reader_en = masked ? 1 << lone : 0;
     for (int k = 1; k < readers; k++) {
         delay[k] = DELAY_MAX * gen_rand(&rng);
     }
 
-    r.model = urn_model_create(readers);
-    r.gen = urn_gen_create(readers, j->seed);
-    urn_gen_set_channel(r.gen, ratio, 1.0, URN_GEN_LORENTZ);
-    urn_gen_set_amplitude(r.gen, 18.0);
-    urn_gen_set_noise(r.gen, 0.8, 0.02);
-    urn_gen_set_filter(r.gen, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
+    urn_gen_set_channel(g, ratio, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_amplitude(g, 18.0);
+    urn_gen_set_noise(g, 0.8, 0.02);
+    urn_gen_set_filter(g, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
     for (int k = 0; k < readers; k++) {
         double w_side = 0.06 + 0.08 * k;
-        urn_gen_set_reader(r.gen, k, delay[k], 0.0, k == 1 ? 0.04 : w_side, 1.0 - 0.05 * k,
+        urn_gen_set_reader(g, k, delay[k], 0.0, k == 1 ? 0.04 : w_side, 1.0 - 0.05 * k,
                            k == 1 ? w_side : 0.04);
     }
 
     /* The gain target comes from every reader live. A masked reader then
      * carries noise alone, so that the presets suit the lone reader, and the
      * mean level of the noise does not pull the target down. */
-    double mmse = urn_gen_solve(r.gen, 16, 3, 6000);
-    double mean_abs = urn_gen_solve_mean_abs(r.gen);
+    double mmse = urn_gen_solve(g, 16, 3, 6000);
+    double mean_abs = urn_gen_solve_mean_abs(g);
     if (masked) {
         for (int k = 0; k < readers; k++) {
             if (k != lone) {
-                urn_gen_set_reader(r.gen, k, delay[k], 0.0, 0.0, 0.0, 0.0);
+                urn_gen_set_reader(g, k, delay[k], 0.0, 0.0, 0.0, 0.0);
             }
         }
-        mmse = urn_gen_solve(r.gen, 16, 3, 6000);
+        mmse = urn_gen_solve(g, 16, 3, 6000);
     }
 
-    urn_prog_clear();
-    for (int i = 0; i < 6; i++) {
-        urn_model_reset(r.model);
-    }
-    for (int i = 0; i < 4; i++) {
-        cycle(&r, 0);
-    }
-    urn_prog_sector_fmt(PREAMBLE_BITS, SYNC_PATTERN, SYNC_LEN, SYNC_TOL, SYNC_WINDOW, DATA_BITS);
-    urn_prog_zone_defaults(zone, pt->nominal, readers);
-    for (int k = 0; k < readers; k++) {
-        urn_prog_zone_delay(zone, k, delay[k]);
-    }
-    if (masked) {
-        urn_prog_zone_field(zone, URN_PROG_ZF_READER_EN, 0, 1 << lone);
-    }
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0, (int)floor(4.0 * mean_abs + 0.5));
-    urn_prog_preset_from_solver(r.gen, 0, zone, 4.0);
-    urn_prog_zone_write(zone);
-    urn_prog_preset_write(0);
-    urn_prog_int_enable(0x00ffffff);
+    urn_run_init(&r.rn, readers, g, &r);
+    r.rn.on_cycle = record_loops;
+    r.rn.on_beat = take_beat;
+    urn_run_reset(&r.rn);
+    urn_run_zone_t z = {
+        .preamble_len = PREAMBLE_BITS, .sync_tol = SYNC_TOL, .sync_window = SYNC_WINDOW,
+        .data_len = DATA_BITS, .ratio = pt->nominal, .solved = 1, .mean_abs = mean_abs,
+        .fields = enable_lone
+    };
+    memcpy(z.delay, delay, sizeof(z.delay));
+    urn_run_format(&z);
+    urn_run_zone(&r.rn, &z);
+    urn_prog_int_enable(URN_RUN_INT_ALL);
     if (s_curve_mode) {
-        urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KP, 0, S_SHIFT);
-        urn_prog_zone_field(zone, URN_PROG_ZF_TIMING_KI, 0, S_SHIFT);
-        urn_prog_zone_write(zone);
+        urn_prog_zone_field(z.zone, URN_PROG_ZF_TIMING_KP, 0, S_SHIFT);
+        urn_prog_zone_field(z.zone, URN_PROG_ZF_TIMING_KI, 0, S_SHIFT);
+        urn_prog_zone_write(z.zone);
     }
     urn_prog_ctrl(1, s_curve_mode ? S_FREEZE : 0, 8);
-    urn_prog_commit();
-    flush_prog(&r);
-    for (int i = 0; i < 24; i++) {
-        cycle(&r, 0);
-    }
+    urn_run_commit(&r.rn, URN_RUN_SETTLE);
 
     double taps[5];
     for (int k = 0; k < 5; k++) {
-        taps[k] = urn_gen_solve_target(r.gen, k);
+        taps[k] = urn_gen_solve_target(g, k);
     }
-    int centre = urn_gen_solve_centre(r.gen);
+    int centre = urn_gen_solve_centre(g);
 
-    /* sectors, each starting GAP_BEATS after the previous fall */
-    int gs[URN_GEN_MAX_SECTORS];
     int sectors = j->sectors;
-    for (int s = 0; s < sectors; s++) {
-        if (s > 0) {
-            int fall = urn_gen_sector_beat(r.gen, gs[s - 1], URN_GEN_SEC_FALL);
-            int64_t end_bit = urn_gen_sector_bit(r.gen, gs[s - 1], URN_GEN_SEC_END);
-            int64_t want = (int64_t)ceil((8.0 * (fall + GAP_BEATS) - urn_gen_instant(r.gen, 0)) *
-                                         ratio);
-            int gap = (int)(want - end_bit) - LEAD_BITS;
-            urn_gen_add_gap(r.gen, gap > 0 ? gap : 0);
-        }
-        gs[s] = urn_gen_add_sector(r.gen, LEAD_BITS, PREAMBLE_BITS, SYNC_PATTERN, SYNC_LEN,
-                                   DATA_BITS);
-        if (in_ta) {
-            int64_t k = urn_gen_sector_bit(r.gen, gs[s], URN_GEN_SEC_PREAMBLE) + TA_BIT;
-            int beat = (int)floor(urn_gen_instant(r.gen, k) / 8.0);
-            for (int q = 0; q < readers; q++) {
-                if (q != lone) {
-                    urn_gen_add_ta(r.gen, q, beat, TA_AMP, TA_TAU);
-                }
-            }
-        }
-    }
-    int fall = urn_gen_sector_beat(r.gen, gs[sectors - 1], URN_GEN_SEC_FALL);
-    while (urn_gen_beat(r.gen) < fall + 400) {
-        cycle(&r, 1);
-    }
-    for (int i = 0; i < 4000 && urn_model_probe(r.model, URN_PROBE_FIFO_LEVEL) != 0; i++) {
-        cycle(&r, 0);
-    }
+    urn_run_plan_t plan = {
+        .sectors = sectors, .tail_beats = 400, .drain = 4000, .add_sector = place_sector
+    };
+    urn_run_sectors(&r.rn, &plan, NULL);
 
     for (int s = 0; s < sectors; s++) {
         sector_res_t *res = &shared->res[j->first + s];
@@ -636,18 +615,17 @@ static void run_job(const job_t *j)
         res->lone = (uint8_t)(lone < 0 ? 0 : 1 << lone);
         res->mmse_db = 10.0 * log10(mmse);
         if (s_curve_mode && s < r.nstart) {
-            s_curve_sector(&r, s, gs[s], ratio, (job_t *)j);
+            s_curve_sector(&r, s, r.gs[s], ratio, (job_t *)j);
             res->locked = 1;
         } else if (s < r.nsec && s < r.nstart) {
-            score_sector(&r, s, gs[s], ratio, taps, centre, res);
+            score_sector(&r, s, r.gs[s], ratio, taps, centre, res);
         } else {
             res->e_apply = res->e_first = res->e_max = NAN;
         }
         res->done = 1;
     }
 
-    urn_model_free(r.model);
-    urn_gen_free(r.gen);
+    urn_run_free(&r.rn);
     free(r.stream);
     free(r.instants);
     free(r.phase);

@@ -14,11 +14,10 @@
 #include "urn_gen.h"
 #include "urn_model.h"
 #include "urn_m_int.h"
+#include "urn_run.h"
 #include "../tb/urn_prog.h"
 
 #define RUN_READERS_MAX 3
-#define SYNC_PATTERN    0x000b4c73
-#define SYNC_LEN        20
 #define PREAMBLE_LEN    160
 #define LEAD_BITS       16
 #define NO_SIR          (-99.0)
@@ -111,7 +110,6 @@ typedef struct {
 static run_result_t res;
 static study_t      study;
 static acq_t        acq;
-static int          zone_in = 1;
 static void        *gen_now;
 static run_cfg_t    cfg_now;
 
@@ -287,24 +285,11 @@ static void close_sector(void)
     acq.valid = 0;
 }
 
-static void cycle(void *m, void *g, int traffic)
+static void watch_acq(void *ctx, urn_run_t *run, int traffic)
 {
-    int64_t s[RUN_READERS_MAX] = {0, 0, 0};
-    int valid = 0;
-    int ovl = 0;
-    int gate = 0;
-    urn_model_t *mm = (urn_model_t *)m;
-
-    if (traffic) {
-        urn_gen_step(g);
-        for (int r = 0; r < RUN_READERS_MAX; r++) {
-            s[r] = urn_gen_sample(g, r);
-            valid |= urn_gen_valid(g, r) << r;
-            ovl |= urn_gen_overload(g, r) << r;
-        }
-        gate = urn_gen_gate(g);
-    }
-    urn_model_cycle(m, s[0], s[1], s[2], valid, ovl, gate, 0, zone_in, 1);
+    urn_model_t *mm = (urn_model_t *)run->model;
+    (void)ctx;
+    (void)traffic;
     if (mm->s.align.cyc == mm->s.align.last + 13 && mm->p.align.cyc + 1 == mm->s.align.cyc &&
         mm->s.align.est_vld) {
         take_acq(mm);
@@ -317,33 +302,24 @@ static void cycle(void *m, void *g, int traffic)
                                  (1.0 + cfg_now.period_bias));
         }
     }
-
-    int64_t tdata;
-    int tkeep, tuser, tlast;
-    while (urn_model_out(m, &tdata, &tkeep, &tuser, &tlast)) {
-        if (tuser & 1) {
-            res.started++;
-            res.synced = 0;
-        }
-        if (tuser & 2) {
-            res.sync++;
-            res.synced = 1;
-        }
-        if (tlast) {
-            close_sector();
-        }
-    }
 }
 
-static void flush_prog(void *m, void *g, int traffic)
+static void take_beat(void *ctx, urn_run_t *run, int64_t tdata, int tkeep, int tuser, int tlast)
 {
-    int op, addr, data, strb, expect_err;
-    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
-        cycle(m, g, traffic);
-        if (op == URN_PROG_WRITE) {
-            urn_model_apb_write(m, addr, data, strb);
-        }
-        cycle(m, g, traffic);
+    (void)ctx;
+    (void)run;
+    (void)tdata;
+    (void)tkeep;
+    if (tuser & 1) {
+        res.started++;
+        res.synced = 0;
+    }
+    if (tuser & 2) {
+        res.sync++;
+        res.synced = 1;
+    }
+    if (tlast) {
+        close_sector();
     }
 }
 
@@ -407,132 +383,122 @@ static void draw_errors(run_cfg_t *c, unsigned *state)
     }
 }
 
-static void program_zone(void *g, const run_cfg_t *c, int zone, int set, double *mse)
-{
-    urn_prog_zone_defaults(zone, c->ratio, c->readers);
-    for (int r = 0; r < c->readers; r++) {
-        urn_prog_zone_delay(zone, r, c->delay[r] + c->delay_error[r]);
-    }
-    *mse = urn_gen_solve(g, 16, 3, 6000);
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
-                        (int)floor(4.0 * urn_gen_solve_mean_abs(g) + 0.5));
-    urn_prog_preset_from_solver(g, set, zone, 4.0);
-    urn_prog_zone_write(zone);
-    urn_prog_preset_write(set);
-}
-
 /* ============================================================================
  * One run
  * ============================================================================
  */
 
+typedef struct {
+    run_cfg_t *c;
+    unsigned   draw;
+    double     mse_sum;
+    int        solves;
+} sir_run_t;
+
+static void *next_channel(void *ctx, int batch)
+{
+    sir_run_t *sr = (sir_run_t *)ctx;
+    gen_now = make_channel(sr->c, sr->c->seed + 7919 * batch);
+    return gen_now;
+}
+
+/* Every batch enters a new zone with fresh delay errors, so its first sector
+ * loads the presets as the first sector of a zone does. */
+static void start_batch(void *ctx, urn_run_t *run, int batch)
+{
+    sir_run_t *sr = (sir_run_t *)ctx;
+    run_cfg_t *c = sr->c;
+    if (batch > 0) {
+        if (c->channel != CH_ANCHOR) {
+            draw_errors(c, &sr->draw);
+        }
+        cfg_now = *c;
+    }
+    if (batch > 0 && c->channel == CH_ANCHOR) {
+        return;
+    }
+    urn_run_zone_t z = {.zone = 1 + (batch & 1), .ratio = c->ratio};
+    z.preset = z.zone;
+    for (int r = 0; r < c->readers; r++) {
+        z.delay[r] = c->delay[r] + c->delay_error[r];
+    }
+    sr->mse_sum += urn_run_zone(run, &z);
+    sr->solves++;
+    urn_prog_commit();
+    urn_run_flush(run, 0);
+    run->zone_in = z.zone;
+    urn_run_idle(run, URN_RUN_SETTLE);
+}
+
+static void sector_done(void *ctx, urn_run_t *run, int sector, int gen_sector, int batch_last)
+{
+    sir_run_t *sr = (sir_run_t *)ctx;
+    (void)sector;
+    (void)gen_sector;
+    if (sr->c->preset_each && !batch_last) {
+        urn_prog_cmd(0, 0, 1, 0, 0);
+        urn_run_flush(run, 1);
+    }
+}
+
+static void end_batch(void *ctx, urn_run_t *run, int done)
+{
+    sir_run_t *sr = (sir_run_t *)ctx;
+    if (sr->c->verbose <= 1) {
+        return;
+    }
+    printf("  after sector %d: FIR centre", done - 1);
+    for (int r = 0; r < sr->c->readers; r++) {
+        double num = 0.0, den = 0.0;
+        for (int t = 0; t < URN_GEN_FIR_TAPS; t++) {
+            double v = (double)urn_model_probe(run->model, URN_PROBE_COEF | (r << 8) | (t << 12));
+            num += t * v * v;
+            den += v * v;
+        }
+        printf(" %.3f", den > 0.0 ? num / den : 0.0);
+    }
+    printf(" taps, target");
+    for (int t = 0; t < URN_GEN_TARGET_TAPS; t++) {
+        printf(" %lld", (long long)urn_model_probe(run->model, URN_PROBE_TARGET | (t << 12)));
+    }
+    printf("\n");
+}
+
 static int run(run_cfg_t *c)
 {
-    void *m = urn_model_create(c->readers);
-    void *g;
-    unsigned draw = (unsigned)c->seed * 2654435761u + 1u;
-    double mse = 0.0, mse_sum = 0.0;
-    int solves = 0;
+    sir_run_t sr = {c, (unsigned)c->seed * 2654435761u + 1u, 0.0, 0};
+    urn_run_t r;
 
     memset(&res, 0, sizeof(res));
     memset(&study, 0, sizeof(study));
     memset(&acq, 0, sizeof(acq));
-    urn_prog_clear();
-    for (int i = 0; i < 6; i++) {
-        urn_model_reset(m);
-    }
-    draw_errors(c, &draw);
+    draw_errors(c, &sr.draw);
     cfg_now = *c;
-    g = make_channel(c, c->seed);
-    gen_now = g;
-    for (int i = 0; i < 4; i++) {
-        cycle(m, g, 0);
-    }
+    gen_now = make_channel(c, c->seed);
+    urn_run_init(&r, c->readers, gen_now, &sr);
+    r.zone_in = 1;
+    r.on_cycle = watch_acq;
+    r.on_beat = take_beat;
+    urn_run_reset(&r);
 
-    urn_prog_sector_fmt(PREAMBLE_LEN, SYNC_PATTERN, SYNC_LEN, 2, 64, c->data_len);
-    urn_prog_int_enable(0x00ffffff);
+    urn_run_zone_t fmt = {
+        .preamble_len = PREAMBLE_LEN, .sync_tol = 2, .sync_window = 64, .data_len = c->data_len
+    };
+    urn_run_format(&fmt);
+    urn_prog_int_enable(URN_RUN_INT_ALL);
     urn_prog_ctrl(1, 0, 8);
-    urn_prog_commit();
-    flush_prog(m, g, 0);
+    urn_run_commit(&r, 0);
 
-    /* Batches on fresh generators of the same channel. Every batch enters a
-     * new zone with fresh delay errors, so its first sector loads the presets
-     * as the first sector of a zone does. */
-    int done = 0;
-    int batch_index = 0;
-    while (done < c->sectors) {
-        int n = c->sectors - done < c->batch ? c->sectors - done : c->batch;
-        int sec[URN_GEN_MAX_SECTORS];
-        int zone = 1 + (batch_index & 1);
-        if (batch_index > 0) {
-            urn_gen_free(g);
-            if (c->channel != CH_ANCHOR) {
-                draw_errors(c, &draw);
-            }
-            cfg_now = *c;
-            g = make_channel(c, c->seed + 7919 * batch_index);
-            gen_now = g;
-        }
-        if (batch_index == 0 || c->channel != CH_ANCHOR) {
-            program_zone(g, c, zone, zone, &mse);
-            mse_sum += mse;
-            solves++;
-            urn_prog_commit();
-            flush_prog(m, g, 0);
-            zone_in = zone;
-            for (int i = 0; i < 24; i++) {
-                cycle(m, g, 0);
-            }
-        }
-
-        urn_gen_add_gap(g, 200);
-        for (int i = 0; i < n; i++) {
-            if (i > 0) {
-                urn_gen_add_gap(g, 300);
-            }
-            sec[i] = urn_gen_add_sector(g, LEAD_BITS, PREAMBLE_LEN, SYNC_PATTERN, SYNC_LEN,
-                                        c->data_len);
-        }
-        for (int i = 0; i < n; i++) {
-            int fall = urn_gen_sector_beat(g, sec[i], URN_GEN_SEC_FALL);
-            while (urn_gen_beat(g) < fall + 2) {
-                cycle(m, g, 1);
-            }
-            if (c->preset_each && i + 1 < n) {
-                urn_prog_cmd(0, 0, 1, 0, 0);
-                flush_prog(m, g, 1);
-            }
-        }
-        while (urn_gen_beat(g) < urn_gen_sector_beat(g, sec[n - 1], URN_GEN_SEC_FALL) + 100) {
-            cycle(m, g, 1);
-        }
-        done += n;
-        batch_index++;
-        if (c->verbose > 1) {
-            printf("  after sector %d: FIR centre", done - 1);
-            for (int r = 0; r < c->readers; r++) {
-                double num = 0.0, den = 0.0;
-                for (int t = 0; t < URN_GEN_FIR_TAPS; t++) {
-                    double v = (double)urn_model_probe(m, URN_PROBE_COEF | (r << 8) | (t << 12));
-                    num += t * v * v;
-                    den += v * v;
-                }
-                printf(" %.3f", den > 0.0 ? num / den : 0.0);
-            }
-            printf(" taps, target");
-            for (int t = 0; t < URN_GEN_TARGET_TAPS; t++) {
-                printf(" %lld", (long long)urn_model_probe(m, URN_PROBE_TARGET | (t << 12)));
-            }
-            printf("\n");
-        }
-    }
-    for (int i = 0; i < 2000 && urn_model_probe(m, URN_PROBE_FIFO_LEVEL) != 0; i++) {
-        cycle(m, g, 0);
-    }
-    urn_model_free(m);
-    urn_gen_free(g);
-    printf("SIR solver MMSE %.2f dB (mean over %d zones)\n", 10.0 * log10(mse_sum / solves),
-           solves);
+    urn_run_plan_t plan = {
+        .sectors = c->sectors, .batch = c->batch, .lead_bits = LEAD_BITS,
+        .preamble_len = PREAMBLE_LEN, .data_len = c->data_len, .first_gap = 200, .gap = 300,
+        .check_beats = 2, .tail_beats = 100, .drain = 2000, .next_gen = next_channel,
+        .batch_start = start_batch, .sector = sector_done, .batch_end = end_batch
+    };
+    urn_run_sectors(&r, &plan, NULL);
+    urn_run_free(&r);
+    printf("SIR solver MMSE %.2f dB (mean over %d zones)\n", 10.0 * log10(sr.mse_sum / sr.solves),
+           sr.solves);
     return res.no_sync;
 }
 

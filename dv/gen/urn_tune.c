@@ -11,7 +11,8 @@
 #include <string.h>
 
 #include "urn_gen.h"
-#include "../model/urn_model.h"
+#include "urn_model.h"
+#include "urn_run.h"
 #include "../tb/urn_prog.h"
 
 #define TUNE_READERS_MAX 3
@@ -82,72 +83,41 @@ static long          ofs_count;
 static int           ofs_near_limit;
 
 /* ============================================================================
- * Model stepping
+ * Output beats
  * ============================================================================
  */
 
-static void cycle(void *m, void *g, int traffic)
+static void take_beat(void *ctx, urn_run_t *run, int64_t tdata, int tkeep, int tuser, int tlast)
 {
-    int64_t s[TUNE_READERS_MAX] = {0, 0, 0};
-    int valid = 0;
-    int ovl = 0;
-    int gate = 0;
-    if (traffic) {
-        int nr = TUNE_READERS_MAX;
-        urn_gen_step(g);
-        for (int r = 0; r < nr; r++) {
-            s[r] = urn_gen_sample(g, r);
-            valid |= urn_gen_valid(g, r) << r;
-            ovl |= urn_gen_overload(g, r) << r;
-        }
-        gate = urn_gen_gate(g);
+    int n = __builtin_popcount((unsigned)tkeep);
+    (void)ctx;
+    (void)run;
+    if (tuser & 1) {
+        memset(&rec[rec_count], 0, sizeof(rec[0]));
+        rec[rec_count].first_sample = stream_len;
+        rec_count++;
+        in_data = 0;
     }
-    urn_model_cycle(m, s[0], s[1], s[2], valid, ovl, gate, 0, 0, 1);
-
-    int64_t tdata;
-    int tkeep, tuser, tlast;
-    while (urn_model_out(m, &tdata, &tkeep, &tuser, &tlast)) {
-        int n = __builtin_popcount((unsigned)tkeep);
-        if (tuser & 1) {
-            memset(&rec[rec_count], 0, sizeof(rec[0]));
-            rec[rec_count].first_sample = stream_len;
-            rec_count++;
-            in_data = 0;
-        }
-        if (rec_count == 0) {
-            continue;
-        }
-        tune_sector_t *r = &rec[rec_count - 1];
-        r->samples += n;
-        if (tuser & 2) {
-            r->sync_found = 1;
-            r->data_first = stream_len;
-            in_data = 1;
-        }
-        if (in_data) {
-            r->data_samples += n;
-        }
-        if (tlast) {
-            r->closed = 1;
-            r->close_erasure = (tuser >> 2) & 1;
-            in_data = 0;
-        }
-        for (int lane = 0; lane < n && stream_len < TUNE_MAX_SAMPLES; lane++) {
-            stream[stream_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-        }
+    if (rec_count == 0) {
+        return;
     }
-}
-
-/* moves the programming queue into the model, two cycles per transfer */
-static void flush_prog(void *m, void *g)
-{
-    int op, addr, data, strb, expect_err;
-    while (urn_prog_next(&op, &addr, &data, &strb, &expect_err)) {
-        cycle(m, g, 0);
-        if (op == URN_PROG_WRITE) {
-            urn_model_apb_write(m, addr, data, strb);
-        }
-        cycle(m, g, 0);
+    tune_sector_t *r = &rec[rec_count - 1];
+    r->samples += n;
+    if (tuser & 2) {
+        r->sync_found = 1;
+        r->data_first = stream_len;
+        in_data = 1;
+    }
+    if (in_data) {
+        r->data_samples += n;
+    }
+    if (tlast) {
+        r->closed = 1;
+        r->close_erasure = (tuser >> 2) & 1;
+        in_data = 0;
+    }
+    for (int lane = 0; lane < n && stream_len < TUNE_MAX_SAMPLES; lane++) {
+        stream[stream_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
     }
 }
 
@@ -220,13 +190,86 @@ static void make_channel(void *g, const tune_cfg_t *c)
     }
 }
 
+/* offset error against the tracking anchor in the data phase, and the trace */
+static void watch_offsets(void *ctx, urn_run_t *run, int traffic)
+{
+    const tune_cfg_t *c = (const tune_cfg_t *)ctx;
+    void *m = run->model;
+    void *g = run->gen;
+    if (!traffic) {
+        return;
+    }
+    if (urn_model_probe(m, URN_PROBE_SEQ_STATE) == TUNE_SEQ_DATA) {
+        int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
+        double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
+        for (int r = 0; r < c->readers; r++) {
+            double ofs = (double)urn_model_probe(m, URN_PROBE_OFFSET | (r << 8)) / 4096.0;
+            double e = (ofs - ofs_a) - (urn_gen_delay(g, r) - urn_gen_delay(g, a));
+            ofs_sum[r] += e;
+            ofs_sq[r] += e * e;
+            if (fabs(e) > ofs_worst[r])
+                ofs_worst[r] = fabs(e);
+            if (ofs < -1.0 || ofs > 51.0)
+                ofs_near_limit = 1;
+        }
+        ofs_count++;
+    }
+    if (c->trace && urn_gen_beat(g) % c->trace == 0) {
+        double truth = 4194304.0 / (c->ratio * (1.0 + c->offset));
+        int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
+        double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
+        printf("   error against anchor %d:", a);
+        for (int r = 0; r < c->readers; r++)
+            printf(" %+.3f", (double)urn_model_probe(m, URN_PROBE_OFFSET | (r << 8)) / 4096.0 -
+                                 ofs_a - (urn_gen_delay(g, r) - urn_gen_delay(g, a)));
+        printf("\n");
+        printf("   beat %ld state %ld period %ld (%.1f ppm) phase %.4f ofs %.3f %.3f %.3f "
+               "instants %ld\n",
+               (long)urn_gen_beat(g), (long)urn_model_probe(m, URN_PROBE_SEQ_STATE),
+               (long)urn_model_probe(m, URN_PROBE_PERIOD),
+               1e6 * ((double)urn_model_probe(m, URN_PROBE_PERIOD) - truth) / truth,
+               (double)urn_model_probe(m, URN_PROBE_PHASE) / 4194304.0,
+               (double)urn_model_probe(m, URN_PROBE_OFFSET) / 4096.0,
+               (double)urn_model_probe(m, URN_PROBE_OFFSET | (1 << 8)) / 4096.0,
+               (double)urn_model_probe(m, URN_PROBE_OFFSET | (2 << 8)) / 4096.0,
+               (long)urn_model_probe(m, URN_PROBE_NCO_INSTANTS));
+    }
+}
+
+static void zone_overrides(void *ctx, int zone)
+{
+    const tune_cfg_t *c = (const tune_cfg_t *)ctx;
+    for (int i = 0; i < c->overrides; i++) {
+        urn_prog_zone_field(zone, c->ovr_field[i], c->ovr_arg[i], c->ovr_value[i]);
+    }
+}
+
+/* sectors 300 bits apart, and the delay step in the first sector's data */
+static int add_sector(void *ctx, urn_run_t *run, int index, int count)
+{
+    static int first_sector;
+    const tune_cfg_t *c = (const tune_cfg_t *)ctx;
+    void *g = run->gen;
+    if (index != 0) {
+        urn_gen_add_gap(g, 300);
+    }
+    int sector = urn_gen_add_sector(g, 16, c->preamble_len, URN_RUN_SYNC_PATTERN,
+                                    URN_RUN_SYNC_LEN, c->data_len);
+    if (index == 0) {
+        first_sector = sector;
+    }
+    if (index == count - 1 && c->step != 0.0) {
+        int first = urn_gen_sector_beat(g, first_sector, URN_GEN_SEC_DATA);
+        int end = urn_gen_sector_beat(g, first_sector, URN_GEN_SEC_END);
+        urn_gen_set_delay_step(g, c->step_reader, first + (int)(c->step_at * (end - first)),
+                               c->step);
+    }
+    return sector;
+}
+
 static int run(const tune_cfg_t *c, double *solver_db)
 {
-    void *m = urn_model_create(c->readers);
-    void *g = urn_gen_create(c->readers, c->seed);
-    int sync_pattern = 0x000b4c73;
-    int sync_len = 20;
-    int zone = 0;
+    urn_run_t rn;
     int gen_sec[64];
     int found = 0;
 
@@ -238,95 +281,28 @@ static int run(const tune_cfg_t *c, double *solver_db)
     memset(ofs_worst, 0, sizeof(ofs_worst));
     ofs_count = 0;
     ofs_near_limit = 0;
-    urn_prog_clear();
-    for (int i = 0; i < 6; i++) {
-        urn_model_reset(m);
-    }
-    for (int i = 0; i < 4; i++) {
-        cycle(m, g, 0);
-    }
+    urn_run_init(&rn, c->readers, urn_gen_create(c->readers, c->seed), (void *)c);
+    rn.on_beat = take_beat;
+    rn.on_cycle = watch_offsets;
+    urn_run_reset(&rn);
 
-    make_channel(g, c);
-    urn_prog_sector_fmt(c->preamble_len, sync_pattern, sync_len, c->sync_tol, c->sync_window,
-                        c->data_len);
-    urn_prog_zone_defaults(zone, c->ratio, c->readers);
+    make_channel(rn.gen, c);
+    urn_run_zone_t z = {
+        .preamble_len = c->preamble_len, .sync_tol = c->sync_tol, .sync_window = c->sync_window,
+        .data_len = c->data_len, .ratio = c->ratio, .target_len = c->target_len,
+        .freeze = c->freeze, .fields = zone_overrides
+    };
     for (int r = 0; r < c->readers; r++) {
-        urn_prog_zone_delay(zone, r, c->delay[r]);
+        z.delay[r] = c->delay[r];
     }
-    urn_prog_zone_field(zone, URN_PROG_ZF_TARGET_LEN, 0, c->target_len);
-    double mse = urn_gen_solve(g, 16, c->target_len, 6000);
-    *solver_db = 10.0 * log10(mse);
-    urn_prog_zone_field(zone, URN_PROG_ZF_GAIN_TARGET, 0,
-                        (int)floor(4.0 * urn_gen_solve_mean_abs(g) + 0.5));
-    urn_prog_preset_from_solver(g, 0, zone, 4.0);
-    for (int i = 0; i < c->overrides; i++) {
-        urn_prog_zone_field(zone, c->ovr_field[i], c->ovr_arg[i], c->ovr_value[i]);
-    }
-    urn_prog_zone_write(zone);
-    urn_prog_preset_write(0);
-    urn_prog_int_enable(0x00ffffff);
-    urn_prog_ctrl(1, c->freeze, 8);
-    urn_prog_commit();
-    flush_prog(m, g);
-    for (int i = 0; i < 24; i++) {
-        cycle(m, g, 0);
-    }
+    *solver_db = 10.0 * log10(urn_run_program(&rn, &z));
 
-    for (int s = 0; s < c->sectors; s++) {
-        if (s != 0) {
-            urn_gen_add_gap(g, 300);
-        }
-        gen_sec[s] = urn_gen_add_sector(g, 16, c->preamble_len, sync_pattern, sync_len, c->data_len);
-    }
-    if (c->step != 0.0) {
-        int first = urn_gen_sector_beat(g, gen_sec[0], URN_GEN_SEC_DATA);
-        int end = urn_gen_sector_beat(g, gen_sec[0], URN_GEN_SEC_END);
-        urn_gen_set_delay_step(g, c->step_reader, first + (int)(c->step_at * (end - first)),
-                               c->step);
-    }
-    int fall = urn_gen_sector_beat(g, gen_sec[c->sectors - 1], URN_GEN_SEC_FALL);
-    while (urn_gen_beat(g) < fall + 400) {
-        cycle(m, g, 1);
-        if (urn_model_probe(m, URN_PROBE_SEQ_STATE) == TUNE_SEQ_DATA) {
-            int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
-            double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
-            for (int r = 0; r < c->readers; r++) {
-                double ofs = (double)urn_model_probe(m, URN_PROBE_OFFSET | (r << 8)) / 4096.0;
-                double e = (ofs - ofs_a) - (urn_gen_delay(g, r) - urn_gen_delay(g, a));
-                ofs_sum[r] += e;
-                ofs_sq[r] += e * e;
-                if (fabs(e) > ofs_worst[r])
-                    ofs_worst[r] = fabs(e);
-                if (ofs < -1.0 || ofs > 51.0)
-                    ofs_near_limit = 1;
-            }
-            ofs_count++;
-        }
-        if (c->trace && urn_gen_beat(g) % c->trace == 0) {
-            double truth = 4194304.0 / (c->ratio * (1.0 + c->offset));
-            int a = (int)(urn_model_probe(m, URN_PROBE_ANCHOR) & 3);
-            double ofs_a = (double)urn_model_probe(m, URN_PROBE_OFFSET | (a << 8)) / 4096.0;
-            printf("   error against anchor %d:", a);
-            for (int r = 0; r < c->readers; r++)
-                printf(" %+.3f", (double)urn_model_probe(m, URN_PROBE_OFFSET | (r << 8)) / 4096.0 -
-                                     ofs_a - (urn_gen_delay(g, r) - urn_gen_delay(g, a)));
-            printf("\n");
-            printf("   beat %ld state %ld period %ld (%.1f ppm) phase %.4f ofs %.3f %.3f %.3f "
-                   "instants %ld\n",
-                   (long)urn_gen_beat(g), (long)urn_model_probe(m, URN_PROBE_SEQ_STATE),
-                   (long)urn_model_probe(m, URN_PROBE_PERIOD),
-                   1e6 * ((double)urn_model_probe(m, URN_PROBE_PERIOD) - truth) / truth,
-                   (double)urn_model_probe(m, URN_PROBE_PHASE) / 4194304.0,
-                   (double)urn_model_probe(m, URN_PROBE_OFFSET) / 4096.0,
-                   (double)urn_model_probe(m, URN_PROBE_OFFSET | (1 << 8)) / 4096.0,
-                   (double)urn_model_probe(m, URN_PROBE_OFFSET | (2 << 8)) / 4096.0,
-                   (long)urn_model_probe(m, URN_PROBE_NCO_INSTANTS));
-        }
-    }
-    for (int i = 0; i < 2000 && urn_model_probe(m, URN_PROBE_FIFO_LEVEL) != 0; i++) {
-        cycle(m, g, 0);
-    }
+    urn_run_plan_t plan = {
+        .sectors = c->sectors, .tail_beats = 400, .drain = 2000, .add_sector = add_sector
+    };
+    urn_run_sectors(&rn, &plan, gen_sec);
 
+    void *g = rn.gen;
     for (int s = 0; s < rec_count && s < c->sectors; s++) {
         tune_sector_t *r = &rec[s];
         if (r->sync_found) {
@@ -346,8 +322,7 @@ static int run(const tune_cfg_t *c, double *solver_db)
             printf("\n");
         }
     }
-    urn_model_free(m);
-    urn_gen_free(g);
+    urn_run_free(&rn);
     return found;
 }
 

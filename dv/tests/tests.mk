@@ -18,12 +18,14 @@ TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen
 
 GEN_CC ?= cc
 
-# model_prog NAME[, MODEL_DIR]: dv/gen/NAME.c linked with the generator, the
-# solver, the zone programming and the reference model
+# model_prog NAME[, MODEL_DIR]: dv/gen/NAME.c linked with the model runner, the
+# generator, the solver, the zone programming and the reference model, whose
+# headers come from MODEL_DIR too
 define model_prog
 	@mkdir -p $(BUILD)/gen
-	$(GEN_CC) -std=c11 -O2 -Wall -Wextra $(if $(2),-I$(2)) -o $(BUILD)/gen/$(1) $(URN_ROOT)/dv/gen/$(1).c \
-	  $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -I$(or $(2),$(URN_ROOT)/dv/model) -o $(BUILD)/gen/$(1) \
+	  $(URN_ROOT)/dv/gen/$(1).c $(URN_ROOT)/dv/gen/urn_run.c $(URN_ROOT)/dv/gen/urn_gen.c \
+	  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c \
 	  $(wildcard $(or $(2),$(URN_ROOT)/dv/model)/*.c) -lm
 endef
 
