@@ -290,8 +290,8 @@ static void watch_acq(void *ctx, urn_run_t *run, int traffic)
     urn_model_t *mm = (urn_model_t *)run->model;
     (void)ctx;
     (void)traffic;
-    if (mm->s.align.cyc == mm->s.align.last + 13 && mm->p.align.cyc + 1 == mm->s.align.cyc &&
-        mm->s.align.est_vld) {
+    /* the cycle that writes the acquisition offsets, one ahead of the load */
+    if (mm->s.align.steps_on && !mm->p.align.steps_on && mm->s.align.est_vld) {
         take_acq(mm);
         if (cfg_now.oracle & 1) {
             oracle_offsets(mm);
