@@ -105,6 +105,10 @@ run_one() {
     echo "$name KNOWN_ISSUE"
   elif [ ! -f "$dir/coverage.dat" ]; then
     echo "$name RUN_FAIL_NO_DATA"
+  # Verilator checks the concurrent assertions once at time 0, before the
+  # reset has reached any register, so only failures after time 0 count.
+  elif grep 'Assertion failed' "$dir/sim.log" | grep -qv '^\[0\] '; then
+    echo "$name ASSERT_FAIL"
   elif grep -qE '^PASS' "$dir/sim.log" && [ "$rc" -eq 0 ]; then
     echo "$name PASS"
   elif [ "$rc" -ne 0 ]; then

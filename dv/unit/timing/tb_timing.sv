@@ -143,9 +143,16 @@ module tb_timing;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
-    n_line[0] <= nco_a.n;
-    for (int i = 1; i <= FAST_LAT; i++) begin
-      n_line[i] <= n_line[i-1];
+    // cleared in reset, like the block's own delay line of beats
+    if (!rst_n) begin
+      for (int i = 0; i <= FAST_LAT; i++) begin
+        n_line[i] <= '0;
+      end
+    end else begin
+      n_line[0] <= nco_a.n;
+      for (int i = 1; i <= FAST_LAT; i++) begin
+        n_line[i] <= n_line[i-1];
+      end
     end
   end
 
