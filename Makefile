@@ -29,7 +29,7 @@ check-tools:
 VERILATOR_LINT := verilator --lint-only -Wall --timing \
                   $(URN_ROOT)/rtl/lint_waivers.vlt -f $(URN_ROOT)/rtl/macros.f
 
-lint: format-check $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR_LINT) -f $(URN_ROOT)/rtl/$*.f --top-module $*
@@ -37,8 +37,10 @@ lint-%:
 	  -f $(URN_ROOT)/rtl/$*.f --top $*
 
 # =============================================================================
-# Layout of the RTL: make format rewrites every file in place, and lint fails
-# on a file that differs from its formatted text
+# Layout of the RTL: make format rewrites every file in place, and
+# make format-check lists the files that differ from their formatted text.
+# Lint does not run the check, because the formatter undoes the column
+# alignment of the hand layout (README, known issues).
 # =============================================================================
 
 FORMAT       ?= verible-verilog-format

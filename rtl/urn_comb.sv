@@ -266,8 +266,7 @@ module urn_comb
           if (term_en_d[r][k][t]) begin
             prod_q[r][k][t] <= product(coef_i[r][t], seq_digits[r][HIST_LEN+k-t]);
           end else begin
-            prod_q[r][k][t].sum   <= part_t'(ProdBias);
-            prod_q[r][k][t].carry <= '0;
+            prod_q[r][k][t] <= '{part_t'(ProdBias), part_t'(0)};
           end
         end
       end
