@@ -442,7 +442,7 @@ Result                    40% - 1%  40% + 1%  70%       97% - 1%  97% + 1%
 ========================  ========  ========  ========  ========  ========
 Period error, RMS         0.035%    0.032%    0.033%    0.040%    0.038%
 Period error, largest     0.165%    0.110%    0.137%    0.133%    0.161%
-Pull-in range             0.43%     0.43%     0.35%     0.26%     0.26%
+Pull-in range             0.43%     0.43%     0.35%     0.27%     0.27%
 Zero phase, RMS (bit)     0.024     0.024     0.027     0.035     0.032
 Zero phase, largest       0.104     0.091     0.091     0.146     0.144
 Relative offset, RMS      0.017     0.017     0.018     0.023     0.022
@@ -526,6 +526,15 @@ within 0.38 bit at every rate. With sub-windows of 27 bits and the
 apply beat at L + 9, sectors slipped at 96% and at 97% plus 1%, and every
 slipped sector had a period error of 0.13% or more.
 
+The tables of this section were measured with a gear of 256 bits. With the
+gear of 1,024 bits of section 5.5, no sector slipped in 10,000 per rate at
+96% and 97% minus and plus 1%, where 5 had slipped with the shorter gear on
+the same sectors, nor in 2,000 per rate at 40% minus and plus 1%, 70% and 98%
+(``make test-gen-lock``). The longer gear costs transient error. The mean plus
+five standard deviations of the error at the first correction reaches 0.41
+bit at 97% plus 1% and 0.44 bit at 98%. The one-reader runs below were not
+repeated with it.
+
 Runs with one clean reader cover two cases. With one reader enabled, the zone
 enables one reader and the others carry noise alone. With the others in TA
 over the window, every other reader has an asperity of 28 LSB from preamble
@@ -588,17 +597,18 @@ Rate        Slope      Early lobe        Late lobe
 The proportional path holds a drift only up to its gain times the lobe, so
 the loop holds far less period error than section 5.9 gives. The loop model
 of section 5.9 run on the measured S-curve (``dv/unit/timing/loop_gains.py``)
-gives the pull-in range below, at the ends of each band with the gear.
+gives the pull-in range below, at the ends of each band with the gear of
+1,024 bits.
 
 ==========  =======  ==================  ==================
 Rate        Shifts   Ideal S-curve       Measured S-curve
 ==========  =======  ==================  ==================
-39.6%       3 / 4    0.57%               0.16%
-56.6%       3 / 4    0.49%               0.19%
-55.4%       4 / 5    0.41%               0.12%
+39.6%       3 / 4    0.57%               0.17%
+56.6%       3 / 4    0.49%               0.20%
+55.4%       4 / 5    0.41%               0.13%
 79.8%       4 / 5    0.36%               0.14%
-78.2%       5 / 6    0.31%               0.09%
-98.0%       5 / 6    0.29%               0.14%
+78.2%       5 / 6    0.31%               0.11%
+98.0%       5 / 6    0.29%               0.16%
 ==========  =======  ==================  ==================
 
 The measured ranges agree with the period errors from which sectors slip on

@@ -220,9 +220,11 @@ fails.
        decisions, and the offset is driven by the slope of the
        cross-correlation of the reader's and the anchor's responses, which
        neither gain, pulse width nor uncorrelated interference moves
-       (section 6.10). The area and first-moment form of the fix was built
-       first and dropped, because the bit response of the test channel has no
-       usable area.
+       (section 6.10). A reader whose slope term changes more from block to
+       block than its curvature explains takes up to three smaller steps, so
+       a reader at 0 dB does not wander (section 6.10.5). The area and
+       first-moment form of the fix was built first and dropped, because the
+       bit response of the test channel has no usable area.
      - ``test-top-mixed``, ``test-unit-track``
    * - B2
      - The gain and sign of a Mueller-Muller rule follow the adaptive target:
