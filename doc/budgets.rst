@@ -57,7 +57,7 @@ Total (requirement: at most 48)                     29 to 32
 The sum is computed from the stage latencies (LAT_IN, LAT_FE, LAT_SKEW,
 LAT_INTERP, LAT_COMB and LAT_SEQ of the package), and the elaboration check of
 the core holds it to 48 with six cycles allowed for the output buffer. The
-latency test measures 28 cycles at 97% + 1% and at 40% - 1% on both builds
+latency test measures 29 cycles at 97% + 1% and at 40% - 1% on both builds
 (``make test-top-latency-urn_tdmr3`` and ``make test-top-latency-urn_tdmr2``),
 counted from the cycle in which the block samples the input beat to the cycle
 in which the closing beat is accepted (section 14.5).

@@ -600,7 +600,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 56 runs of the tests in section
+and ends with a count of each. It covers the 70 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -673,13 +673,13 @@ prints their error, to show the sub-filter length that the limit needs.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 56 runs, 53 pass. The three that fail are listed with
+test-top``). Of the 70 runs, 67 pass. The three that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
-and the model agree. In mixed on both builds, one reader at 0 dB
-signal-to-interference drives a reader pair to 0.108 bit (urn_tdmr3) and
-0.101 bit (urn_tdmr2) against 1/16 bit, and one sector of urn_tdmr2 slips. In
-dstep on urn_tdmr3, the sector at 97% with a 5-tap target slips and its
-offsets do not come back within 1/16 bit.
+and the model agree. In mixed, one sector of each build slips when one reader
+is at 0 dB signal-to-interference, although every reader pair stays within
+0.034 bit. In dstep on urn_tdmr3, the first pair reading of the 97% case,
+before the tracking has taken up the acquisition's error, is 0.0728 bit
+against the test's limit of 1/16 bit on every reading.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it.
@@ -687,11 +687,11 @@ target that measured it.
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
 =====================================  ===============  ===============  ==========================================
-ADC to output, 97% + 1% and 40% - 1%   28 cycles        28 cycles        ``make test-top-latency-BUILD``
+ADC to output, 97% + 1% and 40% - 1%   29 cycles        29 cycles        ``make test-top-latency-BUILD``
 No-loss count, four 64 kbit sectors    exact            exact            ``make test-top-long-BUILD``
-Alignment residual at sync             0.017 bit RMS    0.020 bit RMS    ``make test-top-align-BUILD``
-Tracking residual with drift           0.030 bit RMS    0.032 bit RMS    ``make test-top-trackres-BUILD``
-Accuracy, largest gap to the solver    0.38 dB          0.38 dB          ``make test-top-accuracy-BUILD``
+Alignment residual at sync             0.021 bit RMS    0.010 bit RMS    ``make test-top-align-BUILD``
+Tracking residual with drift           0.034 bit RMS    0.038 bit RMS    ``make test-top-trackres-BUILD``
+Accuracy, largest gap to the solver    0.33 dB          0.32 dB          ``make test-top-accuracy-BUILD``
 =====================================  ===============  ===============  ==========================================
 
 The accuracy test gives the gaps below, in dB over the second half of an
@@ -701,24 +701,25 @@ largest reader delay of the setting in samples.
 ==========  ======  ===========  ===========
 Rate        Skew    urn_tdmr3    urn_tdmr2
 ==========  ======  ===========  ===========
-40%         0.0     0.32         0.31
-40%         12.7    0.38         0.38
-40%         35.1    0.29         0.25
-40%         31.6    0.30         0.18
-40%         47.5    0.33         0.32
-70%         0.0     0.13         0.09
-70%         12.7    0.18         0.11
-70%         35.1    0.27         0.20
-70%         31.6    0.15         0.12
-70%         47.5    0.26         0.22
-97%         0.0     0.24         0.21
-97%         12.7    0.22         0.18
-97%         35.1    0.24         0.30
-97%         31.6    0.29         0.26
-97%         47.5    0.32         0.27
+40%         0.0     0.24         0.29
+40%         12.7    0.32         0.32
+40%         35.1    0.21         0.20
+40%         31.6    0.20         0.14
+40%         47.5    0.25         0.25
+70%         0.0     0.19         0.16
+70%         12.7    0.20         0.17
+70%         35.1    0.25         0.20
+70%         31.6    0.19         0.13
+70%         47.5    0.33         0.24
+97%         0.0     0.23         0.19
+97%         12.7    0.24         0.24
+97%         35.1    0.28         0.30
+97%         31.6    0.28         0.24
+97%         47.5    0.28         0.24
 ==========  ======  ===========  ===========
 
-The largest gap is 0.38 dB on both builds, within the limit of 0.5 dB.
+The largest gap is 0.33 dB (urn_tdmr3) and 0.32 dB (urn_tdmr2), within the
+limit of 0.5 dB.
 ``make test-top-accuracy-seeds`` runs the same test at seeds 1 to 3 on both
 builds, and seeds 2 and 3 are not part of ``make test-top``.
 
