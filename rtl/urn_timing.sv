@@ -358,9 +358,9 @@ module urn_timing
       kp_term_over_q <= over_bits('0);
       ki_term_over_q <= over_bits('0);
       hist_y_q       <= '0;
-      hist_d_q <= '0;
-      hist_e_q <= 1'b0;
-      hist_v_q <= 1'b0;
+      hist_d_q       <= '0;
+      hist_e_q       <= 1'b0;
+      hist_v_q       <= 1'b0;
     end else begin
       // the shifts of the products' cycle go with them
       diff_q         <= mm_diff;
