@@ -900,11 +900,15 @@ top-level model is compiled without C++ optimization, because its testbench
 classes take far longer to compile optimized than the runs would save. Up to
 two builds or runs go at once (``COV_JOBS``). The results of all runs are
 merged, and each RTL file is held against a target of 90% for lines and for
-branches. A unit run that does not build, fails or ends without a PASS line
-fails the target, even when every file meets it. A top-level run that
-``dv/tests/known_issues.txt`` lists may fail without failing the target, but a
-failing test stops before the simulator writes its data, so the points that
-only it reaches are missing from the merged data.
+branches. A unit run that does not build, fails, fails an assertion after
+time 0 or ends without a PASS line fails the target, even when every file
+meets it. Verilator checks the concurrent assertions once at time 0, before
+the reset has reached any register, and those failures are not counted. A
+top-level run that ``dv/tests/known_issues.txt`` lists may fail without
+failing the target, and so may a unit run listed there with the build name
+``coverage``, for a failure that only the coverage run's random stimulus
+shows. A failing top-level test stops before the simulator writes its data,
+so the points that only it reaches are missing from the merged data.
 
 Every top-level test of section 14.5 takes part except the ones below, which
 are left out for their run time.

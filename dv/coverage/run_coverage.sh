@@ -132,7 +132,12 @@ unit() {
     echo "$t BUILD_FAIL"
     return
   fi
-  run_one "$t" "$OUT/unit/$t/obj/Vtb_$t" "$OUT/unit/$t" "${COV_PLUSARGS:-}"
+  # a unit run that fails only here is listed with the build name "coverage"
+  local listed=0
+  if [ -f "$KNOWN" ] && grep -qE "^$t[[:space:]]+coverage([[:space:]]|$)" "$KNOWN"; then
+    listed=1
+  fi
+  run_one "$t" "$OUT/unit/$t/obj/Vtb_$t" "$OUT/unit/$t" "${COV_PLUSARGS:-}" "$listed"
 }
 
 start_all=$(date +%s)

@@ -694,7 +694,8 @@ module tb_pdet;
                "identity and erased lanes, reset");
     end else begin
       $display("FAIL tb_pdet: %0d failures", failures);
-      $fatal(1, "tb_pdet failed");
+      // an error, not a fatal, so that a listed run still writes its coverage
+      $error("tb_pdet failed");
     end
     $finish;
   end
