@@ -286,6 +286,7 @@ Bit    Name          Set by
 10     COMB_SAT      A combined sample was saturated
 11     ZONE_INVALID  A sector start was refused because its entry was never committed
 14:12  COEF_SAT[r]   A coefficient update of branch r was clamped
+15     PERIOD_HELD   No qualified reader at acquisition, tracked period kept
 18:16  DEAD[r]       Reader r was declared dead
 22:20  TA[r]         A thermal asperity started on reader r
 23     OFS_LIMIT     An active offset came within one sample of the clamp
@@ -456,6 +457,9 @@ Word  Bits   Field           Format  Description
 4     4:0    fir_taps[0]     uint    Active taps of branch 0, 8 to 16
 4     12:8   fir_taps[1]     uint    Active taps of branch 1
 4     20:16  fir_taps[2]     uint    Active taps of branch 2
+4     25:24  reader_rank[0]  uint    Reader 0 place in the first-sector order, 0 best
+4     27:26  reader_rank[1]  uint    Reader 1 place in the first-sector order
+4     29:28  reader_rank[2]  uint    Reader 2 place in the first-sector order
 5     9:0    target[0]       signed  Main target tap, combined LSBs
 5     25:16  target[1]       signed  Target tap 1
 6     9:0    target[2]       signed  Target tap 2

@@ -110,6 +110,7 @@ module urn_regs
   localparam int unsigned   EvCombSat      = 10;
   localparam int unsigned   EvZoneInvalid  = 11;
   localparam int unsigned   EvCoefSat      = 12;
+  localparam int unsigned   EvPeriodHeld   = 15;
   localparam int unsigned   EvDead         = 16;
   localparam int unsigned   EvTa           = 20;
   localparam int unsigned   EvOfsLimit     = 23;
@@ -119,7 +120,8 @@ module urn_regs
   localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
   localparam logic [EvW-1:0] IntMask    = (ReaderBits << EvTa) | (ReaderBits << EvDead)
                                           | (ReaderBits << EvCoefSat) | EvW'(12'hFFF)
-                                          | (EvW'(1'b1) << EvOfsLimit);
+                                          | (EvW'(1'b1) << EvOfsLimit)
+                                          | (EvW'(1'b1) << EvPeriodHeld);
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned   TaCountW       = 16;
@@ -767,6 +769,7 @@ module urn_regs
     event_bits[EvDead+:NUM_READERS]       = events_i.dead[NUM_READERS-1:0];
     event_bits[EvTa+:NUM_READERS]         = events_i.ta_start[NUM_READERS-1:0];
     event_bits[EvOfsLimit]                = events_i.ofs_limit;
+    event_bits[EvPeriodHeld]              = events_i.period_held;
   end
 
   // an event wins over a clear in the same cycle

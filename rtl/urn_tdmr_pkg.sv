@@ -320,6 +320,7 @@ package urn_tdmr_pkg;
     logic        [4:0]                      coef_mu_trk;  // step sizes after mu_switch
     logic        [4:0]                      target_mu_trk;
     logic        [15:0]                     mu_switch;    // adapted bits before the switch
+    logic        [MAX_READERS-1:0][1:0]     reader_rank;  // first-sector order, 0 best
   } urn_zone_cfg_t;
 
   // adaptation and loop freeze bits
@@ -375,6 +376,7 @@ package urn_tdmr_pkg;
     logic        [MAX_READERS-1:0]          coef_sat;
     logic                                   target_sat;
     logic                                   ofs_limit;    // an active offset near the clamp
+    logic                                   period_held;  // no qualified reader at acquisition
   } urn_event_t;
 
   // monitor results

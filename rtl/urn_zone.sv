@@ -51,7 +51,7 @@ module urn_zone
       4'd1:    mask = 32'h00FF_FFFF;
       4'd2:    mask = 32'h0FFF_0FFF;
       4'd3:    mask = (NUM_READERS > 2) ? 32'h7307_0FFF : 32'h7303_0000;
-      4'd4:    mask = (NUM_READERS > 2) ? 32'h001F_1F1F : 32'h0000_1F1F;
+      4'd4:    mask = (NUM_READERS > 2) ? 32'h3F1F_1F1F : 32'h0F00_1F1F;
       4'd5:    mask = 32'h03FF_03FF;
       4'd6:    mask = 32'h03FF_03FF;
       4'd7:    mask = 32'h0000_03FF;
@@ -284,6 +284,7 @@ module urn_zone
           copy_o.fir_taps[0] <= fill_data[4:0];
           copy_o.fir_taps[1] <= fill_data[12:8];
           copy_o.fir_taps[2] <= fill_data[20:16];
+          copy_o.reader_rank <= fill_data[29:24];
         end
         4'd5: begin
           copy_o.target[0] <= tap_t'(fill_data[9:0]);

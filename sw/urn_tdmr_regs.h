@@ -232,6 +232,8 @@
 #define URN_EV_ZONE_INVALID_MASK                     0x00000800u
 #define URN_EV_COEF_SAT_SHIFT                        12u
 #define URN_EV_COEF_SAT_MASK                         0x00007000u
+#define URN_EV_PERIOD_HELD_SHIFT                     15u
+#define URN_EV_PERIOD_HELD_MASK                      0x00008000u
 #define URN_EV_DEAD_SHIFT                            16u
 #define URN_EV_DEAD_MASK                             0x00070000u
 #define URN_EV_TA_SHIFT                              20u
@@ -288,6 +290,15 @@
 #define URN_ZW_FIR_TAPS2_WORD                        4u
 #define URN_ZW_FIR_TAPS2_SHIFT                       16u
 #define URN_ZW_FIR_TAPS2_MASK                        0x001F0000u
+#define URN_ZW_READER_RANK0_WORD                     4u
+#define URN_ZW_READER_RANK0_SHIFT                    24u
+#define URN_ZW_READER_RANK0_MASK                     0x03000000u
+#define URN_ZW_READER_RANK1_WORD                     4u
+#define URN_ZW_READER_RANK1_SHIFT                    26u
+#define URN_ZW_READER_RANK1_MASK                     0x0C000000u
+#define URN_ZW_READER_RANK2_WORD                     4u
+#define URN_ZW_READER_RANK2_SHIFT                    28u
+#define URN_ZW_READER_RANK2_MASK                     0x30000000u
 #define URN_ZW_TARGET0_WORD                          5u  /* signed */
 #define URN_ZW_TARGET0_SHIFT                         0u
 #define URN_ZW_TARGET0_MASK                          0x000003FFu
@@ -383,7 +394,7 @@
 #define URN_ZW1_STORED_R3                            0x00FFFFFFu
 #define URN_ZW2_STORED_R3                            0x0FFF0FFFu
 #define URN_ZW3_STORED_R3                            0x73070FFFu
-#define URN_ZW4_STORED_R3                            0x001F1F1Fu
+#define URN_ZW4_STORED_R3                            0x3F1F1F1Fu
 #define URN_ZW5_STORED_R3                            0x03FF03FFu
 #define URN_ZW6_STORED_R3                            0x03FF03FFu
 #define URN_ZW7_STORED_R3                            0x000003FFu
@@ -399,7 +410,7 @@
 #define URN_ZW1_STORED_R2                            0x00FFFFFFu
 #define URN_ZW2_STORED_R2                            0x0FFF0FFFu
 #define URN_ZW3_STORED_R2                            0x73030000u
-#define URN_ZW4_STORED_R2                            0x00001F1Fu
+#define URN_ZW4_STORED_R2                            0x0F001F1Fu
 #define URN_ZW5_STORED_R2                            0x03FF03FFu
 #define URN_ZW6_STORED_R2                            0x03FF03FFu
 #define URN_ZW7_STORED_R2                            0x000003FFu

@@ -177,6 +177,7 @@ typedef struct {
     uint8_t  coef_mu_trk;          /* step sizes after mu_switch */
     uint8_t  target_mu_trk;
     uint16_t mu_switch;            /* adapted bits before the switch */
+    uint8_t  reader_rank[MAX_READERS]; /* first-sector order, 0 best */
 } urn_zone_cfg_t;
 
 typedef struct {
@@ -225,6 +226,7 @@ typedef struct {
     uint8_t coef_sat[MAX_READERS];
     uint8_t target_sat;
     uint8_t ofs_limit;
+    uint8_t period_held;
 } urn_event_t;
 
 /* ============================================================================

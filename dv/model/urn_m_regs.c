@@ -47,9 +47,9 @@
 #define CAP_CTRL_MASK   0x009F9F73u
 #define CAP_ADDR_MASK   0x000007FFu
 #define FMT_MASK        0x1F3F0FFFu
-#define INT_MASK        0x00F77FFFu
+#define INT_MASK        0x00F7FFFFu
 #define INT_R2_BITS     0x00444000u
-#define STICKY_MASK     0x00F77FF0u
+#define STICKY_MASK     0x00F7FFF0u
 
 #define ST_ABORT        (1u << 4)
 #define ST_SERVO        (1u << 5)
@@ -60,6 +60,7 @@
 #define ST_COMB_SAT     (1u << 10)
 #define ST_ZONE_INVALID (1u << 11)
 #define ST_COEF_SAT(r)  (1u << (12 + (r)))
+#define ST_PERIOD_HELD  (1u << 15)
 #define ST_DEAD(r)      (1u << (16 + (r)))
 #define ST_TA(r)        (1u << (20 + (r)))
 #define ST_OFS_LIMIT    (1u << 23)
@@ -102,6 +103,8 @@ static void zone_decode(urn_zone_cfg_t *z, const uint32_t *w, int readers)
     z->fir_taps[0]  = (uint8_t)urn_bits(w[4], 0, 5);
     z->fir_taps[1]  = (uint8_t)urn_bits(w[4], 8, 5);
     z->fir_taps[2]  = (uint8_t)urn_bits(w[4], 16, 5);
+    for (r = 0; r < MAX_READERS; r++)
+        z->reader_rank[r] = (uint8_t)urn_bits(w[4], 24 + 2 * r, 2);
     z->target[0]    = (int16_t)urn_sbits(w[5], 0, 10);
     z->target[1]    = (int16_t)urn_sbits(w[5], 16, 10);
     z->target[2]    = (int16_t)urn_sbits(w[6], 0, 10);
@@ -136,6 +139,7 @@ static void zone_decode(urn_zone_cfg_t *z, const uint32_t *w, int readers)
     for (r = readers; r < MAX_READERS; r++) {
         z->delay[r] = 0;
         z->fir_taps[r] = 0;
+        z->reader_rank[r] = 0;
         z->asym[r] = 0;
         z->reader_en &= (uint8_t)~(1u << r);
     }
@@ -382,6 +386,7 @@ void urn_m_regs_cycle(urn_model_t *m)
     if (ev->comb_sat)   ev_bits |= ST_COMB_SAT;
     if (ev->zone_invalid) ev_bits |= ST_ZONE_INVALID;
     if (ev->ofs_limit)  ev_bits |= ST_OFS_LIMIT;
+    if (ev->period_held) ev_bits |= ST_PERIOD_HELD;
     if (ev->sector_start) ev_bits |= 1u << 0;
     if (ev->sync_found)   ev_bits |= 1u << 1;
     if (ev->sector_done)  ev_bits |= 1u << 2;
@@ -413,13 +418,13 @@ void urn_m_regs_cycle(urn_model_t *m)
 /* stored bits of each table word, reader 2 fields last */
 static const uint32_t zone_word_mask[ZONE_WORDS] = {
     0x00FFFFFFu, 0x00FFFFFFu, 0x0FFF0FFFu, 0x73070FFFu,
-    0x001F1F1Fu, 0x03FF03FFu, 0x03FF03FFu, 0x000003FFu,
+    0x3F1F1F1Fu, 0x03FF03FFu, 0x03FF03FFu, 0x000003FFu,
     0x00FF0FFFu, 0x00FF0FFFu, 0x00FFFFFFu, 0xFF0F03FFu,
     0x0FFF0FFFu, 0x0FFF00FFu, 0x0FFF0FFFu, 0xFFFF1F1Fu
 };
 
 static const uint32_t zone_word_r2[ZONE_WORDS] = {
-    0, 0, 0, 0x00040FFFu, 0x001F0000u, 0, 0, 0,
+    0, 0, 0, 0x00040FFFu, 0x301F0000u, 0, 0, 0,
     0, 0, 0x00FF0000u, 0, 0, 0, 0, 0
 };
 

@@ -64,6 +64,7 @@ static const struct urn_hdr_entry urn_hdr_table[] = {
     ZONE_FIELD(COEF_MU_TRK),
     ZONE_FIELD(TARGET_MU_TRK),
     ZONE_FIELD(MU_SWITCH),
+    ZONE_FIELD(READER_RANK0), ZONE_FIELD(READER_RANK1), ZONE_FIELD(READER_RANK2),
 
     /* stored bits of the three-reader build */
     ENTRY(ZW0_STORED_R3), ENTRY(ZW1_STORED_R3), ENTRY(ZW2_STORED_R3), ENTRY(ZW3_STORED_R3),

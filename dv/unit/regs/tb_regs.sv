@@ -349,7 +349,7 @@ module tb_regs;
     model_bits[hdr("SYNC_PATTERN")] = 32'hFFFF_FFFF;
     model_bits[hdr("SYNC_WINDOW")]  = 32'h0000_0FFF;
     model_bits[hdr("DATA_LEN")]     = 32'h000F_FFFF;
-    model_bits[hdr("INT_ENABLE")]   = 32'h00F7_7FFF;
+    model_bits[hdr("INT_ENABLE")]   = 32'h00F7_FFFF;
     model_bits[hdr("CAP_CTRL")]     = 32'h009F_9F73;
     model_bits[hdr("CAP_ADDR")]     = 32'h0000_07FF;
     foreach (model_bits[a]) begin
@@ -433,6 +433,9 @@ module tb_regs;
     cfg.fir_taps[0] = 5'(zone_field(entry, "FIR_TAPS0"));
     cfg.fir_taps[1] = 5'(zone_field(entry, "FIR_TAPS1"));
     cfg.fir_taps[2] = 5'(zone_field(entry, "FIR_TAPS2"));
+    for (int r = 0; r < MAX_READERS; r++) begin
+      cfg.reader_rank[r] = 2'(zone_field(entry, $sformatf("READER_RANK%0d", r)));
+    end
     for (int t = 0; t < TARGET_TAPS; t++) begin
       cfg.target[t] = tap_t'(zone_field(entry, $sformatf("TARGET%0d", t)));
     end
@@ -1760,7 +1763,7 @@ module tb_regs;
     event_drive = '0;
     rd_check(hdr("STICKY"), 32'h3 << urn_hdr("EV_DEAD_SHIFT"), "DEAD of readers 0 and 1 only");
     wr(hdr("INT_ENABLE"), 32'hFFFF_FFFF);
-    rd_check(hdr("INT_ENABLE"), 32'h00B3_3FFF, "interrupt enables of two readers");
+    rd_check(hdr("INT_ENABLE"), 32'h00B3_BFFF, "interrupt enables of two readers");
     target_two = 1'b0;
   endtask
 
