@@ -163,8 +163,11 @@ formal-sim: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
 COV_TOP_SKIP  ?= long accuracy capture mixed dstep anchor
 COV_TOP_TESTS ?= $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS))
 
+# builds and runs at once, one per core
+COV_JOBS      ?= $(shell nproc)
+
 coverage:
-	COV_TOP_TESTS="$(COV_TOP_TESTS)" COV_KNOWN="$(KNOWN_ISSUES)" \
+	COV_TOP_TESTS="$(COV_TOP_TESTS)" COV_KNOWN="$(KNOWN_ISSUES)" COV_JOBS="$(COV_JOBS)" \
 	  $(URN_ROOT)/dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 # =============================================================================

@@ -8,10 +8,10 @@
 #
 # Every unit testbench is built and run in Verilator with line and user
 # coverage. The top-level testbench is built once per build and runs every
-# test of COV_TOP_TESTS on the builds of COV_TOP_BUILDS. The results are merged and a per-file table and the
-# cover points of every instance are written. A run that does not build or
-# fails makes the script exit 1, except a top-level run that the known-issues
-# list names.
+# test of COV_TOP_TESTS on the builds of COV_TOP_BUILDS. The results are
+# merged and a per-file table and the cover points of every instance are
+# written. A run that does not build or fails makes the script exit 1, except
+# a run that the known-issues list names.
 
 set -u
 
@@ -19,7 +19,7 @@ ROOT=${URN_ROOT:?URN_ROOT is not set}
 OUT=${1:?build folder}
 shift
 SEED=${COV_SEED:-1}
-JOBS=${COV_JOBS:-2}
+JOBS=${COV_JOBS:-$(nproc)}
 TOP_TB=${COV_TOP:-1}
 TOP_TESTS=${COV_TOP_TESTS:-smoke}
 TOP_BUILDS=${COV_TOP_BUILDS:-urn_tdmr3 urn_tdmr2}
@@ -40,12 +40,15 @@ VFLAGS=(--binary --timing -O1 -j 1 -Wno-fatal -Wno-lint -Wno-style
         --x-assign unique --x-initial unique --assert
         -LDFLAGS -lm)
 
-# The top-level model is compiled without optimization. Its testbench
-# classes take about ten times longer to compile at -Os than they save in
-# the runs.
-TOP_CXX_OPT=${COV_TOP_CXX_OPT:--O0}
-TOP_MAKEFLAGS=(-MAKEFLAGS "OPT_FAST=$TOP_CXX_OPT" -MAKEFLAGS "OPT_SLOW=$TOP_CXX_OPT"
-               -MAKEFLAGS "OPT_GLOBAL=$TOP_CXX_OPT")
+# Top-level models: the per-cycle code and the runtime are optimized, the
+# one-time code is not. The model's C++ is split into one group per compile
+# job, because a single group leaves one compiler on some 56 MB of source.
+TOP_CXX_FAST=${COV_TOP_CXX_FAST:--O1}
+TOP_CXX_SLOW=${COV_TOP_CXX_SLOW:--O0}
+TOP_BUILD_JOBS=${COV_TOP_BUILD_JOBS:-$(( JOBS >= 4 ? JOBS / 2 : 1 ))}
+TOP_MAKEFLAGS=(--build-jobs "$TOP_BUILD_JOBS" --output-groups "$TOP_BUILD_JOBS"
+               -MAKEFLAGS "OPT_FAST=$TOP_CXX_FAST" -MAKEFLAGS "OPT_SLOW=$TOP_CXX_SLOW"
+               -MAKEFLAGS "OPT_GLOBAL=$TOP_CXX_FAST")
 
 VLT_INC="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
 CINC="-I$ROOT/dv/model -I$ROOT/dv/gen -I$ROOT/dv/tb"
@@ -140,7 +143,36 @@ unit() {
   run_one "$t" "$OUT/unit/$t/obj/Vtb_$t" "$OUT/unit/$t" "${COV_PLUSARGS:-}" "$listed"
 }
 
+# ---------------------------------------------------------------------------
+# Top-level models first, because their builds take longest
+# ---------------------------------------------------------------------------
+
+# The top level needs the time-zero edge of its reset, because the reset
+# synchronizer otherwise starts released with random flops.
 start_all=$(date +%s)
+top_builds=()
+if [ "$TOP_TB" = 1 ]; then
+  csrc="$(ls "$ROOT"/dv/model/*.c) $ROOT/dv/gen/urn_gen.c $ROOT/dv/gen/urn_solve.c $ROOT/dv/tb/urn_prog.c"
+  for build in $TOP_BUILDS; do
+    throttle
+    (
+      start=$(date +%s)
+      rm -f "$OUT/top/$build/obj/Vtb_top"
+      if build_one "top_$build" tb_top "$OUT/top/$build" "$csrc" \
+           -f "$ROOT/dv/tb/${build}_tb.f" --x-initial-edge "${TOP_MAKEFLAGS[@]}"; then
+        echo "build_$build $(( $(date +%s) - start )) s" >> "$OUT/times.txt"
+      else
+        echo "top_$build BUILD_FAIL" >> "$STATUS"
+      fi
+    ) &
+    top_builds+=($!)
+  done
+fi
+
+# ---------------------------------------------------------------------------
+# Unit testbenches in the slots left over
+# ---------------------------------------------------------------------------
+
 for t in $UNITS; do
   f="$ROOT/dv/unit/$t/files.f"
   if [ ! -f "$f" ]; then
@@ -157,26 +189,13 @@ for t in $UNITS; do
 done
 
 # ---------------------------------------------------------------------------
-# Top level: one model per build, then every listed test
+# Every listed test on each top-level model
 # ---------------------------------------------------------------------------
 
-# The top level needs the time-zero edge of its reset, because the reset
-# synchronizer otherwise starts released with random flops.
+for pid in "${top_builds[@]}"; do
+  wait "$pid" 2> /dev/null
+done
 if [ "$TOP_TB" = 1 ]; then
-  csrc="$(ls "$ROOT"/dv/model/*.c) $ROOT/dv/gen/urn_gen.c $ROOT/dv/gen/urn_solve.c $ROOT/dv/tb/urn_prog.c"
-  for build in $TOP_BUILDS; do
-    throttle
-    (
-      start=$(date +%s)
-      if build_one "top_$build" tb_top "$OUT/top/$build" "$csrc" \
-           -f "$ROOT/dv/tb/${build}_tb.f" --x-initial-edge "${TOP_MAKEFLAGS[@]}"; then
-        echo "build_$build $(( $(date +%s) - start )) s" >> "$OUT/times.txt"
-      else
-        echo "top_$build BUILD_FAIL" >> "$STATUS"
-      fi
-    ) &
-  done
-  wait
   for build in $TOP_BUILDS; do
     exe="$OUT/top/$build/obj/Vtb_top"
     [ -x "$exe" ] || continue

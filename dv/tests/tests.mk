@@ -95,7 +95,7 @@ endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_pair_rule,$(t))))
 
 # every run, listed known issues reported without failing the target
-TOP_JOBS     ?= 8
+TOP_JOBS     ?= $(shell nproc)
 KNOWN_ISSUES ?= $(URN_ROOT)/dv/tests/known_issues.txt
 
 test-top:
