@@ -85,6 +85,7 @@ module tb_adapt;
   localparam real DriftPerSector = 0.02;  // centroid drift, taps per sector
   localparam real DriftMax = 0.25;  // centroid excursion from the first sector, taps
   localparam int unsigned LongSector = 1200;  // beats of each sector of the group
+  localparam int unsigned FirstSector = 14000;  // beats of the group's first sector
   localparam int UpdateDelay = 7;  // decisions on cycle D to new values from cycle D + 7
 
   // ===========================================================================
@@ -567,7 +568,7 @@ module tb_adapt;
         zone_taps[1] = 5'(rand_range(8, 16));
         zone_taps[2] = 5'(rand_range(6, 18));
         zone_len     = 3'(rand_range(3, 5));
-        // sectors 0 to 3 saturate the count, which reaches the switch there
+        // the group's first sector saturates the count, which reaches the switch there
         case (p)
           0:       zone_switch = 16'hffff;
           4:       zone_switch = 16'(rand_range(1500, 3000));
@@ -601,7 +602,11 @@ module tb_adapt;
         cfg.zone.coef_mu_trk   = '0;
         cfg.zone.target_mu_trk = '0;
       end
-      length = (p < 4) ? LongSector : rand_range(200, 700);
+      // The group starts from the zero preset, and its first sector runs until
+      // the equalizer has converged. The drift rule reads the centroid from the
+      // end of that sector, and the soft constraint's offset during convergence
+      // would otherwise count as drift.
+      length = (p == 0) ? FirstSector : ((p < 4) ? LongSector : rand_range(200, 700));
 
       for (int b = 0; b < length; b++) begin
         if (p >= 4 && $urandom_range(0, 299) == 0) mask_next = 3'($urandom_range(1, 7));
