@@ -169,6 +169,14 @@ module tb_pdet;
     return level;
   endfunction
 
+  // A sector off the preamble breaks the history rule of the sector start, so
+  // its first SkipBits decisions may be wrong and are not scored. A level whose
+  // window reaches them is checked against the model only.
+  function automatic bit level_scored(int index, int s);
+    return sectors[s].preamble > 0
+        || index - sectors[s].len + 1 >= sector_first_bit[s] + int'(SkipBits);
+  endfunction
+
   function automatic int saturate_level(int level);
     if (level > 2047) begin
       return 2047;
@@ -399,7 +407,8 @@ module tb_pdet;
       counted_bits[s]++;
       if (fast.bits[k] !== bit_value[index]) begin
         fast_errors[s]++;
-      end else if (sectors[s].exact && sectors[s].erase_pct == 0 && sectors[s].drift == 0) begin
+      end else if (sectors[s].exact && sectors[s].erase_pct == 0 && sectors[s].drift == 0
+                   && level_scored(index, s)) begin
         int expected;
         expected = saturate_level(ideal_level(index, sectors[s].taps, sectors[s].len));
         if (int'(fast.level[k]) != expected) begin
