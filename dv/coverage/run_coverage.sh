@@ -34,7 +34,7 @@ else
   UNITS=${COV_UNITS-$(cd "$ROOT/dv/unit" && ls -d */ | tr -d /)}
 fi
 
-# One C++ compile per model at a time: the runs are started JOBS at once.
+# One C++ compile per unit model, because the units are started JOBS at once.
 VFLAGS=(--binary --timing -O1 -j 1 -Wno-fatal -Wno-lint -Wno-style
         --coverage-line --coverage-user
         --x-assign unique --x-initial unique --assert
