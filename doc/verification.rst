@@ -39,6 +39,9 @@ AXI4-Stream sink   ``m_axis_tready_i`` always high, low in isolated stalls of a
 Scoreboard         Every accepted beat (tdata, tkeep, tuser, tlast) against the
                    model's next beat in order, a record of every sector on the
                    stream, and every model beat with the cycle it appeared on
+Interrupt check    ``irq_o`` on every edge after reset against the model's
+                   interrupt register of the same cycle, an unknown value
+                   counting as a mismatch
 Watchdog           A test fails when no beat is accepted, no APB transfer
                    completes and no sector starts for 20,000 cycles
 =================  ==============================================================

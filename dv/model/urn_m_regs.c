@@ -405,7 +405,9 @@ void urn_m_regs_cycle(urn_model_t *m)
     if (ev->comb_sat)
         n->comb_sat_count = sat_inc(n->comb_sat_count, 0xFFFFFFFFu);
     sticky_set(n, ev_bits);
-    n->irq = (n->int_status & n->int_enable) != 0;
+
+    /* irq_o is registered from the bits of this cycle, so it follows them by one edge */
+    n->irq = (p->int_status & p->int_enable) != 0;
 
     urn_m_cap_cycle(m, ev_bits);
 }

@@ -372,6 +372,8 @@ int64_t urn_model_probe(void *h, int what)
     }
     case URN_PROBE_ANCHOR:
         return (int64_t)(s->track.anchor & 3u) | (int64_t)(s->align.home & 3u) << 2;
+    case URN_PROBE_IRQ:
+        return s->regs.irq;
     default:
         return 0;
     }

@@ -65,7 +65,8 @@ enum urn_probe_e {
     URN_PROBE_PENDING       = 15, /* expected beats not yet popped */
     URN_PROBE_CYCLES        = 16, /* cycles since reset, reset cycles excluded */
     URN_PROBE_TA            = 17, /* readers with ta_o set at the front-end output */
-    URN_PROBE_ANCHOR        = 18  /* tracking anchor in bits 1:0, home in bits 3:2 */
+    URN_PROBE_ANCHOR        = 18, /* tracking anchor in bits 1:0, home in bits 3:2 */
+    URN_PROBE_IRQ           = 19  /* irq_o as the block drives it this cycle */
 };
 
 /* ============================================================================

@@ -73,6 +73,7 @@ package urn_model_dpi_pkg;
   localparam int PROBE_COMB_SAMPLES = 14;
   localparam int PROBE_PENDING      = 15;
   localparam int PROBE_CYCLES       = 16;
+  localparam int PROBE_IRQ          = 19;
 
   // reader number of a per-reader probe
   function automatic int probe_reader(int what, int reader);

@@ -622,6 +622,7 @@ package urn_tb_pkg;
     logic          [ 2:0] tuser;
     logic                 tlast;
     logic                 irq;
+    logic                 irq_last;
 
     // APB select and enable on the ports this cycle
     logic                 psel_now;
@@ -722,6 +723,7 @@ package urn_tb_pkg;
         if (apb.completed != done_before) begin
           progress();
         end
+        irq_check();
         for (int r = 0; r < num_readers; r++) begin
           valid_mask |= int'(rdr_valid[r]) << r;
           overload_mask |= int'(rdr_overload[r]) << r;
@@ -811,6 +813,22 @@ package urn_tb_pkg;
       servo_gate = ctl.servo_gate;
       zone       = ctl.zone_o;
       tready     = traffic ? sink.tready : 1'b1;
+    endfunction
+
+    // interrupt against the model's register of the same cycle
+    function void irq_check();
+      logic expected;
+      expected = 1'(urn_model_probe(model, PROBE_IRQ));
+      if (irq !== expected) begin
+        log.error($sformatf("irq_o %b, model %b", irq, expected));
+      end
+      if (irq === 1'b1 && irq_last !== 1'b1) begin
+        cover_hit("irq_rise");
+      end
+      if (irq === 1'b0 && irq_last === 1'b1) begin
+        cover_hit("irq_fall");
+      end
+      irq_last = irq;
     endfunction
 
     function void cover_hit(string name);
