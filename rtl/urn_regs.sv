@@ -52,9 +52,6 @@ module urn_regs
 
   localparam int unsigned AW       = 10;
   localparam int unsigned WordW    = $clog2(ZONE_WORDS);
-  localparam int unsigned PairW    = $clog2(FIR_TAPS / 2);
-  localparam int unsigned ReaderW  = 2;
-  localparam int unsigned RdrW     = $clog2(NUM_READERS);
 
   localparam logic [AW-1:0] AddrInfo       = 10'h000;
   localparam logic [AW-1:0] AddrCtrl       = 10'h001;
@@ -96,36 +93,6 @@ module urn_regs
   localparam int unsigned   CmdCapArm      = 5;
   localparam int unsigned   CmdCapStop     = 6;
 
-  // status bit positions shared by STICKY and INT_STATUS
-  localparam int unsigned   EvStart        = 0;
-  localparam int unsigned   EvSync         = 1;
-  localparam int unsigned   EvDone         = 2;
-  localparam int unsigned   EvMon          = 3;
-  localparam int unsigned   EvAbort        = 4;
-  localparam int unsigned   EvServo        = 5;
-  localparam int unsigned   EvNoSync       = 6;
-  localparam int unsigned   EvOverflow     = 7;
-  localparam int unsigned   EvZoneLate     = 8;
-  localparam int unsigned   EvTargetSat    = 9;
-  localparam int unsigned   EvCombSat      = 10;
-  localparam int unsigned   EvZoneInvalid  = 11;
-  localparam int unsigned   EvCoefSat      = 12;
-  localparam int unsigned   EvPeriodHeld   = 15;
-  localparam int unsigned   EvDead         = 16;
-  localparam int unsigned   EvTa           = 20;
-  localparam int unsigned   EvOfsLimit     = 23;
-  localparam int unsigned   EvW            = 24;
-
-  localparam logic [NUM_READERS-1:0] AllReaders = '1;
-  localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
-  localparam logic [EvW-1:0] IntMask    = (ReaderBits << EvTa) | (ReaderBits << EvDead)
-                                          | (ReaderBits << EvCoefSat) | EvW'(12'hFFF)
-                                          | (EvW'(1'b1) << EvOfsLimit)
-                                          | (EvW'(1'b1) << EvPeriodHeld);
-  localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
-
-  localparam int unsigned   TaCountW       = 16;
-  localparam int unsigned   CountW         = 32;
   localparam int unsigned   CapWords       = 5;
 
   // ===========================================================================
@@ -166,18 +133,15 @@ module urn_regs
 
   urn_glb_cfg_t    shadow_q;
   urn_glb_cfg_t    glb_q;
-  coef_t           preset_shadow_q [PRESETS][NUM_READERS][FIR_TAPS];
-  coef_t           preset_q        [PRESETS][NUM_READERS][FIR_TAPS];
-  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] active_preset_q;
-  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] snap_coef_q;
-  tap_t            [TARGET_TAPS-1:0]               snap_target_q;
-  logic            [EvW-1:0]        sticky_q;
-  logic            [EvW-1:0]        int_status_q;
-  logic            [EvW-1:0]        int_enable_q;
-  logic                             irq_q;
-  logic            [TaCountW-1:0]   ta_count_q [NUM_READERS];
-  logic            [CountW-1:0]     drop_count_q;
-  logic            [CountW-1:0]     sat_count_q;
+  logic            [31:0]           coef_data;
+  logic            [EVENT_W-1:0]    event_bits;
+  logic            [EVENT_W-1:0]    sticky;
+  logic            [EVENT_W-1:0]    int_status;
+  logic            [EVENT_W-1:0]    int_enable;
+  logic            [NUM_READERS-1:0] dead;
+  logic            [NUM_READERS-1:0][31:0] ta_count;
+  logic            [31:0]           drop_count;
+  logic            [31:0]           sat_count;
   logic                             commit_copy_q;
   logic                             preset_pending_q;
   logic                             first_q;
@@ -204,7 +168,7 @@ module urn_regs
   // capture buffer
   urn_cap_cfg_t          cap_cfg_q;
   logic [CAP_ADDR_W-1:0] cap_addr_q;
-  logic [EvW-1:0]        cap_events_q;
+  logic [EVENT_W-1:0]    cap_events_q;
   logic                  cap_busy;
   logic                  cap_arm;
   logic                  cap_stop;
@@ -300,59 +264,36 @@ module urn_regs
     end
   end
 
-  // preset and snapshot words hold an even tap in the low half
-  function automatic logic [31:0] coef_pair(input coef_t even, input coef_t odd);
-    return {4'd0, odd, 4'd0, even};
-  endfunction
-
   always_comb begin
-    logic [ReaderW-1:0] reader;
-    logic [PairW-1:0]   pair;
-    logic [1:0]         set;
-
-    reader    = addr[4:3];
-    pair      = addr[PairW-1:0];
-    set       = addr[6:5];
     read_data = '0;
 
-    if (addr_preset) begin
-      if (32'(reader) < NUM_READERS) begin
-        read_data = coef_pair(preset_shadow_q[set][reader[RdrW-1:0]][{pair, 1'b0}],
-                              preset_shadow_q[set][reader[RdrW-1:0]][{pair, 1'b1}]);
-      end
-    end else if (addr_snap) begin
-      if (32'(reader) < NUM_READERS) begin
-        read_data = coef_pair(snap_coef_q[reader[RdrW-1:0]][{pair, 1'b0}],
-                              snap_coef_q[reader[RdrW-1:0]][{pair, 1'b1}]);
-      end
+    if (addr_preset || addr_snap || addr_target_snap) begin
+      read_data = coef_data;
     end else begin
       case (addr)
         AddrInfo:       read_data = {MapVersion, 8'(ZONES), 4'(PRESETS), 4'(NUM_READERS)};
         AddrCtrl:       read_data = ctrl_image;
         AddrStatus:     read_data = status_image;
-        AddrSticky:     read_data = 32'(sticky_q);
-        AddrIntStatus:  read_data = 32'(int_status_q);
-        AddrIntEnable:  read_data = 32'(int_enable_q);
+        AddrSticky:     read_data = 32'(sticky);
+        AddrIntStatus:  read_data = 32'(int_status);
+        AddrIntEnable:  read_data = 32'(int_enable);
         AddrStage:      read_data = {stage_mask, 11'd0, stage_zone};
         AddrSectorFmt:  read_data = fmt_image;
         AddrSyncPat:    read_data = shadow_q.sync_pattern;
         AddrSyncWindow: read_data = 32'(shadow_q.sync_window);
         AddrDataLen:    read_data = 32'(shadow_q.data_len);
-        AddrDropCount:  read_data = drop_count_q;
-        AddrSatCount:   read_data = sat_count_q;
+        AddrDropCount:  read_data = drop_count;
+        AddrSatCount:   read_data = sat_count;
         AddrMonMse:     read_data = mon_i.mse;
         AddrMonPower:   read_data = mon_i.power;
         AddrMonSnr:     read_data = {16'd0, mon_i.snr_db};
-        AddrTargetSnap: read_data = {6'd0, snap_target_q[1], 6'd0, snap_target_q[0]};
-        AddrTargetSnap + 10'd1: read_data = {6'd0, snap_target_q[3], 6'd0, snap_target_q[2]};
-        AddrTargetSnap + 10'd2: read_data = {22'd0, snap_target_q[4]};
         AddrCapCtrl:    read_data = cap_ctrl_image;
         AddrCapStatus:  read_data = cap_status_image;
         AddrCapAddr:    read_data = 32'(cap_addr_q);
         default: begin
           for (int unsigned r = 0; r < NUM_READERS; r++) begin
             if (addr == AddrTaCount0 + AW'(r)) begin
-              read_data = 32'(ta_count_q[r]);
+              read_data = ta_count[r];
             end
             if (addr == AddrOffset0 + AW'(r)) begin
               read_data = 32'($unsigned(ofs_i[r]));
@@ -503,8 +444,9 @@ module urn_regs
   logic        snap_fire;
   logic        preset_req_fire;
   logic        clear_fire;
-  logic [EvW-1:0] sticky_clear;
-  logic [EvW-1:0] int_clear;
+  logic [EVENT_W-1:0] sticky_clear;
+  logic [EVENT_W-1:0] int_clear;
+  logic        int_enable_we;
 
   // The command bits of a commit burst act when the burst ends, whatever the
   // master has done meanwhile, so the table is never left without its commit.
@@ -517,8 +459,9 @@ module urn_regs
   assign discard         = cmd_bits[CmdDiscard];
   assign cap_arm         = cmd_bits[CmdCapArm];
   assign cap_stop        = cmd_bits[CmdCapStop];
-  assign sticky_clear    = (wr_fire && (addr_q == AddrSticky)) ? write_image[EvW-1:0] : '0;
-  assign int_clear       = (wr_fire && (addr_q == AddrIntStatus)) ? write_image[EvW-1:0] : '0;
+  assign sticky_clear    = (wr_fire && (addr_q == AddrSticky)) ? write_image[EVENT_W-1:0] : '0;
+  assign int_clear       = (wr_fire && (addr_q == AddrIntStatus)) ? write_image[EVENT_W-1:0] : '0;
+  assign int_enable_we   = wr_fire && (addr_q == AddrIntEnable);
 
   // merged image of a read-write register
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -537,6 +480,7 @@ module urn_regs
   logic [31:0] length_write;
   logic [31:0] enable_write;
   logic [31:0] preset_write;
+  logic        preset_we;
   logic [31:0] cap_ctrl_write;
   logic [31:0] cap_addr_write;
 
@@ -545,14 +489,15 @@ module urn_regs
   assign pattern_write = merge(shadow_q.sync_pattern, wdata_q, byte_mask);
   assign window_write  = merge(32'(shadow_q.sync_window), wdata_q, byte_mask);
   assign length_write  = merge(32'(shadow_q.data_len), wdata_q, byte_mask);
-  assign enable_write  = merge(32'(int_enable_q), wdata_q, byte_mask);
+  assign enable_write  = merge(32'(int_enable), wdata_q, byte_mask);
   assign cap_ctrl_write = merge(cap_ctrl_image, wdata_q, byte_mask);
   assign cap_addr_write = merge(32'(cap_addr_q), wdata_q, byte_mask);
+  assign preset_write   = merge(read_data, wdata_q, byte_mask);
+  assign preset_we      = wr_fire && addr_q_preset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q     <= '0;
-      int_enable_q <= '0;
+      shadow_q <= '0;
     end else if (wr_fire) begin
       case (addr_q)
         AddrCtrl: begin
@@ -568,7 +513,6 @@ module urn_regs
         AddrSyncPat:    shadow_q.sync_pattern <= pattern_write;
         AddrSyncWindow: shadow_q.sync_window <= window_write[11:0];
         AddrDataLen:    shadow_q.data_len <= length_write[19:0];
-        AddrIntEnable:  int_enable_q <= enable_write[EvW-1:0] & IntMask;
         default: ;
       endcase
     end
@@ -591,36 +535,6 @@ module urn_regs
       end
       if (addr_q == AddrCapAddr) begin
         cap_addr_q <= cap_addr_write[CAP_ADDR_W-1:0];
-      end
-    end
-  end
-
-  // preset bank, shadow then committed
-  logic [1:0]       preset_set;
-  logic [RdrW-1:0]  preset_reader;
-  logic [PairW-1:0] preset_pair;
-
-  coef_t            preset_even;
-  coef_t            preset_odd;
-
-  assign preset_even   = coef_t'(preset_write[11:0]);
-  assign preset_odd    = coef_t'(preset_write[27:16]);
-  assign preset_set    = addr_q[6:5];
-  assign preset_reader = addr_q[RdrW+2:3];
-  assign preset_pair   = addr_q[PairW-1:0];
-  assign preset_write = merge(read_data, wdata_q, byte_mask);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      preset_shadow_q <= '{default: '0};
-      preset_q        <= '{default: '0};
-    end else begin
-      if (wr_fire && addr_q_preset && (32'(addr_q[4:3]) < NUM_READERS)) begin
-        preset_shadow_q[preset_set][preset_reader][{preset_pair, 1'b0}] <= preset_even;
-        preset_shadow_q[preset_set][preset_reader][{preset_pair, 1'b1}] <= preset_odd;
-      end
-      if (commit_copy_q) begin
-        preset_q <= preset_shadow_q;
       end
     end
   end
@@ -708,84 +622,72 @@ module urn_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q         <= '0;
-      active_preset_q  <= '0;
       first_q          <= 1'b1;
       preset_pending_q <= 1'b0;
     end else begin
       if (start_i) begin
         active_q <= next_cfg;
       end
-      if (sos_i) begin
-        for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-            active_preset_q[r][t] <= preset_q[copy.preset_sel][r][t];
-          end
-        end
-      end
       first_q          <= first_d;
       preset_pending_q <= preset_pending_d;
     end
   end
 
-  assign preset_coef_o = active_preset_q;
   assign reader_mask_o = sector_cfg_o.zone.reader_en[NUM_READERS-1:0]
-                         & ~sticky_q[EvDead+:NUM_READERS];
+                         & ~dead;
 
   // ===========================================================================
-  // Coefficient snapshot
+  // Preset bank and coefficient snapshot
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_coef_q   <= '0;
-      snap_target_q <= '0;
-    end else if (snap_fire) begin
-      snap_coef_q   <= coef_i;
-      snap_target_q <= target_i;
-    end
-  end
+  urn_regs_coef #(
+    .NUM_READERS (NUM_READERS)
+  ) u_coef (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .wr_i          (preset_we),
+    .wr_word_i     (addr_q[6:0]),
+    .wr_data_i     (preset_write),
+    .commit_i      (commit_copy_q),
+    .snap_i        (snap_fire),
+    .coef_i        (coef_i),
+    .target_i      (target_i),
+    .sos_i         (sos_i),
+    .preset_sel_i  (copy.preset_sel),
+    .rd_preset_i   (addr_preset),
+    .rd_snap_i     (addr_snap),
+    .rd_target_i   (addr_target_snap),
+    .rd_word_i     (addr[6:0]),
+    .rd_data_o     (coef_data),
+    .preset_coef_o (preset_coef_o)
+  );
 
   // ===========================================================================
   // Status, interrupts and counters
   // ===========================================================================
 
-  logic [EvW-1:0] event_bits;
-
-  always_comb begin
-    event_bits                            = '0;
-    event_bits[EvStart]                   = events_i.sector_start;
-    event_bits[EvSync]                    = events_i.sync_found;
-    event_bits[EvDone]                    = events_i.sector_done;
-    event_bits[EvMon]                     = mon_i.valid;
-    event_bits[EvAbort]                   = events_i.aborted;
-    event_bits[EvServo]                   = events_i.servo;
-    event_bits[EvNoSync]                  = events_i.no_sync;
-    event_bits[EvOverflow]                = events_i.overflow;
-    event_bits[EvZoneLate]                = events_i.zone_late;
-    event_bits[EvTargetSat]               = events_i.target_sat;
-    event_bits[EvCombSat]                 = events_i.comb_sat;
-    event_bits[EvZoneInvalid]             = events_i.zone_invalid;
-    event_bits[EvCoefSat+:NUM_READERS]    = events_i.coef_sat[NUM_READERS-1:0];
-    event_bits[EvDead+:NUM_READERS]       = events_i.dead[NUM_READERS-1:0];
-    event_bits[EvTa+:NUM_READERS]         = events_i.ta_start[NUM_READERS-1:0];
-    event_bits[EvOfsLimit]                = events_i.ofs_limit;
-    event_bits[EvPeriodHeld]              = events_i.period_held;
-  end
-
-  // an event wins over a clear in the same cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sticky_q     <= '0;
-      int_status_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      sticky_q     <= ((sticky_q & ~sticky_clear) | event_bits) & StickyMask;
-      int_status_q <= ((int_status_q & ~int_clear) | event_bits) & IntMask;
-      irq_q        <= |(int_status_q & int_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
+  urn_regs_event #(
+    .NUM_READERS (NUM_READERS)
+  ) u_event (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .events_i        (events_i),
+    .mon_valid_i     (mon_i.valid),
+    .sticky_clear_i  (sticky_clear),
+    .int_clear_i     (int_clear),
+    .int_enable_we_i (int_enable_we),
+    .int_enable_i    (enable_write[EVENT_W-1:0]),
+    .count_clear_i   (clear_fire),
+    .events_o        (event_bits),
+    .sticky_o        (sticky),
+    .int_status_o    (int_status),
+    .int_enable_o    (int_enable),
+    .dead_o          (dead),
+    .ta_count_o      (ta_count),
+    .drop_count_o    (drop_count),
+    .sat_count_o     (sat_count),
+    .irq_o           (irq_o)
+  );
 
   // ===========================================================================
   // Capture control
@@ -810,35 +712,6 @@ module urn_regs
     cap_ctl_o.rd_addr = cap_addr_q;
   end
 
-  // Saturating counters, where an event in the cycle of a clear counts one.
-  // The clear comes from the bus late in the cycle, so it only chooses
-  // between the counted and the restarted value.
-  function automatic logic [CountW-1:0] count_up(input logic [CountW-1:0] count,
-                                                 input logic              clear,
-                                                 input logic              inc,
-                                                 input logic [CountW-1:0] limit);
-    logic [CountW-1:0] kept;
-    logic [CountW-1:0] fresh;
-    kept  = (inc && (count != limit)) ? count + 1'b1 : count;
-    fresh = (inc && (limit != '0)) ? CountW'(1'b1) : '0;
-    return clear ? fresh : kept;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ta_count_q   <= '{default: '0};
-      drop_count_q <= '0;
-      sat_count_q  <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        ta_count_q[r] <= TaCountW'(count_up(CountW'(ta_count_q[r]), clear_fire,
-                                            events_i.ta_start[r], CountW'({TaCountW{1'b1}})));
-      end
-      drop_count_q <= count_up(drop_count_q, clear_fire, events_i.drop, '1);
-      sat_count_q  <= count_up(sat_count_q, clear_fire, events_i.comb_sat, '1);
-    end
-  end
-
   // ===========================================================================
   // Unused inputs
   // ===========================================================================
@@ -846,8 +719,8 @@ module urn_regs
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, paddr_i[1:0], burst_busy, ctrl_write[31:20], ctrl_write[15:14],
                           ctrl_write[7:1], fmt_write[31:29], fmt_write[23:22], fmt_write[15:12],
-                          window_write[31:12], length_write[31:20], enable_write[31:EvW],
-                          preset_write[31:28], preset_write[15:12], write_image[31:7],
+                          window_write[31:12], length_write[31:20], enable_write[31:EVENT_W],
+                          write_image[31:7],
                           cap_ctrl_write[31:24], cap_ctrl_write[22:21], cap_ctrl_write[14:13],
                           cap_ctrl_write[7], cap_ctrl_write[3:2], cap_addr_write[31:CAP_ADDR_W]};
 
@@ -863,17 +736,13 @@ module urn_regs
   `URN_ASSERT(commit_after_burst, commit_fire |-> !burst_busy)
   `URN_ASSERT(start_with_copy, start_i |-> zone_ready_o && zone_valid_o && glb_q.enable)
   `URN_ASSERT(cap_read_when_free, cap_ctl_o.rd |-> !cap_busy && !cap_arm)
-  `URN_STATIC_ASSERT(event_width, EvW == EVENT_W)
   `URN_ASSERT(start_then_sos, start_i |=> sos_i)
   `URN_ASSERT(sos_after_start, sos_i |-> $past(start_i))
   `URN_ASSERT(start_copy_stable, start_i |=> $stable(copy) && $stable(copy_zone) && $stable(glb_q))
   `URN_ASSERT(cfg_holds, !sos_i |-> $stable(sector_cfg_o))
   `URN_ASSERT_KNOWN(pready_known, pready_o)
-  `URN_ASSERT_KNOWN(irq_known, irq_o)
   `URN_COVER(commit_in_start, commit_fire && sos_i)
-  `URN_COVER(clear_meets_event, |(sticky_clear & event_bits))
   `URN_ASSERT(anchors_in_range, home_i < (READER_W)'(NUM_READERS)
               && track_anchor_i < (READER_W)'(NUM_READERS))
-  `URN_ASSERT_IMPLY(ofs_limit_sticks, events_i.ofs_limit, ##1 sticky_q[EvOfsLimit])
 
 endmodule

@@ -33,6 +33,8 @@ ${URN_ROOT}/rtl/urn_obuf.sv
 ${URN_ROOT}/rtl/urn_mon_cap.sv
 ${URN_ROOT}/rtl/urn_mon.sv
 ${URN_ROOT}/rtl/urn_zone.sv
+${URN_ROOT}/rtl/urn_regs_event.sv
+${URN_ROOT}/rtl/urn_regs_coef.sv
 ${URN_ROOT}/rtl/urn_regs.sv
 ${URN_ROOT}/rtl/urn_tdmr_core.sv
 ${URN_ROOT}/rtl/urn_tdmr3.sv

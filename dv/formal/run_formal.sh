@@ -4,7 +4,9 @@
 # Stages the sources and runs every SymbiYosys proof
 # =============================================================================
 #
-# Usage: run_formal.sh BUILD_DIR
+# Usage: run_formal.sh BUILD_DIR [PROOF ...]
+# PROOF names one run (inreg, regs, obuf_control, obuf_order), and every run
+# is made when none is named.
 # The output buffer is staged with a FIFO depth of eight, so its FIFO maps to
 # flops and the proofs stay small. Every other source is copied unchanged.
 # A proof that fails, times out or stays undecided fails the run.
@@ -13,8 +15,10 @@ set -u
 
 ROOT=${URN_ROOT:?URN_ROOT is not set}
 OUT=${1:?build folder}
-RTL="urn_tdmr_pkg.sv urn_assert.svh urn_inreg.sv urn_zone.sv urn_regs.sv urn_ram_1r1w.sv
-     urn_obuf_pack.sv"
+shift
+ONLY="$*"
+RTL="urn_tdmr_pkg.sv urn_assert.svh urn_inreg.sv urn_zone.sv urn_regs_event.sv urn_regs_coef.sv
+     urn_regs.sv urn_ram_1r1w.sv urn_obuf_pack.sv"
 
 rm -rf "$OUT"
 mkdir -p "$OUT/src"
@@ -36,10 +40,15 @@ fi
 # ---------------------------------------------------------------------------
 
 status=0
+runs=0
 : > "$OUT/summary.txt"
 for proof in "inreg" "regs" "obuf control" "obuf order"; do
   set -- $proof
   name=${1}${2:+_$2}
+  if [ -n "$ONLY" ] && ! echo " $ONLY " | grep -q " $name "; then
+    continue
+  fi
+  runs=$((runs + 1))
   start=$(date +%s)
   (cd "$OUT" && sby -f "$1.sby" ${2:-} > "$name.log" 2>&1)
   rc=$?
@@ -54,5 +63,10 @@ for proof in "inreg" "regs" "obuf control" "obuf order"; do
   fi
   echo "$line" | tee -a "$OUT/summary.txt"
 done
+
+if [ $runs -eq 0 ]; then
+  echo "FAIL formal: no proof named $ONLY" | tee -a "$OUT/summary.txt"
+  status=1
+fi
 
 exit $status

@@ -6,6 +6,8 @@ ${URN_ROOT}/rtl/macros/fakeram7_256x32.sv
 ${URN_ROOT}/rtl/macros/fakeram7_2048x39.sv
 ${URN_ROOT}/rtl/urn_ram_1p.sv
 ${URN_ROOT}/rtl/urn_zone.sv
+${URN_ROOT}/rtl/urn_regs_event.sv
+${URN_ROOT}/rtl/urn_regs_coef.sv
 ${URN_ROOT}/rtl/urn_regs.sv
 ${URN_ROOT}/rtl/urn_mon_cap.sv
 ${URN_ROOT}/rtl/urn_mon.sv
