@@ -199,6 +199,13 @@ A stop command in IDLE or STOPPED does nothing. An arm in any state restarts
 the capture as above and discards the capture in progress. When one write of
 CMD sets both CAP_ARM and CAP_STOP, the arm is taken and the stop ignored.
 
+A discarded capture writes no further beat to the RAM. An arm that completes
+on cycle c writes nothing on cycle c, so the beat of cycle c - 1 that the
+capture in progress had taken is dropped, and its address keeps the beat
+written there before. In the same way no beat is written on a cycle that ends
+with ``rst_ni`` low. When reset asserts in cycle r, the beat of cycle r - 1 is
+dropped and the last beat written is that of cycle r - 2.
+
 12.7 Status and readback
 ========================
 
@@ -245,9 +252,10 @@ wrapped captures of both sources, every error shift, a stop while armed with
 and without the start event on the cycle before, a stop on the cycle after the
 arm with START_EN clear, an arm together with a stop, a re-arm
 while running, the same start and stop event, an event position that holds no
-event, and a reset in mid-capture followed by reads of the kept beats. With
-seed 1, ``make test-unit-mon_cap`` checks 646,882 values, reads back 4,753
-beats and runs 88 captures, and Verilator measures 100% of the lines and
+event, and a reset in mid-capture followed by reads of the kept beats. After a
+re-arm and after a reset it reads the address of the dropped beat and the two
+addresses on either side. With seed 1, ``make test-unit-mon_cap`` checks
+645,519 values, reads back 4,665 beats and runs 88 captures, and Verilator measures 100% of the lines and
 branches of ``urn_mon_cap.sv`` (``make coverage``).
 
 The register testbench (``dv/unit/regs``) reaches the capture through APB.

@@ -428,9 +428,13 @@ apbdrop   A write abandoned after its setup cycle, a write      Neither change a
           whose data and strobes change after it, and three     complete on c without pready_o and
           commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
           or 17                                                 sector completes, bit-exact
+caprearm  A full capture, then a capture re-armed after 300     The five addresses around each       133 s
+          beats and one ended by a reset after 500 beats,       dropped beat hold the beats of the
+          each followed by reads around the address of the      driven ports that section 12.6
+          beat that it drops                                    gives, bit-exact
 ========  ====================================================  ===================================  =======
 
-The last seven tests were timed with two runs at once on a loaded machine,
+The last eight tests were timed with two runs at once on a loaded machine,
 compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
@@ -589,6 +593,7 @@ TA start and death on every reader                    deadeach
 CAP_STOP on each cycle around the start event        capstop
 Zone-table read decoded during a prefetch            zoneread
 psel_i dropped during a commit burst                  apbdrop
+Capture beat dropped by a re-arm and by a reset       caprearm
 ====================================================  ==============
 
 14.7 Running the tests

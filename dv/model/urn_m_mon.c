@@ -161,16 +161,14 @@ void urn_m_cap_cycle(urn_model_t *m, uint32_t events)
         stop_now = 1;
     }
 
-    /* write of the beat taken last cycle, and the status it updates */
-    if (pc->pend) {
+    /* write of the beat taken last cycle, and the status it updates; an arm drops it */
+    if (pc->pend && !arm) {
         memcpy(m->cap_ram[pc->pend_addr], pc->pend_rec, sizeof(pc->pend_rec));
-        if (!arm) {
-            if (pc->count == CAP_DEPTH)
-                nc->wrapped = 1;
-            nc->count = pc->count < CAP_DEPTH ? pc->count + 1 : CAP_DEPTH;
-            nc->oldest = nc->wrapped ? (uint16_t)((pc->pend_addr + 1) % CAP_DEPTH) : 0;
-            nc->state = (pc->pend_last || stop_now) ? CAP_STOPPED : CAP_RUNNING;
-        }
+        if (pc->count == CAP_DEPTH)
+            nc->wrapped = 1;
+        nc->count = pc->count < CAP_DEPTH ? pc->count + 1 : CAP_DEPTH;
+        nc->oldest = nc->wrapped ? (uint16_t)((pc->pend_addr + 1) % CAP_DEPTH) : 0;
+        nc->state = (pc->pend_last || stop_now) ? CAP_STOPPED : CAP_RUNNING;
     }
     nc->pend = 0;
 

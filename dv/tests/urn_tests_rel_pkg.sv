@@ -692,6 +692,101 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
+  // caprearm: a re-arm and a reset write no beat of the discarded capture
+  // ===========================================================================
+
+  class urn_test_caprearm extends urn_test_capture;
+    localparam int Around = 2;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 32768;
+    endfunction
+
+    task read_record(int address, output logic [155:0] rec);
+      logic [31:0] v;
+      wr("CAP_ADDR", 0, address);
+      for (int w = 0; w < 5; w++) begin
+        rd("CAP_DATA", w, v);
+        if (w < 4) begin
+          rec[32*w+:32] = v;
+        end else begin
+          rec[155:128] = v[27:0];
+        end
+      end
+    endtask
+
+    // The discarded capture from cycle c holds the addresses below dropped,
+    // and the full capture from cycle fill still holds dropped and above.
+    task check_around(int dropped, int c, int fill, string what);
+      logic [155:0] rec;
+      int bad = 0;
+      if (!driven.exists(c + dropped) || !driven.exists(fill + dropped)
+          || driven[c+dropped] === driven[fill+dropped]) begin
+        log.error($sformatf("%s: the dropped beat cannot be told from the kept one", what), 1'b1);
+      end
+      for (int a = dropped - Around; a <= dropped + Around; a++) begin
+        int t = a < dropped ? c + a : fill + a;
+        read_record(a, rec);
+        if (!driven.exists(t) || rec !== driven[t]) begin
+          bad++;
+          log.error($sformatf("%s: address %0d holds %039h, expected the beat of cycle %0d", what,
+                              a, rec, t));
+        end
+      end
+      notes.push_back($sformatf("%s: beat %0d dropped, %0d of %0d addresses around it as expected",
+                                what, dropped, 2 * Around + 1 - bad, 2 * Around + 1));
+    endtask
+
+    virtual task run();
+      int s, fill, c, c_rearm, c_reset;
+      fork
+        record_inputs();
+      join_none
+      bring_up(331, 0);
+
+      // every address written once from the input side
+      s = add_sector(data_len, OutDone);
+      wait_beat(urn_gen_sector_beat(env.gen, s, SEC_RISE) - 100);
+      cap_arm(cap_ctrl(0, 0, 0, 0, 0, 0, 0), fill);
+      wait_stopped(4000, "full capture");
+
+      // A re-arm completing on cycle c_rearm drops the beat of c_rearm - 1,
+      // and the new arm waits on a position that holds no event.
+      cap_arm(cap_ctrl(0, 0, 0, 0, 0, 0, 0), c);
+      wait_cycles(300);
+      cap_arm(cap_ctrl(0, 0, 0, 1, 27, 0, 0), c_rearm);
+      apb_write(addr("CMD"), CapStopCmd);
+      readback("re-armed, stop command", 0, 0);
+      check_around(c_rearm - 1 - c, c, fill, "re-arm");
+      wait_beat(sector_end_beat(s) + 100);
+
+      // The reset pushed after edge c_reset falls behind edge c_reset + 1, so
+      // it drops the beat of cycle c_reset + 1.
+      s = add_sector_after(40, data_len, OutDone);
+      wait_beat(sector_end_beat(s) + 100);
+      cap_arm(cap_ctrl(0, 0, 0, 0, 0, 0, 0), c);
+      wait_cycles(500);
+      c_reset        = env.cycle;
+      env.rst_n_next = 1'b0;
+      wait_cycles(4);
+      env.rst_n_next = 1'b1;
+      wait_cycles(3);
+      readback("after reset", 0, 0);
+      check_around(c_reset + 1 - c, c, fill, "reset");
+      program_format();
+      urn_prog_preset_write(0);
+      urn_prog_zone_write(0);
+      urn_prog_int_enable(32'h00ff_ffff);
+      urn_prog_ctrl(1, 0, 8);
+      enter_zone(0);
+      s = add_sector_after(40, data_len, OutDone);
+      run_sectors();
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -703,6 +798,7 @@ package urn_tests_rel_pkg;
     urn_test_capstop  t_capstop;
     urn_test_zoneread t_zoneread;
     urn_test_apbdrop  t_apbdrop;
+    urn_test_caprearm t_caprearm;
     case (name)
       "ofslimit": begin
         t_ofslimit = new(env);
@@ -731,6 +827,10 @@ package urn_tests_rel_pkg;
       "apbdrop": begin
         t_apbdrop = new(env);
         return t_apbdrop;
+      end
+      "caprearm": begin
+        t_caprearm = new(env);
+        return t_caprearm;
       end
       default: return null;
     endcase

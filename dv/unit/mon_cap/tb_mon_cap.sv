@@ -172,6 +172,8 @@ module tb_mon_cap;
   bit               read_pending;
   int               read_addr;
   int               starts;
+  int               watch_addr = -1;
+  int               watch_reads;
   int               stops;
   int               wraps;
 
@@ -282,6 +284,9 @@ module tb_mon_cap;
         check(small_rdata === mem[1][read_addr],
               $sformatf("two-reader read of beat %0d", read_addr));
         reads++;
+        if (read_addr == watch_addr) begin
+          watch_reads++;
+        end
       end
       read_pending = 1'b0;
     end
@@ -379,10 +384,16 @@ module tb_mon_cap;
     idle(2);
   endtask
 
+  // address and record of the beat that the reset leaves unwritten
+  int               reset_next;
+  logic [CAP_W-1:0] reset_beat;
+
   task automatic apply_reset(input int cycles);
     quiet = 1'b1;
     @(negedge clk);
     #0.1;
+    reset_next = model.next;
+    reset_beat = model.cfg.source ? beat_out : beat_in[0];
     rst_n    = 1'b0;
     ctl.rd   = 1'b0;
     ctl.arm  = 1'b0;
@@ -392,6 +403,16 @@ module tb_mon_cap;
     rst_n = 1'b1;
     idle(1);
     quiet = 1'b0;
+  endtask
+
+  task automatic read_at(input int address);
+    @(negedge clk);
+    #0.1;
+    ctl.rd      = 1'b1;
+    ctl.rd_addr = CAP_ADDR_W'(address % Depth);
+    @(negedge clk);
+    #0.1;
+    ctl.rd = 1'b0;
   endtask
 
   // ===========================================================================
@@ -433,6 +454,7 @@ module tb_mon_cap;
   endtask
 
   task automatic test_meetings();
+    int dropped;
     // stop on the first armed cycle, with the start event on the same cycle
     phase = "stop in armed";
     @(negedge clk);
@@ -492,6 +514,33 @@ module tb_mon_cap;
     command(1'b0, 1'b1, '0);
     read_back(40);
 
+    // The arm edge writes nothing, so the RAM keeps the older beat at the
+    // address of the beat taken on the cycle before the arm.
+    phase = "re-arm drops the pending beat";
+    event_rate = 64;
+    command(1'b1, 1'b0, make_cfg(1'b0, 1'b0, 0, 1'b0, 0, 1'b0, 0));
+    idle(60);
+    @(negedge clk);
+    #0.1;
+    dropped     = model.next;
+    watch_addr  = dropped;
+    watch_reads = 0;
+    ctl.cfg = make_cfg(1'b0, 1'b0, 0, 1'b1, 27, 1'b0, 0);
+    ctl.arm = 1'b1;
+    @(negedge clk);
+    #0.1;
+    ctl.arm = 1'b0;
+    check(mem_known[dropped] && mem[0][dropped] !== beat_rec[0],
+          "the dropped beat differs from the stored one");
+    check(model.state == CAP_ARMED && model.count == 0, "re-armed capture waits");
+    command(1'b0, 1'b1, '0);
+    for (int a = dropped - 2; a <= dropped + 2; a++) begin
+      read_at(a);
+    end
+    idle(2);
+    check(watch_reads == 1, "the address of the dropped beat was read");
+    event_rate = 2;
+
     phase = "same start and stop event";
     event_rate = 50;
     command(1'b1, 1'b0, make_cfg(1'b0, 1'b1, 0, 1'b1, 7, 1'b1, 7));
@@ -513,6 +562,16 @@ module tb_mon_cap;
     idle(100);
     apply_reset(3);
     check(status.state == CAP_IDLE && status.count == '0, "reset returns to idle");
+
+    // the beat taken on the cycle before the reset is not written
+    watch_addr  = reset_next;
+    watch_reads = 0;
+    check(mem_known[reset_next] && mem[0][reset_next] !== reset_beat,
+          "the dropped beat differs from the stored one");
+    for (int a = reset_next - 2; a <= reset_next + 2; a++) begin
+      read_at(a);
+    end
+    check(watch_reads == 1, "the address of the dropped beat was read");
 
     // beats written before the reset keep their values and read in IDLE
     for (int i = 0; i < 50; i++) begin
