@@ -133,20 +133,22 @@ module urn_regs
 
   urn_glb_cfg_t    shadow_q;
   urn_glb_cfg_t    glb_q;
-  logic            [31:0]           coef_data;
-  logic            [EVENT_W-1:0]    event_bits;
-  logic            [EVENT_W-1:0]    sticky;
-  logic            [EVENT_W-1:0]    int_status;
-  logic            [EVENT_W-1:0]    int_enable;
-  logic            [NUM_READERS-1:0] dead;
-  logic            [NUM_READERS-1:0][31:0] ta_count;
-  logic            [31:0]           drop_count;
-  logic            [31:0]           sat_count;
   logic                             commit_copy_q;
   logic                             preset_pending_q;
   logic                             first_q;
   urn_sector_cfg_t                  active_q;
   urn_sector_cfg_t                  next_cfg;
+  logic            [31:0]           coef_data;
+
+  // status and counters
+  logic [EVENT_W-1:0]                 event_bits;
+  logic [EVENT_W-1:0]                 sticky;
+  logic [EVENT_W-1:0]                 int_status;
+  logic [EVENT_W-1:0]                 int_enable;
+  logic [NUM_READERS-1:0]             dead;
+  logic [NUM_READERS-1:0][31:0]       ta_count;
+  logic [31:0]                        drop_count;
+  logic [31:0]                        sat_count;
 
   // zone table
   logic                  stage_we;
