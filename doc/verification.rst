@@ -256,6 +256,9 @@ Every test applies the checks below. A test that cannot build or run fails.
 * Every APB read is compared with the model. The model returns the register,
   snapshot, table or capture word as it holds it on the read's setup cycle,
   and its error response, and both must equal the block's.
+* ``irq_o`` equals the model's interrupt on every edge after reset. The model
+  registers it from INT_STATUS and INT_ENABLE as section 2.8 gives, so it
+  rises and falls one cycle after the bits that drive it.
 * ``m_axis_tvalid_o`` is never unknown out of reset, ``pslverr_o`` is never
   unknown on a completed transfer, and every concurrent assertion in the RTL
   holds.
@@ -608,7 +611,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 70 runs of the tests in section
+and ends with a count of each. It covers the 72 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -681,7 +684,7 @@ prints their error, to show the sub-filter length that the limit needs.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 70 runs, 67 pass. The three that fail are listed with
+test-top``). Of the 72 runs, 69 pass. The three that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
 and the model agree. In mixed, one sector of each build slips when one reader
 is at 0 dB signal-to-interference, although every reader pair stays within
