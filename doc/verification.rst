@@ -891,7 +891,10 @@ of the regular run.
 ``make formal`` stages the sources, runs the four proofs one after the other
 and then the three simulations with the bound properties. It prints one PASS
 or FAIL line per proof and per simulation, and takes about one minute.
-``make formal-proofs`` and ``make formal-sim`` run each half alone.
+``make formal-proofs`` and ``make formal-sim`` run each half alone. One proof
+is run by naming it after the build folder, for example
+``URN_ROOT=$PWD dv/formal/run_formal.sh build/formal regs``, and a name that
+matches no proof fails the run.
 
 14.11 Coverage
 ==============
