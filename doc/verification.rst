@@ -39,6 +39,9 @@ AXI4-Stream sink   ``m_axis_tready_i`` always high, low in isolated stalls of a
 Scoreboard         Every accepted beat (tdata, tkeep, tuser, tlast) against the
                    model's next beat in order, a record of every sector on the
                    stream, and every model beat with the cycle it appeared on
+Interrupt check    ``irq_o`` on every edge after reset against the model's
+                   interrupt register of the same cycle, an unknown value
+                   counting as a mismatch
 Watchdog           A test fails when no beat is accepted, no APB transfer
                    completes and no sector starts for 20,000 cycles
 =================  ==============================================================
@@ -253,6 +256,9 @@ Every test applies the checks below. A test that cannot build or run fails.
 * Every APB read is compared with the model. The model returns the register,
   snapshot, table or capture word as it holds it on the read's setup cycle,
   and its error response, and both must equal the block's.
+* ``irq_o`` equals the model's interrupt on every edge after reset. The model
+  registers it from INT_STATUS and INT_ENABLE as section 2.8 gives, so it
+  rises and falls one cycle after the bits that drive it.
 * ``m_axis_tvalid_o`` is never unknown out of reset, ``pslverr_o`` is never
   unknown on a completed transfer, and every concurrent assertion in the RTL
   holds.
@@ -425,9 +431,13 @@ apbdrop   A write abandoned after its setup cycle, a write      Neither change a
           whose data and strobes change after it, and three     complete on c without pready_o and
           commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
           or 17                                                 sector completes, bit-exact
+caprearm  A full capture, then a capture re-armed after 300     The five addresses around each       133 s
+          beats and one ended by a reset after 500 beats,       dropped beat hold the beats of the
+          each followed by reads around the address of the      driven ports that section 12.6
+          beat that it drops                                    gives, bit-exact
 ========  ====================================================  ===================================  =======
 
-The last seven tests were timed with two runs at once on a loaded machine,
+The last eight tests were timed with two runs at once on a loaded machine,
 compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
@@ -586,6 +596,7 @@ TA start and death on every reader                    deadeach
 CAP_STOP on each cycle around the start event        capstop
 Zone-table read decoded during a prefetch            zoneread
 psel_i dropped during a commit burst                  apbdrop
+Capture beat dropped by a re-arm and by a reset       caprearm
 ====================================================  ==============
 
 14.7 Running the tests
@@ -600,7 +611,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 70 runs of the tests in section
+and ends with a count of each. It covers the 72 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -673,7 +684,7 @@ prints their error, to show the sub-filter length that the limit needs.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 70 runs, 67 pass. The three that fail are listed with
+test-top``). Of the 72 runs, 69 pass. The three that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
 and the model agree. In mixed, one sector of each build slips when one reader
 is at 0 dB signal-to-interference, although every reader pair stays within
@@ -880,7 +891,10 @@ of the regular run.
 ``make formal`` stages the sources, runs the four proofs one after the other
 and then the three simulations with the bound properties. It prints one PASS
 or FAIL line per proof and per simulation, and takes about one minute.
-``make formal-proofs`` and ``make formal-sim`` run each half alone.
+``make formal-proofs`` and ``make formal-sim`` run each half alone. One proof
+is run by naming it after the build folder, for example
+``URN_ROOT=$PWD dv/formal/run_formal.sh build/formal regs``, and a name that
+matches no proof fails the run.
 
 14.11 Coverage
 ==============
