@@ -474,6 +474,42 @@ double urn_gen_track_value(urn_gen_t *g, int trk, double x)
     return track_value(g, trk, -1, x);
 }
 
+/* The adjacent-track preamble of every sector: the ++-- pattern over the
+ * sector's lead-in and preamble bits, shifted by the sector's side phase, on a
+ * track that is flat outside the slot. The erf response sums steps, so a
+ * transition well behind x adds its full step there. */
+static double side_preamble_value(urn_gen_t *g, int r, double x)
+{
+    double T = 1.0 / g->ratio;
+    urn_gen_ctf_update(g);
+    int w = g->ctf.window + 1;
+    double v = 0.0;
+    for (int s = 0; s < g->sector_count; s++) {
+        const urn_gen_sector_t *sec = &g->sector[s];
+        int64_t k0 = sec->bit[URN_GEN_SEC_LEAD];
+        int64_t k1 = sec->slot_end;
+        double u = (x - g->phase) / T - sec->side_phase;
+        if (u < (double)(k0 - w) || u > (double)(k1 + w) || k1 <= k0) {
+            continue;
+        }
+        for (int64_t k = k0; k <= k1; k++) {
+            double now = k < k1 && ((k - k0) & 3) < 2 ? 1.0 : -1.0;
+            double before = k > k0 && ((k - 1 - k0) & 3) < 2 ? 1.0 : -1.0;
+            double c = 0.5 * (now - before);
+            double dk = u - (double)k;
+            if (c == 0.0 || dk < -w) {
+                continue;
+            }
+            if (g->shape == URN_GEN_ERF) {
+                v += c * (dk > w ? 2.0 : 1.0 + pulse(g, r, dk * T));
+            } else if (dk <= w) {
+                v += c * pulse(g, r, dk * T);
+            }
+        }
+    }
+    return v;
+}
+
 /* noiseless readback of reader r at medium time x */
 double urn_gen_reader_value(urn_gen_t *g, int r, double x)
 {
@@ -482,6 +518,9 @@ double urn_gen_reader_value(urn_gen_t *g, int r, double x)
         if (g->weight[r][trk] != 0.0) {
             v += g->weight[r][trk] * track_value(g, trk, r, x);
         }
+    }
+    if (g->side_preamble[r] != 0.0) {
+        v += g->side_preamble[r] * side_preamble_value(g, r, x);
     }
     return v;
 }
@@ -498,6 +537,7 @@ void urn_gen_init(urn_gen_t *g, int num_readers, int seed)
     g->seed = (uint64_t)(uint32_t)seed;
     g->rng_bits = g->seed * 0x100000001b3ull + 1;
     g->rng_noise = g->seed * 0x100000001b3ull + 2;
+    g->rng_side = g->seed * 0x100000001b3ull + 6;
     g->track[0].rng = g->seed * 0x100000001b3ull + 3;
     g->track[1].rng = g->seed * 0x100000001b3ull + 4;
     g->track[2].rng = g->seed * 0x100000001b3ull + 5;
@@ -535,6 +575,7 @@ void urn_gen_copy_channel(urn_gen_t *dst, const urn_gen_t *src)
     memcpy(dst->delay, src->delay, sizeof(dst->delay));
     memcpy(dst->drift, src->drift, sizeof(dst->drift));
     memcpy(dst->weight, src->weight, sizeof(dst->weight));
+    memcpy(dst->side_preamble, src->side_preamble, sizeof(dst->side_preamble));
     memcpy(dst->reader_pw50, src->reader_pw50, sizeof(dst->reader_pw50));
     dst->ctf.order = src->ctf.order;
     dst->ctf.cutoff = src->ctf.cutoff;
@@ -627,6 +668,21 @@ void urn_gen_set_delay_step(void *vg, int r, int beat, double step)
     urn_gen_t *g = (urn_gen_t *)vg;
     g->step_beat[r] = beat;
     g->step[r] = step;
+}
+
+void urn_gen_set_side_preamble(void *vg, int r, double weight)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    g->side_preamble[r] = weight;
+}
+
+double urn_gen_side_phase(void *vg, int sector)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    if (sector < 0 || sector >= g->sector_count) {
+        return 0.0;
+    }
+    return g->sector[sector].side_phase;
 }
 
 void urn_gen_add_ta(void *vg, int r, int beat, double amp_lsb, double tau_beats)
@@ -739,6 +795,8 @@ int urn_gen_add_sector_ext(void *vg, int lead_bits, int preamble_bits,
     s->bit[URN_GEN_SEC_LEAD] = plan_end(g);
     push_seg(g, URN_GEN_SEG_PREAMBLE, lead_bits + preamble_bits, 0);
     s->bit[URN_GEN_SEC_PREAMBLE] = s->bit[URN_GEN_SEC_LEAD] + lead_bits;
+    s->slot_end = s->bit[URN_GEN_SEC_PREAMBLE] + preamble_bits;
+    s->side_phase = 4.0 * urn_gen_uniform(&g->rng_side);
     push_seg(g, URN_GEN_SEG_PATTERN, decoy_len, (uint32_t)decoy_pattern);
     push_seg(g, URN_GEN_SEG_RANDOM, decoy_gap, 0);
     s->bit[URN_GEN_SEC_SYNC] = plan_end(g);

@@ -673,6 +673,80 @@ static void check_delay_step(void)
     }
 }
 
+/* An adjacent-track preamble on reader 1 alone: its tone has the set weight
+ * and the drawn phase against the centre track's preamble, it is gone in the
+ * data, and with a weight of zero every sample is that of a plain generator. */
+static void check_side_preamble(void)
+{
+    const double weight = 0.5;
+    const double ratio = 0.7;
+    void *g = urn_gen_create(2, 61);
+    urn_gen_t *s = (urn_gen_t *)g;
+    urn_gen_set_channel(g, ratio, 1.0, URN_GEN_LORENTZ);
+    urn_gen_set_reader(g, 0, 0.0, 0.0, 0.0, 1.0, 0.0);
+    urn_gen_set_reader(g, 1, 0.0, 0.0, 0.0, 0.0, 0.0);
+    urn_gen_set_side_preamble(g, 1, weight);
+    int sec[3];
+    for (int i = 0; i < 3; i++) {
+        urn_gen_add_gap(g, 300);
+        sec[i] = urn_gen_add_sector(g, 16, 160, 0x5a5a5, 20, 1000);
+    }
+    int ok = 1;
+    double worst_gain = 0.0, worst_phase = 0.0, data_peak = 0.0;
+    for (int i = 0; i < 3; i++) {
+        int64_t k0 = urn_gen_sector_bit(g, sec[i], URN_GEN_SEC_PREAMBLE) + 40;
+        int64_t k1 = k0 + 80;
+        double re[2] = {0.0, 0.0}, im[2] = {0.0, 0.0};
+        for (double m = urn_gen_instant(g, k0); m < urn_gen_instant(g, k1); m += 0.25) {
+            double a = -6.283185307179586 * (m - urn_gen_instant(g, 0)) * ratio / 4.0;
+            for (int r = 0; r < 2; r++) {
+                double v = urn_gen_reader_value(s, r, m);
+                re[r] += v * cos(a);
+                im[r] += v * sin(a);
+            }
+        }
+        double gain = sqrt((re[1] * re[1] + im[1] * im[1]) / (re[0] * re[0] + im[0] * im[0]));
+        double lag = -atan2(im[1] * re[0] - re[1] * im[0], re[1] * re[0] + im[1] * im[0]) /
+                     6.283185307179586 * 4.0;
+        double want = urn_gen_side_phase(g, sec[i]);
+        double e = fmod(lag - want + 12.0, 4.0);
+        e = e > 2.0 ? e - 4.0 : e;
+        worst_gain = fmax(worst_gain, fabs(gain / weight - 1.0));
+        worst_phase = fmax(worst_phase, fabs(e));
+        int64_t d0 = urn_gen_sector_bit(g, sec[i], URN_GEN_SEC_DATA) + 60;
+        for (double m = urn_gen_instant(g, d0); m < urn_gen_instant(g, d0 + 600); m += 1.0) {
+            data_peak = fmax(data_peak, fabs(urn_gen_reader_value(s, 1, m)));
+        }
+    }
+    ok = worst_gain < 0.01 && worst_phase < 0.01 && data_peak < 1e-9;
+    ok &= urn_gen_side_phase(g, sec[0]) != urn_gen_side_phase(g, sec[1]);
+    char what[160];
+    snprintf(what, sizeof(what),
+             "adjacent-track preamble on reader 1: weight within %.4f, phase within %.4f bit "
+             "of the drawn one, %.1e in the data", worst_gain, worst_phase, data_peak);
+    check(ok, what);
+    urn_gen_free(g);
+
+    void *a = urn_gen_create(3, 67);
+    void *b = urn_gen_create(3, 67);
+    urn_gen_set_side_preamble(b, 2, 0.0);
+    for (int i = 0; i < 2; i++) {
+        urn_gen_add_sector(a, 16, 160, 0x5a5a5, 20, 1500);
+        urn_gen_add_sector(b, 16, 160, 0x5a5a5, 20, 1500);
+    }
+    int same = 1;
+    for (int beat = 0; beat < 800; beat++) {
+        urn_gen_step(a);
+        urn_gen_step(b);
+        for (int r = 0; r < 3; r++) {
+            same &= urn_gen_sample(a, r) == urn_gen_sample(b, r);
+        }
+    }
+    check(same, "an adjacent-track preamble of weight zero leaves every sample as it was");
+    urn_gen_free(a);
+    urn_gen_free(b);
+}
+
 int main(void)
 {
     check_determinism();
@@ -690,6 +764,7 @@ int main(void)
     check_reader_pw50();
     check_reader_sir();
     check_delay_step();
+    check_side_preamble();
     printf("%s urn_gen_check: %d failures\n", failures ? "FAIL" : "PASS", failures);
     return failures ? 1 : 0;
 }

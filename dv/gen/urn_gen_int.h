@@ -41,6 +41,8 @@ typedef struct {
 
 typedef struct {
     int64_t   bit[URN_GEN_SEC_END + 1];
+    int64_t   slot_end;    /* first bit after the preamble */
+    double    side_phase;  /* adjacent-track preamble behind the centre's, bits */
     int       beat_rise;
     int       beat_fall;
 } urn_gen_sector_t;
@@ -96,6 +98,7 @@ typedef struct {
     uint64_t          seed;
     uint64_t          rng_bits;
     uint64_t          rng_noise;
+    uint64_t          rng_side;
 
     /* channel */
     double            ratio;
@@ -111,6 +114,7 @@ typedef struct {
     int64_t           step_beat[URN_GEN_READERS];
     double            step[URN_GEN_READERS];         /* delay step from step_beat on */
     double            weight[URN_GEN_READERS][3];
+    double            side_preamble[URN_GEN_READERS];  /* adjacent-track preamble weight */
     int               dead_beat[URN_GEN_READERS];
     int               dead_mode[URN_GEN_READERS];
     int               ta_count;

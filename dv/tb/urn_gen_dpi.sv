@@ -81,6 +81,15 @@ package urn_gen_dpi_pkg;
     input int     beat,
     input real    step
   );
+  import "DPI-C" function void urn_gen_set_side_preamble(
+    input chandle g,
+    input int     r,
+    input real    weight
+  );
+  import "DPI-C" function real urn_gen_side_phase(
+    input chandle g,
+    input int     sector
+  );
   import "DPI-C" function void urn_gen_set_filter(
     input chandle g,
     input int     order,
