@@ -151,16 +151,24 @@ test-gen-lock:
 # Preamble acquisition against interference, model only
 # =============================================================================
 
-# SIR_MODEL may name a copy of the model folder for a trial of an estimator change
+# Four cases at 40%, 70% and 97% + 1% on both reader counts, and the lone
+# reader with the others in TA at 97% + 1%. SIR_MODEL may name a copy of the
+# model folder for a trial of an estimator change.
 SIR_MODEL   ?=
-SIR_SECTORS ?= 1000
+SIR_SECTORS ?= 10000
+SIR_LONE    ?= 1000
+SIR_JOBS    ?= 2
 
 .PHONY: gen-sir
 gen-sir:
 	$(call model_prog,urn_sir,$(SIR_MODEL))
-	for ch in 0 1 2; do for n in 3 2; do \
-	  $(BUILD)/gen/urn_sir channel=$$ch readers=$$n sectors=$(SIR_SECTORS) | grep '^SIR' || exit 1; \
-	done; done
+	rm -f $(BUILD)/gen/urn_sir.log
+	fail=0; for n in 3 2; do \
+	  nice $(BUILD)/gen/urn_sir readers=$$n sectors=$(SIR_SECTORS) jobs=$(SIR_JOBS) \
+	    >> $(BUILD)/gen/urn_sir.log || fail=1; \
+	  nice $(BUILD)/gen/urn_sir readers=$$n sectors=0 lone=$(SIR_LONE) jobs=$(SIR_JOBS) \
+	    >> $(BUILD)/gen/urn_sir.log || fail=1; \
+	done; grep -v '^  ' $(BUILD)/gen/urn_sir.log; test $$fail -eq 0
 
 # =============================================================================
 # Equalizer and target drift over one zone on the model alone, outside make
