@@ -11,6 +11,9 @@ package urn_tests_pkg;
   import urn_prog_dpi_pkg::*;
   import urn_tb_pkg::*;
 
+  // adjacent-track preamble on one side reader, as a fraction of the pulse peak
+  localparam real SidePreamble = 0.3;
+
   // sector outcomes a test expects on the stream
   typedef enum int {
     OutDone,
@@ -1247,6 +1250,7 @@ package urn_tests_pkg;
           end
           zone = 1 + 4 * i + j;
           make_channel(91 + zone);
+          urn_gen_set_side_preamble(env.gen, num_readers - 1, SidePreamble);
           program_zone(zone, zone % 4);
           enter_zone(zone);
           void'(add_sector(data_len, OutDone));

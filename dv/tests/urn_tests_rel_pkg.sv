@@ -20,6 +20,7 @@ package urn_tests_rel_pkg;
   localparam int ZoneWords    = 16;
   localparam int PrefetchLast = 16;  // the prefetch reads on r + 1 to r + 16
   localparam int ZoneInvalidBit = 11;
+  localparam int PeriodHeldBit  = 15;
 
   // ===========================================================================
   // Base: sticky bits by position and port-cycle helpers
@@ -692,6 +693,224 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
+  // anchorfade: one zone in which the first-sector anchor's interference
+  // rises from 20 dB to 0 dB, sector by sector
+  // ===========================================================================
+
+  class urn_test_anchorfade extends urn_rel_test;
+    localparam int  Fading   = 1;
+    localparam int  Batch    = 250;
+    localparam real SirFirst = 20.0;
+    localparam real SirLast  = 0.0;
+
+    int sectors;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+      sectors  = 2 * Batch;
+      // +URN_SECTORS shortens the run for a diagnosis
+      void'($value$plusargs("URN_SECTORS=%d", sectors));
+    endfunction
+
+    function real sir_of(int i);
+      return SirFirst + (SirLast - SirFirst) * i / (sectors > 1 ? sectors - 1 : 1);
+    endfunction
+
+    virtual task run();
+      int  anchor_of[$];
+      int  handover = -1;
+      int  returns = 0;
+      int  rank = 1;
+      real sets[3] = '{4.0, 17.3, 38.6};
+      urn_plan_t solved;
+      logic [31:0] v;
+      ratio_nominal = 0.70;
+      offset        = 0.0;
+      for (int r = 0; r < MaxReaders; r++) begin
+        delay[r]       = sets[r];
+        delay_error[r] = r == Fading ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+      end
+      bring_up(471, 0);
+      if (sectors < 2) begin
+        log.error($sformatf("%0d sectors asked, at least 2 needed", sectors), 1'b1);
+        return;
+      end
+
+      // The fading reader is ranked first and the others follow in reader
+      // order. Reader 0 keeps the largest centre weight, so only the rank
+      // makes the fading reader the anchor of the first sector.
+      make_channel(472);
+      shape_reader(Fading, pw50, 1.0 - 0.05 * Fading, sir_of(0));
+      program_zone(1, 1);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_field(1, ZF_READER_RANK, r, r == Fading ? 0 : rank++);
+      end
+      urn_prog_zone_write(1);
+      enter_zone(1);
+      clear_sticky();
+      notes.push_back($sformatf("%0d sectors, reader %0d ranked first, SIR %.0f dB to %.0f dB",
+                                sectors, Fading, SirFirst, SirLast));
+
+      // One generator holds at most 256 sectors, so the zone runs on fresh
+      // generators of the same channel in batches, with no new commit. The
+      // checks of every batch keep the decision delay and target of the
+      // first generator's solution, whose presets the zone holds.
+      solved.centre = urn_gen_solve_centre(env.gen);
+      foreach (solved.taps[j]) begin
+        solved.taps[j] = urn_gen_solve_target(env.gen, j);
+      end
+      for (int first = 0; first < sectors; first += Batch) begin
+        int s[$];
+        int n = sectors - first < Batch ? sectors - first : Batch;
+        if (first != 0) begin
+          make_channel(472 + first / Batch);
+          shape_reader(Fading, pw50, 1.0 - 0.05 * Fading, sir_of(first));
+        end
+        for (int k = 0; k < n; k++) begin
+          s.push_back(k == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone));
+          plan[$].centre = solved.centre;
+          plan[$].taps   = solved.taps;
+        end
+
+        // the interference of each sector set in the gap ahead of it, and
+        // the zone's anchor read near the end of its data
+        for (int k = 0; k < n; k++) begin
+          int i = first + k;
+          int home;
+          wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 20);
+          urn_gen_set_reader_sir(env.gen, Fading, sir_of(i));
+          wait_beat(bit_beat(s[k], SEC_END, -160));
+          rd("STATUS", 0, v);
+          home = int'(v[AnchorLsb+:2]);
+          anchor_of.push_back(home);
+          if (i == 0 && home != Fading) begin
+            log.error($sformatf("sector 0: STATUS.ANCHOR %0d, reader_rank puts reader %0d first",
+                                home, Fading));
+          end
+          if (handover < 0 && i > 0 && home != Fading && anchor_of[i-1] == Fading) begin
+            handover = i;
+            notes.push_back($sformatf("anchor handed from reader %0d to %0d in sector %0d at %.1f dB",
+                                      Fading, home, i, sir_of(i)));
+          end else if (handover >= 0 && home == Fading) begin
+            returns++;
+            log.error($sformatf("sector %0d at %.1f dB: the anchor is back on reader %0d", i,
+                                sir_of(i), Fading));
+          end
+        end
+        wait_beat(sector_end_beat(s[$]) + 200);
+      end
+      drain();
+      if (handover < 0 && anchor_of[$] == Fading) begin
+        log.error($sformatf("reader %0d stays the anchor down to %.1f dB", Fading, SirLast), 1'b1);
+      end else if (handover < 0) begin
+        log.error($sformatf("no handover seen: reader %0d was never the anchor ahead of sector %0d",
+                            Fading, anchor_of.size() - 1), 1'b1);
+      end
+      notes.push_back($sformatf("anchor back on the fading reader in %0d sectors", returns));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // lonereturn: one clean reader acquires alone, the others in TA up to just
+  // before the first sync bit at 97% + 1%
+  // ===========================================================================
+
+  class urn_test_lonereturn extends urn_rel_test;
+    localparam int  Lone    = 0;
+    localparam int  Zones   = 4;
+    localparam int  TaBit   = 10;
+    localparam real TaAmp   = 28.0;
+    localparam real TaTau   = 2.0;
+    localparam int  MaxTa   = 8;
+    localparam int  LeadMin = 0;
+    localparam int  LeadMax = 3;
+
+    int others;
+    int ta_fall[$];
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    // Head beat on which the other readers leave TA at the front-end output.
+    // The head has moved on to the next beat by then, so the beat that the
+    // same edge registered is one less.
+    task watch_ta();
+      bit was = 1'b0;
+      forever begin
+        bit now;
+        @(env.tick);
+        now = (urn_model_probe(env.model, ProbeTa) & others) != 0;
+        if (was && !now) begin
+          ta_fall.push_back(int'(env.head.beat) - 1);
+        end
+        was = now;
+      end
+    endtask
+
+    virtual task run();
+      int sync_beat[$];
+      int per_zone = MaxTa / (num_readers - 1);
+      int count = Zones * per_zone;
+      logic [31:0] v;
+      others        = ((1 << num_readers) - 1) & ~(1 << Lone);
+      ratio_nominal = 0.97;
+      offset        = 0.01;
+      fork
+        watch_ta();
+      join_none
+      bring_up(481, 0);
+      clear_sticky();
+
+      // a zone per generator, every other reader in TA from preamble bit 10
+      // of every sector, as many sectors as the generator holds asperities
+      for (int z = 0; z < Zones; z++) begin
+        int s;
+        make_channel(482 + z);
+        program_zone(1 + z, z);
+        enter_zone(1 + z);
+        for (int i = 0; i < per_zone; i++) begin
+          s = i == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone);
+          sync_beat.push_back(bit_beat(s, SEC_SYNC));
+          for (int r = 0; r < num_readers; r++) begin
+            if (r != Lone) begin
+              urn_gen_add_ta(env.gen, r, bit_beat(s, SEC_PREAMBLE, TaBit), TaAmp, TaTau);
+            end
+          end
+        end
+        wait_beat(sector_end_beat(s) + 200);
+      end
+      drain();
+
+      // The flags must fall just ahead of the beat of the first sync bit, or
+      // the sectors do not test the return they are meant to.
+      if (ta_fall.size() != count) begin
+        log.error($sformatf("the other readers left TA %0d times in %0d sectors", ta_fall.size(),
+                            count), 1'b1);
+      end
+      for (int i = 0; i < count && i < ta_fall.size(); i++) begin
+        int lead = sync_beat[i] - ta_fall[i];
+        notes.push_back($sformatf("sector %0d: TA falls %0d cycles before the first sync bit's beat enters",
+                                  i, lead));
+        if (lead < LeadMin || lead > LeadMax) begin
+          log.error($sformatf("sector %0d: TA falls %0d cycles before the first sync bit's beat enters, outside %0d to %0d",
+                              i, lead, LeadMin, LeadMax), 1'b1);
+        end
+      end
+      for (int r = 0; r < num_readers; r++) begin
+        rd("TA_COUNT", r, v);
+        if (v != (r == Lone ? 0 : count)) begin
+          log.error($sformatf("TA_COUNT%0d %0d, expected %0d", r, v, r == Lone ? 0 : count));
+        end
+      end
+      expect_bit("STICKY", 0, 1 << PeriodHeldBit, 1'b0, "PERIOD_HELD");
+      expect_sticky(EV_NO_SYNC, 1'b0);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -703,6 +922,8 @@ package urn_tests_rel_pkg;
     urn_test_capstop  t_capstop;
     urn_test_zoneread t_zoneread;
     urn_test_apbdrop  t_apbdrop;
+    urn_test_anchorfade t_anchorfade;
+    urn_test_lonereturn t_lonereturn;
     case (name)
       "ofslimit": begin
         t_ofslimit = new(env);
@@ -731,6 +952,14 @@ package urn_tests_rel_pkg;
       "apbdrop": begin
         t_apbdrop = new(env);
         return t_apbdrop;
+      end
+      "anchorfade": begin
+        t_anchorfade = new(env);
+        return t_anchorfade;
+      end
+      "lonereturn": begin
+        t_lonereturn = new(env);
+        return t_lonereturn;
       end
       default: return null;
     endcase

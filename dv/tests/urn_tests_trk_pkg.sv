@@ -212,10 +212,14 @@ package urn_tests_trk_pkg;
           real centre = r == 0 ? $pow(10.0, -atten[c] / 20.0) : 1.0 - 0.05 * r;
           shape_reader(r, pw50s[c][r], centre, sirs[c][r]);
         end
+        if (!plain) begin
+          urn_gen_set_side_preamble(env.gen, num_readers - 1, SidePreamble);
+        end
         notes.push_back($sformatf(
-                        "case %0d: rate %.2f, PW50 %.2f %.2f %.2f bit, SIR %s %s %s, reader 0 at -%.0f dB",
+                        "case %0d: rate %.2f, PW50 %.2f %.2f %.2f bit, SIR %s %s %s, reader 0 at -%.0f dB, adjacent-track preamble %.2f on reader %0d",
                         c, ratio(), pw50s[c][0], pw50s[c][1], pw50s[c][2], sir_text(sirs[c][0]),
-                        sir_text(sirs[c][1]), sir_text(sirs[c][2]), atten[c]));
+                        sir_text(sirs[c][1]), sir_text(sirs[c][2]), atten[c], plain ? 0.0 : SidePreamble,
+                        num_readers - 1));
         program_zone(zone, zone % 4);
         enter_zone(zone);
         s = add_sector(data_len, OutDone);
