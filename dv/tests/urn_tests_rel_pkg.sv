@@ -823,7 +823,7 @@ package urn_tests_rel_pkg;
     localparam real TaAmp   = 28.0;
     localparam real TaTau   = 2.0;
     localparam int  MaxTa   = 8;
-    localparam int  LeadMin = 0;
+    localparam int  LeadMin = -1;
     localparam int  LeadMax = 3;
 
     int others;
@@ -851,6 +851,12 @@ package urn_tests_rel_pkg;
     endtask
 
     virtual task run();
+      real sets[Zones][3] = '{
+          '{0.0, 13.4, 29.8},
+          '{0.0, 47.6, 23.3},
+          '{0.0, 30.4, 47.1},
+          '{0.0, 44.2, 40.5}
+      };
       int sync_beat[$];
       int per_zone = MaxTa / (num_readers - 1);
       int count = Zones * per_zone;
@@ -864,10 +870,15 @@ package urn_tests_rel_pkg;
       bring_up(481, 0);
       clear_sticky();
 
-      // a zone per generator, every other reader in TA from preamble bit 10
-      // of every sector, as many sectors as the generator holds asperities
+      // A zone per generator, every other reader in TA from preamble bit 10
+      // of every sector, as many sectors as the generator holds asperities.
+      // The skew buffer holds a reader back by its delay, so a long delay
+      // carries its erasure further towards the mark.
       for (int z = 0; z < Zones; z++) begin
         int s;
+        for (int r = 0; r < MaxReaders; r++) begin
+          delay[r] = sets[z][r];
+        end
         make_channel(482 + z);
         program_zone(1 + z, z);
         enter_zone(1 + z);
