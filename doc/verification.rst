@@ -113,6 +113,14 @@ Thermal asperity       Reader, beat, height, decay     Baseline pulse with a
                                                        exponential decay
 Dead reader            Reader, beat, mode              From that beat, noise only or
                                                        valid held low
+Interference level     0 to 20 dB per reader           Centre-track power over that
+                                                       of both side tracks, which are
+                                                       scaled together
+Adjacent preamble      Reader, weight 0 to 0.5 of the  ``++--`` pattern on an
+                       pulse peak                      otherwise flat adjacent track
+                                                       over each sector's lead-in and
+                                                       preamble, at a random phase of
+                                                       0 to 4 bits per sector
 =====================  ==============================  ==============================
 
 With a Lorentzian response a track contributes the sum over k of
@@ -166,6 +174,13 @@ zero delay. It falls four beats after the first beat that lies 24 samples plus
 the largest reader delay after the last data bit at that reader. For each beat
 the generator also returns the true bits whose instants fall in the beat and
 the true delay of every reader.
+
+The adjacent-track preamble stands for the preamble of the neighbouring track
+written in the same slot as the sector's own. Its phase against the centre
+track's preamble is drawn from a stream of its own when a sector is planned,
+and ``urn_gen_side_phase`` returns it. The preamble is off unless a reader is
+given a weight (``urn_gen_set_side_preamble``), and the other draws do not
+depend on it, so every existing test keeps its samples.
 
 14.3 Solver
 ===========
@@ -293,142 +308,155 @@ and the residual is given in dB relative to the main tap.
 The table lists the top-level tests. Each runs on both builds, is selected by
 ``+URN_TEST=name``, and prints a line beginning with PASS or FAIL. Run times
 are for one build on the RTL of the last run, with eight runs sharing the
-machine. The run times of mixed, dstep and anchor were not recorded.
+machine. The run times of dstep and anchor were not recorded.
 
-========  ====================================================  ===================================  =======
-Test      What it does                                          Target                               Time
-========  ====================================================  ===================================  =======
-clean     One 1,024-bit sector at 70% with no noise,            Sync, data count, bit-exact          4 s
-          interference or skew (``+URN_CLEAN_DELAYS`` and
-          ``+URN_CLEAN_NOISE`` add reader delays or noise)
-smoke     One 1,024-bit sector at 70% with noise, jitter,       Sync, data count, bit-exact          4 s
-          interference and three reader delays
-rates     A 2,048-bit sector at 40% - 1%, 70% and 97% + 1%,     Sync, data count, bit-exact,         5 s
-          one zone each                                         no-loss count and written bits
-long      A 64 kbit sector at 40% and at 97%, each at - 1%      No OVERFLOW, no sample lost or       19 s
-          and + 1%, with 64-beat stalls 4,000 cycles apart      duplicated (exact count, written
-                                                                bits), data count, bit-exact
-b2b       Two sectors 12 beats apart at 97% + 1%, then a        Both tails and heads intact,         6 s
-          sector cut by read gate and one started at once       ABORT, bit-exact
-gate      Read gate dropped in idle, preamble, sync search,     ABORT closes with erasure, normal    8 s
-          data and after the data, servo gate in the data,      close after the data, SERVO, an
-          and a first sector at 50% cut on its beat 8           empty closing beat after 32 samples
-sync      A decoy mark with tolerance + 1 errors before the     Sync on the true mark, then          6 s
-          true mark, then a sector without a mark               NO_SYNC
-stall     A 64-beat stall at 97% + 1% in a 16 kbit sector,      No OVERFLOW, then OVERFLOW,          8 s
-          then ready 40% of the time                            DROP_COUNT, closing beat
-cfg       A format write and a commit completing from 3         Old or new format whole,             8 s
-          cycles before to 3 after a rise, then a zone change   bit-exact, ZONE_LATE
-          on the rise beat
-align     Four sets of delays from 0 to 47.6 samples, the       Residual delay at the move to        10 s
-          programmed delay off by up to 0.4 sample, at          DATA under 1/16 bit RMS
-          97% + 1% and 40% - 1%
-ta        An asperity on one reader in the preamble (from bit   Sync and data count, erasure flag,   7 s
-          10, in TA up to about bit 125) and one in the data    TA[r] set
-reset     Reset in mid-sector, an APB read held through         INFO read, PSLVERR where due, no     7 s
-          reset, a read-gate rise on the first cycle after,     sector while disabled, next sector
-          and accesses that must answer with an error           bit-exact
-latency   One sector at 40% - 1% and one at 97% + 1% with       ADC to output at most 48 cycles,     7 s
-          tready high, then the timing-loop probe below         timing loop at most 14
-accuracy  An 8,192-bit sector at 40%, 70% and 97% for each of   Output MSE over the second half of   23 s
-          five skews from 0 to 47.5 samples, a table of the     the data within 0.5 dB of the
-          15 figures                                            solver for the same sector
-zonestep  Seven zones at 97% + 1% whose reader delays differ    Every sector finds sync and          5 s
-          by up to 2 bits from the zone before, each followed   completes, no-loss count and
-          at once by a 1,024-bit sector                         written bits
-tastrong  Two sectors at 97% + 1% with a 28-LSB asperity on     Sync, reader 0 keeps its offset,     3 s
-          reader 0 (the strongest) from preamble bit 10, in     clean readers within 1/16 bit of
-          TA over the estimation window up to about bit 125     the true delay between them
-dead      Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and the mask, coefficients   11 s
-          in the data of the first of three sectors in one      of the dead branch held and the
-          zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
-          DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
-taone     Asperities on reader 1 alone, one that ends in the    Sync in the first two sectors and    9 s
-          preamble before the mark, one in the data of the      NO_SYNC in the third, TA_COUNT1 of
-          next sector and one over the mark of the third        3 and the others 0, TA[1] alone,
-                                                                erasure before the mark, in the
-                                                                data and in the window, reader 1's
-                                                                offset at sync as loaded, the
-                                                                model's offsets unchanged on every
-                                                                data cycle after six cycles with an
-                                                                active reader in TA
-wrap      Reader 1 drifts by 0.5 sample per 1,000 beats and     OFFSET1 crosses the integer, offset  9 s
-          crosses 14 samples halfway through an 8,192-bit       residual under 1/16 bit RMS, output
-          sector at 70%                                         error across the crossing within
-                                                                1 dB, bit-exact
-mask      Two zones whose reader_en leaves out one reader       Model mask equals reader_en in the   9 s
-          (reader 1 then reader 0 in ``urn_tdmr3``, reader 0    sector, no DEAD, sectors complete,
-          then reader 1 in ``urn_tdmr2``), which carries        OFFSETr every 40 cycles, bit-exact
-          noise alone so that the solver's presets suit the
-          others
-trackres  One sector at each of 40%, 70% and 97%, plus and      OFFSETr against the true delays,     14 s
-          minus 1%, six delay sets from 0 to 47.6 samples,      under 1/16 bit RMS at the move to
-          readers drifting by 0.4 and -0.3 sample per 1,000     DATA and through the data
-          beats
-capture   Input side from the arm, output side from a sector    Every stored beat read back over     59 s
-          start wrapping to its end, input side from sync       APB equals the model's, COUNT and
-          found, output side from an asperity to a stop         WRAPPED, data reads refused while
-          command, re-arms, a stop while armed, a reset in      armed or running, IDLE and the RAM
-          mid-capture with reads on the first cycle after it,   word after reset, the input records
-          and one sector start to the next                      of the first capture against the
-                                                                driven ports
-zoneinv   Read-gate rises on entries never committed since      No sector and ZONE_INVALID on a      11 s
-          reset, one selected two beats before the rise,        refused entry, ZONE_LATE as well
-          before and after a reset that keeps the table, and    for the late one, an entry accepted
-          an entry made valid by one word                       after its commit
-readback  Two 4,096-bit sectors with reads of the status,       Every read equals the model,         13 s
-          counters, monitor and offsets, and snapshots, in      MON_DONE, MON_MSE not zero
-          and after the data, with two monitor windows
-drift     Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and d_r / T of every    8 s
-          noise, interference and delays of 0, 13.4 and 29.8    branch with C_r of 128 or more
-          samples, no skew drift, the preset loaded by the      moving under 0.02 tap per sector
-          first sector alone and the tracking step of the       and 0.25 tap in all, OFFSETr -
-          coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
-          and OFFSETr read at every sector end                  true delay, a coefficient moving
-                                                                after the first sector, bit-exact
-mixed     Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader pair under 1/16 bit     n/a
-          PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
-          to 10 dB and one reader 5 dB down, one change at a    bit-exact
-          time and then all at once
-dstep     One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
-          one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
-          reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
-                                                                1/16 bit, bit-exact
-anchor    200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
-          reader 1 strongest and the others 1.5 dB down, only   name reader 1, every pair under
-          the anchor's zone delay exact                         1/16 bit, no OFS_LIMIT, bit-exact
-ofslimit  The last reader at 51.5 samples in zone 1, with       OFS_LIMIT set again after every      28 s
-          OFS_LIMIT cleared at sync, in the data and after the  clear in zone 1 and clear after
-          sector, then zone 2 with every delay inside, then     every clear in zones 2 and 3,
-          zone 3 with the last reader at 51.5 samples and left  OFFSETr above 51 samples, bit-exact
-          out of reader_en
-standin   Three 2,048-bit sectors at 70% in one zone with       STATUS.ANCHOR 1 throughout,          32 s
-          reader 1 strongest, and an asperity on reader 1 over  TRACK_ANCHOR the next reader in the
-          the estimation window of the second                   second sector and 1 in the third,
-                                                                every pair under 1/16 bit,
-                                                                bit-exact
-adaptsat  Two 36,000-bit sectors in one zone with mu_switch     The adapted-bit count saturates,     50 s
-          65,535, then a sector of a zone whose four step       TARGET_SAT and COEF_SAT[r] of every
-          shifts are zero                                       branch, bit-exact
-deadeach  An asperity at data bit 400 and a death at data bit   TA[r] and DEAD[r] of every reader,   26 s
-          1,400 on each reader in turn, the reader revived and  the reader out of the mask after
-          its bits cleared before the next sector               its death and back after the clear,
-                                                                bit-exact
-capstop   Captures armed to start on SECTOR_START and stopped   COUNT 0 up to the start and then     22 s
-          by CAP_STOP writes one cycle apart, from 6 cycles     1, 2, 3 and so on, STOPPED after
-          before to 6 after the model's sector start            every stop, bit-exact
-zoneread  Zone changes 14 to 21 cycles before a rise, each      2 wait states with the prefetch      26 s
-          once alone and once with a zone-table read decoded    idle and 19 - j on r + j, ZONE_LATE
-          on cycle r + j of the prefetch                        for a rise before r + 18 with or
-                                                                without the read, bit-exact
-apbdrop   A write abandoned after its setup cycle, a write      Neither change acts, the bursts      19 s
-          whose data and strobes change after it, and three     complete on c without pready_o and
-          commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
-          or 17                                                 sector completes, bit-exact
-========  ====================================================  ===================================  =======
+==========  ====================================================  ===================================  =======
+Test        What it does                                          Target                               Time
+==========  ====================================================  ===================================  =======
+clean       One 1,024-bit sector at 70% with no noise,            Sync, data count, bit-exact          4 s
+            interference or skew (``+URN_CLEAN_DELAYS`` and
+            ``+URN_CLEAN_NOISE`` add reader delays or noise)
+smoke       One 1,024-bit sector at 70% with noise, jitter,       Sync, data count, bit-exact          4 s
+            interference and three reader delays
+rates       A 2,048-bit sector at 40% - 1%, 70% and 97% + 1%,     Sync, data count, bit-exact,         5 s
+            one zone each                                         no-loss count and written bits
+long        A 64 kbit sector at 40% and at 97%, each at - 1%      No OVERFLOW, no sample lost or       19 s
+            and + 1%, with 64-beat stalls 4,000 cycles apart      duplicated (exact count, written
+                                                                  bits), data count, bit-exact
+b2b         Two sectors 12 beats apart at 97% + 1%, then a        Both tails and heads intact,         6 s
+            sector cut by read gate and one started at once       ABORT, bit-exact
+gate        Read gate dropped in idle, preamble, sync search,     ABORT closes with erasure, normal    8 s
+            data and after the data, servo gate in the data,      close after the data, SERVO, an
+            and a first sector at 50% cut on its beat 8           empty closing beat after 32 samples
+sync        A decoy mark with tolerance + 1 errors before the     Sync on the true mark, then          6 s
+            true mark, then a sector without a mark               NO_SYNC
+stall       A 64-beat stall at 97% + 1% in a 16 kbit sector,      No OVERFLOW, then OVERFLOW,          8 s
+            then ready 40% of the time                            DROP_COUNT, closing beat
+cfg         A format write and a commit completing from 3         Old or new format whole,             8 s
+            cycles before to 3 after a rise, then a zone change   bit-exact, ZONE_LATE
+            on the rise beat
+align       Four sets of delays from 0 to 47.6 samples, the       Residual delay at the move to        10 s
+            programmed delay off by up to 0.4 sample, at          DATA under 1/16 bit RMS
+            97% + 1% and 40% - 1%, the last reader with an
+            adjacent-track preamble of 0.3
+ta          An asperity on one reader in the preamble (from bit   Sync and data count, erasure flag,   7 s
+            10, in TA up to about bit 125) and one in the data    TA[r] set
+reset       Reset in mid-sector, an APB read held through         INFO read, PSLVERR where due, no     7 s
+            reset, a read-gate rise on the first cycle after,     sector while disabled, next sector
+            and accesses that must answer with an error           bit-exact
+latency     One sector at 40% - 1% and one at 97% + 1% with       ADC to output at most 48 cycles,     7 s
+            tready high, then the timing-loop probe below         timing loop at most 14
+accuracy    An 8,192-bit sector at 40%, 70% and 97% for each of   Output MSE over the second half of   23 s
+            five skews from 0 to 47.5 samples, a table of the     the data within 0.5 dB of the
+            15 figures                                            solver for the same sector
+zonestep    Seven zones at 97% + 1% whose reader delays differ    Every sector finds sync and          5 s
+            by up to 2 bits from the zone before, each followed   completes, no-loss count and
+            at once by a 1,024-bit sector                         written bits
+tastrong    Two sectors at 97% + 1% with a 28-LSB asperity on     Sync, reader 0 keeps its offset,     3 s
+            reader 0 (the strongest) from preamble bit 10, in     clean readers within 1/16 bit of
+            TA over the estimation window up to about bit 125     the true delay between them
+dead        Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and the mask, coefficients   11 s
+            in the data of the first of three sectors in one      of the dead branch held and the
+            zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
+            DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
+taone       Asperities on reader 1 alone, one that ends in the    Sync in the first two sectors and    9 s
+            preamble before the mark, one in the data of the      NO_SYNC in the third, TA_COUNT1 of
+            next sector and one over the mark of the third        3 and the others 0, TA[1] alone,
+                                                                  erasure before the mark, in the
+                                                                  data and in the window, reader 1's
+                                                                  offset at sync as loaded, the
+                                                                  model's offsets unchanged on every
+                                                                  data cycle after six cycles with an
+                                                                  active reader in TA
+wrap        Reader 1 drifts by 0.5 sample per 1,000 beats and     OFFSET1 crosses the integer, offset  9 s
+            crosses 14 samples halfway through an 8,192-bit       residual under 1/16 bit RMS, output
+            sector at 70%                                         error across the crossing within
+                                                                  1 dB, bit-exact
+mask        Two zones whose reader_en leaves out one reader       Model mask equals reader_en in the   9 s
+            (reader 1 then reader 0 in ``urn_tdmr3``, reader 0    sector, no DEAD, sectors complete,
+            then reader 1 in ``urn_tdmr2``), which carries        OFFSETr every 40 cycles, bit-exact
+            noise alone so that the solver's presets suit the
+            others
+trackres    One sector at each of 40%, 70% and 97%, plus and      OFFSETr against the true delays,     14 s
+            minus 1%, six delay sets from 0 to 47.6 samples,      under 1/16 bit RMS at the move to
+            readers drifting by 0.4 and -0.3 sample per 1,000     DATA and through the data
+            beats
+capture     Input side from the arm, output side from a sector    Every stored beat read back over     59 s
+            start wrapping to its end, input side from sync       APB equals the model's, COUNT and
+            found, output side from an asperity to a stop         WRAPPED, data reads refused while
+            command, re-arms, a stop while armed, a reset in      armed or running, IDLE and the RAM
+            mid-capture with reads on the first cycle after it,   word after reset, the input records
+            and one sector start to the next                      of the first capture against the
+                                                                  driven ports
+zoneinv     Read-gate rises on entries never committed since      No sector and ZONE_INVALID on a      11 s
+            reset, one selected two beats before the rise,        refused entry, ZONE_LATE as well
+            before and after a reset that keeps the table, and    for the late one, an entry accepted
+            an entry made valid by one word                       after its commit
+readback    Two 4,096-bit sectors with reads of the status,       Every read equals the model,         13 s
+            counters, monitor and offsets, and snapshots, in      MON_DONE, MON_MSE not zero
+            and after the data, with two monitor windows
+drift       Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and d_r / T of every    8 s
+            noise, interference and delays of 0, 13.4 and 29.8    branch with C_r of 128 or more
+            samples, no skew drift, the preset loaded by the      moving under 0.02 tap per sector
+            first sector alone and the tracking step of the       and 0.25 tap in all, OFFSETr -
+            coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
+            and OFFSETr read at every sector end                  true delay, a coefficient moving
+                                                                  after the first sector, bit-exact
+mixed       Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader pair under 1/16 bit     65 s
+            PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
+            to 10 dB and one reader 5 dB down, one change at a    bit-exact
+            time and then all at once, the last reader with an
+            adjacent-track preamble of 0.3 in every case
+dstep       One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
+            one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
+            reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
+                                                                  1/16 bit, bit-exact
+anchor      200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
+            reader 1 strongest and the others 1.5 dB down, only   name reader 1, every pair under
+            the anchor's zone delay exact                         1/16 bit, no OFS_LIMIT, bit-exact
+ofslimit    The last reader at 51.5 samples in zone 1, with       OFS_LIMIT set again after every      28 s
+            OFS_LIMIT cleared at sync, in the data and after the  clear in zone 1 and clear after
+            sector, then zone 2 with every delay inside, then     every clear in zones 2 and 3,
+            zone 3 with the last reader at 51.5 samples and left  OFFSETr above 51 samples, bit-exact
+            out of reader_en
+standin     Three 2,048-bit sectors at 70% in one zone with       STATUS.ANCHOR 1 throughout,          32 s
+            reader 1 strongest, and an asperity on reader 1 over  TRACK_ANCHOR the next reader in the
+            the estimation window of the second                   second sector and 1 in the third,
+                                                                  every pair under 1/16 bit,
+                                                                  bit-exact
+adaptsat    Two 36,000-bit sectors in one zone with mu_switch     The adapted-bit count saturates,     50 s
+            65,535, then a sector of a zone whose four step       TARGET_SAT and COEF_SAT[r] of every
+            shifts are zero                                       branch, bit-exact
+deadeach    An asperity at data bit 400 and a death at data bit   TA[r] and DEAD[r] of every reader,   26 s
+            1,400 on each reader in turn, the reader revived and  the reader out of the mask after
+            its bits cleared before the next sector               its death and back after the clear,
+                                                                  bit-exact
+capstop     Captures armed to start on SECTOR_START and stopped   COUNT 0 up to the start and then     22 s
+            by CAP_STOP writes one cycle apart, from 6 cycles     1, 2, 3 and so on, STOPPED after
+            before to 6 after the model's sector start            every stop, bit-exact
+zoneread    Zone changes 14 to 21 cycles before a rise, each      2 wait states with the prefetch      26 s
+            once alone and once with a zone-table read decoded    idle and 19 - j on r + j, ZONE_LATE
+            on cycle r + j of the prefetch                        for a rise before r + 18 with or
+                                                                  without the read, bit-exact
+apbdrop     A write abandoned after its setup cycle, a write      Neither change acts, the bursts      19 s
+            whose data and strobes change after it, and three     complete on c without pready_o and
+            commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
+            or 17                                                 sector completes, bit-exact
+anchorfade  500 sectors of 2,048 bits at 70% in one zone whose    STATUS.ANCHOR 1 in sector 0, then    150 s
+            reader_rank puts reader 1 first, reader 1's           moved off reader 1 and never back,
+            interference rising from 20 dB to 0 dB in even        every sector with sync, no-loss
+            steps from sector to sector, on two generators of     count and written bits, bit-exact
+            250 sectors each
+lonereturn  Four zones at 97% + 1% with delays of up to 47.6      Every sector with sync, no-loss      22 s
+            samples, each with as many 2,048-bit sectors as the   count and written bits, TA falling
+            generator holds asperities (4 and 8), reader 0        -1 to 3 cycles ahead of the edge
+            clean and every other reader in TA from preamble bit  that takes in the first sync bit's
+            10 (28 LSB, decay of 2 beats)                         beat, TA_COUNTr, PERIOD_HELD and
+                                                                  NO_SYNC clear, bit-exact
+==========  ====================================================  ===================================  =======
 
-The last seven tests were timed with two runs at once on a loaded machine,
-compilation included.
+The last nine tests and mixed were timed with two or three runs at once on a
+loaded machine, compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -600,7 +628,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 70 runs of the tests in section
+and ends with a count of each. It covers the 74 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -658,6 +686,11 @@ solver without the simulator. It checks the following:
 * A reader with a drift of 0.25 samples per 1,000 beats moves against reader
   0 by the expected amount within 0.03 samples over a 64 kbit sector at
   97% + 1%, across an integer sample.
+* An adjacent-track preamble of weight 0.5 on one reader gives, in the middle
+  of each of three preambles at 70%, a tone of that weight within 1% and of
+  the drawn phase within 0.01 bit against the centre track's preamble, and
+  nothing in the data. With a weight of zero every sample equals that of a
+  generator without the call.
 
 ``make test-gen-interp`` compares the model's Farrow interpolator with the
 solver's interpolator on the accuracy test's channel at 97% + 1% for the five
@@ -669,11 +702,66 @@ the Farrow samples must be within 0.04 dB of the solver's. The program also
 fits least-squares cubic Farrow filters of 8 to 24 taps to the same signal and
 prints their error, to show the sub-filter length that the limit needs.
 
+``make gen-sir`` runs acquisition on the reference model alone against
+interference, with the channel of ``make test-gen-lock`` (section 6.9.1) in
+zones of 25 sectors of 2,000 data bits and random reader delays. It takes
+four cases at 40%, 70% and 97% + 1% on both builds, listed below. A sector is
+lost when it finds no sync, closes without the exact data count, or slips
+(the no-loss count or a data block off the written bits at shift zero, as in
+the top-level tests). The run passes when no case loses more sectors than
+the clean case at the same rate.
+
+=====================  ==============================================================
+Case                   Channel
+=====================  ==============================================================
+Reader 1 at 0 dB       Side tracks of reader 1 scaled to 0 dB signal-to-interference
+Reader 1 at 5 dB       The same at 5 dB
+Adjacent preamble      Adjacent-track preamble of 0.5 on the last reader
+Every reader clean     The channel as it is
+=====================  ==============================================================
+
+A fifth run places reader 0 alone with every other reader in TA from preamble
+bit 10, as the lonereturn test does, at 97% + 1%, and passes only when every
+sector finds sync. ``SIR_SECTORS`` (10,000) sets the sectors per case and
+rate, ``SIR_LONE`` (1,000) those of the fifth run, and ``SIR_JOBS`` (2) the
+processes. The count of sectors that set PERIOD_HELD is printed as well. The
+log is ``gen/urn_sir.log`` under the build folder.
+
+A run of 200 sectors per case and rate on the present model (``make gen-sir
+SIR_SECTORS=200 SIR_LONE=200``) gave the figures below, as sectors lost with
+those without sync in parentheses. It fails, because every case with an
+impaired reader loses sectors where the clean case loses none. The model sets
+PERIOD_HELD in no sector. The full count of 10,000 per case was not run, and
+this run's speed puts it at about two hours per build on two processes. The
+figures of section 6.9.4 came from the earlier form of the program, which ran
+one channel of the mixed test at a time.
+
+====================  ========  ================  ================
+Case                  Rate      urn_tdmr3         urn_tdmr2
+====================  ========  ================  ================
+Reader 1 at 0 dB      40%       6 (6)             13 (8)
+Reader 1 at 0 dB      70%       32 (30)           34 (26)
+Reader 1 at 0 dB      97% + 1%  35 (16)           55 (27)
+Reader 1 at 5 dB      40%       1 (1)             1 (1)
+Reader 1 at 5 dB      70%       4 (2)             5 (4)
+Reader 1 at 5 dB      97% + 1%  4 (1)             15 (5)
+Adjacent preamble     40%       0                 0
+Adjacent preamble     70%       1 (1)             0
+Adjacent preamble     97% + 1%  0                 1 (0)
+Every reader clean    40%       0                 0
+Every reader clean    70%       0                 0
+Every reader clean    97% + 1%  0                 0
+Reader 0 alone        97% + 1%  32 (32)           8 (8)
+====================  ========  ================  ================
+
+The lone-reader run draws reader delays of up to 48 samples, and the sectors
+it loses miss sync, as the lonereturn sectors with the longer delays do.
+
 14.9 Status
 ===========
 
-The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 70 runs, 67 pass. The three that fail are listed with
+The tests of section 14.5, before anchorfade and lonereturn were added, were
+run on both builds with seed 1 (``make test-top``). Of the 70 runs, 67 pass. The three that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
 and the model agree. In mixed, one sector of each build slips when one reader
 is at 0 dB signal-to-interference, although every reader pair stays within
@@ -681,8 +769,36 @@ is at 0 dB signal-to-interference, although every reader pair stays within
 before the tracking has taken up the acquisition's error, is 0.0728 bit
 against the test's limit of 1/16 bit on every reading.
 
-The figures measured by the passing runs are listed below, each with the
-target that measured it.
+The runs below were made with seed 1 after anchorfade and lonereturn were
+added and the adjacent-track preamble was put into mixed and align. The block
+and the model agree on every beat and read of each of them, and every failing
+run is listed in ``dv/tests/known_issues.txt``.
+
+==========  ==========================================  ==========================================
+Test        urn_tdmr3                                   urn_tdmr2
+==========  ==========================================  ==========================================
+anchorfade  Fails: STATUS.ANCHOR 0 from sector 0, 12    Fails: STATUS.ANCHOR 0 from sector 0, 28
+            of 500 sectors lost from sector 365         of 500 sectors lost from sector 333
+            (5.4 dB) on, 2 without sync                 (6.7 dB) on, 1 without sync
+lonereturn  Fails: 7 of 16 sectors without sync, all    Fails: 8 of 32 sectors without sync, all
+            with a reader delay of 40 samples or more,  with reader 1 at 44.2 or 47.6 samples,
+            TA falling on the edge that takes in the    TA falling on the edge that takes in the
+            first sync bit's beat (14 sectors) or one   first sync bit's beat (31 sectors) or one
+            cycle later (2)                             cycle later (1)
+mixed       Fails: sector 4 slips, pairs within         Fails: sectors 3 and 4 slip, pairs within
+            0.034 bit                                   0.030 bit
+align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
+            adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
+==========  ==========================================  ==========================================
+
+The present block chooses the first-sector anchor by correlation strength and
+has no quality test, which is why anchorfade finds reader 0, the strongest,
+as the anchor of sector 0. The lonereturn sectors whose other readers have
+delays of 13.4 and 29.8 samples all found sync in an earlier run of the test
+with those delays alone. The figures measured by the passing runs of
+the 70-run set are listed below, each with the target that measured it. The
+alignment residual is that of the align test before the adjacent-track
+preamble was added.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
