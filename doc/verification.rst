@@ -1026,9 +1026,11 @@ their reset synchronizer would otherwise start released.
 
 The top-level testbench is built once for each build, and each test runs on
 that model in a folder of its own, so that every run writes its own data. The
-top-level model is compiled without C++ optimization, because its testbench
-classes take far longer to compile optimized than the runs would save. Up to
-two builds or runs go at once (``COV_JOBS``). The results of all runs are
+per-cycle code and the runtime of the top-level model are compiled at -O1 and
+its one-time code at -O0, in one C++ group per compile job. The two top-level
+builds start first, each with half the jobs, and the unit builds take the
+remaining slots. Up to ``COV_JOBS`` builds or runs go at once, the core count
+by default. The results of all runs are
 merged, and each RTL file is held against a target of 90% for lines and for
 branches. A unit run that does not build, fails, fails an assertion after
 time 0 or ends without a PASS line fails the target, even when every file
