@@ -784,6 +784,10 @@ package urn_tests_rel_pkg;
       s = add_sector_after(40, data_len, OutDone);
       run_sectors();
       drain();
+    endtask
+  endclass
+
+  // ===========================================================================
   // anchorfade: one zone in which the first-sector anchor's interference
   // rises from 20 dB to 0 dB, sector by sector
   // ===========================================================================
