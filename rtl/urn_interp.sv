@@ -83,7 +83,7 @@ module urn_interp
   // Assertions
   // ===========================================================================
 
-  `URN_STATIC_ASSERT(latency_matches, LAT_INTERP == 3)
+  `URN_STATIC_ASSERT(latency_matches, LAT_INTERP == 4)
 
   `URN_ASSERT(count_in_range, nco_i.n <= CNT_W'(LANES))
 

@@ -78,7 +78,7 @@ module urn_interp_lane
   logic                              valid_q;
 
   // One copy of m for each product of stage 2, kept apart so that synthesis
-  // does not merge them back into one register that drives all three.
+  // does not merge them back into one register that drives all three rows.
   (* keep *) m_t m_a_q;
   (* keep *) m_t m_b_q;
   (* keep *) m_t m_sq_q;
@@ -100,23 +100,95 @@ module urn_interp_lane
   end
 
   // ===========================================================================
-  // Stage 2: a = v0 + v1 m, b = v2 + v3 m, m2 = m m
+  // Carry-save helpers
   // ===========================================================================
 
   localparam int unsigned ROUND_MU = 1 << (MU_W - 1);
+  localparam int unsigned Y_ROUND = 1 << (Y_SHIFT - 1);
+  localparam int unsigned ROWS_M = MU_W;
+  localparam int unsigned ROWS_M2 = M2_W;
+  localparam int unsigned AB_WORDS = ROWS_M + 2;
+  localparam int unsigned Y_WORDS = 2;
 
-  prod_t a_full;
-  prod_t b_full;
-  prod_t m2_full;
+  typedef logic [PROD_W-1:0] word_t;
+  typedef word_t [AB_WORDS-1:0] words_t;
+
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } pair_t;
+
+  // 3:2 levels, modulo 2^PROD_W, until no more than keep_i words are left
+  function automatic words_t compress(input words_t words_i, input int unsigned count_i,
+                                      input int unsigned keep_i);
+    words_t      word;
+    words_t      next;
+    int unsigned count;
+    int unsigned groups;
+    word  = words_i;
+    count = count_i;
+    for (int unsigned level = 0; level < 8; level++) begin
+      if (count > keep_i) begin
+        groups = count / 3;
+        next   = '0;
+        for (int unsigned g = 0; g < groups; g++) begin
+          next[2*g]   = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
+          next[2*g+1] = ((word[3*g] & word[3*g+1]) | (word[3*g] & word[3*g+2])
+                      | (word[3*g+1] & word[3*g+2])) << 1;
+        end
+        for (int unsigned rest = 0; rest < count - 3 * groups; rest++) begin
+          next[2*groups+rest] = word[3*groups+rest];
+        end
+        count = 2 * groups + count - 3 * groups;
+        word  = next;
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic pair_t reduce(input words_t words_i, input int unsigned count_i);
+    // the words above the pair are left zero
+    // verilator lint_off UNUSEDSIGNAL
+    words_t word;
+    // verilator lint_on UNUSEDSIGNAL
+    pair_t  result;
+    word         = compress(words_i, count_i, 2);
+    result.sum   = word[0];
+    result.carry = word[1];
+    return result;
+  endfunction
+
+  // v x 4096 + v' x m + 2048 as rows of m, the sign row complemented
+  function automatic pair_t linear(input farrow_v_t base_i, input farrow_v_t slope_i,
+                                   input m_t m_i);
+    words_t word;
+    word_t  slope;
+    slope = word_t'(slope_i);
+    for (int unsigned i = 0; i < ROWS_M - 1; i++) begin
+      word[i] = m_i[i] ? slope << i : '0;
+    end
+    word[ROWS_M-1] = m_i[MU_W-1] ? ~(slope << (MU_W - 1)) : '0;
+    word[ROWS_M]   = word_t'(base_i) << MU_W;
+    word[ROWS_M+1] = word_t'(ROUND_MU) | word_t'(m_i[MU_W-1]);
+    return reduce(word, AB_WORDS);
+  endfunction
+
+  // ===========================================================================
+  // Stage 2: a = v0 + v1 m, b = v2 + v3 m in carry-save form, m2 = m m
+  // ===========================================================================
+
+  pair_t                a_d;
+  pair_t                b_d;
+  prod_t                m2_full;
 
   always_comb begin
-    a_full  = (prod_t'(v_q[0]) <<< MU_W) + prod_t'(v_q[1]) * prod_t'(m_a_q) + prod_t'(ROUND_MU);
-    b_full  = (prod_t'(v_q[2]) <<< MU_W) + prod_t'(v_q[3]) * prod_t'(m_b_q) + prod_t'(ROUND_MU);
+    a_d     = linear(v_q[0], v_q[1], m_a_q);
+    b_d     = linear(v_q[2], v_q[3], m_b_q);
     m2_full = prod_t'(m_sq_q) * prod_t'(m_sq_q) + prod_t'(ROUND_MU);
   end
 
-  farrow_v_t            a_q;
-  farrow_v_t            b_q;
+  pair_t                a_q;
+  pair_t                b_q;
   logic      [M2_W-1:0] m2_q;
   logic                 valid2_q;
 
@@ -127,27 +199,77 @@ module urn_interp_lane
       m2_q     <= '0;
       valid2_q <= 1'b0;
     end else begin
-      a_q      <= farrow_v_t'(a_full >>> MU_W);
-      b_q      <= farrow_v_t'(b_full >>> MU_W);
+      a_q      <= a_d;
+      b_q      <= b_d;
       m2_q     <= M2_W'($unsigned(m2_full >>> MU_W));
       valid2_q <= valid_q;
     end
   end
 
   // ===========================================================================
-  // Stage 3: y = a + m2 b, rounded to two fraction bits and saturated
+  // Stage 3: a and b resolved and rounded, rows of m2 b reduced to two words
   // ===========================================================================
 
-  localparam int unsigned Y_ROUND = 1 << (Y_SHIFT - 1);
+  prod_t                   a_full;
+  prod_t                   b_full;
+  farrow_v_t               a_round;
+  farrow_v_t               b_round;
+  words_t                  y_rows;
+  // verilator lint_off UNUSEDSIGNAL
+  words_t                  y_part;
+  // verilator lint_on UNUSEDSIGNAL
 
-  y_t   y_full;
-  y_t   y_round;
-  logic y_fits;
+  always_comb begin
+    a_full  = prod_t'(a_q.sum + a_q.carry);
+    b_full  = prod_t'(b_q.sum + b_q.carry);
+    a_round = farrow_v_t'(a_full >>> MU_W);
+    b_round = farrow_v_t'(b_full >>> MU_W);
+
+    // m2 is unsigned, so every row is a plain multiple of b
+    y_rows = '0;
+    for (int unsigned i = 0; i < ROWS_M2; i++) begin
+      y_rows[i] = m2_q[i] ? word_t'(b_round) << i : '0;
+    end
+    y_part = compress(y_rows, ROWS_M2, Y_WORDS);
+  end
+
+  farrow_v_t                a3_q;
+  word_t     [Y_WORDS-1:0]  y_part_q;
+  logic                     valid3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a3_q     <= '0;
+      y_part_q <= '0;
+      valid3_q <= 1'b0;
+    end else begin
+      a3_q     <= a_round;
+      y_part_q <= y_part[Y_WORDS-1:0];
+      valid3_q <= valid2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: y = a + m2 b, rounded to two fraction bits and saturated
+  // ===========================================================================
+
+  pair_t y_pair;
+  y_t    y_full;
+  y_t    y_round;
+  logic  y_fits;
 
   // the rounded value fits the output when its bits above the output's sign
   // all equal that sign, which needs no compare
   always_comb begin
-    y_full  = (y_t'(a_q) <<< MU_W) + y_t'(b_q) * y_t'($signed({1'b0, m2_q})) + y_t'(Y_ROUND);
+    words_t word;
+    word = '0;
+    for (int unsigned i = 0; i < Y_WORDS; i++) begin
+      word[i] = y_part_q[i];
+    end
+    word[Y_WORDS]   = word_t'(a3_q) << MU_W;
+    word[Y_WORDS+1] = word_t'(Y_ROUND);
+    y_pair  = reduce(word, Y_WORDS + 2);
+    y_full  = y_t'(y_pair.sum + y_pair.carry);
     y_round = y_full >>> Y_SHIFT;
     y_fits  = (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '0) || (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '1);
   end
@@ -155,7 +277,7 @@ module urn_interp_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_o <= '0;
-    end else if (!valid2_q) begin
+    end else if (!valid3_q) begin
       sample_o <= '0;
     end else if (y_fits) begin
       sample_o <= interp_sample_t'(y_round);
@@ -176,7 +298,7 @@ module urn_interp_lane
 
   `URN_COVER(lowest_base, valid_i && (base == BASE_W'(BASE_MIN)))
   `URN_COVER(highest_base, valid_i && (base == BASE_W'(BASE_MAX)))
-  `URN_COVER(output_saturates, valid2_q && ((y_round > y_t'(OUT_MAX)) || (y_round < y_t'(OUT_MIN))))
+  `URN_COVER(output_saturates, valid3_q && ((y_round > y_t'(OUT_MAX)) || (y_round < y_t'(OUT_MIN))))
 
   `URN_ASSERT_IMPLY(m2_in_range, valid2_q, m2_q <= (M2_W'(1'b1) << (MU_W - 2)))
 

@@ -105,19 +105,19 @@ module urn_pdet
   logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_hold;
   logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_start;
   logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_beat;
-  comb_sample_t [PDET_WINDOWS-1:0]                 level;
+  tap_t         [ TARGET_TAPS-1:0]                 beat_taps;
 
   urn_pdet_ref u_ref (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .target_i   (target_i),
     .hold_len_i (len_beat),
-    .level_len_i(len_pipe_q[1]),
+    .taps_len_i (len_pipe_q[1]),
     .ref3_o     (ref3),
     .ref4_o     (ref4),
     .ref5_o     (ref5),
     .ref_hold_o (ref_hold),
-    .level_o    (level)
+    .taps_o     (beat_taps)
   );
 
   // ref_hold already follows len_q, a start selects the configured length
@@ -200,9 +200,10 @@ module urn_pdet
   // Stages 4 and 5: add-compare-select and decisions
   // ===========================================================================
 
-  logic         [LANES-1:0] fast_bits;
-  comb_sample_t [LANES-1:0] fast_level;
-  logic         [LANES-1:0] deep_bits;
+  logic [      3:0][LANES+3:0] path;
+  logic [      1:0]            best_state;
+  logic [LANES-1:0]            fast_bits;
+  logic [LANES-1:0]            deep_bits;
 
   urn_pdet_acs u_acs (
     .clk_i       (clk_i),
@@ -212,11 +213,41 @@ module urn_pdet
     .bits_i      (block_bits),
     .next_n_i    (ctl_q[1].n),
     .next_sos_i  (ctl_q[1].mark.sos),
-    .out_n_i     (ctl_q[3].n),
-    .level_i     (level),
+    .path_o      (path),
+    .best_o      (best_state),
     .fast_bits_o (fast_bits),
-    .fast_level_o(fast_level),
     .deep_bits_o (deep_bits)
+  );
+
+  // ===========================================================================
+  // Stages 4 and 5: Mueller-Muller outputs
+  // ===========================================================================
+
+  // samples of the beat, registered up to stage 4
+  comb_sample_t [2:0][LANES-1:0] sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+    end else begin
+      sample_q[0] <= comb_i.sample;
+      sample_q[1] <= sample_q[0];
+      sample_q[2] <= sample_q[1];
+    end
+  end
+
+  ted_t [LANES-1:0] ted;
+
+  urn_pdet_ted u_ted (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .sample_i    (sample_q[2]),
+    .taps_i      (beat_taps),
+    .product_n_i (ctl_q[2].n),
+    .out_n_i     (ctl_q[3].n),
+    .path_i      (path),
+    .best_i      (best_state),
+    .ted_o       (ted)
   );
 
   // ===========================================================================
@@ -224,8 +255,9 @@ module urn_pdet
   // ===========================================================================
 
   assign fast_o.n     = ctl_q[LAT_PDET_FAST-1].n;
+  assign fast_o.erase = erase_q[LAT_PDET_FAST-1];
   assign fast_o.bits  = fast_bits;
-  assign fast_o.level = fast_level;
+  assign fast_o.ted   = ted;
 
   assign deep_o.ctl   = ctl_q[LAT_PDET_DEEP-1];
   assign deep_o.erase = erase_q[LAT_PDET_DEEP-1];

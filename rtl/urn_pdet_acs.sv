@@ -15,10 +15,9 @@ module urn_pdet_acs
   input  logic         [            63:0][       LANES-1:0] bits_i,
   input  cnt_t                                              next_n_i,
   input  logic                                              next_sos_i,
-  input  cnt_t                                              out_n_i,
-  input  comb_sample_t [PDET_WINDOWS-1:0]                   level_i,
+  output logic         [          3:0][       LANES+3:0]   path_o,
+  output logic         [            1:0]                    best_o,
   output logic         [       LANES-1:0]                   fast_bits_o,
-  output comb_sample_t [       LANES-1:0]                   fast_level_o,
   output logic         [       LANES-1:0]                   deep_bits_o
 );
 
@@ -199,42 +198,28 @@ module urn_pdet_acs
   // Decisions of the best state
   // ===========================================================================
 
-  logic         [LANES-1:0] fast_bits_d;
-  comb_sample_t [LANES-1:0] fast_level_d;
-
+  // context bits first, newest context bit just below lane 0
   always_comb begin
-    logic [LANES+3:0] path;
-
-    // context bits first, newest context bit just below lane 0
-    path = {
-      latest_q[best_state],
-      context_q[best_state][0],
-      context_q[best_state][1],
-      context_q[best_state][2],
-      context_q[best_state][3]
-    };
-    fast_bits_d = latest_q[best_state];
-    for (int unsigned k = 0; k < LANES; k++) begin
-      logic [4:0] window;
-      for (int unsigned j = 0; j < 5; j++) begin
-        window[j] = path[k+4-j];
-      end
-      fast_level_d[k] = '0;
-      if (cnt_t'(k) < out_n_i) begin
-        fast_level_d[k] = level_i[window];
-      end
+    for (int unsigned s = 0; s < States; s++) begin
+      path_o[s] = {
+        latest_q[s],
+        context_q[s][0],
+        context_q[s][1],
+        context_q[s][2],
+        context_q[s][3]
+      };
     end
   end
 
+  assign best_o = best_state;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fast_bits_o  <= '0;
-      fast_level_o <= '0;
-      deep_bits_o  <= '0;
+      fast_bits_o <= '0;
+      deep_bits_o <= '0;
     end else begin
-      fast_bits_o  <= fast_bits_d;
-      fast_level_o <= fast_level_d;
-      deep_bits_o  <= oldest_q[best_state];
+      fast_bits_o <= latest_q[best_state];
+      deep_bits_o <= oldest_q[best_state];
     end
   end
 
@@ -258,7 +243,7 @@ module urn_pdet_acs
   endfunction
 
   `URN_ASSERT(pdet_acs_spread, spread_ok(metric_q))
-  `URN_ASSERT(pdet_acs_n_range, (next_n_i <= cnt_t'(LANES)) && (out_n_i <= cnt_t'(LANES)))
+  `URN_ASSERT(pdet_acs_n_range, next_n_i <= cnt_t'(LANES))
   `URN_ASSERT_KNOWN(pdet_acs_metric_known, metric_q)
 
 endmodule

@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_pdet_ref.sv
-// Detector reference levels and output level table
+// Detector reference levels and the taps of each beat
 // =============================================================================
 
 `include "urn_assert.svh"
@@ -12,12 +12,12 @@ module urn_pdet_ref
   input  logic                                            rst_ni,
   input  tap_t         [ TARGET_TAPS-1:0]                 target_i,
   input  logic         [             1:0]                 hold_len_i,
-  input  logic         [             1:0]                 level_len_i,
+  input  logic         [             1:0]                 taps_len_i,
   output logic         [             7:0][PDET_REF_W-1:0] ref3_o,
   output logic         [            15:0][PDET_REF_W-1:0] ref4_o,
   output logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref5_o,
   output logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_hold_o,
-  output comb_sample_t [PDET_WINDOWS-1:0]                 level_o
+  output tap_t         [ TARGET_TAPS-1:0]                 taps_o
 );
 
   // ===========================================================================
@@ -29,8 +29,6 @@ module urn_pdet_ref
   typedef logic signed [SumW-1:0] sum_t;
 
   localparam sum_t RoundHalf = sum_t'(2);
-  localparam sum_t LevelMax = sum_t'(2047);
-  localparam sum_t LevelMin = -sum_t'(2048);
 
   // tap times the symbol of one decision bit
   function automatic sum_t signed_tap(input tap_t tap, input logic bit_value);
@@ -41,16 +39,6 @@ module urn_pdet_ref
 
   function automatic logic [PDET_REF_W-1:0] quarter(input sum_t level);
     return PDET_REF_W'($unsigned((level + RoundHalf) >>> 2));
-  endfunction
-
-  function automatic comb_sample_t saturate(input sum_t level);
-    if (level > LevelMax) begin
-      return comb_sample_t'(LevelMax);
-    end
-    if (level < LevelMin) begin
-      return comb_sample_t'(LevelMin);
-    end
-    return comb_sample_t'(level);
   endfunction
 
   // ===========================================================================
@@ -123,11 +111,12 @@ module urn_pdet_ref
   end
 
   // ===========================================================================
-  // Output levels on the same target, four cycles later
+  // Taps of the beat in stage 4
   // ===========================================================================
 
-  // The levels leave with stage 5, so the target is delayed to meet its beat
-  // there instead of carrying the reference tables down the pipeline.
+  // The Mueller-Muller products are formed in stage 4, so the target is
+  // delayed to meet its beat there instead of carrying tables down the
+  // pipeline.
   tap_t [3:0][TARGET_TAPS-1:0] target_delay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,49 +131,23 @@ module urn_pdet_ref
   end
 
   // length mask of the beat in stage 3
-  tap_t [TARGET_TAPS-1:0] level_taps;
+  tap_t [TARGET_TAPS-1:0] beat_taps;
 
   always_comb begin
-    level_taps = target_delay_q[3];
-    if (level_len_i == 2'd0) begin
-      level_taps[3] = '0;
+    beat_taps = target_delay_q[3];
+    if (taps_len_i == 2'd0) begin
+      beat_taps[3] = '0;
     end
-    if (level_len_i != 2'd2) begin
-      level_taps[4] = '0;
-    end
-  end
-
-  sum_t [3:0] level01_q;
-  sum_t [3:0] level23_q;
-  tap_t       level4_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level01_q <= '0;
-      level23_q <= '0;
-      level4_q  <= '0;
-    end else begin
-      for (int unsigned i = 0; i < 4; i++) begin
-        level01_q[i] <= signed_tap(level_taps[0], i[0]) + signed_tap(level_taps[1], i[1]);
-        level23_q[i] <= signed_tap(level_taps[2], i[0]) + signed_tap(level_taps[3], i[1]);
-      end
-      level4_q <= level_taps[4];
-    end
-  end
-
-  comb_sample_t [PDET_WINDOWS-1:0] level_d;
-
-  always_comb begin
-    for (int unsigned w = 0; w < PDET_WINDOWS; w++) begin
-      level_d[w] = saturate(level01_q[w[1:0]] + level23_q[w[3:2]] + signed_tap(level4_q, w[4]));
+    if (taps_len_i != 2'd2) begin
+      beat_taps[4] = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_o <= '0;
+      taps_o <= '0;
     end else begin
-      level_o <= level_d;
+      taps_o <= beat_taps;
     end
   end
 
@@ -192,7 +155,7 @@ module urn_pdet_ref
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT(pdet_ref_len_code, level_len_i != 2'd3)
+  `URN_ASSERT(pdet_ref_len_code, taps_len_i != 2'd3)
   `URN_ASSERT_KNOWN(pdet_ref_known, ref5_o)
 
 endmodule

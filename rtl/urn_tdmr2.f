@@ -24,6 +24,7 @@ ${URN_ROOT}/rtl/urn_pdet_bm.sv
 ${URN_ROOT}/rtl/urn_pdet_half.sv
 ${URN_ROOT}/rtl/urn_pdet_block.sv
 ${URN_ROOT}/rtl/urn_pdet_acs.sv
+${URN_ROOT}/rtl/urn_pdet_ted.sv
 ${URN_ROOT}/rtl/urn_pdet.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
 ${URN_ROOT}/rtl/urn_adapt.sv

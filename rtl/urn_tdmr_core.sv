@@ -316,7 +316,6 @@ module urn_tdmr_core
     .rst_ni       (rst_n),
     .mark_i       (win_mark),
     .cfg_i        (sector_cfg),
-    .comb_i       (comb_beat),
     .fast_i       (fast_dec),
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),

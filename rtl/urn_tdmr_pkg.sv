@@ -30,6 +30,7 @@ package urn_tdmr_pkg;
   localparam int unsigned COMB_W   = 12;
   localparam int unsigned OUT_W    = 8;
   localparam int unsigned ERR_W    = 13;
+  localparam int unsigned TED_W    = 2 * COMB_W + 1;  // Mueller-Muller output
 
   // equalizer and target
   localparam int unsigned FIR_TAPS    = 16;
@@ -132,16 +133,14 @@ package urn_tdmr_pkg;
   localparam int unsigned LAT_FE        = 5;   // front end after the input registers
   localparam int unsigned LAT_SKEW      = 4;   // skew buffer with look-ahead
   localparam int unsigned SKEW_BASE     = 13;  // skew base delay in samples
-  localparam int unsigned LAT_INTERP    = 3;   // lane select, Estrin in two stages
+  localparam int unsigned LAT_INTERP    = 4;   // lane select, Estrin in three stages
   localparam int unsigned LAT_COMB      = 3;   // products, tree, branch sum
-  localparam int unsigned LAT_PDET_FAST = 5;   // detector to fast decisions
-  localparam int unsigned LAT_TED       = 1;   // Mueller-Muller products
+  localparam int unsigned LAT_PDET_FAST = 5;   // detector to fast decisions and Mueller-Muller outputs
   localparam int unsigned LAT_NCO       = 2;   // error sum with candidates, phase register
   localparam int unsigned LAT_PDET_DEEP = 7;   // detector to deep decisions
   localparam int unsigned LAT_SEQ_SEARCH = 3;  // sync search after deep decisions
   localparam int unsigned LAT_SEQ       = LAT_PDET_DEEP + LAT_SEQ_SEARCH;  // comb_o to out beat
-  localparam int unsigned LAT_TIMING_LOOP = LAT_INTERP + LAT_COMB + LAT_PDET_FAST
-                                            + LAT_TED + LAT_NCO;
+  localparam int unsigned LAT_TIMING_LOOP = LAT_INTERP + LAT_COMB + LAT_PDET_FAST + LAT_NCO;
   localparam int unsigned PIPE_CLEAR    = 64;  // beats between sector starts
 
   // ===========================================================================
@@ -153,6 +152,7 @@ package urn_tdmr_pkg;
   typedef logic signed [INTERP_W-1:0] interp_sample_t;
   typedef logic signed [FARROW_V_W-1:0] farrow_v_t;  // (interp)
   typedef logic signed [COMB_W-1:0]   comb_sample_t;
+  typedef logic signed [TED_W-1:0]    ted_t;
   typedef logic signed [OUT_W-1:0]    out_sample_t;
   typedef logic signed [ERR_W-1:0]    err_sample_t;
   typedef logic signed [COEF_W-1:0]   coef_t;
@@ -222,11 +222,12 @@ package urn_tdmr_pkg;
     comb_sample_t [LANES-1:0]      sample;
   } urn_comb_beat_t;
 
-  // fast decisions for the timing loop
+  // fast decisions and Mueller-Muller outputs for the timing loop
   typedef struct packed {
     cnt_t                          n;
+    logic        [LANES-1:0]       erase;
     logic        [LANES-1:0]       bits;   // 1 is +1
-    comb_sample_t [LANES-1:0]      level;  // target applied to the decisions
+    ted_t        [LANES-1:0]       ted;    // y[k] r[k-1] - y[k-1] r[k]
   } urn_fast_dec_t;
 
   // deep decisions for adaptation, alignment, monitor and sync search

@@ -10,12 +10,11 @@ module urn_timing
 (
   input  logic            clk_i,
   input  logic            rst_ni,
-  // only sos, the period, the loop gains, the timing freeze bit, the combined
-  // samples with their erase flags and the reference levels are used
+  // only sos, the period, the loop gains, the timing freeze bit, the count,
+  // the erase flags and the Mueller-Muller outputs are used
   // verilator lint_off UNUSEDSIGNAL
   input  urn_mark_t       mark_i,
   input  urn_sector_cfg_t cfg_i,
-  input  urn_comb_beat_t  comb_i,
   input  urn_fast_dec_t   fast_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic            acq_load_i,
@@ -32,8 +31,7 @@ module urn_timing
   localparam int unsigned CAND_W    = PHASE_W + 2;       // Q7.22
   localparam int unsigned ACC_EXT   = 8;                 // integrator bits below T
   localparam int unsigned ACC_W     = PERIOD_W + ACC_EXT;  // Q2.30
-  localparam int unsigned PROD_W    = 2 * COMB_W;
-  localparam int unsigned DIFF_W    = PROD_W + 1;        // a - b
+  localparam int unsigned DIFF_W    = TED_W;             // a - b
   localparam int unsigned TERM_W    = 17;                // shifted difference, saturated
   localparam int unsigned TAG_DEPTH = LAT_INTERP + LAT_COMB + LAT_PDET_FAST + 1;
   localparam int unsigned GEAR_BITS = 1024;              // bits at raised gain after a load
@@ -43,7 +41,6 @@ module urn_timing
   typedef logic signed [CAND_W-1:0] cand_t;
   typedef logic [ACC_W-1:0] acc_t;
   typedef logic [1:0][ACC_W-1:0] pair_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic [DIFF_W-1:0] mask_t;
@@ -219,167 +216,69 @@ module urn_timing
   end
 
   // ===========================================================================
-  // Tracked flags and combined samples toward the decisions
+  // Tracked flags toward the decisions
   // ===========================================================================
 
   logic [TAG_DEPTH-1:0] tag_q;
-  urn_comb_beat_t [LAT_PDET_FAST-1:0] comb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q  <= '0;
-      comb_q <= '0;
+      tag_q <= '0;
+    end else if (reload) begin
+      tag_q <= '0;
     end else begin
-      if (reload) begin
-        tag_q <= '0;
-      end else begin
-        tag_q <= {tag_q[TAG_DEPTH-2:0], track_q};
-      end
-      comb_q[0] <= comb_i;
-      for (int unsigned stage = 1; stage < LAT_PDET_FAST; stage++) begin
-        comb_q[stage] <= comb_q[stage-1];
-      end
+      tag_q <= {tag_q[TAG_DEPTH-2:0], track_q};
     end
   end
 
-  // ===========================================================================
-  // Mueller-Muller products
-  // ===========================================================================
-
-  urn_comb_beat_t     comb_d;
-  comb_sample_t [LANES-1:0] y_prev;
-  comb_sample_t [LANES-1:0] d_prev;
-  logic [LANES-1:0]   e_prev;
-  logic [LANES-1:0]   lane_valid;
-  logic [LANES-1:0]   contrib;
-  logic               beat_erased;
-  logic               integrate;
-  prod_t [LANES-1:0]  prod_a;
-  prod_t [LANES-1:0]  prod_b;
-  diff_t [LANES-1:0]  mm_diff;
-  logic [LANES-1:0]   prop_en;
-  logic [LANES-1:0]   intg_en;
-  diff_t [LANES-1:0]  diff_q;
-  logic [LANES-1:0]   prop_en_q;
-  logic [LANES-1:0]   intg_en_q;
-  logic [3:0]         kp_term_q;
-  logic [3:0]         ki_term_q;
-  mask_t              kp_term_over_q;
-  mask_t              ki_term_over_q;
-  comb_sample_t       hist_y_q;
-  comb_sample_t       hist_d_q;
-  logic               hist_e_q;
-  logic               hist_v_q;
-  comb_sample_t       last_y;
-  comb_sample_t       last_d;
-  logic               last_e;
-
-  assign comb_d   = comb_q[LAT_PDET_FAST-1];
   assign beat_tag = tag_q[TAG_DEPTH-1] && !reload;
 
-  // Lane flags and the erased-beat flag are formed a cycle ahead from the
-  // delayed beat, whose count equals that of the decisions, and registered
-  // beside the products.
-  cnt_t             next_n;
-  logic [LANES-1:0] next_erase;
-  logic [LANES-1:0] lane_valid_d;
-  logic [LANES-1:0] lane_valid_q;
-  logic             beat_erased_q;
+  // ===========================================================================
+  // Mueller-Muller terms
+  // ===========================================================================
 
-  assign next_n     = comb_q[LAT_PDET_FAST-2].ctl.n;
-  assign next_erase = comb_q[LAT_PDET_FAST-2].erase;
-
-  always_comb begin
-    for (int unsigned k = 0; k < LANES; k++) begin
-      lane_valid_d[k] = cnt_t'(k) < next_n;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_valid_q  <= '0;
-      beat_erased_q <= 1'b0;
-    end else begin
-      lane_valid_q  <= lane_valid_d;
-      beat_erased_q <= |(next_erase & lane_valid_d);
-    end
-  end
-
-  assign lane_valid = lane_valid_q;
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] erase_prev;
+  logic [LANES-1:0] contrib;
+  logic             beat_erased;
+  logic             integrate;
+  logic             hist_e_q;
+  logic             hist_v_q;
+  logic             last_e;
 
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
+      lane_valid[k] = cnt_t'(k) < fast_i.n;
       if (k == 0) begin
-        y_prev[k] = hist_y_q;
-        d_prev[k] = hist_d_q;
-        e_prev[k] = hist_e_q || !hist_v_q;
+        erase_prev[k] = hist_e_q || !hist_v_q;
       end else begin
-        y_prev[k] = comb_d.sample[k-1];
-        d_prev[k] = fast_i.level[k-1];
-        e_prev[k] = comb_d.erase[k-1];
+        erase_prev[k] = fast_i.erase[k-1];
       end
-      contrib[k] = beat_tag && lane_valid[k] && !comb_d.erase[k] && !e_prev[k];
+      contrib[k] = beat_tag && lane_valid[k] && !fast_i.erase[k] && !erase_prev[k];
     end
-    beat_erased = beat_erased_q;
+    beat_erased = |(fast_i.erase & lane_valid);
     integrate   = !beat_erased && !freeze_q;
-
-    for (int unsigned k = 0; k < LANES; k++) begin
-      prod_a[k]  = prod_t'(comb_d.sample[k]) * prod_t'(d_prev[k]);
-      prod_b[k]  = prod_t'(y_prev[k]) * prod_t'(fast_i.level[k]);
-      mm_diff[k] = diff_t'(prod_a[k]) - diff_t'(prod_b[k]);
-      // p of the reload cycle is zero
-      prop_en[k] = contrib[k] && !reload_next;
-      intg_en[k] = contrib[k] && integrate;
-    end
   end
 
-  // last valid lane
-  // The lane flags select it, so no index can pass lane 7 for a count above 8.
+  // erase flag of the last valid lane
   always_comb begin
-    last_y = comb_d.sample[0];
-    last_d = fast_i.level[0];
-    last_e = comb_d.erase[0];
+    last_e = fast_i.erase[0];
     for (int unsigned k = 1; k < LANES; k++) begin
       if (lane_valid[k]) begin
-        last_y = comb_d.sample[k];
-        last_d = fast_i.level[k];
-        last_e = comb_d.erase[k];
+        last_e = fast_i.erase[k];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_q         <= '0;
-      prop_en_q      <= '0;
-      intg_en_q      <= '0;
-      kp_term_q      <= '0;
-      ki_term_q      <= '0;
-      kp_term_over_q <= over_bits('0);
-      ki_term_over_q <= over_bits('0);
-      hist_y_q       <= '0;
-      hist_d_q       <= '0;
-      hist_e_q       <= 1'b0;
-      hist_v_q       <= 1'b0;
-    end else begin
-      // the shifts of the products' cycle go with them
-      diff_q         <= mm_diff;
-      prop_en_q      <= prop_en;
-      intg_en_q      <= intg_en;
-      kp_term_q      <= kp_act_q;
-      ki_term_q      <= ki_act_q;
-      kp_term_over_q <= kp_over_q;
-      ki_term_over_q <= ki_over_q;
-
-      // last valid lane of the beat
-      if (!beat_tag) begin
-        hist_v_q <= 1'b0;
-      end else if (fast_i.n != '0) begin
-        hist_y_q <= last_y;
-        hist_d_q <= last_d;
-        hist_e_q <= last_e;
-        hist_v_q <= 1'b1;
-      end
+      hist_e_q <= 1'b0;
+      hist_v_q <= 1'b0;
+    end else if (!beat_tag) begin
+      hist_v_q <= 1'b0;
+    end else if (fast_i.n != '0) begin
+      hist_e_q <= last_e;
+      hist_v_q <= 1'b1;
     end
   end
 
@@ -393,6 +292,7 @@ module urn_timing
   logic [LANES-1:0][ACC_W-1:0] i_ops;
   pair_t                  p_pair;
   pair_t                  i_pair;
+  pair_t                  i_pair_q;
   pair_t                  step_pair;
   acc_t                   delta;
   acc_t                   t_acc_d;
@@ -408,18 +308,16 @@ module urn_timing
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
 
-  // Terms of the registered differences. The shift and saturation sit
-  // here rather than beside the multipliers, because the decisions arrive
-  // late in the product cycle.
+  // shifts of the gear in force on this cycle
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
       prop_term[k] = '0;
       intg_term[k] = '0;
-      if (prop_en_q[k]) begin
-        prop_term[k] = shift_sat(diff_q[k], kp_term_q, kp_term_over_q);
+      if (contrib[k]) begin
+        prop_term[k] = shift_sat(fast_i.ted[k], kp_act_q, kp_over_q);
       end
-      if (intg_en_q[k]) begin
-        intg_term[k] = shift_sat(diff_q[k], ki_term_q, ki_term_over_q);
+      if (contrib[k] && integrate) begin
+        intg_term[k] = shift_sat(fast_i.ted[k], ki_act_q, ki_over_q);
       end
       p_ops[k] = unsigned'(ACC_W'(prop_term[k]));
       i_ops[k] = unsigned'(ACC_W'(intg_term[k]));
@@ -452,9 +350,10 @@ module urn_timing
     end
   end
 
-  // integrator step and the period it would give
-  assign delta     = i_pair[0] + i_pair[1];
-  assign step_pair = csa(t_acc_q, i_pair[0], i_pair[1]);
+  // The integrator step is registered as a sum and a carry word and taken on
+  // the next cycle, which the integral path is allowed over the proportional.
+  assign delta     = i_pair_q[0] + i_pair_q[1];
+  assign step_pair = csa(t_acc_q, i_pair_q[0], i_pair_q[1]);
 
   // the step holds where it could carry the period past a bound
   assign hold_step = delta[ACC_W-1] ? (t_acc_q < AccHoldDn) : (t_acc_q >= AccHoldUp);
@@ -478,6 +377,7 @@ module urn_timing
     if (!rst_ni) begin
       t_acc_q      <= {TReset, 8'h00};
       period_sel_q <= TReset;
+      i_pair_q     <= '0;
       for (int unsigned j = 0; j < CANDS; j++) begin
         cand_sum_q[j]   <= cand_t'(CandReset0 + (j << (NCO_FRAC_W + 1)));
         cand_carry_q[j] <= '0;
@@ -485,6 +385,7 @@ module urn_timing
     end else begin
       cand_sum_q   <= cand_sum_d;
       cand_carry_q <= cand_carry_d;
+      i_pair_q     <= i_pair;
       t_acc_q      <= t_acc_d;
       period_sel_q <= period_sel_d;
     end
@@ -555,7 +456,6 @@ module urn_timing
   `URN_ASSERT(gear_max, gear_q <= gear_t'(GEAR_BITS))
   `URN_ASSERT(period_in_range, period_now >= TMin && period_now <= TMax)
   `URN_ASSERT_IMPLY(period_select, !reload, period_sel_q == period_now)
-  `URN_ASSERT(decisions_meet_samples, fast_i.n == comb_d.ctl.n)
   `URN_ASSERT_KNOWN(nco_known, nco_o)
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane_assert

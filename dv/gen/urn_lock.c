@@ -181,28 +181,23 @@ static void grow_beats(run_t *r, int64_t b)
     }
 }
 
-/* Mueller-Muller output of the lanes that the product stage of this cycle
- * takes, formed as section 5.4 forms it before the shifts */
+/* Mueller-Muller output of the lanes that the term stage of this cycle
+ * takes, as the detector hands it over before the shifts (section 5.4) */
 static void detector_output(const urn_model_t *m, double *sum, int *lanes)
 {
     const urn_timing_t *pt = &m->p.timing;
     const urn_fast_dec_t *fast = &m->p.pdet.fast[LAT_PDET_FAST - 1];
-    const urn_comb_beat_t *cb = &pt->comb_dly[LAT_PDET_FAST - 1];
     int tracked = pt->flag[TED_FLAG_LEN - 1] && !pt->req;
-    int32_t py = pt->hist_y, pd = pt->hist_d;
     uint8_t pe = pt->hist_e, pv = pt->hist_valid;
     int n = fast->n > LANES ? LANES : fast->n;
     *sum = 0.0;
     *lanes = 0;
     for (int k = 0; k < n; k++) {
-        int32_t y = cb->sample[k], d = fast->level[k];
-        uint8_t e = cb->erase[k];
+        uint8_t e = fast->erase[k];
         if (tracked && !e && !pe && (k > 0 || pv)) {
-            *sum += (double)y * pd - (double)py * d;
+            *sum += (double)fast->ted[k];
             (*lanes)++;
         }
-        py = y;
-        pd = d;
         pe = e;
         pv = 1;
     }

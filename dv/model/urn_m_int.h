@@ -54,10 +54,9 @@
 #define LAT_IN          1
 #define LAT_FE          5
 #define LAT_SKEW        4
-#define LAT_INTERP      3
+#define LAT_INTERP      4
 #define LAT_COMB        3
 #define LAT_PDET_FAST   5
-#define LAT_TED         1
 #define LAT_NCO         2
 #define LAT_PDET_DEEP   7
 #define PIPE_CLEAR      64
@@ -113,8 +112,9 @@ typedef struct {
 
 typedef struct {
     uint8_t n;
+    uint8_t erase[LANES];
     uint8_t bits[LANES];
-    int16_t level[LANES];
+    int32_t ted[LANES];            /* y[k] r[k-1] - y[k-1] r[k] */
 } urn_fast_dec_t;
 
 typedef struct {
@@ -501,6 +501,9 @@ typedef struct {
     urn_deep_dec_t deep[LAT_PDET_DEEP - 2];
     uint8_t        best_latest;
     uint8_t        best_previous;
+    int16_t        last_y;            /* last lane of the latest beat with lanes */
+    int32_t        last_h[TARGET_TAPS];
+    uint8_t        last_window;
 } urn_pdet_t;
 
 /* ============================================================================

@@ -59,7 +59,7 @@ void urn_m_interp_cycle(urn_model_t *m)
             o.sample[r][k] = farrow(w->sample, nco->pos[k], w->comp);
     }
 
-    ni->r[2] = pi->r[1];
-    ni->r[1] = pi->r[0];
+    for (k = LAT_INTERP - 1; k > 0; k--)
+        ni->r[k] = pi->r[k - 1];
     ni->r[0] = o;
 }

@@ -25,13 +25,9 @@ typedef struct {
     uint64_t        instants;
     uint8_t         tracking;
     uint8_t         flag[TED_FLAG_LEN];
-    urn_comb_beat_t comb_dly[LAT_PDET_FAST];
-    int32_t         hist_y;
-    int32_t         hist_d;
     uint8_t         hist_e;
     uint8_t         hist_valid;
-    int64_t         prop;             /* p, 2^-22 sample */
-    int64_t         delta;            /* 2^-30 sample */
+    int64_t         delta;            /* 2^-30 sample, registered for the period */
     uint8_t         kp;
     uint8_t         ki;
     uint8_t         freeze;

@@ -246,15 +246,27 @@ void urn_m_pdet_cycle(urn_model_t *m)
 
     memset(&fo, 0, sizeof(fo));
     fo.n = (uint8_t)n;
+    memcpy(fo.erase, cb->erase, LANES);
     {
         /* path bits, newest in bit 0: start context then lanes */
         uint32_t path = newctx[best];
+        int32_t r_prev = ref_level(pd->last_h, TARGET_TAPS, pd->last_window);
+        int32_t y_prev = pd->last_y;
+        int wnd = 0;
         for (k = 0; k < n; k++) {
-            int wnd;
+            int32_t r;
             path = (path << 1) | ((newbits[best][0] >> k) & 1);
             wnd = (int)(path & 31);
+            r = ref_level(h, len, wnd);
             fo.bits[k] = (newbits[best][0] >> k) & 1;
-            fo.level[k] = (int16_t)urn_sat(ref_level(h, len, wnd), COMB_W);
+            fo.ted[k] = (int32_t)((int64_t)cb->sample[k] * r_prev - (int64_t)y_prev * r);
+            r_prev = r;
+            y_prev = cb->sample[k];
+        }
+        if (n > 0) {
+            nd->last_y = cb->sample[n - 1];
+            memcpy(nd->last_h, h, sizeof(nd->last_h));
+            nd->last_window = (uint8_t)wnd;
         }
     }
 

@@ -35,9 +35,9 @@ void urn_m_timing_cycle(urn_model_t *m)
     const urn_mark_t *mk = &m->p.skew_mark[LAT_SKEW - 1];
     const urn_sector_cfg_t *cfg = &m->p.regs.active;
     const urn_fast_dec_t *fast = &m->p.pdet.fast[LAT_PDET_FAST - 1];
-    const urn_comb_beat_t *cb = &pt->comb_dly[LAT_PDET_FAST - 1];
     uint8_t tracked = pt->flag[TED_FLAG_LEN - 1];
     int64_t a_pos[CAND_N];
+    int64_t prop = 0, delta = 0;
     int i, k, cnt, reload;
 
     /* ---- reload requests, acting on the next cycle ---- */
@@ -59,11 +59,9 @@ void urn_m_timing_cycle(urn_model_t *m)
     if (reload)
         tracked = 0;
 
-    /* ---- Mueller-Muller products ---- */
+    /* ---- Mueller-Muller terms of the detector's outputs ---- */
     {
         int sp = pt->kp, si = pt->ki;
-        int64_t prop = 0, delta = 0;
-        int32_t py = pt->hist_y, pd = pt->hist_d;
         uint8_t pe = pt->hist_e, pv = pt->hist_valid;
         uint8_t any_erase = 0;
         int n = fast->n > LANES ? LANES : fast->n;
@@ -75,22 +73,20 @@ void urn_m_timing_cycle(urn_model_t *m)
         }
 
         for (k = 0; k < n; k++) {
-            int32_t y = cb->sample[k], d = fast->level[k];
-            uint8_t e = cb->erase[k];
+            uint8_t e = fast->erase[k];
             any_erase |= e;
             if (tracked && !e && !pe && (k > 0 || pv)) {
-                int64_t z = (int64_t)y * pd - (int64_t)py * d;
+                int64_t z = fast->ted[k];
                 prop  += urn_sat(urn_asr(z, sp), TERM_W);
                 delta += urn_sat(urn_asr(z, si), TERM_W);
             }
-            py = y;
-            pd = d;
             pe = e;
             pv = 1;
         }
         if (any_erase || !tracked || pt->freeze)
             delta = 0;
-        nt->prop = tracked ? prop : 0;
+        if (!tracked)
+            prop = 0;
         nt->delta = delta;
 
         if (tracked)
@@ -98,21 +94,16 @@ void urn_m_timing_cycle(urn_model_t *m)
         if (!tracked) {
             nt->hist_valid = 0;
         } else if (n > 0) {
-            nt->hist_y = py;
-            nt->hist_d = pd;
             nt->hist_e = pe;
             nt->hist_valid = 1;
         }
     }
-    for (i = LAT_PDET_FAST - 1; i > 0; i--)
-        nt->comb_dly[i] = pt->comb_dly[i - 1];
-    nt->comb_dly[0] = m->p.comb.r[LAT_COMB - 1].beat;
 
-    /* ---- candidates and period accumulator ---- */
+    /* ---- candidates with p of this cycle, period with delta of the last ---- */
     {
         int64_t t = pt->t_acc >> 8;
         for (i = 0; i < CAND_N; i++)
-            nt->cand[i] = urn_wrap(i * t + pt->prop - EIGHT, CAND_W);
+            nt->cand[i] = urn_wrap(i * t + prop - EIGHT, CAND_W);
         if ((pt->delta > 0 && pt->t_acc >= ((uint32_t)T_MAX << 8) - (1u << 19)) ||
             (pt->delta < 0 && pt->t_acc < ((uint32_t)T_MIN << 8) + (1u << 19)))
             nt->t_acc = pt->t_acc;

@@ -24,8 +24,12 @@ static int older[4];
 static int start_context[4];
 static int lane_bits[4][3]; /* latest, previous, oldest */
 
+static int last_sample;            /* last lane of the latest beat with lanes */
+static int last_taps[TAPS];
+static int last_window;
+
 static int out_fast_bits;
-static int out_level[LANES];
+static int out_ted[LANES];
 static int out_deep_bits;
 
 void pdet_model_reset(void)
@@ -36,8 +40,11 @@ void pdet_model_reset(void)
     memset(older, 0, sizeof(older));
     memset(start_context, 0, sizeof(start_context));
     memset(lane_bits, 0, sizeof(lane_bits));
+    last_sample = 0;
+    memset(last_taps, 0, sizeof(last_taps));
+    last_window = 0;
     out_fast_bits = 0;
-    memset(out_level, 0, sizeof(out_level));
+    memset(out_ted, 0, sizeof(out_ted));
     out_deep_bits = 0;
 }
 
@@ -52,17 +59,10 @@ static int floor_shift(int value, int shift)
     return value >= 0 ? value >> shift : -((-value + (1 << shift) - 1) >> shift);
 }
 
-static int saturate(int value, int bits)
-{
-    int high = (1 << (bits - 1)) - 1;
-    int low = -(1 << (bits - 1));
-    return value > high ? high : (value < low ? low : value);
-}
-
 static int reference(const int *taps, int window)
 {
     int level = 0;
-    for (int j = 0; j < length_taps; j++) {
+    for (int j = 0; j < TAPS; j++) {
         level += taps[j] * (((window >> j) & 1) ? 1 : -1);
     }
     return level;
@@ -304,15 +304,32 @@ void pdet_model_beat(int n, int sos, int erase, int len_cfg, int x0, int x1, int
     }
     out_fast_bits = lane_bits[best][0];
     out_deep_bits = lane_bits[best][2];
+    /* Mueller-Muller outputs on the path of the best state */
+    int level_before = reference(last_taps, last_window);
+    int sample_before = last_sample;
+    int window = 0;
     for (int k = 0; k < LANES; k++) {
-        int window = 0;
+        int level;
+        out_ted[k] = 0;
+        if (k >= n) {
+            continue;
+        }
+        window = 0;
         for (int j = 0; j < 5; j++) {
             int index = k - j;
             int bit = index >= 0 ? (out_fast_bits >> index) & 1
                                  : (start_context[best] >> (-index - 1)) & 1;
             window |= bit << j;
         }
-        out_level[k] = k < n ? saturate(reference(taps, window), 12) : 0;
+        level = reference(taps, window);
+        out_ted[k] = sample[k] * level_before - sample_before * level;
+        level_before = level;
+        sample_before = sample[k];
+    }
+    if (n > 0) {
+        last_sample = sample[n - 1];
+        memcpy(last_taps, taps, sizeof(last_taps));
+        last_window = window;
     }
 }
 
@@ -321,9 +338,9 @@ int pdet_model_fast_bits(void)
     return out_fast_bits;
 }
 
-int pdet_model_level(int lane)
+int pdet_model_ted(int lane)
 {
-    return out_level[lane & 7];
+    return out_ted[lane & 7];
 }
 
 int pdet_model_deep_bits(void)

@@ -54,7 +54,7 @@ module tb_pdet;
     input int t4
   );
   import "DPI-C" function int pdet_model_fast_bits();
-  import "DPI-C" function int pdet_model_level(input int lane);
+  import "DPI-C" function int pdet_model_ted(input int lane);
   import "DPI-C" function int pdet_model_deep_bits();
 
   localparam int unsigned MaxBeats = 60000;
@@ -109,7 +109,7 @@ module tb_pdet;
     int    n_min;
     int    n_max;
     int    erase_pct;
-    bit    exact;      // high SNR: no error allowed, levels checked
+    bit    exact;      // high SNR: no error allowed, Mueller-Muller outputs checked
     bit    search;     // compare with the full-state search
     int    drift;      // per-cycle target jitter, LSBs either way
     int    preamble;   // first bits on the ++-- pattern, which also fills the gap
@@ -129,7 +129,7 @@ module tb_pdet;
 
   // model decisions, deep ones under the beat they belong to
   logic         [7:0] model_fast       [  MaxBeats];
-  int                 model_level      [  MaxBeats]                         [LANES];
+  int                 model_ted        [  MaxBeats]                         [LANES];
   logic         [7:0] model_deep       [  MaxBeats];
   int                 model_mismatches;
 
@@ -146,9 +146,10 @@ module tb_pdet;
   int                 fast_errors      [MaxSectors];
   int                 deep_errors      [MaxSectors];
   int                 counted_bits     [MaxSectors];
-  int                 level_errors     [MaxSectors];
+  int                 ted_errors       [MaxSectors];
 
   int                 failures;
+  int                 ted_checked;
 
   function automatic taps_t make_taps(int t0, int t1, int t2, int t3, int t4);
     taps_t taps;
@@ -165,16 +166,6 @@ module tb_pdet;
     level = 0;
     for (int j = 0; j < len; j++) begin
       level += taps[j] * (bit_value[index-j] ? 1 : -1);
-    end
-    return level;
-  endfunction
-
-  function automatic int saturate_level(int level);
-    if (level > 2047) begin
-      return 2047;
-    end
-    if (level < -2048) begin
-      return -2048;
     end
     return level;
   endfunction
@@ -232,7 +223,7 @@ module tb_pdet;
       fast_errors[i]  = 0;
       deep_errors[i]  = 0;
       counted_bits[i] = 0;
-      level_errors[i] = 0;
+      ted_errors[i]   = 0;
     end
 
     // history before the first beat
@@ -371,11 +362,11 @@ module tb_pdet;
       end
     end
     for (int k = 0; k < LANES; k++) begin
-      if (int'(fast.level[k]) != model_level[beat][k]) begin
+      if (int'(fast.ted[k]) != model_ted[beat][k]) begin
         model_mismatches++;
         if (model_mismatches <= 10) begin
-          $error("beat %0d lane %0d: level %0d, model %0d", beat, k, fast.level[k],
-                 model_level[beat][k]);
+          $error("beat %0d lane %0d: Mueller-Muller output %0d, model %0d", beat, k, fast.ted[k],
+                 model_ted[beat][k]);
         end
       end
     end
@@ -387,7 +378,7 @@ module tb_pdet;
       int index;
       index = beat_first[beat] + k;
       if (k >= int'(beat_n[beat])) begin
-        if (fast.bits[k] !== 1'b0 || fast.level[k] !== '0) begin
+        if (fast.bits[k] !== 1'b0 || fast.ted[k] !== '0) begin
           $error("beat %0d lane %0d: idle lane not zero on fast_o", beat, k);
           failures++;
         end
@@ -399,13 +390,20 @@ module tb_pdet;
       counted_bits[s]++;
       if (fast.bits[k] !== bit_value[index]) begin
         fast_errors[s]++;
-      end else if (sectors[s].exact && sectors[s].erase_pct == 0 && sectors[s].drift == 0) begin
-        int expected;
-        expected = saturate_level(ideal_level(index, sectors[s].taps, sectors[s].len));
-        if (int'(fast.level[k]) != expected) begin
-          level_errors[s]++;
-          if (level_errors[s] <= 5) begin
-            $error("beat %0d lane %0d: level %0d, expected %0d", beat, k, fast.level[k], expected);
+      end else if (sectors[s].exact && sectors[s].erase_pct == 0 && sectors[s].drift == 0
+                   && index > 0 && bit_sector[index-1] == s && bit_counted[index-1]) begin
+        // y[k] r[k-1] - y[k-1] r[k] on the written bits, predecessor in the sector
+        longint expected;
+        expected = longint'(bit_sample[index])
+                   * longint'(ideal_level(index - 1, sectors[s].taps, sectors[s].len))
+                 - longint'(bit_sample[index-1])
+                   * longint'(ideal_level(index, sectors[s].taps, sectors[s].len));
+        ted_checked++;
+        if (longint'(fast.ted[k]) != expected) begin
+          ted_errors[s]++;
+          if (ted_errors[s] <= 5) begin
+            $error("beat %0d lane %0d: Mueller-Muller output %0d, expected %0d", beat, k,
+                   fast.ted[k], expected);
           end
         end
       end
@@ -486,7 +484,7 @@ module tb_pdet;
     if (beat < beat_count) begin
       model_fast[beat] = 8'(pdet_model_fast_bits());
       for (int k = 0; k < LANES; k++) begin
-        model_level[beat][k] = pdet_model_level(k);
+        model_ted[beat][k] = pdet_model_ted(k);
       end
     end
     if (beat >= 2 && beat - 2 < beat_count) begin
@@ -533,7 +531,7 @@ module tb_pdet;
                deep_rate);
 
       if (sectors[s].exact) begin
-        if (deep_errors[s] != 0 || level_errors[s] != 0
+        if (deep_errors[s] != 0 || ted_errors[s] != 0
             || (sectors[s].erase_pct == 0 && fast_errors[s] != 0)) begin
           $error("%s: errors at high SNR", sectors[s].name);
           failures++;
@@ -590,6 +588,14 @@ module tb_pdet;
       failures++;
       model_mismatches = 0;
     end
+
+    // every plan holds a clean sector, so the written-bit check must have run
+    $display("RESULT Mueller-Muller outputs checked against the written bits %0d", ted_checked);
+    if (ted_checked == 0) begin
+      $error("no Mueller-Muller output was checked against the written bits");
+      failures++;
+    end
+    ted_checked = 0;
 
   endtask
 

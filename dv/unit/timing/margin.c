@@ -23,8 +23,8 @@ int  tm_period(void);
 #define BITS      24000
 #define BEATS     2400
 #define RING      16
-#define COMB_LAT  6
-#define FAST_LAT  11
+#define COMB_LAT  7
+#define FAST_LAT  12
 #define AMP       1000.0
 #define TAU0      0.4
 #define PI        3.14159265358979

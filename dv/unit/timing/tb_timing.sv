@@ -67,10 +67,18 @@ module tb_timing;
 
   urn_mark_t       mark;
   urn_sector_cfg_t cfg;
+  // decisions of the stand-in detector, levels in place of the bits
+  typedef struct packed {
+    cnt_t                     n;
+    comb_sample_t [LANES-1:0] level;
+  } fast_level_t;
+
   urn_comb_beat_t  comb_a;
   urn_comb_beat_t  comb_b;
-  urn_fast_dec_t   fast_a;
-  urn_fast_dec_t   fast_b;
+  fast_level_t     fast_a;
+  fast_level_t     fast_b;
+  urn_fast_dec_t   ted_a;
+  urn_fast_dec_t   ted_b;
   logic            acq_load;
   phase_t          acq_phase;
   period_t         acq_period;
@@ -83,8 +91,7 @@ module tb_timing;
     .rst_ni       (rst_n),
     .mark_i       (mark),
     .cfg_i        (cfg),
-    .comb_i       (comb_a),
-    .fast_i       (fast_a),
+    .fast_i       (ted_a),
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
@@ -96,8 +103,7 @@ module tb_timing;
     .rst_ni       (rst_n),
     .mark_i       (mark),
     .cfg_i        (cfg),
-    .comb_i       (comb_b),
-    .fast_i       (fast_b),
+    .fast_i       (ted_b),
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
@@ -134,7 +140,7 @@ module tb_timing;
   int  errors;
 
   // ===========================================================================
-  // Downstream stand-in: the interpolator and combiner as a delay of six
+  // Downstream stand-in: the interpolator and combiner as a delay of seven
   // cycles, the detector as five more
   // ===========================================================================
 
@@ -152,6 +158,71 @@ module tb_timing;
       n_line[0] <= nco_a.n;
       for (int i = 1; i <= FAST_LAT; i++) begin
         n_line[i] <= n_line[i-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stand-in for the detector's last stage: the combined beat delayed to meet
+  // its levels and y[k] d[k-1] - y[k-1] d[k] formed on them
+  // ===========================================================================
+
+  urn_comb_beat_t [LAT_PDET_FAST-1:0] comb_a_q;
+  urn_comb_beat_t [LAT_PDET_FAST-1:0] comb_b_q;
+  comb_sample_t                       last_y_a_q;
+  comb_sample_t                       last_d_a_q;
+  comb_sample_t                       last_y_b_q;
+  comb_sample_t                       last_d_b_q;
+
+  function automatic urn_fast_dec_t stand_in(input urn_comb_beat_t beat, input fast_level_t fast,
+                                             input comb_sample_t last_y,
+                                             input comb_sample_t last_d);
+    urn_fast_dec_t out;
+    comb_sample_t  y_prev;
+    comb_sample_t  d_prev;
+    out       = '0;
+    out.n     = fast.n;
+    out.erase = beat.erase;
+    y_prev    = last_y;
+    d_prev    = last_d;
+    for (int k = 0; k < LANES; k++) begin
+      if (cnt_t'(k) < fast.n) begin
+        out.ted[k] = ted_t'(longint'(beat.sample[k]) * longint'(d_prev)
+                            - longint'(y_prev) * longint'(fast.level[k]));
+        y_prev     = beat.sample[k];
+        d_prev     = fast.level[k];
+      end
+    end
+    return out;
+  endfunction
+
+  always_comb begin
+    ted_a = stand_in(comb_a_q[LAT_PDET_FAST-1], fast_a, last_y_a_q, last_d_a_q);
+    ted_b = stand_in(comb_b_q[LAT_PDET_FAST-1], fast_b, last_y_b_q, last_d_b_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comb_a_q   <= '0;
+      comb_b_q   <= '0;
+      last_y_a_q <= '0;
+      last_d_a_q <= '0;
+      last_y_b_q <= '0;
+      last_d_b_q <= '0;
+    end else begin
+      comb_a_q[0] <= comb_a;
+      comb_b_q[0] <= comb_b;
+      for (int i = 1; i < LAT_PDET_FAST; i++) begin
+        comb_a_q[i] <= comb_a_q[i-1];
+        comb_b_q[i] <= comb_b_q[i-1];
+      end
+      if (fast_a.n != '0) begin
+        last_y_a_q <= comb_a_q[LAT_PDET_FAST-1].sample[3'(fast_a.n - cnt_t'(1))];
+        last_d_a_q <= fast_a.level[3'(fast_a.n - cnt_t'(1))];
+      end
+      if (fast_b.n != '0) begin
+        last_y_b_q <= comb_b_q[LAT_PDET_FAST-1].sample[3'(fast_b.n - cnt_t'(1))];
+        last_d_b_q <= fast_b.level[3'(fast_b.n - cnt_t'(1))];
       end
     end
   end
@@ -371,12 +442,16 @@ module tb_timing;
     end
     $display("RESULT loop latency %0d cycles (nco_o to nco_o), period register after %0d",
              moved_cycle - issue_cycle, period_cycle - issue_cycle);
+    if (moved_cycle < 0 || period_cycle < 0) begin
+      errors++;
+      $display("ERROR the injected error moved nothing");
+    end
     if (moved_cycle - issue_cycle != int'(LAT_TIMING_LOOP)) begin
       errors++;
       $display("ERROR loop latency %0d, expected %0d", moved_cycle - issue_cycle,
                LAT_TIMING_LOOP);
     end
-    if (period_cycle - issue_cycle != int'(LAT_TIMING_LOOP) - 1) begin
+    if (period_cycle - issue_cycle != int'(LAT_TIMING_LOOP)) begin
       errors++;
       $display("ERROR period register moved after %0d cycles", period_cycle - issue_cycle);
     end
@@ -453,7 +528,7 @@ module tb_timing;
     localparam int unsigned Ring = 16;
     localparam int unsigned Bits = 24000;
     urn_comb_beat_t comb_ring[Ring];
-    urn_fast_dec_t  fast_ring[Ring];
+    fast_level_t    fast_ring[Ring];
     logic           bits[Bits];
     real            tau0;
     real            amp;
@@ -509,7 +584,7 @@ module tb_timing;
     // the last FAST_LAT cycles only drain the beats in flight
     for (int b = 0; b < beats + int'(FAST_LAT); b++) begin
       urn_comb_beat_t cb;
-      urn_fast_dec_t  fb;
+      fast_level_t    fb;
       check_nco("loop");
 
       // samples and ideal levels of the beat now on nco_o

@@ -13,7 +13,7 @@
 #define LANES      8
 #define CANDS      16
 #define FRAC       22
-#define TAG_DEPTH  12
+#define TAG_DEPTH  13
 #define COMB_DELAY 5
 #define GEAR_BITS  1024
 #define GEAR_WIDE  6
@@ -83,8 +83,9 @@ typedef struct {
     int         tag[TAG_DEPTH];
     int         gear;
     comb_beat_t comb[COMB_DELAY];
-    int         hist_y, hist_d, hist_e, hist_v;
-    int64_t     p_reg, d_reg;
+    int         ted_y, ted_d;             /* detector's predecessor of lane 0 */
+    int         hist_e, hist_v;
+    int64_t     d_reg;
     uint32_t    t_acc;
     int64_t     cand[CANDS];
     int64_t     phi;
@@ -155,13 +156,6 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
         nx.n   = count;
     }
 
-    /* candidates */
-    int64_t period = reload ? rperiod : (int64_t)(st.t_acc >> 8);
-    int64_t p      = reload ? 0 : st.p_reg;
-    for (int j = 0; j < CANDS; j++) {
-        nx.cand[j] = wrap((int64_t)j * period - ((int64_t)8 << FRAC) + p, 29);
-    }
-
     /* period accumulator */
     if (reload) {
         nx.t_acc = (uint32_t)(rperiod << 8);
@@ -174,7 +168,7 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
         }
     }
 
-    /* Mueller-Muller products */
+    /* Mueller-Muller outputs as the detector forms them, then the terms */
     const comb_beat_t *cd = &st.comb[COMB_DELAY - 1];
     int     tag      = st.tag[TAG_DEPTH - 1] && !reload;
     int     erased   = 0;
@@ -182,6 +176,7 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
     int64_t d_sum    = 0;
     int     sp       = st.kp;
     int     si       = st.ki;
+    int64_t ted[LANES];
     /* acquisition gear: lower shifts while the count is above zero */
     if (st.gear > 0) {
         sp = (sp > 0) ? sp - 1 : 0;
@@ -193,41 +188,40 @@ void tm_step(int sos, int cfg_period, int kp, int ki, int freeze,
         nx.gear = (st.gear > fast_n) ? st.gear - fast_n : 0;
     }
     for (int k = 0; k < fast_n && k < LANES; k++) {
+        int yp = (k == 0) ? st.ted_y : cd->y[k - 1];
+        int dp = (k == 0) ? st.ted_d : in_level[k - 1];
+        ted[k] = (int64_t)cd->y[k] * dp - (int64_t)yp * in_level[k];
         erased |= cd->e[k];
+    }
+    if (fast_n > 0) {
+        nx.ted_y = cd->y[fast_n - 1];
+        nx.ted_d = in_level[fast_n - 1];
     }
     int integrate = !erased && !st.freeze;
     for (int k = 0; k < LANES; k++) {
-        int yp, dp, ep;
-        if (k == 0) {
-            yp = st.hist_y;
-            dp = st.hist_d;
-            ep = st.hist_e || !st.hist_v;
-        } else {
-            yp = cd->y[k - 1];
-            dp = in_level[k - 1];
-            ep = cd->e[k - 1];
-        }
+        int ep = (k == 0) ? (st.hist_e || !st.hist_v) : cd->e[k - 1];
         int contrib = tag && (k < fast_n) && !cd->e[k] && !ep;
         if (!contrib) {
             continue;
         }
-        int64_t pa = (int64_t)cd->y[k] * dp;
-        int64_t pb = (int64_t)yp * in_level[k];
-        p_sum += shift_sat(pa - pb, sp);
+        p_sum += shift_sat(ted[k], sp);
         if (integrate) {
-            d_sum += shift_sat(pa - pb, si);
+            d_sum += shift_sat(ted[k], si);
         }
     }
-    nx.p_reg = p_sum;
     nx.d_reg = d_sum;
 
     if (!tag) {
         nx.hist_v = 0;
     } else if (fast_n > 0) {
-        nx.hist_y = cd->y[fast_n - 1];
-        nx.hist_d = in_level[fast_n - 1];
         nx.hist_e = cd->e[fast_n - 1];
         nx.hist_v = 1;
+    }
+
+    /* candidates with p of this cycle's terms */
+    int64_t period = reload ? rperiod : (int64_t)(st.t_acc >> 8);
+    for (int j = 0; j < CANDS; j++) {
+        nx.cand[j] = wrap((int64_t)j * period - ((int64_t)8 << FRAC) + p_sum, 29);
     }
 
     /* delay lines */
