@@ -27,6 +27,9 @@ endef
 # one unit synthesized and timed at the slow corner
 SYN_UNIT     ?= $(URN_ROOT)/tools/syn_unit.sh
 
+# one unit at a given period, with the worst slack into each pipeline stage
+SYN_STAGES   ?= $(URN_ROOT)/tools/syn_stages.sh
+
 # whole builds synthesized and timed at the slow corner
 SYN_TOP      ?= $(URN_ROOT)/tools/syn_top.sh
 
