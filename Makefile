@@ -10,7 +10,7 @@ BUILDS          := urn_tdmr3 urn_tdmr2
 include $(URN_ROOT)/tools/tools.mk
 include $(URN_ROOT)/dv/tests/tests.mk
 
-.PHONY: all ci check-tools lint elab test regs-check mutants
+.PHONY: all ci check-tools lint elab test regs-check mutants syn-unit syn-stages
 
 all: lint elab test
 
@@ -121,6 +121,13 @@ regs-check:
 syn-unit:
 	$(SYN_UNIT) $(UNIT) $(BUILD)/syn/$(UNIT) -I$(URN_ROOT)/rtl \
 	  $(URN_ROOT)/rtl/urn_tdmr_pkg.sv $(URN_ROOT)/rtl/urn_farrow_coef_pkg.sv $(filter-out %_pkg.sv %urn_tdmr_core.sv %urn_tdmr3.sv %urn_tdmr2.sv,$(wildcard $(URN_ROOT)/rtl/urn_*.sv))
+
+# Worst slack into each pipeline stage of one unit, the port delays kept at
+# 40% of 1,739 ps: make syn-stages UNIT=urn_timing PERIOD=1539
+PERIOD ?= 1739
+
+syn-stages:
+	$(SYN_STAGES) $(UNIT) $(BUILD)/syn-stages/$(UNIT)-$(PERIOD) $(PERIOD)
 
 # both builds whole, with cells, timing and failing paths by unit
 synth:
