@@ -5,9 +5,9 @@
 Timing recovery (``urn_timing``) places the baud instants of every beat. An NCO
 in units of ADC samples holds the position of the next instant and the baud
 period, and hands the interpolator the count n and the position of each
-instant of the beat. A Mueller-Muller detector on the combined samples and the
-preliminary detector's fast decisions drives a proportional-integral loop that
-corrects the phase and the period. The loop does not acquire from scratch. On
+instant of the beat. The Mueller-Muller outputs, which the preliminary
+detector forms on the combined samples and its fast decisions (section 9),
+drive a proportional-integral loop that corrects the phase and the period. The loop does not acquire from scratch. On
 one beat of the preamble it takes the zero-phase and frequency estimates of
 the alignment estimator (section 6) and tracks from then on.
 
@@ -21,8 +21,7 @@ Port            Dir   Type              Meaning
 ==============  ====  ================  ============================================
 mark_i          in    urn_mark_t        Marker of the beat at the interpolator input
 cfg_i           in    urn_sector_cfg_t  Active configuration
-comb_i          in    urn_comb_beat_t   Combined samples, erase flags and n
-fast_i          in    urn_fast_dec_t    Fast decisions and their reference levels
+fast_i          in    urn_fast_dec_t    Count, erase flags and Mueller-Muller outputs
 acq_load_i      in    logic             Load the estimates below on this cycle
 acq_phase_i     in    phase_t           Phase of the first loaded beat, Q5.22
 acq_period_i    in    period_t          Estimated period, Q2.22
@@ -48,8 +47,9 @@ T              u24    2^-22 sample  Period in force, T_acc >> 8 (Q2.22)
 P[j]           s29    2^-22 sample  Candidate j (Q7.22), j = 0 to 15
 A[j]           s29    2^-22 sample  Sum phi + P[j]
 pos[k]         s17    2^-12 sample  Lane position on ``nco_o`` (Q5.12)
-y, d           s12    1 comb LSB    Combined sample and reference level
-a, b           s24    1             Products y[k] d[k-1] and y[k-1] d[k]
+y              s12    1 comb LSB    Combined sample
+r              s13    1 comb LSB    Reference level R(w) of section 9.4, unsaturated
+a, b           s24    1             Products y[k] r[k-1] and y[k-1] r[k]
 z              s25    1             Detector output a - b of one lane
 terms          s17    see below     z shifted and saturated
 p              s20    2^-22 sample  Proportional correction of one beat
@@ -109,32 +109,30 @@ carry-save tree as the multiples of T, so there is no separate resolved sum.
 5.4 Mueller-Muller detector
 ===========================
 
-``comb_i`` is delayed inside the unit by LAT_PDET_FAST = 5 cycles, so that each
-combined beat meets its own fast decisions on ``fast_i``. For lane k below n
-(``fast_i.n``) the combined sample is y[k] (``comb_i.sample``), its erase flag
-e[k] and its reference level d[k] (``fast_i.level``). The predecessor of lane 0 is
-the last valid lane of the previous beat with a nonzero count, held in a history
-register (y, d, e and a valid bit).
-
 The detector output of lane k is
 
-   z[k] = y[k] d[k-1] - y[k-1] d[k].
+   z[k] = y[k] r[k-1] - y[k-1] r[k],
+
+with y[k] the combined sample of lane k and r[k] the reference level of its
+window on the path of the detector's best state. The preliminary detector
+forms z[k] for every lane below n in its last stage and hands it over on
+``fast_i.ted`` with the fast decisions (section 9.10.1), LAT_PDET_FAST = 5
+cycles after the beat left the combiner. The predecessor of lane 0 is the last
+valid lane of the previous beat with a nonzero count. Its erase flag and a
+valid bit are held in a history register of this unit.
 
 A lane contributes when all of the following hold, and contributes nothing
 otherwise:
 
-* k is below n,
-* neither lane k nor its predecessor is erased,
+* k is below n (``fast_i.n``),
+* neither lane k nor its predecessor is erased (``fast_i.erase``),
 * for k = 0, the history is valid,
 * the beat is tracked (section 5.6).
 
-The detector outputs z[k] are formed and registered with their lane gates in
-the cycle after the beat meets its decisions (LAT_TED = 1), and the shifts
-below act on the registered values in the candidate stage. The shift amounts
-are those in force when the products were formed. Each z[k] = a[k] - b[k], with
-a[k] = y[k] d[k-1] and b[k] = y[k-1] d[k], is shifted right arithmetically
-(floor) once for each path, by s_p = ``timing_kp`` and s_i = ``timing_ki``, and
-saturated to -65536..65535. With sat() for that saturation:
+The terms are formed in the cycle in which the outputs are on ``fast_i``,
+with the shift amounts in force on that cycle. Each z[k] is shifted right
+arithmetically (floor) once for each path, by s_p = ``timing_kp`` and s_i =
+``timing_ki``, and saturated to -65536..65535. With sat() for that saturation:
 
 * p = sum over contributing lanes of sat(z[k] >>> s_p),
 * delta = sum over contributing lanes of sat(z[k] >>> s_i).
@@ -145,7 +143,8 @@ saturated terms bound the magnitude of p by 2^19, that is 0.125 sample, and
 that of delta by 2^19 (2^-11 sample), without a clamp on the sums. The
 difference is taken before the saturation because a and b are both large when
 the timing error is large. Saturating them apart would cancel the correction
-exactly when it is needed.
+exactly when it is needed. The reference levels are not saturated either, so
+z[k] is exact for every target of section 9.4.
 
 The gain of the detector grows with the square of the rate and of the target's
 main tap, so the shifts are chosen per rate band (section 5.9). The unit test
@@ -157,16 +156,18 @@ with a positive sign. The sign follows from the pulse shape: for a target whose
 peak lies between two instants, z falls as the sampling instant moves late. The
 closed-loop runs of section 5.8 lock with this sign.
 
-The history register takes the last valid lane of every beat with n above
-zero. It is cleared (valid low) by every beat that is not tracked.
+The history register takes the erase flag of the last valid lane of every
+tracked beat with n above zero. It is cleared (valid low) by every beat that is
+not tracked.
 
 5.5 Loop filter and period
 ==========================
 
-The proportional path adds p to the candidates on the cycle after the products
-are registered, so p moves phi one cycle later (LAT_NCO = 2). The integrator
-path is one cycle longer. On the same cycle as the candidates, the period
-accumulator takes its step:
+The proportional path adds p to the candidates in the cycle in which the
+detector's outputs are on ``fast_i``, so p moves phi two cycles later
+(LAT_NCO = 2). The integrator path is one cycle longer. Its terms are reduced
+to a sum and a carry word, which are registered, and on the next cycle the
+period accumulator takes the step:
 
 * T_acc = T_acc + delta, unless delta > 0 and T_acc >= T_MAX x 2^8 - 2^19, or
   delta < 0 and T_acc < T_MIN x 2^8 + 2^19, in which case it holds,
@@ -182,13 +183,13 @@ not stop the proportional path.
 For the first 1,024 bits after a load the loop runs with higher gains, which
 widens its pull-in range (section 5.8). The gear count G (u11) is set to 1,024
 at the end of the reload cycle of a load and to zero at the end of the reload
-cycle of a sector start. On every other cycle on which the beat at the product
-stage is tracked, G decreases by that beat's count (``fast_i.n``) and stops at
-zero. The products formed on a cycle on which G is above zero use the shifts
+cycle of a sector start. On every other cycle on which the beat on ``fast_i``
+is tracked, G decreases by that beat's count (``fast_i.n``) and stops at zero.
+The terms formed on a cycle on which G is above zero use the shifts
 s_p - 1 and s_i - 1, where a shift of zero stays zero, except that an integral
-shift s_i of 6 or more becomes s_i - 2. The products of any other cycle use s_p
-and s_i. The first tracked beat reaches the product stage 12 cycles after the
-reload cycle, so the gear covers the first 1,024 bits that drive the loop,
+shift s_i of 6 or more becomes s_i - 2. The terms of any other cycle use s_p
+and s_i. The first tracked beat reaches ``fast_i`` 13 cycles after the reload
+cycle, so the gear covers the first 1,024 bits that drive the loop,
 about 131 beats at 97% plus 1% and 323 beats at 40% minus 1%.
 
 The gear must last until the integrator has taken up most of the loaded period
@@ -251,9 +252,8 @@ Gear count G                       0
 Registered sos and load requests   0
 Loaded phase, period of the tree   0, 2.0
 Tracked state, delay-line flags    0
-Products a, b (so p, delta)        0
-History register                   y = d = 0, e = 0, valid low
-Delayed combined beats             0
+Integrator step (so delta)         0
+History register                   e = 0, valid low
 =================================  ==========================================
 
 The first beat after reset on ``nco_o`` therefore has n = 4 at positions 0, 2, 4
@@ -263,14 +263,14 @@ A beat is tracked when it leaves ``nco_o`` after a load and before the next
 sector start, the first tracked beat being the first beat of the loaded state.
 The unit carries a tracked flag with every beat through an 11-cycle delay line
 (LAT_INTERP + LAT_COMB + LAT_PDET_FAST), so the flag meets the beat's fast
-decisions. The tracked state is set at the end of the reload cycle of a load
+decisions and Mueller-Muller outputs. The tracked state is set at the end of the reload cycle of a load
 and cleared at the end of the reload cycle of a sector start. Nothing formed
 before the reload reaches the NCO after it:
 
-* the products registered at the end of cycle c are in use on the reload cycle,
-  where p is replaced by zero in the candidates and delta by the reload of T_acc,
+* the integrator step registered at the end of cycle c is in use on the reload
+  cycle, where the reload of T_acc replaces it,
 * the flag at the end of the delay line is taken as low on the reload cycle, so
-  the products formed then are zero and the history register is cleared,
+  the terms formed then are zero and the history register is cleared,
 * every flag of the delay line is cleared at the end of the reload cycle.
 
 Only tracked beats drive the loop, so neither the preamble before the load nor
@@ -288,26 +288,28 @@ leaves ``nco_o`` (cycle 0).
 Cycle  Stage
 =====  ==================================================================
 0      Beat on ``nco_o``, its tracked flag registered beside it
-3      Interpolator output (LAT_INTERP)
-6      Combiner output (LAT_COMB)
-11     Fast decisions on ``fast_i``, combined beat from the internal delay,
-       lane flags and erased-beat flag of the next beat registered
-12     Differences z and their lane gates registered (LAT_TED)
+4      Interpolator output (LAT_INTERP)
+7      Combiner output (LAT_COMB)
+12     Fast decisions and Mueller-Muller outputs on ``fast_i``
 13     Terms shifted and saturated, candidates P[j] with p as a sum and a
-       carry word, and T_acc with delta, registered
-14     Phase stage: phi + P[j] from both words, the beat on ``nco_o`` moves
+       carry word, and the integrator step as a sum and a carry word,
+       registered
+14     Phase stage: phi + P[j] from both words, the beat on ``nco_o`` moves.
+       T_acc takes the integrator step.
 =====  ==================================================================
 
 The loop latency is 14 cycles, measured in the unit test of section 5.8: a step
-in ``comb_i`` applied with the beat that left ``nco_o`` on cycle t first moves
-the beat on ``nco_o`` at cycle t + 14. The integrator reaches ``nco_o`` at
-cycle t + 15.
+in the combined samples of the beat that left ``nco_o`` on cycle t first moves
+the beat on ``nco_o`` at cycle t + 14. The period register moves at cycle
+t + 14, and the integrator reaches ``nco_o`` at cycle t + 16.
 
 5.8 Verification
 ================
 
 The unit test (``dv/unit/timing``) drives ``urn_timing`` with the combiner and
-detector replaced by a delay of 6 and 11 cycles. The table lists what it runs.
+detector replaced by a delay of 7 and 12 cycles. A stand-in for the detector's
+last stage forms the Mueller-Muller outputs of section 5.4 from the test's
+combined samples and levels. The table lists what it runs.
 Every beat of ``nco_o`` in the first four runs is compared with a cycle model of
 this section in C.
 
@@ -326,7 +328,8 @@ Closed loop                        1 + D channel with ideal decisions, locks
 Acquisition then loop              1,000 preambles at each of five rates
                                    (section 6.8), each followed by the loop
                                    started from its estimates
-Latency                            Twin units, one error injected in ``comb_i``
+Latency                            Twin units, one error injected in the combined
+                                   samples and levels of one
 Pull-in sweep                      The closed loop on the C model alone, with
                                    the gear, in steps of 0.01%
 =================================  ===============================================
@@ -336,8 +339,8 @@ its predecessor's (a slip), when the mean timing error over the last 400 beats
 exceeds 0.05 bit or when the period is off by more than 0.05%.
 
 The latency run measures 14 cycles from a beat on ``nco_o`` to the first beat that
-its error moves, and 13 cycles to the period register, so the integrator reaches
-``nco_o`` after 15.
+its error moves, and 14 cycles to the period register, so the integrator reaches
+``nco_o`` after 16.
 
 The pull-in range is set by the period error f of the estimates. The
 estimator extrapolates its phase from the centre of its last sub-window
@@ -382,7 +385,7 @@ Rate        Shifts   Pull-in range  Period error, RMS   Period error, max
 40.4%       4 / 4    0.43%          0.032%              0.110%
 70%         5 / 5    0.35%          0.033%              0.137%
 96.0%       6 / 7    0.27%          0.040%              0.133%
-98.0%       6 / 7    0.27%          0.038%              0.161%
+98.0%       6 / 7    0.26%          0.038%              0.161%
 ==========  =======  =============  ==================  ==================
 
 No estimate lay outside the range and every loop locked. The shifts of the
@@ -412,7 +415,7 @@ correction per sample of error, are
 
 With the latencies of section 5.7 the open loop is
 
-   L(z) = Kp z^-14 / (1 - z^-1) + Ki z^-15 / (1 - z^-1)^2.
+   L(z) = Kp z^-14 / (1 - z^-1) + Ki z^-16 / (1 - z^-1)^2.
 
 The phase margin is read at the crossover of L, and the noise bandwidth is
 
@@ -477,16 +480,16 @@ The table below gives the model's figures at the ends of each band, with the
 ==========  =======  ======  ========  =======  ===========  ================
 Rate        Shifts   Kp      Margin    B        Pull-in      Pull-in, gear
 ==========  =======  ======  ========  =======  ===========  ================
-39.6%       3 / 4    0.021   57 deg    0.0095   0.37%        0.57%
+39.6%       3 / 4    0.021   57 deg    0.0094   0.37%        0.57%
 56.6%       3 / 4    0.043   45 deg    0.026    0.41%        0.49%
 55.4%       4 / 5    0.021   51 deg    0.010    0.27%        0.41%
-79.8%       4 / 5    0.049   37 deg    0.036    0.31%        0.36%
-78.2%       5 / 6    0.024   45 deg    0.014    0.22%        0.32%
+79.8%       4 / 5    0.049   37 deg    0.035    0.31%        0.36%
+78.2%       5 / 6    0.024   44 deg    0.014    0.22%        0.32%
 98.0%       5 / 6    0.039   38 deg    0.027    0.23%        0.29%
 ==========  =======  ======  ========  =======  ===========  ================
 
 The noise bandwidth B is in cycles per beat. Divided by n it is 0.0022 to
-0.0057 cycle per bit over the three bands. Above about 90% of the sample rate
+0.0056 cycle per bit over the three bands. Above about 90% of the sample rate
 the pull-in range is set by the 14-beat delay and the extrapolation from the
 window rather than by the gains, and no choice of shifts takes it above 0.3%.
 
@@ -552,31 +555,57 @@ The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
 5.10 Synthesis
 ==============
 
-The unit was synthesized alone at the slow corner for the 1,739 ps clock
-(``make syn-unit UNIT=urn_timing``), with the unit constraints that give every
-input 40% of the period as external delay. The table gives the result as
-estimated by synthesis before layout.
+The three units of the loop were synthesized alone at the slow corner for the
+1,739 ps clock (``make syn-unit``), with the unit constraints that give every
+input 40% of the period as external delay, and again with the clock shortened
+by 200 ps and the port delays kept (``make syn-stages PERIOD=1539``). The table
+gives the results as estimated by synthesis before layout.
 
-==============================  ==================================
-Measure                         Value
-==============================  ==================================
-Cells                           14,498
-Registers                       1,873
-Slack at 1,739 ps               +16 ps
-Slack at 1,539 ps               +3 ps
-Worst path at 1,739 ps          integral shift to period register
-Worst path at 1,539 ps          integral shift to period register
-==============================  ==================================
+============  =======  =========  ==============  ==============
+Unit          Cells    Registers  Slack, 1,739    Slack, 1,539
+============  =======  =========  ==============  ==============
+urn_interp    61,281   6,933      +7 ps           +5 ps
+urn_pdet      115,569  8,075      +28 ps          +18 ps
+urn_timing    8,057    1,093      +16 ps          -5 ps
+============  =======  =========  ==============  ==============
 
-Synthesis trades spare time for area, so the slack it reports at 1,739 ps
-stays small whatever the logic depth. The second slack is that of the same
-target with the clock shortened by 200 ps in a copy of the constraints, the
-port delays kept at 40% of 1,739 ps, so the unit has about 200 ps of margin
-on its own. The path from ``fast_i`` into the differences, which carries the
-input delay although in the core it comes straight from a register of the
-detector, now meets the shortened clock as well. The product
-stage ends at the difference of the two products, and its shift and
-saturation are done in the candidate stage, whose carry-save tree has time to
-spare. The candidates are registered as sum and carry words, which moves
-their carry-propagate add into the phase stage, where it merges with the add
-of phi.
+Synthesis trades spare time for area, so the slack it reports stays small
+whatever the logic depth. The next table gives the worst slack into the
+registers of each stage of the loop, from the static timing of the same
+netlists with an ideal clock and wire loads by fan-out, before repair
+(``make syn-stages UNIT=name PERIOD=1739`` and ``PERIOD=1539``). Cycles count
+from the beat on ``nco_o`` as in section 5.7.
+
+=====  ==========  ==============================================  ========  ========
+Cycle  Unit        Stage                                           1,739     1,539
+=====  ==========  ==============================================  ========  ========
+1      urn_interp  Lane positions, complements, base select        -150 ps   -156 ps
+2      urn_interp  Rows of v_1 m and v_3 m to two words, m2        +202 ps   +35 ps
+3      urn_interp  a and b added and rounded, rows of m2 b         0 ps      -76 ps
+4      urn_interp  y added, rounded and saturated                  +5 ps     -34 ps
+5-7    urn_comb    Products, adder tree, branch sum                not split by stage
+8      urn_pdet    Branch metrics                                  -125 ps   -132 ps
+9      urn_pdet    Pair sums and half-beat tables                  -23 ps    -94 ps
+10     urn_pdet    Block table                                     -165 ps   -15 ps
+11     urn_pdet    Add-compare-select                              -80 ps    -7 ps
+11     urn_pdet    Products of samples and taps                    -96 ps    -86 ps
+12     urn_pdet    Best state, survivor sums, Mueller-Muller       +1 ps     -22 ps
+13     urn_timing  Terms, candidates, integrator step              -108 ps   -133 ps
+14     urn_timing  Phase stage                                     +37 ps    +11 ps
+15     urn_timing  Period register (integrator path)               +1 ps     -38 ps
+=====  ==========  ==============================================  ========  ========
+
+These slacks are taken before the repair that the estimate of the first table
+counts, so they compare the stages with one another rather than with the
+clock. The first stage of each unit starts at an input port, which carries the
+external delay of 40% of the period although in the core it comes straight
+from a register of the unit before. That delay sets the miss of urn_timing at
+1,539 ps, on the path from ``fast_i`` into the candidates.
+
+The interpolator's products and the detector's survivor sums are kept in
+carry-save form up to one carry-propagate add per stage. The interpolator's
+fourth stage nearly doubles its registers, and the products of samples and taps with
+the sums of every survivor add about 28,000 cells to the detector. Timing
+recovery loses its multipliers and holds about 6,400 fewer cells. The
+integrator step is registered as a sum and a carry word, so the add of the
+period accumulator and its hold compare have a cycle to themselves.

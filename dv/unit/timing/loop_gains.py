@@ -7,7 +7,7 @@
 # Usage: loop_gains.py [--sweep]
 #
 # One step of the model is one beat. The proportional path acts 14 beats
-# after the error and the integrator 15, as in the register pipeline of the
+# after the error and the integrator 16, as in the register pipeline of the
 # unit. The detector gain is the slope of the Mueller-Muller error for the
 # partial-response target with the equalized pulse interpolated by sinc
 # between the baud instants, and the error of a beat is summed over its n =
@@ -18,7 +18,7 @@ import cmath
 import math
 
 LAT_P = 14          # beats from an error to the phase it moves
-LAT_I = 15          # beats from an error to the period it moves
+LAT_I = 16          # beats from an error to the period it moves
 MAIN_TAP = 384.0    # target main tap of the zone, combined LSBs
 GEAR_BITS = 1024    # bits after a load at the gear's shifts
 GEAR_WIDE = 6       # integral shifts from here drop by two in the gear
