@@ -9,7 +9,8 @@ three and four are cancelled per survivor from that survivor's own path, so
 with a three-tap target the detector is a full-state Viterbi detector. Each
 beat is one block of up to eight trellis steps and passes through five pipeline
 stages. Fast decisions leave LAT_PDET_FAST = 5 cycles after the beat entered,
-together with the target applied to them. Deep decisions, traced back two more
+together with the Mueller-Muller outputs of timing recovery, which the last
+stage forms on the best state's path. Deep decisions, traced back two more
 beats, leave LAT_PDET_DEEP = 7 cycles after the beat entered.
 
 9.1 Ports
@@ -23,7 +24,7 @@ Port        Dir  Type                      Meaning
 cfg_i       in   urn_sector_cfg_t          Active configuration (``zone.target_len`` only)
 comb_i      in   urn_comb_beat_t           Combined beat: marker, n, erasures, samples
 target_i    in   tap_t [5]                 Live target, tap 0 is the main tap
-fast_o      out  urn_fast_dec_t            n, fast decisions and their levels
+fast_o      out  urn_fast_dec_t            n, erasures, fast decisions, Mueller-Muller outputs
 deep_o      out  urn_deep_dec_t            Marker, n, erasures and deep decisions
 ==========  ===  ========================  ================================================
 
@@ -65,14 +66,17 @@ Stage  Work                                             Registered
 2      Pair sums, path metrics and best paths of each   2 x 16 x 4 half entries, 10 + 2 bits
        half beat
 3      Combination of the halves                        64 block entries, 11 + 2 + 8 bits
-4      Add-compare-select over the block                Metrics, older bits, path memory
-5      Best state, its bits and levels                  ``fast_o``, ``deep_o.bits``
+4      Add-compare-select over the block, products of   Metrics, older bits, path memory,
+       samples and taps                                 products
+5      Best state, its bits, sums of every survivor     ``fast_o``, ``deep_o.bits``
+       selected with the best state
 =====  ===============================================  =====================================
 
 Two pipelines run beside the stages. The reference tables of every length are
 formed from ``target_i`` in two register stages ahead of stage 1, and the target
-is delayed by four more cycles to form the output level table in stages 3 and 4.
-The marker, n and erasure flags of the beat are delayed by seven registers.
+is delayed by four more cycles to meet its beat in stage 4. The samples are
+delayed by three registers, and the marker, n and erasure flags of the beat by
+seven.
 
 9.4 Target and reference levels
 ===============================
@@ -97,7 +101,7 @@ zero. The reference level of window w is
 
 where w_j is bit j of w. R lies in -2560 to 2560. The branch metrics use R
 rounded to a quarter, Q(w) = (R(w) + 2) >>> 2, an 11-bit signed value. The
-output level of a lane is sat_12(R(w)) of its decided window.
+Mueller-Muller outputs use R(w) of the decided window as it is.
 
 9.5 Stage 1: branch metrics and pair sums
 =========================================
@@ -255,19 +259,41 @@ the beat that entered on cycle c-2.
 Field             Value
 ================  ======================================================================
 fast_o.n          n of the beat
+fast_o.erase      Erasure flags of the beat
 fast_o.bits[k]    Lane bit k of the latest block of b, 0 for k >= n
-fast_o.level[k]   sat_12(R(w)) for the window w of lane k on the path of b, 0 for k >= n
+fast_o.ted[k]     Mueller-Muller output z[k] of section 9.10.1, 0 for k >= n
 deep_o.ctl        Marker and n of the beat of cycle c-2
 deep_o.erase      Erasure flags of that beat
 deep_o.bits[k]    Lane bit k of the oldest block of b, 0 for k >= n of that beat
 ================  ======================================================================
 
-The window of lane k takes its older bits from the start context of b's latest
-block, so the level includes the survivor's bits before the beat. The level
-uses the target of the beat's own cycle c-2 and the length L of the beat.
-
 Deep decisions are traced back two beats, whatever n those beats carry, so
 their extra depth in bits is the number of lanes of the two later beats.
+
+9.10.1 Mueller-Muller outputs
+-----------------------------
+
+For lane k below n the output is
+
+    z[k] = y[k] r[k-1] - y[k-1] r[k]
+
+with y[k] the sample of lane k on ``comb_i`` and r[k] = R(w) of section 9.4
+for the window w of lane k on the path of b. The window takes its older bits
+from the start context of b's latest block, so r includes the survivor's bits
+before the beat. R uses the taps of the beat's own cycle c-2 and the length L
+of the beat. For k = 0 the predecessor is the last valid lane of the latest
+earlier beat with n above zero: its sample, and R of its window on the path
+that was best for that beat, with that beat's taps. After reset the
+predecessor is a sample of 0 and the all-zero window with taps of 0.
+
+Since R(w) = sum over j of h[j] (2 w_j - 1), each product is a signed sum of
+the products of a sample with the taps. Stage 4 forms y[k] h[j] for every lane
+and tap, the predecessor's sample times the taps and the first sample times
+the predecessor's taps. Stage 5 builds z[k] of every state in carry-save form
+from those products, complemented where the state's bit is 0 in the first
+product and 1 in the second, beside the best-state compare. The sum of the
+best state is selected and added once. The result lies within s25, because
+abs(y) <= 2048 and abs(R) <= 2560.
 
 9.11 Reset
 ==========
@@ -307,9 +333,13 @@ short sectors with a new target and length at every start, in a sector of beats
 with at most two lanes, in a sector whose target moves every cycle, and in the
 deep decisions of a sector with 3% of its lanes erased. Twelve short sectors
 that start on the ++-- preamble at a random phase, with the 4- and 5-tap targets
-and the gap before them on the same pattern, are scored from their first bit,
-fast levels included, and have no error. With older bits of zero at the start
-(section 9.9), nine of the twelve fail on the levels of their first lanes.
+and the gap before them on the same pattern, are scored from their first bit
+and have no error. With older bits of zero at the start
+(section 9.9), nine of the twelve failed on the reference levels of their
+first lanes. In the sectors at high SNR without erasures or target drift,
+every Mueller-Muller output whose predecessor lies in the same sector is also
+compared with y[k] R[k-1] - y[k-1] R[k] on the written bits (27,249 outputs,
+none differing, at the default seed).
 
 9.13 Synthesis
 ==============
@@ -322,17 +352,18 @@ estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           87,713
-Registers                       6,942
-Slack at 1,739 ps               +5 ps
-Slack at 1,539 ps               +11 ps
-Worst path                      sector start to path metric (stage 4)
+Cells                           115,569
+Registers                       8,075
+Slack at 1,739 ps               +28 ps
+Slack at 1,539 ps               +18 ps
+Worst path at 1,739 ps          survivor path to Mueller-Muller output
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
-target with the clock shortened by 200 ps in a copy of the constraints, the
-port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. Stage 1
+unit with the clock shortened by 200 ps and the port delays kept at 40% of
+1,739 ps (``make syn-stages UNIT=urn_pdet PERIOD=1539``), so the margin is
+more than 200 ps. Stage 1
 registers the branch metrics and leaves the pair sums to stage 2, because the
 samples reach it over the wires from the combiner, and the target length code
 is registered beside the branch metrics. Stage 4 gives each end state its own
@@ -340,3 +371,6 @@ register of the sector start and of the states it can be reached from, formed
 from the beat one stage ahead. Stage 3 forms its compares from carry-save
 differences (section 9.7), which costs about 6,500 cells and took the stage
 from 160 ps short of the clock in the whole design to 14 ps (section 13.3).
+The products of samples and taps and the survivor sums of section 9.10.1
+add about 28,000 cells and 1,100 registers. Section 5.10 gives the slack of
+each stage.
