@@ -123,7 +123,7 @@ erase_o    out   logic [reader]                            Window erase flag, de
 
 The inputs of one cycle form one beat. The sub-filter outputs of every reader,
 the NCO positions and the marker of a beat meet at the input on the same cycle,
-and the outputs of that beat leave LAT_INTERP = 3 cycles later. ``ctl_o.mark``,
+and the outputs of that beat leave LAT_INTERP = 4 cycles later. ``ctl_o.mark``,
 ``ctl_o.n`` and ``erase_o`` are the inputs of the beat passed through unchanged.
 
 Lane positions ``nco_i.pos[k]`` are s17 Q5.12 sample positions relative to the
@@ -173,7 +173,7 @@ within s22, so no value saturates.
 4.2.3 Cubic in Estrin form
 --------------------------
 
-The polynomial y = (v_0 + v_1 m) + m^2 (v_2 + v_3 m) is evaluated over two
+The polynomial y = (v_0 + v_1 m) + m^2 (v_2 + v_3 m) is evaluated over three
 stages. The table gives each value, its format and the cycle (counted from the
 input) at whose end it is registered.
 
@@ -182,11 +182,11 @@ Value  Cycle  Definition                                              Format
 =====  =====  ======================================================  =================
 v_k    0      ``win_i.v`` of the selected base position                s16, 5 frac. bits
 m      0      mu - 2048                                               s12, 12 frac. bits
-a      1      (v_0 x 4096 + v_1 x m + 2048) >>> 12                    s16, 5 frac. bits
-b      1      (v_2 x 4096 + v_3 x m + 2048) >>> 12                    s16, 5 frac. bits
 m2     1      (m x m + 2048) >>> 12                                   u11, 12 frac. bits
-y      2      a x 4096 + m2 x b                                       s29, 17 frac. bits
-out    2      sat((y + 16384) >>> 15, -512, 511)                      s10, 2 frac. bits
+a      2      (v_0 x 4096 + v_1 x m + 2048) >>> 12                    s16, 5 frac. bits
+b      2      (v_2 x 4096 + v_3 x m + 2048) >>> 12                    s16, 5 frac. bits
+y      3      a x 4096 + m2 x b                                       s29, 17 frac. bits
+out    3      sat((y + 16384) >>> 15, -512, 511)                      s10, 2 frac. bits
 =====  =====  ======================================================  =================
 
 Every shift is arithmetic, so each rounding is to nearest with ties toward plus
@@ -194,6 +194,15 @@ infinity. ``sample_o[r][k]`` is ``out`` for lane k below n and zero for every
 lane at or above n. The interpolated sample is in units of a quarter of a
 front-end LSB, and it saturates to -512 and 511, that is, -128 and 127.75
 front-end LSB.
+
+Every product is kept in carry-save form up to one carry-propagate add per
+stage. In cycle 1 the rows of v_1 x m and v_3 x m, one per bit of m with the
+sign row complemented, are reduced with v x 4096 and the rounding constant to
+a sum and a carry word, which are registered. Cycle 2 adds each pair and
+rounds it to a and b, and reduces the eleven rows of m2 x b to two words.
+Cycle 3 reduces those two words with a x 4096 and the rounding constant, adds
+them and saturates. All sums are taken modulo 2^30, so the result equals the
+table.
 
 4.3 Coefficients
 ================
@@ -299,14 +308,15 @@ which give every input 40% of the period.
 Module          Instances    Cells       Registers   Slack    Margin      Latest path
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 urn_skew        per reader   39,980      5,008       +5 ps    > 200 ps    window rows to pair difference
-urn_interp      1 (3 rdr)    45,887      3,722       +23 ps   > 200 ps    copy of m to b register
+urn_interp      1 (3 rdr)    61,281      6,933       +7 ps    > 200 ps    window input to base select
 ==============  ===========  ==========  ==========  =======  ==========  ==================================
 
 The figures were measured by ``make syn-unit`` (``UNIT=urn_skew`` and
 ``UNIT=urn_interp``). Synthesis trades spare time for area, so the slack it
 reports stays small whatever the logic depth. The margin is measured by the
 same target with the clock shortened by 200 ps in a copy of the constraints,
-the port delays kept at 40% of 1,739 ps. Both modules met that clock. The
+the port delays kept at 40% of 1,739 ps (for urn_interp ``make syn-stages
+UNIT=urn_interp PERIOD=1539``). Both modules met that clock. The
 three-reader build holds three skew buffers, about 120,000 cells, and one
 interpolator. The sub-filters of the twenty-tap table take most of the skew
 buffer, and its registered pair sums and carry-save words most of its
@@ -316,7 +326,9 @@ partial sums added in cycle 2, whose carry-propagate adds left that cycle
 
 Each lane of the interpolator holds three copies of m, one beside each
 product of stage 2, and the output range is tested on the bits of y above the
-output's sign, so stage 3 holds no compare.
+output's sign, so stage 4 holds no compare. The carry-save words of stages 2
+and 3 take the interpolator from 3,722 to 6,933 registers. Section 5.10 gives
+the slack of each stage.
 
 4.7 Verification
 ================
@@ -346,11 +358,12 @@ a rounding that has turned into a floor, which the bound above cannot see.
 * The mean must stay within 0.004 LSB of zero. A floor in place of the rounding
   of v moves it by about 0.015 LSB.
 * The regression of the error on b estimates the mean rounding error of m2. It
-  must stay within 0.2 x 2^-12 of zero. Rounding to nearest gives +0.007 x 2^-12,
-  because squares are not uniform modulo 4096, and a floor gives -0.49 x 2^-12.
+  must stay within 0.2 x 2^-12 of zero. Rounding to nearest gave -0.047 x 2^-12
+  in the run of the table below, because squares are not uniform modulo 4096,
+  and a floor gives -0.49 x 2^-12.
 
 Lanes at or above n must be zero, and the marker, n and erase flag must match
-the inputs of the beat three cycles earlier and the beats the window touches.
+the inputs of the beat four cycles earlier and the beats the window touches.
 The test runs every lane count 0 to 8, corner positions (-2, -2 + 2^-12, whole
 samples, fractions just under one, 8 - 2^-12), corner offsets (complement 0, 1
 and 4095, offsets just above -3 and at 52), offsets ramping across integer
@@ -362,12 +375,12 @@ The table gives the results of the test with seed 1. Seeds 2 to 8 also pass.
 =============================================  ==============================
 Result                                         Value
 =============================================  ==============================
-Lanes checked, against the source              151,644, 140,910
+Lanes checked, against the source              151,614, 140,712
 Lanes differing from the integer model         0
 Worst error against the Farrow reference       0.160 LSB (bound 0.26)
 Mean and RMS error against the reference       0.0009 LSB, 0.072 LSB
 Error against the source, tones to 0.35        -37.6 dB
 Error against the source, tones to 0.45        -35.8 dB
-Integer crossings of the ramping offsets       77, worst error near one 1.41 LSB
+Integer crossings of the ramping offsets       77, worst error near one 1.48 LSB
 Smallest margin to the source bound            0.88 LSB
 =============================================  ==============================
