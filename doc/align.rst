@@ -947,9 +947,9 @@ D + 22         New offsets on ``ofs_o``
 =============  ================================================================
 
 A front-end beat that the skew buffer takes with the new offsets has its
-decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 17
+decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 18
 cycles later, so the loop delay from a block's closing beat to the first
-decisions that see its step is 39 cycles. The next block has closed by then,
+decisions that see its step is 40 cycles. The next block has closed by then,
 so the block after the next one is the first to see the step in full.
 
 6.10.8 Step size

@@ -10,25 +10,27 @@ elaboration.
 ================
 
 The timing loop is counted on its proportional path, from the NCO phase
-register back to it. The integrator path is one cycle longer (section 5.5). The
-table lists the stages.
+register back to it. The integrator path takes one more cycle into the period
+register (section 5.5). The table lists the stages.
 
 ==================================================  ======  =============
 Stage                                               Cycles  Section
 ==================================================  ======  =============
 Lane positions, reader complements, base select     1       4
-Farrow cubic in Estrin form                         2       4
+Farrow cubic in Estrin form                         3       4
 Combiner products, adder tree, branch sum           3       7
-Preliminary detector to fast decisions              5       9
-Mueller-Muller differences                          1       5
+Preliminary detector to fast decisions and          5       9
+Mueller-Muller outputs
 Terms shifted and merged into the NCO candidates    1       5
 NCO phase register                                  1       5
 Total (requirement: at most 14)                     14
 ==================================================  ======  =============
 
-The figure of 14 cycles is measured by ``make test-unit-timing``, which injects
-an error in one of two identical loops and sees the phase register move 14
-cycles after the affected beat left it.
+The Mueller-Muller outputs are formed in the detector's last stage, beside its
+best-state compare, so the interpolator's third Estrin stage costs the loop no
+cycle. The figure of 14 cycles is measured by ``make test-unit-timing``, which
+injects an error in one of two identical loops and sees the phase register
+move 14 cycles after the affected beat left it.
 
 13.2 ADC to output
 ==================
@@ -45,22 +47,24 @@ Stage                                               Cycles    Section
 Input registers                                     1         1.4
 Front end                                           5         3
 Skew buffer with the window's look-ahead            4         4
-Lane select and Farrow cubic                        3         4
+Lane select and Farrow cubic                        4         4
 Combiner                                            3         7
 Deep decisions and sync search (output delay)       10        10
 Packer, FIFO and output register                    3         11
 Packer wait for a full beat (worst at 40%)          0 to 2    11
 Skid queue holding an older beat                    0 to 1    11
-Total (requirement: at most 48)                     29 to 32
+Total (requirement: at most 48)                     30 to 33
 ==================================================  ========  =============
 
 The sum is computed from the stage latencies (LAT_IN, LAT_FE, LAT_SKEW,
 LAT_INTERP, LAT_COMB and LAT_SEQ of the package), and the elaboration check of
 the core holds it to 48 with six cycles allowed for the output buffer. The
-latency test measures 29 cycles at 97% + 1% and at 40% - 1% on both builds
-(``make test-top-latency-urn_tdmr3`` and ``make test-top-latency-urn_tdmr2``),
-counted from the cycle in which the block samples the input beat to the cycle
-in which the closing beat is accepted (section 14.5).
+latency test measures 30 cycles at 40% - 1% and 29 cycles at 97% + 1% on both
+builds (``make test-top-latency-urn_tdmr3`` and ``make
+test-top-latency-urn_tdmr2``), counted from the cycle in which the block
+samples the input beat to the cycle in which the closing beat is accepted
+(section 14.5). The interpolator's fourth stage, which the Estrin cubic needs
+to keep one carry-propagate add per stage, adds one cycle at both rates.
 
 13.3 Synthesis
 ==============
@@ -146,11 +150,15 @@ combiner's products each end their cycle without a carry-propagate add, which
 took the worst groups of urn_skew from -204 to -20 ps, of urn_pdet from -160
 to -66 ps and of urn_comb from -108 to -26 ps in urn_tdmr3, for about 33,000
 cells and 1,700 registers. The worst path of urn_pdet is now the half-beat
-table of stage 2. The interpolator's second and third stages each hold a
-product and a carry-propagate add of 30 bits. Kept in carry-save form they
-need a fourth stage, which the 14-cycle loop has no room for, so they are
-unchanged. The run writes the netlist and its reports to ``synth/TOP`` in the
-build folder, and ``units.rpt`` there holds both tables.
+table of stage 2. The run writes the netlist and its reports to
+``synth/TOP`` in the build folder, and ``units.rpt`` there holds both tables.
+
+The figures of this section were taken before the interpolator's fourth
+stage, the Mueller-Muller outputs of the detector's last stage and the
+registered integrator step (sections 4.2.3, 9.10.1 and 5.5). Those changes
+address the groups urn_interp, urn_pdet to urn_timing and urn_timing of the
+table above, and the whole builds have not been synthesized with them. Section
+5.10 gives the stage slacks of the three units alone.
 
 13.4 Accuracy
 =============

@@ -68,17 +68,17 @@ Stage                                   Cycles  Constant
 Input registers                         1       LAT_IN
 Front end                               5       LAT_FE
 Skew buffer with window look-ahead      4       LAT_SKEW
-Lane select and Farrow cubic            3       LAT_INTERP
+Lane select and Farrow cubic            4       LAT_INTERP
 Combiner products, tree and sum         3       LAT_COMB
 Detector to fast decisions              5       LAT_PDET_FAST
 Detector to deep decisions              see 9   LAT_PDET_DEEP
-Mueller-Muller products                 1       LAT_TED
 Error sum with candidates, phase reg    2       LAT_NCO
 ======================================  ======  =============================
 
 The timing loop, from the NCO phase register back to it, is LAT_INTERP +
-LAT_COMB + LAT_PDET_FAST + LAT_TED + LAT_NCO = 14 cycles. Section 13 gives the
-ADC-to-output budget.
+LAT_COMB + LAT_PDET_FAST + LAT_NCO = 14 cycles. The Mueller-Muller outputs
+leave the detector with its fast decisions (section 9.10.1). Section 13 gives
+the ADC-to-output budget.
 
 The marker of a beat leaves the front end of reader 0 and follows the skew
 buffer's fixed latency to the interpolator input, where it meets the window of
