@@ -81,6 +81,19 @@ module urn_timing
     return row;
   endfunction
 
+  // eight operands to four words in two compressor levels
+  function automatic logic [3:0][ACC_W-1:0] reduce8to4(input logic [LANES-1:0][ACC_W-1:0] ops);
+    logic [5:0][ACC_W-1:0] l1;
+    logic [3:0][ACC_W-1:0] l2;
+    {l1[1], l1[0]} = 64'(csa(ops[0], ops[1], ops[2]));
+    {l1[3], l1[2]} = 64'(csa(ops[3], ops[4], ops[5]));
+    l1[4] = ops[6];
+    l1[5] = ops[7];
+    {l2[1], l2[0]} = 64'(csa(l1[0], l1[1], l1[2]));
+    {l2[3], l2[2]} = 64'(csa(l1[3], l1[4], l1[5]));
+    return l2;
+  endfunction
+
   // eight operands to a carry-save pair in four compressor levels
   function automatic pair_t reduce8(input logic [LANES-1:0][ACC_W-1:0] ops);
     logic [5:0][ACC_W-1:0] l1;
@@ -290,7 +303,7 @@ module urn_timing
   term_t [LANES-1:0]           intg_term;
   logic [LANES-1:0][ACC_W-1:0] p_ops;
   logic [LANES-1:0][ACC_W-1:0] i_ops;
-  pair_t                  p_pair;
+  logic [3:0][ACC_W-1:0]  p_part;
   pair_t                  i_pair;
   pair_t                  i_pair_q;
   pair_t                  step_pair;
@@ -324,11 +337,13 @@ module urn_timing
     end
   end
 
-  assign p_pair = reduce8(p_ops);
+  assign p_part = reduce8to4(p_ops);
   assign i_pair = reduce8(i_ops);
 
-  // Candidate j: binary multiples of T, the constant -8 and the error pair. It
-  // is registered as a sum and a carry word, and the phase stage adds both.
+  // Candidate j: binary multiples of T, the constant -8 and the four words of
+  // the proportional terms. The terms join each candidate two levels early,
+  // so the port-to-candidate path holds five levels rather than six. It is
+  // registered as a sum and a carry word, and the phase stage adds both.
   always_comb begin
     logic [3:0][ACC_W-1:0] t_ops;
     pair_t                 row1;
@@ -336,6 +351,8 @@ module urn_timing
     pair_t                 row3;
     pair_t                 row4;
     pair_t                 row5;
+    pair_t                 row6;
+    pair_t                 row7;
     for (int unsigned j = 0; j < CANDS; j++) begin
       for (int unsigned bit_idx = 0; bit_idx < 4; bit_idx++) begin
         t_ops[bit_idx] = j[bit_idx] ? ACC_W'(period_sel_q) << bit_idx : '0;
@@ -343,10 +360,12 @@ module urn_timing
       row1      = csa(t_ops[0], t_ops[1], t_ops[2]);
       row2      = csa(row1[0], row1[1], t_ops[3]);
       row3      = csa(row2[0], row2[1], CandConst);
-      row4      = csa(row3[0], row3[1], p_pair[0]);
-      row5      = csa(row4[0], row4[1], p_pair[1]);
-      cand_sum_d[j]   = cand_t'(row5[0]);
-      cand_carry_d[j] = cand_t'(row5[1]);
+      row4      = csa(row3[0], row3[1], p_part[0]);
+      row5      = csa(p_part[1], p_part[2], p_part[3]);
+      row6      = csa(row4[0], row4[1], row5[0]);
+      row7      = csa(row6[0], row6[1], row5[1]);
+      cand_sum_d[j]   = cand_t'(row7[0]);
+      cand_carry_d[j] = cand_t'(row7[1]);
     end
   end
 
