@@ -566,7 +566,7 @@ Unit          Cells    Registers  Slack, 1,739    Slack, 1,539
 ============  =======  =========  ==============  ==============
 urn_interp    61,281   6,933      +7 ps           +5 ps
 urn_pdet      115,569  8,075      +28 ps          +18 ps
-urn_timing    8,057    1,093      +16 ps          -5 ps
+urn_timing    8,513    1,112      +26 ps          +7 ps
 ============  =======  =========  ==============  ==============
 
 Synthesis trades spare time for area, so the slack it reports stays small
@@ -583,29 +583,32 @@ Cycle  Unit        Stage                                           1,739     1,5
 2      urn_interp  Rows of v_1 m and v_3 m to two words, m2        +202 ps   +35 ps
 3      urn_interp  a and b added and rounded, rows of m2 b         0 ps      -76 ps
 4      urn_interp  y added, rounded and saturated                  +5 ps     -34 ps
-5-7    urn_comb    Products, adder tree, branch sum                not split by stage
+5-7    urn_comb    Products, adder tree, branch sum                not run   not run
 8      urn_pdet    Branch metrics                                  -125 ps   -132 ps
 9      urn_pdet    Pair sums and half-beat tables                  -23 ps    -94 ps
 10     urn_pdet    Block table                                     -165 ps   -15 ps
 11     urn_pdet    Add-compare-select                              -80 ps    -7 ps
 11     urn_pdet    Products of samples and taps                    -96 ps    -86 ps
 12     urn_pdet    Best state, survivor sums, Mueller-Muller       +1 ps     -22 ps
-13     urn_timing  Terms, candidates, integrator step              -108 ps   -133 ps
-14     urn_timing  Phase stage                                     +37 ps    +11 ps
-15     urn_timing  Period register (integrator path)               +1 ps     -38 ps
+13     urn_timing  Terms, candidates, integrator step              -86 ps    -146 ps
+14     urn_timing  Phase stage                                     +21 ps    -20 ps
+15     urn_timing  Period register (integrator path)               -39 ps    +98 ps
 =====  ==========  ==============================================  ========  ========
 
 These slacks are taken before the repair that the estimate of the first table
 counts, so they compare the stages with one another rather than with the
-clock. The first stage of each unit starts at an input port, which carries the
-external delay of 40% of the period although in the core it comes straight
-from a register of the unit before. That delay sets the miss of urn_timing at
-1,539 ps, on the path from ``fast_i`` into the candidates.
+clock, and synthesis can size one stage differently at the two periods. The
+first stage of each unit starts at an input port, which carries the external
+delay of 40% of the period although in the core it comes straight from a
+register of the unit before. To meet the shortened clock with that delay, the
+proportional terms are reduced to four words and join each candidate's tree
+two levels early, which leaves five compressor levels from ``fast_i`` to the
+candidate registers.
 
 The interpolator's products and the detector's survivor sums are kept in
 carry-save form up to one carry-propagate add per stage. The interpolator's
 fourth stage nearly doubles its registers, and the products of samples and taps with
 the sums of every survivor add about 28,000 cells to the detector. Timing
-recovery loses its multipliers and holds about 6,400 fewer cells. The
+recovery loses its multipliers and holds about 6,000 fewer cells. The
 integrator step is registered as a sum and a carry word, so the add of the
 period accumulator and its hold compare have a cycle to themselves.
