@@ -68,8 +68,8 @@ module urn_pdet_ted
     return result;
   endfunction
 
-  // y r' - y' r from the tap products of both samples and the decision bits
-  // of both windows; a complemented product takes its +1 in the last word
+  // y r' - y' r from the tap products and the decision bits of both windows.
+  // A complemented product takes its +1 in the last word.
   function automatic pair_t signed_sum(input prod_t [Taps-1:0] lead_i,
                                        input logic [WindowW-1:0] lead_window_i,
                                        input prod_t [Taps-1:0] lag_i,
