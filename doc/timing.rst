@@ -546,6 +546,14 @@ Rate        Slipped, 256 bits    Slipped, 1,024 bits  m + 5 s, 256     m + 5 s, 
 The longer gear costs about 0.04 bit of transient error at these rates, well
 inside the half bit.
 
+The same run was made again with the four-cycle interpolator, the detector's
+Mueller-Muller outputs and the registered integrator step, on the merged
+design. One sector of 10,000 slipped at 96% and none at 97% - / + 1%, and the
+mean plus five standard deviations of the largest error in the transient was
+0.307, 0.311 and 0.334 bit. The sector that slipped was loaded with -0.088% of
+period error and -0.35 bit of phase at the apply beat, which had grown to
+-0.44 bit at the first correction.
+
 The previous shifts, 3 / 3 from 55% to 85% and 3 / 4 above, leave a margin of
 19 degrees at 70% and give an unstable loop above about 79% (Kp of 0.10 to
 0.16 per beat), which explains the slips seen in sectors that had found sync at
