@@ -719,6 +719,7 @@ void urn_m_align_cycle(urn_model_t *m);
 int32_t urn_m_align_offset(const urn_state_t *p, int r);
 void urn_m_track_reset(urn_track_t *t);
 void urn_m_track_cycle(urn_model_t *m);
+void urn_m_track_rank(const urn_track_t *t, int readers, urn_track_rank_t *out);
 
 void urn_m_comb_cycle(urn_model_t *m);
 void urn_m_adapt_reset(urn_adapt_t *a);

@@ -88,6 +88,13 @@ typedef struct {
 #define TRACK_HIST      15
 #define TRACK_LAGS      16
 #define TRACK_STEP_LAT  21
+#define TRACK_QUAL_LAT  21
+
+typedef struct {
+    uint8_t  valid;
+    int64_t  energy[MAX_READERS];              /* scaled E_r of the block */
+    int64_t  weight[MAX_READERS];              /* scaled M_r, zero if not measured */
+} urn_track_qual_t;
 
 typedef struct {
     int16_t  hist[MAX_READERS][TRACK_HIST];    /* h_r[0..14], newest last */
@@ -104,6 +111,23 @@ typedef struct {
     uint8_t  slope_seen[MAX_READERS];           /* v_r */
     int32_t  pend[TRACK_STEP_LAT - 1][MAX_READERS];
     int32_t  step[MAX_READERS];                /* step_o */
+    int64_t  power[MAX_READERS];               /* sum of x^2 of the open block */
+    uint32_t lanes;                            /* contributing lanes of the open block */
+    urn_track_qual_t qpend[TRACK_QUAL_LAT];
+    int64_t  figure[MAX_READERS];              /* Q_r */
+    int64_t  weight[MAX_READERS];              /* W_r */
+    uint8_t  known[MAX_READERS];
+    int64_t  figure_dly[2][MAX_READERS];       /* as on the comparison stages */
+    int64_t  weight_dly[2][MAX_READERS];
+    uint8_t  known_dly[2][MAX_READERS];
 } urn_track_t;
+
+/* qualification outputs of the tracking unit */
+typedef struct {
+    uint8_t qual[MAX_READERS];
+    uint8_t back[MAX_READERS];
+    uint8_t known[MAX_READERS];
+    uint8_t better[MAX_READERS][MAX_READERS];
+} urn_track_rank_t;
 
 #endif

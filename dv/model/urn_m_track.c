@@ -14,6 +14,12 @@
 #define SLOPE_SIGN      (-1)
 #define SHIFT_MAX       15
 #define NOISE_SHIFT     4
+#define WEIGHT_BITS     17
+#define FIGURE_BITS     20
+#define FIGURE_SHIFT    8
+#define AVERAGE_SHIFT   3
+#define QUAL_THR        18
+#define BACK_THR        21
 
 void urn_m_track_reset(urn_track_t *t)
 {
@@ -28,6 +34,53 @@ static int noise_shift(int64_t noise, int64_t curvature)
         return 0;
     return (32 * noise >= curvature) + (128 * noise >= 5 * curvature) +
            (64 * noise >= 3 * curvature);
+}
+
+static int bit_length(uint64_t v)
+{
+    int n = 0;
+    while (v) {
+        n++;
+        v >>= 1;
+    }
+    return n;
+}
+
+/* scaled energy and power of one block close, datasheet section 6.10.9 */
+static void block_quality(urn_model_t *m, urn_track_qual_t *q, const int64_t acc[MAX_READERS][TRACK_LAGS],
+                          const int64_t *power, uint32_t lanes, const uint8_t *clean)
+{
+    int r, i;
+
+    memset(q, 0, sizeof(*q));
+    q->valid = 1;
+    for (r = 0; r < m->readers; r++) {
+        uint64_t energy = 0, ms = (uint64_t)lanes * (uint64_t)power[r], scaled;
+        int n = bit_length(ms), s = n > WEIGHT_BITS ? n - WEIGHT_BITS : 0;
+        for (i = 1; i < TRACK_LAGS - 1; i++) {
+            int64_t v = urn_asr(acc[r][i], CORR_SHIFT);
+            energy += (uint64_t)(v * v);
+        }
+        scaled = (energy << FIGURE_SHIFT) >> s;
+        q->energy[r] = scaled >= (1u << FIGURE_BITS) ? (1 << FIGURE_BITS) - 1 : (int64_t)scaled;
+        q->weight[r] = clean[r] ? (int64_t)(ms >> s) : 0;
+    }
+}
+
+void urn_m_track_rank(const urn_track_t *t, int readers, urn_track_rank_t *out)
+{
+    int r, o;
+
+    memset(out, 0, sizeof(*out));
+    for (r = 0; r < readers; r++) {
+        int64_t fig = t->figure_dly[1][r], w = t->weight_dly[1][r];
+        out->known[r] = t->known_dly[1][r];
+        out->qual[r] = out->known[r] && 32 * fig >= QUAL_THR * w;
+        out->back[r] = out->known[r] && 32 * fig >= BACK_THR * w;
+        for (o = 0; o < readers; o++)
+            out->better[r][o] = out->known[r] && t->known_dly[1][o] &&
+                                fig * t->weight_dly[1][o] > t->figure_dly[1][o] * w;
+    }
 }
 
 /* steps of one block close, residues and noise values updated */
@@ -91,6 +144,8 @@ void urn_m_track_cycle(urn_model_t *m)
     int32_t step[MAX_READERS];
     int64_t seq[MAX_READERS][TRACK_HIST + LANES];
     int64_t prod[MAX_READERS][TRACK_LAGS];
+    int64_t power[MAX_READERS];
+    uint32_t lanes = 0;
     int n = deep->ctl.n > LANES ? LANES : deep->ctl.n;
     int a = pt->anchor;
     int r, k, i;
@@ -128,6 +183,22 @@ void urn_m_track_cycle(urn_model_t *m)
             nt->hist[r][i] = (int16_t)seq[r][n + i];
     }
 
+    /* ---- power of the contributing lanes ---- */
+    for (r = 0; r < MAX_READERS; r++) {
+        power[r] = 0;
+        for (k = 0; k < n; k++)
+            if (!deep->erase[k] && data)
+                power[r] += (int64_t)xb->sample[r][k] * xb->sample[r][k];
+    }
+    for (k = 0; k < n; k++)
+        if (!deep->erase[k] && data)
+            lanes++;
+
+    /* ---- quality pipeline ---- */
+    for (k = TRACK_QUAL_LAT - 1; k > 0; k--)
+        nt->qpend[k] = pt->qpend[k - 1];
+    memset(&nt->qpend[0], 0, sizeof(nt->qpend[0]));
+
     /* ---- block sums, counter and close ---- */
     if (sos) {
         memset(nt->acc, 0, sizeof(nt->acc));
@@ -136,6 +207,8 @@ void urn_m_track_cycle(urn_model_t *m)
         memset(nt->curvature, 0, sizeof(nt->curvature));
         memset(nt->slope_old, 0, sizeof(nt->slope_old));
         memset(nt->slope_seen, 0, sizeof(nt->slope_seen));
+        memset(nt->power, 0, sizeof(nt->power));
+        nt->lanes = 0;
         nt->count = 0;
         nt->align_mu = cfg->zone.align_mu;
         nt->freeze = cfg->glb.freeze.align;
@@ -144,12 +217,20 @@ void urn_m_track_cycle(urn_model_t *m)
         for (r = 0; r < MAX_READERS; r++)
             for (i = 0; i < TRACK_LAGS; i++)
                 sum[r][i] = pt->acc[r][i] + prod[r][i];
+        for (r = 0; r < MAX_READERS; r++)
+            power[r] += pt->power[r];
+        lanes += pt->lanes;
         if (pt->count + 1 == BLOCK_BEATS) {
             block_close(m, nt, (const int64_t (*)[TRACK_LAGS])sum, a, clean, mask, any_ta, step);
+            block_quality(m, &nt->qpend[0], (const int64_t (*)[TRACK_LAGS])sum, power, lanes, clean);
             memset(nt->acc, 0, sizeof(nt->acc));
+            memset(nt->power, 0, sizeof(nt->power));
+            nt->lanes = 0;
             nt->count = 0;
         } else {
             memcpy(nt->acc, sum, sizeof(nt->acc));
+            memcpy(nt->power, power, sizeof(nt->power));
+            nt->lanes = lanes;
             nt->count = (uint8_t)(pt->count + 1);
         }
     }
@@ -164,6 +245,34 @@ void urn_m_track_cycle(urn_model_t *m)
     if (sos) {
         memset(nt->pend, 0, sizeof(nt->pend));
         memset(nt->step, 0, sizeof(nt->step));
+        memset(nt->qpend, 0, sizeof(nt->qpend));
+    }
+
+    /* ---- own-track quality, cleared by a preset load ---- */
+    memcpy(nt->figure_dly[1], pt->figure_dly[0], sizeof(nt->figure_dly[1]));
+    memcpy(nt->weight_dly[1], pt->weight_dly[0], sizeof(nt->weight_dly[1]));
+    memcpy(nt->known_dly[1], pt->known_dly[0], sizeof(nt->known_dly[1]));
+    memcpy(nt->figure_dly[0], pt->figure, sizeof(nt->figure_dly[0]));
+    memcpy(nt->weight_dly[0], pt->weight, sizeof(nt->weight_dly[0]));
+    memcpy(nt->known_dly[0], pt->known, sizeof(nt->known_dly[0]));
+    if (sos && cfg->load_preset) {
+        memset(nt->figure, 0, sizeof(nt->figure));
+        memset(nt->weight, 0, sizeof(nt->weight));
+        memset(nt->known, 0, sizeof(nt->known));
+    } else if (!sos && pt->qpend[TRACK_QUAL_LAT - 1].valid) {
+        const urn_track_qual_t *q = &pt->qpend[TRACK_QUAL_LAT - 1];
+        for (r = 0; r < m->readers; r++) {
+            if (q->weight[r] < (1 << (WEIGHT_BITS - 1)))
+                continue;
+            if (pt->known[r]) {
+                nt->figure[r] = pt->figure[r] + urn_asr(q->energy[r] - pt->figure[r], AVERAGE_SHIFT);
+                nt->weight[r] = pt->weight[r] + urn_asr(q->weight[r] - pt->weight[r], AVERAGE_SHIFT);
+            } else {
+                nt->figure[r] = q->energy[r];
+                nt->weight[r] = q->weight[r];
+            }
+            nt->known[r] = 1;
+        }
     }
 
     /* ---- tracking anchor: acquisition load, else handover ---- */

@@ -85,6 +85,7 @@ enum urn_prog_zone_field_e {
     URN_PROG_ZF_COEF_MU_TRK,
     URN_PROG_ZF_TARGET_MU_TRK,
     URN_PROG_ZF_MU_SWITCH,
+    URN_PROG_ZF_READER_RANK,
     URN_PROG_ZF_COUNT
 };
 

@@ -70,6 +70,7 @@ package urn_prog_dpi_pkg;
   localparam int ZF_COEF_MU_TRK = 27;
   localparam int ZF_TARGET_MU_TRK = 28;
   localparam int ZF_MU_SWITCH   = 29;
+  localparam int ZF_READER_RANK = 30;
 
   // freeze bits of urn_prog_ctrl, in CTRL order from bit 8
   localparam int FREEZE_DC     = 1 << 0;

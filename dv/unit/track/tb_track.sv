@@ -34,6 +34,14 @@ module tb_track;
     output int step[3],
     output int anchor_out
   );
+  import "DPI-C" function void trk_preset(input int inst, input int preset);
+  import "DPI-C" function void trk_rank(
+    input  int inst,
+    output int qual[3],
+    output int back[3],
+    output int known[3],
+    output int better[9]
+  );
   import "DPI-C" function int trk_count(input int inst);
   import "DPI-C" function int trk_slowed(input int inst, input int r);
   import "DPI-C" function void chan_seed(input int seed);
@@ -135,6 +143,14 @@ module tb_track;
   ofs_t           [1:0]                       step2;
   logic           [READER_W-1:0]              anchor3;
   logic           [READER_W-1:0]              anchor2;
+  logic           [READERS-1:0]               qual3;
+  logic           [READERS-1:0]               back3;
+  logic           [READERS-1:0]               known3;
+  logic           [READERS-1:0][READERS-1:0]  better3;
+  logic           [1:0]                       qual2;
+  logic           [1:0]                       back2;
+  logic           [1:0]                       known2;
+  logic           [1:0][1:0]                  better2;
 
   urn_align_track #(
     .NUM_READERS(3)
@@ -151,7 +167,11 @@ module tb_track;
     .anchor_load_i(anchor_load),
     .anchor_i     (anchor_in),
     .step_o       (step3),
-    .anchor_o     (anchor3)
+    .anchor_o     (anchor3),
+    .qual_o       (qual3),
+    .qual_back_o  (back3),
+    .qual_known_o (known3),
+    .qual_better_o(better3)
   );
 
   // the two-reader unit takes reader 1 where the test loads reader 2
@@ -172,7 +192,11 @@ module tb_track;
     .anchor_load_i(anchor_load),
     .anchor_i     (anchor_in2),
     .step_o       (step2),
-    .anchor_o     (anchor2)
+    .anchor_o     (anchor2),
+    .qual_o       (qual2),
+    .qual_back_o  (back2),
+    .qual_known_o (known2),
+    .qual_better_o(better2)
   );
 
   // skew buffers and interpolator for the wrap test
@@ -221,6 +245,10 @@ module tb_track;
   int  compared;
   int  clamped;
   int  closes;
+  int  exp_qual   [2][3];
+  int  exp_back   [2][3];
+  int  exp_known  [2][3];
+  int  exp_better [2][9];
 
   // ===========================================================================
   // Tracking stimulus
@@ -404,6 +432,8 @@ module tb_track;
         x_flat[r*NLANES+k] = int'(x_deep[r][k]);
       end
     end
+    trk_preset(0, int'(cfg.load_preset));
+    trk_preset(1, int'(cfg.load_preset));
     trk_cycle(0, int'(cfg.zone.align_mu), int'(cfg.glb.freeze.align), int'(mask), int'(ta),
               int'(fe_sos), int'(seq_state == SEQ_DATA), int'(deep.ctl.mark.in_sector),
               int'(deep.ctl.mark.sos), int'(deep.ctl.n), int'(deep.erase), int'(deep.bits),
@@ -417,6 +447,17 @@ module tb_track;
               step_tmp, anchor_tmp);
     exp_step2   = step_tmp;
     exp_anchor2 = anchor_tmp;
+    for (int u = 0; u < 2; u++) begin
+      int q [3];
+      int b [3];
+      int k [3];
+      int bt [9];
+      trk_rank(u, q, b, k, bt);
+      exp_qual[u]   = q;
+      exp_back[u]   = b;
+      exp_known[u]  = k;
+      exp_better[u] = bt;
+    end
 
     @(negedge clk);
     cycles++;
@@ -456,6 +497,37 @@ module tb_track;
       closes++;
     end
     compared++;
+
+    // quality outputs of both units against the model
+    for (int r = 0; r < READERS; r++) begin
+      logic [2:0] got;
+      logic [2:0] want;
+      got  = {qual3[r], back3[r], known3[r]};
+      want = {exp_qual[0][r] != 0, exp_back[0][r] != 0, exp_known[0][r] != 0};
+      for (int o = 0; o < READERS; o++) begin
+        if (better3[r][o] != (exp_better[0][r*3+o] != 0)) begin
+          got = 3'b111;
+          want = 3'b000;
+        end
+      end
+      if (r < 2) begin
+        if ({qual2[r], back2[r], known2[r]} != {exp_qual[1][r] != 0, exp_back[1][r] != 0,
+                                                exp_known[1][r] != 0}
+            || better2[r][0] != (exp_better[1][r*3] != 0)
+            || better2[r][1] != (exp_better[1][r*3+1] != 0)) begin
+          got = 3'b111;
+          want = 3'b000;
+        end
+      end
+      if (got != want) begin
+        if (errors < 20) begin
+          $error("cycle %0d: quality of reader %0d: q %b b %b k %b better %b, model q %p b %p k %p better %p",
+                 cycles, r, qual3, back3, known3, better3, exp_qual[0], exp_back[0], exp_known[0],
+                 exp_better[0]);
+        end
+        errors++;
+      end
+    end
 
     // the alignment estimator adds the step at the end of the cycle
     track_anchor = int'(anchor3);
@@ -540,6 +612,25 @@ module tb_track;
     if (step_count[r] != 0) begin
       $error("%s: reader %0d moved by %0d in %0d steps", what, r, step_sum[r], step_count[r]);
       errors++;
+    end
+  endtask
+
+  // every reader measured, the noisy one ranked below the others
+  task automatic expect_rank(input string what, input int low);
+    $display("%s: known %b, qualified %b, above hand-back %b", what, known3, qual3, back3);
+    if (known3 != '1) begin
+      $error("%s: quality known only for readers %b", what, known3);
+      errors++;
+    end
+    for (int r = 0; r < READERS; r++) begin
+      if (r != low && !better3[r][low]) begin
+        $error("%s: reader %0d is not ranked above reader %0d", what, r, low);
+        errors++;
+      end
+      if (better3[low][r]) begin
+        $error("%s: reader %0d is ranked above reader %0d", what, low, r);
+        errors++;
+      end
     end
   endtask
 
@@ -881,6 +972,7 @@ module tb_track;
       end
     end
     expect_converged("noisy reader", 1);
+    expect_rank("noisy reader", 2);
     begin
       real mean;
       real rms;
@@ -894,6 +986,24 @@ module tb_track;
       end
     end
     noise = '{NOISE, NOISE, NOISE};
+
+    // -------------------------------------------------------------------------
+    // A preset load clears the quality figures until the next block
+    // -------------------------------------------------------------------------
+
+    cfg.load_preset = 1'b1;
+    new_sector(ALIGN_MU, 1'b0, 0);
+    cfg.load_preset = 1'b0;
+    if (known3 != '0 || known2 != '0) begin
+      $error("preset load: quality still known for readers %b and %b", known3, known2);
+      errors++;
+    end
+    run(200);
+    if (known3 != '1 || qual3 != '1) begin
+      $error("preset load: after 200 beats known %b, qualified %b", known3, qual3);
+      errors++;
+    end
+    $display("preset load: figures cleared, then known %b and qualified %b", known3, qual3);
 
     // -------------------------------------------------------------------------
     // Common shift of every reader: only delays against the anchor count
@@ -1041,7 +1151,7 @@ module tb_track;
     // Result
     // -------------------------------------------------------------------------
 
-    $display("RESULT cycles %0d, steps and anchors compared on %0d cycles, %0d step cycles, wrap worst %0.3f LSB",
+    $display("RESULT cycles %0d, steps, anchors and quality compared on %0d cycles, %0d step cycles, wrap worst %0.3f LSB",
              cycles, compared, closes, worst_wrap);
     if (errors == 0) begin
       $display("PASS tb_track");

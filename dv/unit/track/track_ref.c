@@ -22,6 +22,11 @@
 #define CORR_SHIFT 4
 #define SLOPE_SIGN (-1)
 #define STEP_LAT   21
+#define QUAL_LAT   21
+#define WEIGHT_BITS 17
+#define FIGURE_BITS 20
+#define QUAL_THR   18
+#define BACK_THR   21
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
@@ -42,9 +47,52 @@ typedef struct {
   int64_t prev[READERS];            /* Pold_r */
   int     seen[READERS];            /* v_r */
   int     pipe[STEP_LAT][READERS];  /* pipe[j] formed j cycles ago */
+  int64_t power[READERS];           /* x^2 of the open block */
+  int64_t lanes;
+  int     qvalid[QUAL_LAT];         /* block figures on their way */
+  int64_t qenergy[QUAL_LAT][READERS];
+  int64_t qweight[QUAL_LAT][READERS];
+  int64_t figure[READERS];          /* Q_r */
+  int64_t weight[READERS];          /* W_r */
+  int     known[READERS];
+  int64_t fig_d[2][READERS];
+  int64_t wt_d[2][READERS];
+  int     known_d[2][READERS];
 } track_t;
 
 static track_t trk[INSTANCES];
+static int     preset_in[INSTANCES];
+
+/* load_preset of the sector whose sos beat is on deep_i in the next cycle */
+void trk_preset(int inst, int preset) {
+  preset_in[inst] = preset;
+}
+
+/* quality outputs after the last cycle, better[r * 3 + o] for r above o */
+void trk_rank(int inst, int qual[READERS], int back[READERS], int known[READERS],
+              int better[READERS * READERS]) {
+  track_t *t = &trk[inst];
+  for (int r = 0; r < READERS; r++) {
+    int64_t f = t->fig_d[1][r], w = t->wt_d[1][r];
+    int     on = r < t->readers && t->known_d[1][r];
+    known[r] = on;
+    qual[r] = on && 32 * f >= QUAL_THR * w;
+    back[r] = on && 32 * f >= BACK_THR * w;
+    for (int o = 0; o < READERS; o++) {
+      better[r * READERS + o] = on && o < t->readers && t->known_d[1][o] &&
+                                f * t->wt_d[1][o] > t->fig_d[1][o] * w;
+    }
+  }
+}
+
+static int bit_length(uint64_t v) {
+  int n = 0;
+  while (v) {
+    n++;
+    v >>= 1;
+  }
+  return n;
+}
 static int     slowed[INSTANCES][READERS];   /* enabled blocks with a noise shift */
 
 static int64_t floor_shift(int64_t v, int h) {
@@ -128,8 +176,29 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     }
   }
 
+  /* power of the contributing lanes */
+  int64_t power[READERS] = {0, 0, 0};
+  int64_t lanes = 0;
+  for (int k = 0; k < n; k++) {
+    if (((erase >> k) & 1) || !data || sos) {
+      continue;
+    }
+    lanes++;
+    for (int r = 0; r < nr; r++) {
+      power[r] += (int64_t)x_in[r * LANES + k] * x_in[r * LANES + k];
+    }
+  }
+  for (int j = QUAL_LAT - 1; j > 0; j--) {
+    nx.qvalid[j] = t->qvalid[j - 1];
+    memcpy(nx.qenergy[j], t->qenergy[j - 1], sizeof(nx.qenergy[j]));
+    memcpy(nx.qweight[j], t->qweight[j - 1], sizeof(nx.qweight[j]));
+  }
+  nx.qvalid[0] = 0;
+
   /* blocks */
   if (sos) {
+    memset(nx.power, 0, sizeof(nx.power));
+    nx.lanes = 0;
     memset(nx.acc, 0, sizeof(nx.acc));
     memset(nx.res, 0, sizeof(nx.res));
     memset(nx.noise, 0, sizeof(nx.noise));
@@ -150,6 +219,25 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
       }
     }
     nx.count = closes ? 0 : t->count + 1;
+    lanes += t->lanes;
+    nx.lanes = closes ? 0 : lanes;
+    for (int r = 0; r < nr; r++) {
+      power[r] += t->power[r];
+      nx.power[r] = closes ? 0 : power[r];
+    }
+    if (closes) {
+      nx.qvalid[0] = 1;
+      for (int r = 0; r < nr; r++) {
+        uint64_t e = 0, ms = (uint64_t)lanes * (uint64_t)power[r], sc;
+        int len = bit_length(ms), sh = len > WEIGHT_BITS ? len - WEIGHT_BITS : 0;
+        for (int i = 1; i < LAGS - 1; i++) {
+          e += (uint64_t)(corr[r][i] * corr[r][i]);
+        }
+        sc = (e << 8) >> sh;
+        nx.qenergy[0][r] = sc >= (1u << FIGURE_BITS) ? (1 << FIGURE_BITS) - 1 : (int64_t)sc;
+        nx.qweight[0][r] = clean[r] ? (int64_t)(ms >> sh) : 0;
+      }
+    }
     if (closes) {
       for (int r = 0; r < nr; r++) {
         int on = (mask >> r) & 1;
@@ -197,6 +285,35 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   memcpy(nx.pipe[0], formed, sizeof(nx.pipe[0]));
   if (sos) {
     memset(nx.pipe, 0, sizeof(nx.pipe));
+    memset(nx.qvalid, 0, sizeof(nx.qvalid));
+  }
+
+  /* own-track quality, averaged over blocks and cleared by a preset load */
+  memcpy(nx.fig_d[1], t->fig_d[0], sizeof(nx.fig_d[1]));
+  memcpy(nx.wt_d[1], t->wt_d[0], sizeof(nx.wt_d[1]));
+  memcpy(nx.known_d[1], t->known_d[0], sizeof(nx.known_d[1]));
+  memcpy(nx.fig_d[0], t->figure, sizeof(nx.fig_d[0]));
+  memcpy(nx.wt_d[0], t->weight, sizeof(nx.wt_d[0]));
+  memcpy(nx.known_d[0], t->known, sizeof(nx.known_d[0]));
+  if (sos && preset_in[inst]) {
+    memset(nx.figure, 0, sizeof(nx.figure));
+    memset(nx.weight, 0, sizeof(nx.weight));
+    memset(nx.known, 0, sizeof(nx.known));
+  } else if (!sos && t->qvalid[QUAL_LAT - 1]) {
+    for (int r = 0; r < nr; r++) {
+      int64_t e = t->qenergy[QUAL_LAT - 1][r], w = t->qweight[QUAL_LAT - 1][r];
+      if (w < (1 << (WEIGHT_BITS - 1))) {
+        continue;
+      }
+      if (t->known[r]) {
+        nx.figure[r] = t->figure[r] + floor_shift(e - t->figure[r], 3);
+        nx.weight[r] = t->weight[r] + floor_shift(w - t->weight[r], 3);
+      } else {
+        nx.figure[r] = e;
+        nx.weight[r] = w;
+      }
+      nx.known[r] = 1;
+    }
   }
 
   /* anchor: load, else handover to the next clean reader */
