@@ -21,6 +21,11 @@ module urn_align
   input  logic          [NUM_READERS-1:0]             ta_i,
   input  logic          [NUM_READERS-1:0]             mask_i,
   input  ofs_t          [NUM_READERS-1:0]             step_i,
+  input  logic          [NUM_READERS-1:0]             qual_i,
+  input  logic          [NUM_READERS-1:0]             qual_back_i,
+  input  logic          [NUM_READERS-1:0]             qual_known_i,
+  input  logic          [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_i,
+  input  period_t                                     period_i,
   output ofs_t          [NUM_READERS-1:0]             ofs_o,
   output logic                                        acq_load_o,
   output phase_t                                      acq_phase_o,
@@ -28,6 +33,7 @@ module urn_align
   output logic                                        anchor_load_o,
   output logic          [READER_W-1:0]                anchor_o,
   output logic          [READER_W-1:0]                home_o,
+  output logic                                        period_held_o,
   output logic                                        ofs_limit_o
 );
 
@@ -174,6 +180,65 @@ module urn_align
           comp_q[r]  <= -frac_t'(offset[OFS_FRAC_W-1:0]);
         end
         ofs_new_q[r] <= offset;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reader qualification and order, taken at sector start
+  // ===========================================================================
+
+  // The tracker's figures stand for the zone only after a sector of it has
+  // been measured. Until then the zone entry's order is used and every
+  // enabled reader counts as qualified.
+  logic                                   use_rank_q;
+  logic    [NUM_READERS-1:0]              fig_qual_q;
+  logic    [NUM_READERS-1:0]              fig_back_q;
+  logic    [NUM_READERS-1:0][NUM_READERS-1:0] fig_better_q;
+  logic    [NUM_READERS-1:0][1:0]         rank_q;
+  period_t                                held_period_q;
+  logic    [NUM_READERS-1:0]              qualified_q;
+  logic    [NUM_READERS-1:0]              back_q;
+  logic    [NUM_READERS-1:0][NUM_READERS-1:0] before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_rank_q    <= 1'b1;
+      fig_qual_q    <= '0;
+      fig_back_q    <= '0;
+      fig_better_q  <= '0;
+      rank_q        <= '0;
+      held_period_q <= '0;
+    end else if (mark_i.sos) begin
+      use_rank_q    <= cfg_i.load_preset || qual_known_i == '0;
+      fig_qual_q    <= qual_i & qual_known_i;
+      fig_back_q    <= qual_back_i & qual_known_i;
+      fig_better_q  <= qual_better_i;
+      rank_q        <= cfg_i.zone.reader_rank[NUM_READERS-1:0];
+      held_period_q <= cfg_i.load_preset ? cfg_i.zone.period : period_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qualified_q <= '0;
+      back_q      <= '0;
+      before_q    <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        qualified_q[r] <= use_rank_q || fig_qual_q[r];
+        back_q[r]      <= use_rank_q || fig_back_q[r];
+        for (int unsigned o = 0; o < NUM_READERS; o++) begin
+          logic ahead;
+          if (use_rank_q) begin
+            ahead = rank_q[r] < rank_q[o] || (rank_q[r] == rank_q[o] && r < o);
+          end else if (fig_qual_q[r] != fig_qual_q[o]) begin
+            ahead = fig_qual_q[r];
+          end else begin
+            ahead = fig_better_q[r][o] || (!fig_better_q[o][r] && r < o);
+          end
+          before_q[r][o] <= (r != o) && ahead;
+        end
       end
     end
   end
@@ -346,7 +411,11 @@ module urn_align
   logic [NUM_READERS-1:0] late_ta_q;
   logic [NUM_READERS-1:0] member_q;
   logic [NUM_READERS-1:0] member_now;
+  logic [NUM_READERS-1:0] present;
   logic [NUM_READERS-1:0] mask_q;
+  logic [NUM_READERS-1:0] coherent;
+  logic                   held_q;
+  logic                   period_held_q;
 
   // the mask is taken a cycle early to keep the port off the frequency sum
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,7 +426,13 @@ module urn_align
     end
   end
 
-  assign member_now = mask_q & ~invalid_q & ~ta_seen_q;
+  // Only qualified readers enter the frequency sum, but every present reader
+  // may still give the zero phase and hold its offset.
+  assign present    = mask_q & ~invalid_q & ~ta_seen_q;
+  assign member_now = present & qualified_q;
+
+  // every preamble counts as coherent until the in-sector test drives this
+  assign coherent = '1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,6 +442,7 @@ module urn_align
       ta_seen_q <= '0;
       late_ta_q <= '0;
       member_q  <= '0;
+      held_q    <= 1'b0;
     end else if (mark_i.sos) begin
       cyc_q     <= 3'd1;
       open_q    <= 1'b1;
@@ -381,7 +457,8 @@ module urn_align
       end
       if (event_now[4]) begin
         open_q   <= 1'b0;
-        member_q <= member_now;
+        member_q <= present;
+        held_q   <= (member_now & coherent) == '0;
       end
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         if (window_beat && !adc_i[r].valid) begin
@@ -563,6 +640,12 @@ module urn_align
     .mag_i     (mag),
     .member_i  (member_q),
     .late_ta_i (late_ta_q),
+    .coherent_i (coherent),
+    .qualified_i (qualified_q),
+    .back_i    (back_q),
+    .before_i  (before_q),
+    .held_i    (held_q),
+    .held_period_i (held_period_q),
     .advance_i (advance),
     .load_o    (est_load),
     .phase_o   (est_phase),
@@ -574,6 +657,17 @@ module urn_align
   );
 
   assign anchor_load_o = est_load;
+
+  // held period with the load
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_held_q <= 1'b0;
+    end else begin
+      period_held_q <= est_load && held_q && !mark_i.sos;
+    end
+  end
+
+  assign period_held_o = period_held_q;
 
   // ===========================================================================
   // Offset registers

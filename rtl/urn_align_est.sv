@@ -33,6 +33,13 @@ module urn_align_est
   input  logic        [NUM_READERS-1:0][MAG_W-1:0] mag_i,
   input  logic        [NUM_READERS-1:0]           member_i,  // taken on cycle L + 4
   input  logic        [NUM_READERS-1:0]           late_ta_i, // TA on cycles L + 4, L + 5
+  input  logic        [NUM_READERS-1:0]           coherent_i,
+  // reader order and qualification, stable from cycle 2
+  input  logic        [NUM_READERS-1:0]           qualified_i,
+  input  logic        [NUM_READERS-1:0]           back_i,    // at the hand-back level
+  input  logic        [NUM_READERS-1:0][NUM_READERS-1:0] before_i,  // [r][o]: r ahead of o
+  input  logic                                    held_i,    // no member in the sum, from L + 5
+  input  period_t                                 held_period_i,
   // frequency CORDIC, valid on cycle L + 8
   input  logic        [15:0]                      advance_i,
   output logic                                    load_o,
@@ -116,28 +123,23 @@ module urn_align_est
   end
 
   // ===========================================================================
-  // Strength, magnitude order and phases (L + 8)
+  // Strength and phases (L + 8)
   // ===========================================================================
 
   angle_t [NUM_READERS-1:0]               adj_q;
   angle_t [NUM_READERS-1:0]               base_q;
   logic   [NUM_READERS-1:0][17:0]         strength_q;
-  logic   [NUM_READERS-1:0][NUM_READERS-1:0] bigger_q;  // [r][q]: mag r above mag q
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adj_q      <= '0;
       base_q     <= '0;
       strength_q <= '0;
-      bigger_q   <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         adj_q[r]      <= psi_i[r] + g_q[r];
         base_q[r]     <= zr_q - h_q[r] - {psi_last_i[r][13:0], 2'b00};
         strength_q[r] <= 18'(((MAG_W + 12)'(mag_i[r]) * (MAG_W + 12)'(rate_i[RATE_W-1:12])) >> 21);
-        for (int unsigned q = 0; q < NUM_READERS; q++) begin
-          bigger_q[r][q] <= mag_i[r] > mag_i[q];
-        end
       end
     end
   end
@@ -151,42 +153,73 @@ module urn_align_est
   logic [NUM_READERS-1:0] clean_q;
   logic [NUM_READERS-1:0] pick_q;
   logic                   any_q;
+  logic                   home_ok_q;
   reader_t                anchor_q;
   logic                   preset_q;
   reader_t                home_q;
+  logic                   away_q;    // home handed over, back only at the higher level
   logic [NUM_READERS-1:0] clean_d;
-  logic [NUM_READERS-1:0] strongest;
+  logic [NUM_READERS-1:0] first;
   logic [NUM_READERS-1:0] after_home;
+  logic [NUM_READERS-1:0] from_home;
   logic [NUM_READERS-1:0] pick_d;
+  logic                   home_ok;
   reader_t                anchor_d;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      clean_d[r] = member_i[r] && !late_ta_i[r] && strength_q[r] >= 18'(thr_i);
+      clean_d[r] = member_i[r] && coherent_i[r] && !late_ta_i[r] && strength_q[r] >= 18'(thr_i);
     end
 
-    // the largest magnitude, the lowest number on a tie
+    // first clean reader in the order, qualified readers ahead
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      strongest[r] = clean_d[r];
+      first[r] = clean_d[r];
       for (int unsigned q = 0; q < NUM_READERS; q++) begin
-        if (q < r && clean_d[q] && !bigger_q[r][q]) begin
-          strongest[r] = 1'b0;
-        end
-        if (q > r && clean_d[q] && bigger_q[q][r]) begin
-          strongest[r] = 1'b0;
+        if (q != r && clean_d[q] && before_i[q][r]) begin
+          first[r] = 1'b0;
         end
       end
     end
 
-    // first clean reader from home on in cyclic order
+    // home while it passes, else the next qualified clean reader after it,
+    // else the first clean reader from home on
+    home_ok = 1'b0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      if (reader_t'(r) == home_q) begin
+        home_ok = clean_d[r] && (away_q ? back_i[r] : qualified_i[r]);
+      end
+    end
     after_home = '0;
+    from_home  = '0;
     for (int unsigned step = 0; step < NUM_READERS; step++) begin
-      if (clean_d[(32'(home_q) + step) % NUM_READERS] && after_home == '0) begin
-        after_home[(32'(home_q) + step) % NUM_READERS] = 1'b1;
+      logic [NUM_READERS-1:0] next_after;
+      logic [NUM_READERS-1:0] next_from;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        logic at_step;
+        at_step       = (32'(home_q) + step) % NUM_READERS == r;
+        next_after[r] = at_step && step != 0 && clean_d[r] && qualified_i[r];
+        next_from[r]  = at_step && clean_d[r];
+      end
+      if (after_home == '0) begin
+        after_home = next_after;
+      end
+      if (from_home == '0) begin
+        from_home = next_from;
       end
     end
 
-    pick_d   = preset_i ? strongest : after_home;
+    if (preset_i) begin
+      pick_d = first;
+    end else if (home_ok) begin
+      pick_d = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        pick_d[r] = reader_t'(r) == home_q;
+      end
+    end else if (after_home != '0) begin
+      pick_d = after_home;
+    end else begin
+      pick_d = from_home;
+    end
     anchor_d = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       if (pick_d[r]) begin
@@ -197,17 +230,19 @@ module urn_align_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_q  <= '0;
-      pick_q   <= '0;
-      any_q    <= 1'b0;
-      anchor_q <= '0;
-      preset_q <= 1'b0;
+      clean_q   <= '0;
+      pick_q    <= '0;
+      any_q     <= 1'b0;
+      home_ok_q <= 1'b0;
+      anchor_q  <= '0;
+      preset_q  <= 1'b0;
     end else begin
-      clean_q  <= clean_d;
-      pick_q   <= pick_d;
-      any_q    <= |clean_d;
-      anchor_q <= anchor_d;
-      preset_q <= preset_i;
+      clean_q   <= clean_d;
+      pick_q    <= pick_d;
+      any_q     <= |clean_d;
+      home_ok_q <= home_ok;
+      anchor_q  <= anchor_d;
+      preset_q  <= preset_i;
     end
   end
 
@@ -221,7 +256,8 @@ module urn_align_est
   angle_t [NUM_READERS-1:0]               kd_q;
   logic   [NUM_READERS-1:0][31:0]         cross_q;   // X, low 32 bits
 
-  assign advance = sangle_t'(advance_i);
+  // a sum without members gives no frequency, and the period is held
+  assign advance = held_i ? sangle_t'(0) : sangle_t'(advance_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,7 +316,7 @@ module urn_align_est
         rel_q[r] <= sangle_t'(adj_q[r] - adj_pick - cross_q[r][31:16] + cross_pick[31:16]
                               + 16'(borrow));
       end
-      t_lin_q <= period_i - period_t'(p1_q);
+      t_lin_q <= (held_i ? held_period_i : period_i) - period_t'(p1_q);
       p2_q    <= 22'((38'(p1_q) * 38'(e6_q)) >>> 16);
     end
   end
@@ -333,7 +369,7 @@ module urn_align_est
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         base_ofs_q[r] <= ofs_pick + ofs_t'((signed'(ofs_t'(shift_i[r]))
                                             - signed'(ofs_t'(shift_pick))) <<< OFS_FRAC_W);
-        move_q[r]     <= any_q && clean_q[r] && !pick_q[r];
+        move_q[r]     <= any_q && clean_q[r] && qualified_i[r] && !pick_q[r];
       end
     end
   end
@@ -354,21 +390,28 @@ module urn_align_est
   end
 
   // The zone's anchor moves only on a preset load. A stand-in chosen while
-  // home is in TA or masked must not keep the zone, or home is never handed
-  // back.
+  // home is in TA, masked or below the quality threshold must not keep the
+  // zone, or home is never handed back.
   reader_t anchor_late_q;   // L + 11
   logic    preset_late_q;
+  logic    home_ok_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_late_q <= '0;
-      preset_late_q <= 1'b0;
-      home_q        <= '0;
+      anchor_late_q  <= '0;
+      preset_late_q  <= 1'b0;
+      home_ok_late_q <= 1'b0;
+      home_q         <= '0;
+      away_q         <= 1'b0;
     end else begin
-      anchor_late_q <= anchor_q;
-      preset_late_q <= preset_q;
+      anchor_late_q  <= anchor_q;
+      preset_late_q  <= preset_q;
+      home_ok_late_q <= home_ok_q;
       if (load_q && preset_late_q) begin
         home_q <= anchor_late_q;
+        away_q <= 1'b0;
+      end else if (load_q) begin
+        away_q <= !home_ok_late_q;
       end
     end
   end
@@ -390,6 +433,7 @@ module urn_align_est
   `URN_ASSERT_IMPLY(estimator_clean, any_q, (pick_q & ~clean_q) == '0 && pick_q != '0)
   `URN_ASSERT_KNOWN(load_known, load_o)
   `URN_ASSERT(home_range, home_q < reader_t'(NUM_READERS))
+  `URN_ASSERT_IMPLY(home_kept_while_fit, any_q && !preset_q && home_ok_q, anchor_q == home_q)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_anchor_assert
     `URN_ASSERT_IMPLY(anchor_is_pick, any_q && anchor_q == reader_t'(r), pick_q[r])

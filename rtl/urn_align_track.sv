@@ -68,8 +68,8 @@ module urn_align_track
   localparam int unsigned EN_W      = 20;   // Q_r
   localparam int unsigned EN_SHIFT  = 8;
   localparam int unsigned AVG_SHIFT = 3;
-  localparam int unsigned QUAL_THR  = 18;   // 32nds of the figure
-  localparam int unsigned BACK_THR  = 21;
+  localparam int unsigned QUAL_THR  = 23;   // 32nds of the figure
+  localparam int unsigned BACK_THR  = 25;
   localparam ofs_t        STEP_MAX  = ofs_t'(255);
   localparam ofs_t        STEP_MIN  = ofs_t'(-256);
 
@@ -935,8 +935,8 @@ module urn_align_track
         if (wn_q[r][WN_W-1]) begin
           logic signed [EN_W+1:0] figure_gap;
           logic signed [WN_W+1:0] weight_gap;
-          figure_gap = (EN_W + 2)'(en_q[r]) - (EN_W + 2)'(figure_q[r]);
-          weight_gap = (WN_W + 2)'(wn_q[r]) - (WN_W + 2)'(weight_q[r]);
+          figure_gap = $signed({2'b00, en_q[r]}) - $signed({2'b00, figure_q[r]});
+          weight_gap = $signed({2'b00, wn_q[r]}) - $signed({2'b00, weight_q[r]});
           if (known_q[r]) begin
             figure_q[r] <= en_t'($signed({2'b00, figure_q[r]}) + (figure_gap >>> AVG_SHIFT));
             weight_q[r] <= wn_t'($signed({2'b00, weight_q[r]}) + (weight_gap >>> AVG_SHIFT));

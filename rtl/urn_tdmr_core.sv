@@ -122,6 +122,12 @@ module urn_tdmr_core
   logic            [READER_W-1:0]            home;
   logic            [READER_W-1:0]            track_anchor;
   logic                                      ofs_limit;
+  logic            [NUM_READERS-1:0]         qual;
+  logic            [NUM_READERS-1:0]         qual_back;
+  logic            [NUM_READERS-1:0]         qual_known;
+  logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
+  period_t                                   timing_period;
+  logic                                      period_held;
 
   // sequencer and output events
   logic                                      ev_sync_found;
@@ -176,6 +182,7 @@ module urn_tdmr_core
     events.dead[NUM_READERS-1:0]     = fe_dead;
     events.coef_sat[NUM_READERS-1:0] = coef_sat;
     events.ofs_limit                 = ofs_limit;
+    events.period_held               = period_held;
   end
 
   urn_regs #(
@@ -283,7 +290,11 @@ module urn_tdmr_core
     .anchor_load_i (anchor_load),
     .anchor_i      (acq_anchor),
     .step_o        (align_step),
-    .anchor_o      (track_anchor)
+    .anchor_o      (track_anchor),
+    .qual_o        (qual),
+    .qual_back_o   (qual_back),
+    .qual_known_o  (qual_known),
+    .qual_better_o (qual_better)
   );
 
   urn_align #(
@@ -297,6 +308,11 @@ module urn_tdmr_core
     .ta_i          (fe_ta),
     .mask_i        (reader_mask),
     .step_i        (align_step),
+    .qual_i        (qual),
+    .qual_back_i   (qual_back),
+    .qual_known_i  (qual_known),
+    .qual_better_i (qual_better),
+    .period_i      (timing_period),
     .ofs_o         (reader_ofs),
     .acq_load_o    (acq_load),
     .acq_phase_o   (acq_phase),
@@ -304,6 +320,7 @@ module urn_tdmr_core
     .anchor_load_o (anchor_load),
     .anchor_o      (acq_anchor),
     .home_o        (home),
+    .period_held_o (period_held),
     .ofs_limit_o   (ofs_limit)
   );
 
@@ -321,7 +338,8 @@ module urn_tdmr_core
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
-    .nco_o        (nco_beat)
+    .nco_o        (nco_beat),
+    .period_o     (timing_period)
   );
 
   urn_interp #(

@@ -21,7 +21,8 @@ module urn_timing
   input  logic            acq_load_i,
   input  phase_t          acq_phase_i,
   input  period_t         acq_period_i,
-  output urn_nco_beat_t   nco_o
+  output urn_nco_beat_t   nco_o,
+  output period_t         period_o
 );
 
   // ===========================================================================
@@ -407,6 +408,7 @@ module urn_timing
   logic                   hold_step;
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
+  assign period_o   = period_now;
 
   // Terms of the registered differences. The shift and saturation sit
   // here rather than beside the multipliers, because the decisions arrive

@@ -130,6 +130,30 @@ static int bit_length(uint64_t v)
  * ============================================================================
  */
 
+/* qualified readers and the order of section 6.6: before[r][o] when r is ahead */
+static void reader_order(const urn_model_t *m, const urn_align_t *a, uint8_t *qualified,
+                         uint8_t *back, uint8_t before[MAX_READERS][MAX_READERS])
+{
+    int r, o;
+
+    for (r = 0; r < m->readers; r++) {
+        qualified[r] = a->use_rank || a->fig_qual[r];
+        back[r] = a->use_rank || a->fig_back[r];
+    }
+    for (r = 0; r < m->readers; r++) {
+        for (o = 0; o < m->readers; o++) {
+            int ahead;
+            if (a->use_rank)
+                ahead = a->rank[r] < a->rank[o] || (a->rank[r] == a->rank[o] && r < o);
+            else if (a->fig_qual[r] != a->fig_qual[o])
+                ahead = a->fig_qual[r];
+            else
+                ahead = a->fig_better[r][o] || (!a->fig_better[o][r] && r < o);
+            before[r][o] = r != o && ahead;
+        }
+    }
+}
+
 static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
 {
     int64_t rr = pa->rate, pp = pa->per;
@@ -137,10 +161,12 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
     int64_t adj[MAX_READERS], xx[MAX_READERS], rel[MAX_READERS];
     uint32_t psi[MAX_READERS], psi2[MAX_READERS];
     uint64_t mag[MAX_READERS];
-    int clean[MAX_READERS];
+    uint8_t qualified[MAX_READERS], back[MAX_READERS], before[MAX_READERS][MAX_READERS];
+    int clean[MAX_READERS], coherent[MAX_READERS];
     int64_t s_re = 0, s_im = 0, e;
-    int r, k, p = -1;
+    int r, k, p = -1, home_ok;
 
+    reader_order(m, pa, qualified, back, before);
     for (r = 0; r < m->readers; r++) {
         int64_t big_g = (pa->dint[r] * rr) >> 10;
         int64_t nn = 8 * ((int64_t)pa->last + APPLY_AFTER) - SKEW_BASE - pa->dint[r];
@@ -164,13 +190,13 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
             cordic(pa->acc_i[r][SUBWIN_N - 1], pa->acc_q[r][SUBWIN_N - 1], LAST_CORDIC_W,
                    &psi2[r], &mag2);
         }
+        coherent[r] = 1;
         str = (int64_t)((mag[r] * (uint64_t)(rr >> 12)) >> 21);
-        clean[r] = !pa->not_member[r] && !pa->not_clean[r] && str >= (int64_t)pa->corr_thr;
-        if (pa->load_preset && clean[r] && (p < 0 || mag[r] > mag[p]))
-            p = r;
+        clean[r] = !pa->not_member[r] && coherent[r] && !pa->not_clean[r] &&
+                   str >= (int64_t)pa->corr_thr;
 
         /* sub-window products of the members */
-        if (!pa->not_member[r]) {
+        if (!pa->not_member[r] && qualified[r] && coherent[r]) {
             int64_t sub_re[SUBWIN_N], sub_im[SUBWIN_N];
             for (k = 0; k < SUBWIN_N; k++) {
                 sub_re[k] = urn_asr(pa->acc_i[r][k], Z_SHIFT);
@@ -183,8 +209,27 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         }
     }
 
-    /* without a preset load, the first clean reader from home on */
-    if (!pa->load_preset) {
+    /* acquisition anchor: the first clean reader in the order on a preset
+     * load, otherwise home while it passes, else the next qualified clean
+     * reader after it, else the first clean reader from home on */
+    home_ok = clean[pa->home] && (pa->away ? back[pa->home] : qualified[pa->home]);
+    if (pa->load_preset) {
+        for (r = 0; r < m->readers && p < 0; r++) {
+            int o, first = clean[r];
+            for (o = 0; o < m->readers; o++)
+                if (o != r && clean[o] && before[o][r])
+                    first = 0;
+            if (first)
+                p = r;
+        }
+    } else if (home_ok) {
+        p = pa->home;
+    } else {
+        for (k = 1; k < m->readers && p < 0; k++) {
+            r = (pa->home + k) % m->readers;
+            if (clean[r] && qualified[r])
+                p = r;
+        }
         for (k = 0; k < m->readers && p < 0; k++) {
             r = (pa->home + k) % m->readers;
             if (clean[r])
@@ -194,6 +239,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
     if (p < 0)
         return;
     na->anchor_est = (uint8_t)p;
+    na->home_ok = (uint8_t)home_ok;
 
     /* frequency: normalized sum through its CORDIC */
     {
@@ -204,7 +250,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         uint32_t fz;
         uint64_t fm;
         cordic(urn_asr(s_re, sh), urn_asr(s_im, sh), FREQ_CORDIC_W, &fz, &fm);
-        e = urn_wrap(fz, 16);
+        e = pa->held ? 0 : urn_wrap(fz, 16);
     }
 
     for (r = 0; r < m->readers; r++) {
@@ -217,7 +263,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         int64_t p1 = urn_asr(p6 * e, 16);
         int64_t e6 = urn_asr(e * subwin_cycles(pa->rate), 18);
         int64_t p2 = urn_asr(p1 * e6, 16);
-        int64_t t_lin = (int64_t)urn_wrapu(pp - p1, PERIOD_W);
+        int64_t t_lin = (int64_t)urn_wrapu((pa->held ? (int64_t)pa->held_period : pp) - p1, PERIOD_W);
         int64_t t_est = urn_clamp(t_lin + p2, 0, ((int64_t)1 << PERIOD_W) - 1);
         int64_t kd = urn_wrapu(urn_asr(lam6[p] * e, 8), 16);
         int64_t zr = urn_wrapu(urn_asr((int64_t)pa->zero_phase * rr, 18), 16);
@@ -227,7 +273,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
             na->ofs_est[r] = pa->ofs_next[r];
         for (r = 0; r < m->readers; r++) {
             int64_t corr, d;
-            if (!clean[r] || r == p)
+            if (!clean[r] || !qualified[r] || r == p)
                 continue;
             rel[r] = urn_wrap(adj[r] - adj[p] - urn_asr(xx[r] - xx[p], 16), 16);
             corr = urn_asr((t_lin >> 8) * rel[r], 16);
@@ -258,6 +304,7 @@ void urn_m_align_cycle(urn_model_t *m)
 
     na->acq_load = 0;
     na->anchor_load = 0;
+    na->period_held = 0;
 
     /* ---- tracking steps, cycle L + 12 to the next sector start ---- */
     if (pa->steps_on && !mk->sos) {
@@ -303,6 +350,23 @@ void urn_m_align_cycle(urn_model_t *m)
         na->zero_phase = cfg->zone.zero_phase;
         na->corr_thr = cfg->zone.corr_thr;
         na->load_preset = cfg->load_preset;
+        {
+            urn_track_rank_t q;
+            uint8_t any_known = 0;
+            urn_m_track_rank(&m->p.track, m->readers, &q);
+            for (r = 0; r < m->readers; r++) {
+                int o;
+                any_known |= q.known[r];
+                na->fig_qual[r] = q.qual[r] && q.known[r];
+                na->fig_back[r] = q.back[r] && q.known[r];
+                na->rank[r] = cfg->zone.reader_rank[r];
+                for (o = 0; o < m->readers; o++)
+                    na->fig_better[r][o] = q.better[r][o];
+            }
+            na->use_rank = cfg->load_preset || !any_known;
+            na->held_period = cfg->load_preset ? cfg->zone.period
+                                               : (uint32_t)(m->p.timing.t_acc >> 8);
+        }
         na->run = 1;
         na->steps_on = 0;
         na->cyc = 0;
@@ -348,6 +412,16 @@ void urn_m_align_cycle(urn_model_t *m)
             na->not_clean[r] = 1;
     }
 
+    /* ---- frequency sum without members: the period is held ---- */
+    if (cyc == last + CYC_MEMBER) {
+        uint8_t qualified[MAX_READERS], back[MAX_READERS], before[MAX_READERS][MAX_READERS];
+        reader_order(m, na, qualified, back, before);
+        na->held = 1;
+        for (r = 0; r < m->readers; r++)
+            if (!na->not_member[r] && qualified[r])
+                na->held = 0;
+    }
+
     /* ---- estimates on L + 10, offsets and steps on L + 12, load on L + 9 + LAT_SKEW ---- */
     if (cyc == last + CYC_EST) {
         estimate(m, na, na);
@@ -356,8 +430,13 @@ void urn_m_align_cycle(urn_model_t *m)
     if (cyc == last + CYC_OFS) {
         if (na->est_vld)
             memcpy(na->ofs, na->ofs_est, sizeof(na->ofs));
-        if (na->est_vld && na->load_preset)
+        if (na->est_vld && na->load_preset) {
             na->home = na->anchor_est;
+            na->away = 0;
+        } else if (na->est_vld) {
+            na->away = !na->home_ok;
+        }
+        na->period_held = na->est_vld && na->held;
         na->steps_on = 1;
     }
     if (cyc == last + CYC_LOAD)

@@ -78,6 +78,16 @@ typedef struct {
     uint8_t  anchor_est;              /* acquisition anchor p, anchor_o */
     uint8_t  anchor_load;             /* anchor_load_o, cycle L + 13 */
     uint8_t  home;
+    uint8_t  away;                    /* home handed over on its quality */
+    uint8_t  home_ok;                 /* home passed at this sector's estimate */
+    uint8_t  use_rank;                /* zone entry's order stands in */
+    uint8_t  fig_qual[MAX_READERS];   /* tracker's figures at sector start */
+    uint8_t  fig_back[MAX_READERS];
+    uint8_t  fig_better[MAX_READERS][MAX_READERS];
+    uint8_t  rank[MAX_READERS];
+    uint32_t held_period;             /* zone's last tracked period */
+    uint8_t  held;                    /* no member in the frequency sum */
+    uint8_t  period_held;             /* period_held_o */
 } urn_align_t;
 
 /* ============================================================================

@@ -282,6 +282,7 @@ void urn_model_cycle(void *h, int64_t rdr0, int64_t rdr1, int64_t rdr2,
             ev->coef_sat[r] = m->s.adapt.coef_sat_q[r];
         }
         ev->target_sat = m->s.adapt.target_sat_q;
+        ev->period_held = m->s.align.period_held;
 
         /* offsets on ofs_o within one sample of the clamp */
         {

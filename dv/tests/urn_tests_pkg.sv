@@ -60,6 +60,7 @@ package urn_tests_pkg;
     real          jitter;
     real          delay[MaxReaders];
     real          delay_error[MaxReaders];
+    int           reader_rank[MaxReaders];  // zone entry's first-sector order
     real          fe_gain;
     int           timing_kp;  // zone timing shifts, -1 for the default
     int           timing_ki;
@@ -200,6 +201,7 @@ package urn_tests_pkg;
       urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
       for (int r = 0; r < num_readers; r++) begin
         urn_prog_zone_delay(zone, r, delay[r] + delay_error[r]);
+        urn_prog_zone_field(zone, ZF_READER_RANK, r, reader_rank[r]);
       end
       mse     = urn_gen_solve(env.gen, 16, 3, 6000);
       // The gain loop starts at 4.0 on a preset load, so the gain target is set

@@ -177,6 +177,7 @@ package urn_tests_rel_pkg;
       for (int r = 0; r < MaxReaders; r++) begin
         delay[r]       = sets[r];
         delay_error[r] = r == Home ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+        reader_rank[r] = r == Home ? 0 : 1;
       end
       bring_up(411, 0);
 

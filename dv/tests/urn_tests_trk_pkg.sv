@@ -206,6 +206,9 @@ package urn_tests_trk_pkg;
         for (int r = 0; r < MaxReaders; r++) begin
           delay[r]       = sets[c][r];
           delay_error[r] = r == 0 ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+          // the reader at 0 dB is known to straddle the next track and comes
+          // last, and an attenuated reader after the others
+          reader_rank[r] = plain ? 0 : (sirs[c][r] == 0.0) ? 2 : (r == 0 && atten[c] > 0.0) ? 1 : 0;
         end
         make_channel(301 + zone);
         for (int r = 0; r < num_readers && !plain; r++) begin
@@ -361,6 +364,8 @@ package urn_tests_trk_pkg;
         delay[r] = sets[r];
         // the anchor's zone delay is exact, the others are off by up to 0.4 sample
         delay_error[r] = r == strongest ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+        // the zone entry names the strongest reader first, as its calibration would
+        reader_rank[r] = r == strongest ? 0 : 1;
       end
       bring_up(361, 0);
 

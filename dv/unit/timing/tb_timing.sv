@@ -78,6 +78,8 @@ module tb_timing;
   urn_nco_beat_t   nco_b;
 
   // dut_a is checked against the model, dut_b is its twin for the latency run
+  period_t period_a;
+
   urn_timing dut_a (
     .clk_i        (clk),
     .rst_ni       (rst_n),
@@ -88,7 +90,8 @@ module tb_timing;
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
-    .nco_o        (nco_a)
+    .nco_o        (nco_a),
+    .period_o     (period_a)
   );
 
   urn_timing dut_b (
@@ -101,7 +104,8 @@ module tb_timing;
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
-    .nco_o        (nco_b)
+    .nco_o        (nco_b),
+    .period_o     ()
   );
 
   urn_adc_beat_t [READERS-1:0]              adc;
@@ -125,6 +129,12 @@ module tb_timing;
     .ta_i         (ta),
     .mask_i       (mask),
     .step_i       (step),
+    // no figure is known, so the zone entry's order stands in
+    .qual_i       ('0),
+    .qual_back_i  ('0),
+    .qual_known_i ('0),
+    .qual_better_i('0),
+    .period_i     (period_a),
     .ofs_o        (ofs),
     .acq_load_o   (al_load),
     .acq_phase_o  (al_phase),

@@ -25,8 +25,8 @@
 #define QUAL_LAT   21
 #define WEIGHT_BITS 17
 #define FIGURE_BITS 20
-#define QUAL_THR   18
-#define BACK_THR   21
+#define QUAL_THR   23
+#define BACK_THR   25
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
