@@ -33,6 +33,11 @@ cfg_i           in    urn_sector_cfg_t            Active configuration
 ta_i            in    logic [reader]              Reader in TA, aligned with the front-end output
 mask_i          in    logic [reader]              Reader enabled and not dead
 step_i          in    ofs_t [reader]              Offset step from tracking, 2^-12 sample
+qual_i          in    logic [reader]              Own-track quality at the threshold (6.10.9)
+qual_back_i     in    logic [reader]              Own-track quality at the hand-back level
+qual_known_i    in    logic [reader]              Quality measured since the last preset load
+qual_better_i   in    logic [reader][reader]      [r][o]: quality of r above that of o
+period_i        in    period_t                    Period in force in timing recovery, Q2.22
 ofs_o           out   ofs_t [reader]              Reader offset d to the skew buffers, Q7.12
 acq_load_o      out   logic                       One-cycle pulse, estimates valid
 acq_phase_o     out   phase_t                     Zero phase for timing recovery, Q5.22
@@ -40,6 +45,8 @@ acq_period_o    out   period_t                    Period estimate, Q2.22
 anchor_load_o   out   logic                       One-cycle pulse on cycle L + 11 of a load
 anchor_o        out   logic [READER_W]            Acquisition anchor p, valid with ``anchor_load_o``
 home_o          out   logic [READER_W]            Anchor of the zone, ``home`` (section 6.6)
+period_held_o   out   logic                       One-cycle pulse on cycle L + 12, the load holds
+                                                  the period
 ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
 ==============  ====  ==========================  ==============================================
 
@@ -270,18 +277,25 @@ lambda   ((N x R) >> 16) + ((c x R) >> 28) - B, s18         lever from bit 2.5 S
 lambda6  (lambda x K) >>> 18, s16                           lambda / C
 =======  ================================================  ================================
 
-A reader takes part in the frequency sum when it is a member:
+A reader is present when
 
 * ``mask_i`` is high on cycle L + 3,
 * ``adc_i.valid`` was high on every beat from 0 to L,
 * ``ta_i`` was low on every cycle from LAT_FE = 5 to L + 3.
 
-The TA flags of the last two window beats reach the unit too late for the sum,
-so they are not checked there. A member is clean when in addition
+A present reader that is qualified (section 6.6.1) and coherent (section 6.5)
+is a member and takes part in the frequency sum. The TA flags of the last two
+window beats reach the unit too late for the sum, so they are not checked
+there. A present reader is clean when in addition
 
+* it is coherent,
 * ``ta_i`` was low on every cycle from L + 4 to L + 5, which covers those two
   beats,
 * its strength str = (mag x (R >> 12)) >> 21 (u18) is at least ``corr_thr``.
+
+A clean reader need not be qualified. It may give the zero phase when no
+qualified reader is clean, but only a clean and qualified reader has its
+offset corrected.
 
 The factor R makes the strength the same at every rate of a band for one
 signal level, because a window of 3 S bits holds 3 S / R samples. Below 79%
@@ -298,25 +312,44 @@ S is normalized and its angle e (s16) is taken as in section 6.5. The rate
 error is epsilon = e / (C x 2^16), because a sub-window holds C preamble
 cycles.
 
+When no reader is a member on cycle L + 4, the period is held. Then e is
+taken as zero and the period P of the estimates below is the held period
+instead of the zone's ``period``. The held period is ``period_i`` on cycle 0,
+the period that timing recovery tracked through the previous sector, or the
+zone's ``period`` on a sector with ``cfg_i.load_preset``. A load with a held
+period pulses ``period_held_o`` on cycle L + 12, which is the PERIOD_HELD
+event of the register block (interface, section 2.4).
+
 One clean reader, the acquisition anchor p, keeps its offset and gives the zero
 phase. The zone's anchor is held in the register ``home`` (a reader index,
-zero after reset), and p is chosen as follows.
+zero after reset), beside a flag ``away`` (clear after reset) that records
+that ``home`` failed its test on the last load. Home passes on a sector when
+it is clean and qualified, or, with ``away`` set, clean and at the hand-back
+level. p is chosen as follows.
 
 * On a sector with ``cfg_i.load_preset`` set (the first sector of a zone or a
-  software request), p is the clean reader with the largest mag, the lowest
-  number on a tie.
-* On every other sector, p is the first clean reader in the cyclic order
-  ``home``, ``home`` + 1, ..., NUM_READERS - 1, 0, ...
+  software request), p is the first clean reader in the reader order of
+  section 6.6.1.
+* On every other sector, p is ``home`` when it passes. Otherwise p is the
+  first clean and qualified reader in the cyclic order ``home`` + 1, ...,
+  NUM_READERS - 1, 0, ..., and when there is none, the first clean reader in
+  the cyclic order from ``home`` itself.
 
 On a sector with a load and ``cfg_i.load_preset`` set, ``home`` takes p on
 cycle L + 11, the cycle on which the new offsets are formed, so it holds p
-from cycle L + 12 on. On every other sector ``home`` keeps its value, so a
-stand-in chosen while ``home`` is in TA or masked hands the zone back at the
-next sector start on which ``home`` is clean. When no reader is clean there
-is no load and ``home`` keeps its value. Keeping the anchor of
-the zone from sector to sector keeps the offsets from creeping together, which
-they would if acquisition and tracking held different readers. The offset
-tracking starts from the same reader (section 6.10.3).
+from cycle L + 12 on, and ``away`` is cleared. On every other sector with a
+load ``home`` keeps its value and ``away`` takes the inverse of the pass test
+of ``home``. A stand-in chosen while ``home`` is masked, dead, in TA or below
+the quality threshold therefore hands the zone back at the first sector start
+on which ``home`` is clean and at the hand-back level. When no reader is clean
+there is no load, and ``home`` and ``away`` keep their values. Keeping the
+anchor of the zone from sector to sector keeps the offsets from creeping
+together, which they would if acquisition and tracking held different
+readers. The offset tracking starts from the same reader (section 6.10.3).
+
+Because p is always clean, and so coherent, no correction is applied that was
+measured against an anchor that failed its test. A stand-in keeps the offset
+it has.
 
 The estimates are formed in the order below, each value exact before the
 shift that the line gives.
@@ -350,7 +383,7 @@ other than p the new offset is
 * d[r] = clamp(d[p] + (D[r] - D[p]) x 4096 + corr[r], -2 x 4096, 52 x 4096),
 
 with d[p], D[r] and D[p] the offsets and shifts formed on cycle 0. Reader p and
-every reader that is not clean keep their offsets. When no reader is clean, no
+every reader that is not both clean and qualified keep their offsets. When no reader is clean, no
 load is issued and every offset is kept. The outputs of a load are
 ``acq_phase_o`` = phase (in [0, T_lin), zero-extended to 27 bits) and
 ``acq_period_o`` = T_est. Timing recovery clamps the period to its own range.
@@ -358,6 +391,30 @@ load is issued and every offset is kept. The outputs of a load are
 The instants follow the preamble phase: lane positions are where the baud
 phase 4 (theta + psi), taken zero_phase samples earlier, is a whole number.
 zero_phase is calibrated per zone and absorbs the channel's delay.
+
+6.6.1 Qualification and reader order
+------------------------------------
+
+A reader at 0 dB signal-to-interference has about the correlation power of a
+clean one, and an adjacent preamble in the same slot gives it a steady phasor
+of the right frequency and a wrong phase. Readers are therefore qualified by
+the own-track quality that the offset tracking measures in the data phase
+(section 6.10.9), which adjacent-track signal does not raise. The unit takes
+``qual_i``, ``qual_back_i``, ``qual_known_i``, ``qual_better_i``,
+``cfg_i.zone.reader_rank`` and ``cfg_i.load_preset`` on cycle 0, and forms the
+qualification and the order from them on cycle 1.
+
+The zone entry's order stands in when ``cfg_i.load_preset`` is set or no
+reader has ``qual_known_i`` set. Every reader then counts as qualified and at
+the hand-back level, and reader r is ahead of reader o when ``reader_rank[r]``
+is lower than ``reader_rank[o]``, or equal with r below o.
+
+Otherwise reader r is qualified when ``qual_i[r]`` and ``qual_known_i[r]`` are
+both set, and at the hand-back level when ``qual_back_i[r]`` and
+``qual_known_i[r]`` are both set. A qualified reader is ahead of one that is
+not. Between two readers that are both qualified or both not, r is ahead of o
+when ``qual_better_i[r][o]`` is set, or when neither ``qual_better_i[r][o]``
+nor ``qual_better_i[o][r]`` is set and r is below o.
 
 6.7 Apply beat and pipeline
 ===========================
@@ -384,11 +441,13 @@ The table gives the pipeline relative to the last window beat L (cycle L + t).
 t      Action
 =====  ==============================================================
 0      Last window beat on ``adc_i``, registered with its reference
-       values and weights
+       values and weights (the qualification and the held period were
+       taken on cycle 0 of the sector)
 1      Products of beat L formed
 2      Sub-window and whole-window sums updated with beat L
 3      Conjugate products formed, reader CORDICs start
-4      Member flags taken, frequency sum S formed and normalized
+4      Member flags and the held-period flag taken, frequency sum S
+       formed and normalized
 5      Frequency CORDIC starts
 8      psi, psi2 and mag of every reader, strength and pairwise
        magnitude comparisons formed, e leaves the frequency CORDIC,
@@ -396,9 +455,10 @@ t      Action
 9      Clean flags and acquisition anchor p, and with them u, rel,
        T_lin and p2 formed
 10     phase, T_est and corr formed
-11     New offsets formed, the tracking anchor takes p, and ``home``
-       takes p on a sector with ``cfg_i.load_preset``
-12     Offsets on ``ofs_o``, steps start
+11     New offsets formed, the tracking anchor takes p, ``home``
+       takes p on a sector with ``cfg_i.load_preset`` and ``away`` is
+       updated
+12     Offsets on ``ofs_o``, steps start, ``period_held_o``
 13     ``acq_load_o``, ``acq_phase_o`` and ``acq_period_o`` on the
        ports
 16     Apply beat A = L + 7 at the interpolator input
@@ -435,7 +495,8 @@ error must lie inside the pull-in range that the same model gives at that rate
 with the phase error that a period error brings over the lever from bit 2.5 S
 to the apply beat. The loop shifts s_p / s_i are 4 / 4 at 40%, 5 / 5 at 70%
 and 6 / 7 at 97%. The table gives the results over 1,000 preambles at each
-rate with seed 1.
+rate with seed 1. The zone entry of the test ranks every reader equal and no
+quality figure is known, so reader 0 is the anchor whenever it is clean.
 
 ========================  ========  ========  ========  ========  ========
 Result                    40% - 1%  40% + 1%  70%       97% - 1%  97% + 1%
@@ -443,10 +504,10 @@ Result                    40% - 1%  40% + 1%  70%       97% - 1%  97% + 1%
 Period error, RMS         0.035%    0.032%    0.033%    0.040%    0.038%
 Period error, largest     0.165%    0.110%    0.137%    0.133%    0.161%
 Pull-in range             0.43%     0.43%     0.35%     0.27%     0.27%
-Zero phase, RMS (bit)     0.024     0.024     0.027     0.035     0.032
-Zero phase, largest       0.104     0.091     0.091     0.146     0.144
-Relative offset, RMS      0.017     0.017     0.018     0.023     0.022
-Relative offset, largest  0.059     0.066     0.081     0.082     0.079
+Zero phase, RMS (bit)     0.021     0.021     0.025     0.033     0.032
+Zero phase, largest       0.072     0.081     0.082     0.128     0.144
+Relative offset, RMS      0.017     0.017     0.017     0.022     0.022
+Relative offset, largest  0.058     0.058     0.081     0.082     0.074
 Loops not locked          0         0         0         0         0
 ========================  ========  ========  ========  ========  ========
 
@@ -672,19 +733,43 @@ kinds=4'``, the first on a copy of the program that sets the field).
 --------------------------------
 
 A reader at 0 dB signal-to-interference has about the correlation power of a
-clean one, so it can become the preset anchor, and it weights the frequency
-sum as much as a clean reader while its sub-window phasors turn at random.
-The model runs the cases of the ``mixed`` test with 300 sectors each
-(``make gen-sir SIR_MODEL=dv/model SIR_SECTORS=300``). With reader 1 at 0 dB
-at 70%, 10.0% of the sectors of urn_tdmr3 and 16.3% of urn_tdmr2 find no
-sync, and with reader 0 at 0 dB at 40%, 11.7% and 18.3%. A copy of the model
-(named by ``SIR_MODEL``) excluded from the preset anchor, and from the sum
-that gives the period and the zero phase, every reader whose three
-sub-windows spread by more than 1/40 of the power of their sum. The losses
-fell to 2.0%, 6.7%, 0.3% and 4.3%, and the standard and anchor channels were
-unchanged. The rule is not in the design, because in the one sector of
-``mixed`` case 2 at seed 1 it loaded a period from which the loop lost lock
-in the data.
+clean one, so without qualification it can become the preset anchor, and it
+weights the frequency sum as much as a clean reader while its sub-window
+phasors turn at random. The qualification of section 6.6.1 keeps such a
+reader out of the sum and away from the anchor from the second sector of a
+zone on. On the first sector the zone entry's order places it last, but it
+still counts as qualified and enters the sum unless the coherence test of
+section 6.5 drops it.
+
+The model runs the cases of the ``mixed`` test (``make gen-sir``). With the
+default settings every sector loads its presets, so only the zone entry's
+order acts, and the entry of that program ranks every reader equal. The table
+gives the sectors without sync of 100 per case (``make gen-sir
+SIR_SECTORS=100``) before and after the qualification, with the coherence
+test not yet in the design, and the same runs of 20-sector zones that load
+their presets on the first sector alone (the program's ``preset=0``
+setting).
+
+=======================  =========  ===========  ===========  ===========  ===========
+Case                     Build      Presets on   Presets on   20-sector    20-sector
+                                    every        every        zones,       zones,
+                                    sector,      sector,      before       after
+                                    before       after
+=======================  =========  ===========  ===========  ===========  ===========
+Reader 1 at 0 dB, 70%    urn_tdmr3  10           6            8            5
+Reader 1 at 0 dB, 70%    urn_tdmr2  19           11           16           10
+Reader 0 at 0 dB, 40%    urn_tdmr3  8            12           8            1
+Reader 0 at 0 dB, 40%    urn_tdmr2  15           19           15           6
+=======================  =========  ===========  ===========  ===========  ===========
+
+The standard channel lost no sector in either build before or after. With a
+preset on every sector, reader 0 is the first-sector anchor of both cases,
+which helps the first case and hurts the second. The zone entry of a drive
+would rank its straddling reader last. In the 20-sector zones the figures rank
+the 0 dB reader out of the sum from the second sector on. None of the sectors
+still lost there is the first of its zone, every one had a clean anchor, and
+their period errors were 0.05% to 0.30% from a sum of one member on
+urn_tdmr2 and two on urn_tdmr3, the limit of section 6.9.3.
 
 6.10 Offset tracking
 ====================
@@ -720,12 +805,13 @@ to block, and at 97% plus 1% the response lies outside eight lags centred on
 6.10.1 Ports
 ------------
 
-The table lists the ports. ``step_o`` and ``anchor_o`` are registered.
+The table lists the ports. Every output is registered.
 
 ================  ====  ============================  ==================================================
 Port              Dir   Type                          Meaning
 ================  ====  ============================  ==================================================
-cfg_i             in    urn_sector_cfg_t              Active configuration (``align_mu``, ``glb.freeze.align``)
+cfg_i             in    urn_sector_cfg_t              Active configuration (``align_mu``, ``glb.freeze.align``,
+                                                              ``load_preset``)
 mask_i            in    logic [reader]                Reader enabled and not dead
 ta_i              in    logic [reader]                Reader in TA, as at the front-end output
 fe_sos_i          in    logic                         Sector-start marker at the front-end output
@@ -736,6 +822,10 @@ anchor_load_i     in    logic                         Load pulse of the acquisit
 anchor_i          in    logic [READER_W]              Acquisition anchor p, valid with ``anchor_load_i``
 step_o            out   ofs_t [reader]                Offset step, s19 in units of 2^-12 sample
 anchor_o          out   logic [READER_W]              Tracking anchor a
+qual_o            out   logic [reader]                Quality at or above the qualification threshold
+qual_back_o       out   logic [reader]                Quality at or above the hand-back threshold
+qual_known_o      out   logic [reader]                Quality measured since the last preset load
+qual_better_o     out   logic [reader][reader]        [r][o]: quality of r strictly above that of o
 ================  ====  ============================  ==================================================
 
 In the core, ``mask_i``, ``ta_i`` and ``seq_state_i`` are the nets that the
@@ -745,7 +835,8 @@ is the net of deep decisions that the adaptation engine receives, and
 ``x_deep_i`` is the output ``x_deep_o`` of the adaptation engine, the
 interpolated samples that it delays to meet the deep decisions (section 8).
 ``anchor_load_i`` and ``anchor_i`` come from the alignment estimator, and
-``anchor_o`` is read as ``STATUS.TRACK_ANCHOR``.
+``anchor_o`` is read as ``STATUS.TRACK_ANCHOR``. The quality outputs go to the
+alignment estimator (section 6.6.1).
 
 6.10.2 Beats and history
 ------------------------
@@ -875,7 +966,7 @@ x_r = 0. The anchor's own noise enters P_r through g(i), so it slows every
 reader that follows a noisy anchor. On the standard channel of the top-level
 tests a clean reader seldom takes a noise shift, and with one reader at 0 dB
 signal-to-interference the worst reader-pair error of the ``mixed`` test is
-0.036 bit on urn_tdmr3 and 0.033 bit on urn_tdmr2
+0.026 bit on urn_tdmr3 and 0.025 bit on urn_tdmr2
 (``make test-top-mixed-urn_tdmr3`` and ``make test-top-mixed-urn_tdmr2``).
 
 Reader r is enabled at a block close when all of the following hold, all on
@@ -942,9 +1033,17 @@ D + 6 to 19    Products added to P_r and U'_r
 D + 20         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
                U_r, Pold_r, v_r and abs(P_r - Pold_r) registered
 D + 21         Steps on ``step_o``, N_r updated, x_r of the next block
-               registered
-D + 22         New offsets on ``ofs_o``
+               registered, Q_r, W_r and the known flags updated
+D + 22         New offsets on ``ofs_o``, products of the comparisons formed
+D + 23         Comparisons formed
+D + 24         Quality outputs of the block on their ports
 =============  ================================================================
+
+The sample power runs beside the correlations. On cycle D + 1 the squares of
+the contributing lanes are formed, on D + 2 their sums over four lanes, on
+D + 3 the block sums, on D + 4 the product M_r and on D + 5 and D + 6 its
+bit length and W'_r. The squares of R'_r(i) follow the products of P_r one
+lag per cycle and give E_r on cycle D + 20, where the shift of E_r is formed.
 
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 17
@@ -1009,8 +1108,67 @@ the ``dstep`` test wanders to 0.079 bit at 97% with a 5-tap target.
    79% and above     12
    ================  ========
 
-6.10.9 Synthesis and verification
----------------------------------
+6.10.9 Own-track quality
+------------------------
+
+Interference from an adjacent track passes into a reader's samples but not
+into its correlation with the deep decisions, which are the bits of the own
+track. The energy of the reader's bit response against its mean-square
+sample is therefore a figure of its own-track quality. The figure is carried
+across the sectors of a zone and ranks the readers for the acquisition of
+the next sector (section 6.6.1).
+
+At the close of a block, with the closing beat on ``deep_i`` on cycle D, the
+unit forms for every reader r the values of the table. The block's
+contributing lanes are those of section 6.10.4, and m is their count over the
+block (u8).
+
+==========  ======  ==============================================================
+Value       Format  Definition
+==========  ======  ==============================================================
+X_r         u26     sum over the contributing lanes of the block of x_r[k]^2
+M_r         u34     m x X_r
+E_r         u35     sum over i = 1 to 14 of R'_r(i)^2
+s_r         u5      max(0, b - 17), with b the bit length of M_r
+W'_r        u17     M_r >> s_r when r is clean on cycle D (section 6.10.3), else 0
+Q'_r        u20     min((E_r x 256) >> s_r, 2^20 - 1)
+==========  ======  ==============================================================
+
+For a reader whose response and noise are stationary, Q'_r / W'_r is the part
+of its sample power that the bits of its own track explain. Each reader has a
+figure Q_r (u20), a weight W_r (u17) and a flag k_r. A block with W'_r of at
+least 2^16 updates them. When k_r is clear, Q_r takes Q'_r and W_r takes W'_r,
+and otherwise
+
+* Q_r takes Q_r + ((Q'_r - Q_r) >>> 3),
+* W_r takes W_r + ((W'_r - W_r) >>> 3),
+
+and k_r is set. The update is made on cycle D + 21 (section 6.10.7). An
+``sos`` beat on ``deep_i`` on any cycle from D + 1 to D + 21 cancels it, as it
+cancels the steps. An ``sos`` beat with ``cfg_i.load_preset`` set clears Q_r,
+W_r and k_r of every reader, so the figures belong to the zone. After reset
+they are zero. Any other ``sos`` beat leaves them, so they are carried across
+the sectors of a zone.
+
+The outputs on cycle c are formed from Q_r, W_r and k_r as they stand on cycle
+c - 2, by multiplication alone:
+
+* ``qual_known_o[r]`` is k_r,
+* ``qual_o[r]`` is set when k_r is set and 32 Q_r >= 23 W_r,
+* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 25 W_r,
+* ``qual_better_o[r][o]`` is set when k_r and k_o are set and
+  Q_r W_o > Q_o W_r, so it is clear on a tie.
+
+The thresholds come from the reference model on the readback generator's
+channel at 70% and 40%, with 20-sector zones of 2,000 data bits. The ratio
+Q_r / W_r was 1.06 to 1.11 for a reader without adjacent-track interference,
+0.97 to 0.99 at 10 dB, 0.81 to 0.88 at 5 dB and 0.52 to 0.67 at 0 dB. The
+qualification threshold of 23/32 (0.72) lies between the 0 dB and 5 dB
+readers, and the hand-back threshold of 25/32 (0.78) leaves 2/32 of
+hysteresis above it.
+
+6.10.10 Synthesis and verification
+----------------------------------
 
 The tracking unit was synthesized alone with three readers at the slow corner
 for the 1,739 ps clock (``make syn-unit UNIT=urn_align_track``). The table
@@ -1032,15 +1190,20 @@ added in the next stage, so no multiplier lies on a path of its own stage
 with an adder. The whole design was not synthesized with this unit.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
-``step_o`` and ``anchor_o`` with a C model written from this section on every
-cycle, and closes the loop in the testbench on a channel with a Lorentzian
-transition response and on one with an erf transition response. With seed 1
-it passes on 108,804 cycles with 3,137 step cycles. On both channels readers
-with delay errors of +0.3 and -0.25 sample move by -805 and +943 offset LSBs
-(erf) and by -1,023 and +1,025 (Lorentzian) in their first 400 beats, which
+``step_o``, ``anchor_o`` and the quality outputs with a C model written from
+this section on every cycle, and closes the loop in the testbench on a channel
+with a Lorentzian transition response and on one with an erf transition
+response. With seed 1 it passes on 109,051 cycles with 3,143 step cycles. On
+both channels readers with delay errors of +0.3 and -0.25 sample move by -803
+and +930 offset LSBs (erf) and by -988 and +1,011 (Lorentzian) in their first
+400 beats, which
 confirms the negative sign of section 6.10.5, and the delay errors settle
 within 0.0041 sample mean and 0.0062 sample RMS in every run of the test. A
 reader with six times the noise of the others takes the noise shift in 122
 blocks, the other readers in none, and settles within 0.011 sample mean and
-0.015 sample RMS. An ``sos`` beat on cycle D + 1, D + 10 or D + 20 cancels the
-block's step.
+0.015 sample RMS. That reader is ranked below the other two by
+``qual_better_o`` and stays qualified. A preset load clears every figure, and
+200 beats later every reader is measured and qualified again. An ``sos`` beat
+on cycle D + 1, D + 10 or D + 20 cancels the block's step.
+
+The synthesis figures above were measured before the quality logic was added.

@@ -14,7 +14,7 @@ the alignment estimator (section 6) and tracks from then on.
 5.1 Ports
 =========
 
-The table lists the ports. ``nco_o`` is registered.
+The table lists the ports. ``nco_o`` and ``period_o`` are registered.
 
 ==============  ====  ================  ============================================
 Port            Dir   Type              Meaning
@@ -27,6 +27,7 @@ acq_load_i      in    logic             Load the estimates below on this cycle
 acq_phase_i     in    phase_t           Phase of the first loaded beat, Q5.22
 acq_period_i    in    period_t          Estimated period, Q2.22
 nco_o           out   urn_nco_beat_t    Count n and lane positions of the beat
+period_o        out   period_t          Period in force, T_acc >> 8, Q2.22
 ==============  ====  ================  ============================================
 
 ``nco_o`` of a cycle belongs to the beat whose window and marker are at the
