@@ -8,7 +8,8 @@ could show. A second reading of the plan against the requirements gave six
 more cases (S1 to S6). A later revision of the acquisition, the capture buffer
 and the accuracy reference was reviewed once more in the same way (A1 to A5),
 and so was the revision of the offset tracking, the lock margin and the
-closing of the clock (B1 to B4). The table keeps each finding with its severity, the fix
+closing of the clock (B1 to B4), and the qualification of readers by their
+own-track quality (C1 to C4). The table keeps each finding with its severity, the fix
 or the reason for none, and the test or run that covers it. The results of
 those tests are in the README, whose known-issues list names every one that
 fails.
@@ -257,3 +258,39 @@ fails.
        an update first takes effect is stated (section 8.7).
      - Every top-level test (bit-exact with the model), ``test-unit-adapt``
        (update delay measured)
+   * - C1
+     - A side reader at about 0 dB signal-to-interference has about the
+       correlation power of a clean one while its sub-window phasors turn at
+       random. It weights the period estimate and can become the preset
+       anchor, so the ``mixed`` sectors slip and 10% to 18% of such sectors
+       on the model find no sync.
+     - Serious
+     - Readers are qualified by their own-track quality, measured by the
+       offset tracking in the data phase and carried across the sectors of a
+       zone. Only qualified readers enter the period sum, the anchor is the
+       first clean reader in the quality order, and with no qualified member
+       the period is the one timing recovery tracked, flagged by PERIOD_HELD
+       (sections 6.6, 6.6.1 and 6.10.9).
+     - ``gen-sir``, ``test-top-mixed``, ``test-unit-track``
+   * - C2
+     - The anchor was fixed for a zone on one sector's test. When the 0 dB
+       reader wins the first sector's test, or a clean anchor drifts onto the
+       track edge later in the zone, every later sector corrects the other
+       readers by a random phase, about 1.15 bits RMS.
+     - Serious
+     - The anchor is checked at every sector start and handed over when it
+       fails the quality test as on TA, handed back at the higher hand-back
+       threshold, and no correction measured against an anchor that is not
+       clean and coherent is applied (section 6.6).
+     - ``test-top-standin``, ``test-top-ta``, ``test-top-anchor``
+   * - C3
+     - An adjacent track whose preamble lies in the same slot gives a side
+       reader a steady phasor of the right frequency and a wrong phase, which
+       no in-sector coherence test detects.
+     - Serious
+     - Readers are ranked by the energy of the bit response correlated with
+       the deep decisions against the mean-square sample, carried across the
+       zone's sectors, with the zone entry's ``reader_rank`` on a zone's first
+       sector (sections 6.6.1 and 6.10.9).
+     - ``test-unit-track`` (a noisy reader ranked below the others, the
+       figures cleared by a preset load), ``test-top-anchor``
