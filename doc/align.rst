@@ -1177,15 +1177,16 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               31,094
-Registers           5,182
-Slack at 1,739 ps   +13 ps
-Slack for speed     605 ps, estimated without loads
-Worst path          Product into the P_r accumulator
+Cells               46,138
+Registers           7,138
+Slack at 1,739 ps   +18 ps
+Slack for speed     596 ps, estimated without loads
+Worst path          Lane count times sample power, M_r
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
-small. The products of P_r and U'_r are formed from four narrow parts each and
+small. The own-track quality adds about 15,000 cells, most of them in the
+squares of the samples and the cross products of the comparisons. The products of P_r and U'_r are formed from four narrow parts each and
 added in the next stage, so no multiplier lies on a path of its own stage
 with an adder. The whole design was not synthesized with this unit.
 
@@ -1205,5 +1206,3 @@ blocks, the other readers in none, and settles within 0.011 sample mean and
 ``qual_better_o`` and stays qualified. A preset load clears every figure, and
 200 beats later every reader is measured and qualified again. An ``sos`` beat
 on cycle D + 1, D + 10 or D + 20 cancels the block's step.
-
-The synthesis figures above were measured before the quality logic was added.

@@ -12,7 +12,7 @@ module urn_align_track
 ) (
   input  logic                                        clk_i,
   input  logic                                        rst_ni,
-  // only the offset step size and the alignment freeze bit are used
+  // only the offset step size, the alignment freeze bit and the preset flag are used
   // verilator lint_off UNUSEDSIGNAL
   input  urn_sector_cfg_t                             cfg_i,
   // verilator lint_on UNUSEDSIGNAL
