@@ -1185,8 +1185,7 @@ Worst path          Lane count times sample power, M_r
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
-small. The own-track quality adds about 15,000 cells, most of them in the
-squares of the samples and the cross products of the comparisons. The products of P_r and U'_r are formed from four narrow parts each and
+small. The own-track quality adds about 15,000 cells and 2,000 registers. The products of P_r and U'_r are formed from four narrow parts each and
 added in the next stage, so no multiplier lies on a path of its own stage
 with an adder. The whole design was not synthesized with this unit.
 

@@ -389,23 +389,25 @@ drift     Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and
 mixed     Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader pair under 1/16 bit     n/a
           PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
           to 10 dB and one reader 5 dB down, one change at a    bit-exact
-          time and then all at once
+          time and then all at once, the 0 dB reader last in
+          the zone entry's reader order
 dstep     One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
           one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
           reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
                                                                 1/16 bit, bit-exact
 anchor    200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
-          reader 1 strongest and the others 1.5 dB down, only   name reader 1, every pair under
-          the anchor's zone delay exact                         1/16 bit, no OFS_LIMIT, bit-exact
+          reader 1 strongest and first in the zone entry's      name reader 1, every pair under
+          reader order, the others 1.5 dB down, only the        1/16 bit, no OFS_LIMIT, bit-exact
+          anchor's zone delay exact
 ofslimit  The last reader at 51.5 samples in zone 1, with       OFS_LIMIT set again after every      28 s
           OFS_LIMIT cleared at sync, in the data and after the  clear in zone 1 and clear after
           sector, then zone 2 with every delay inside, then     every clear in zones 2 and 3,
           zone 3 with the last reader at 51.5 samples and left  OFFSETr above 51 samples, bit-exact
           out of reader_en
 standin   Three 2,048-bit sectors at 70% in one zone with       STATUS.ANCHOR 1 throughout,          32 s
-          reader 1 strongest, and an asperity on reader 1 over  TRACK_ANCHOR the next reader in the
-          the estimation window of the second                   second sector and 1 in the third,
-                                                                every pair under 1/16 bit,
+          reader 1 strongest and first in the zone entry's      TRACK_ANCHOR the next reader in the
+          reader order, and an asperity on reader 1 over the    second sector and 1 in the third,
+          estimation window of the second                       every pair under 1/16 bit,
                                                                 bit-exact
 adaptsat  Two 36,000-bit sectors in one zone with mu_switch     The adapted-bit count saturates,     50 s
           65,535, then a sector of a zone whose four step       TARGET_SAT and COEF_SAT[r] of every
@@ -676,8 +678,8 @@ The tests of section 14.5 were run on both builds with seed 1 (``make
 test-top``). Of the 70 runs, 67 pass. The three that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
 and the model agree. In mixed, one sector of each build slips when one reader
-is at 0 dB signal-to-interference, although every reader pair stays within
-0.034 bit. In dstep on urn_tdmr3, the first pair reading of the 97% case,
+is at 0 dB signal-to-interference on the first sector of its zone, although
+every reader pair stays within 0.026 bit. In dstep on urn_tdmr3, the first pair reading of the 97% case,
 before the tracking has taken up the acquisition's error, is 0.0728 bit
 against the test's limit of 1/16 bit on every reading.
 
