@@ -118,6 +118,15 @@ module tb_timing;
   phase_t                                   al_phase;
   period_t                                  al_period;
 
+  // tracker figures, none known outside the qualification run
+  logic          [READERS-1:0]              q_qual;
+  logic          [READERS-1:0]              q_back;
+  logic          [READERS-1:0]              q_known;
+  logic          [READERS-1:0][READERS-1:0] q_better;
+  logic                                     q_preset;
+  logic                                     al_held;
+  int                                       last_pick;
+
   urn_align #(
     .NUM_READERS (READERS)
   ) dut_align (
@@ -129,16 +138,16 @@ module tb_timing;
     .ta_i         (ta),
     .mask_i       (mask),
     .step_i       (step),
-    // no figure is known, so the zone entry's order stands in
-    .qual_i       ('0),
-    .qual_back_i  ('0),
-    .qual_known_i ('0),
-    .qual_better_i('0),
+    .qual_i       (q_qual),
+    .qual_back_i  (q_back),
+    .qual_known_i (q_known),
+    .qual_better_i(q_better),
     .period_i     (period_a),
     .ofs_o        (ofs),
     .acq_load_o   (al_load),
     .acq_phase_o  (al_phase),
-    .acq_period_o (al_period)
+    .acq_period_o (al_period),
+    .period_held_o(al_held)
   );
 
   int  errors;
@@ -653,6 +662,9 @@ module tb_timing;
     int     pick;
     ofs_t   ofs_start[READERS];
     logic   keep[READERS];
+    logic   held_case;
+    logic   held_seen;
+    period_t held_expect;
 
     rate_true   = PointRate[pt] * (1.0 + PointOffset[pt]);
     period_true = 1.0 / rate_true;
@@ -691,9 +703,19 @@ module tb_timing;
     cfg.zone.period      = period_code(1.0 / PointRate[pt]);
     cfg.zone.corr_thr    = 12'(Threshold);
     cfg.zone.zero_phase  = 12'($rtoi(zero_phase * 1024.0 + 0.5));
-    cfg.load_preset      = 1'b1;
+    cfg.load_preset      = q_preset;
     mask = '1;
     step = '0;
+
+    // with figures known and no preset load, unqualified readers keep their
+    // offsets, and with none qualified the period is held
+    held_case = !q_preset && q_known != '0 && q_qual == '0;
+    held_seen = 1'b0;
+    for (int r = 0; r < READERS; r++) begin
+      if (!q_preset && q_known != '0 && !q_qual[r]) begin
+        keep[r] = 1'b1;
+      end
+    end
 
     load_cycle = -1;
     for (int c = 0; c <= last + 16; c++) begin
@@ -709,8 +731,14 @@ module tb_timing;
         ta[r] = (kind == 3 && c >= int'(LAT_FE))
                 || (kind == 1 && r == special && c >= ta_beat + int'(LAT_FE));
       end
+      if (c == 0) begin
+        held_expect = period_a;
+      end
       @(posedge clk);
       #0.1;
+      if (al_held) begin
+        held_seen = 1'b1;
+      end
       if (c == 5) begin
         ofs_start = '{ofs[0], ofs[1], ofs[2]};
       end
@@ -748,12 +776,22 @@ module tb_timing;
     for (int r = 0; r < READERS; r++) begin
       if (dut_align.u_est.pick_q[r]) pick = r;
     end
-    if (pick < 0 || keep[pick]) begin
+    last_pick = pick;
+    if (pick < 0 || (keep[pick] && !held_case)) begin
       errors++;
       $display("ERROR acquisition %0d: estimator reader %0d", run, pick);
       return;
     end
     keep[pick] = 1'b1;
+    if (held_seen != held_case) begin
+      errors++;
+      $display("ERROR acquisition %0d: period held flag %0d, expected %0d", run, held_seen,
+               held_case);
+    end
+    if (held_case && al_period != held_expect) begin
+      errors++;
+      $display("ERROR acquisition %0d: period %h, held period %h", run, al_period, held_expect);
+    end
 
     // offsets: held readers keep theirs, the others against the true delays
     for (int r = 0; r < READERS; r++) begin
@@ -774,6 +812,10 @@ module tb_timing;
       stat[pt].rel_sq += err ** 2;
       stat[pt].rel_cnt++;
       if (err > stat[pt].rel_max) stat[pt].rel_max = err;
+    end
+
+    if (held_case) begin
+      return;
     end
 
     // zero phase and period against the generator
@@ -853,6 +895,65 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Qualification, anchor hand-over on quality and the held period
+  // ===========================================================================
+
+  task automatic qual_expect(input string what, input int pick, input int home);
+    $display("RESULT qualification: %s: anchor %0d, home %0d", what, last_pick, dut_align.home_o);
+    if (last_pick != pick || int'(dut_align.home_o) != home) begin
+      errors++;
+      $display("ERROR qualification: %s: anchor %0d and home %0d, expected %0d and %0d", what,
+               last_pick, dut_align.home_o, pick, home);
+    end
+  endtask
+
+  // Reader 1 ranks last in the figures, reader 0 ahead of reader 2.
+  task automatic qual_run();
+    int run;
+    run      = 100000;
+    q_better = '0;
+    q_better[0][1] = 1'b1;
+    q_better[0][2] = 1'b1;
+    q_better[2][1] = 1'b1;
+
+    q_preset = 1'b1;
+    acq_one(2, 0, run++);
+    qual_expect("preset load, equal ranks", 0, 0);
+
+    q_preset = 1'b0;
+    q_known  = '1;
+    q_qual   = 3'b101;
+    q_back   = 3'b101;
+    acq_one(2, 0, run++);
+    qual_expect("reader 1 not qualified", 0, 0);
+
+    q_qual = 3'b110;
+    q_back = 3'b110;
+    acq_one(2, 0, run++);
+    qual_expect("home below the threshold", 1, 0);
+
+    q_qual = 3'b111;
+    q_back = 3'b110;
+    acq_one(2, 0, run++);
+    qual_expect("home qualified below the hand-back level", 1, 0);
+
+    q_back = 3'b111;
+    acq_one(2, 0, run++);
+    qual_expect("home at the hand-back level", 0, 0);
+
+    q_qual = 3'b000;
+    q_back = 3'b000;
+    acq_one(2, 0, run++);
+    qual_expect("no reader qualified, period held", 0, 0);
+
+    q_preset = 1'b1;
+    q_known  = '0;
+    q_qual   = '0;
+    q_back   = '0;
+    q_better = '0;
+  endtask
+
+  // ===========================================================================
   // Offset steps after the load, none during acquisition
   // ===========================================================================
 
@@ -923,6 +1024,11 @@ module tb_timing;
     ta       = '0;
     mask     = '1;
     step     = '0;
+    q_qual   = '0;
+    q_back   = '0;
+    q_known  = '0;
+    q_better = '0;
+    q_preset = 1'b1;
     idle_inputs();
     cfg.zone.period = period_code(2.0);
     tm_reset();
@@ -946,6 +1052,7 @@ module tb_timing;
     closed_loop_run(1.0 / 0.396, 90.3 * 0.0036, 0.0036, 4, 4);
 
     acq_sweep();
+    qual_run();
     step_run();
 
     if (errors == 0) begin
