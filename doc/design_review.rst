@@ -271,7 +271,8 @@ fails.
        first clean reader in the quality order, and with no qualified member
        the period is the one timing recovery tracked, flagged by PERIOD_HELD
        (sections 6.6, 6.6.1 and 6.10.9).
-     - ``gen-sir``, ``test-top-mixed``, ``test-unit-track``
+     - ``gen-sir``, ``test-top-mixed`` (fails on the first sector of a zone,
+       see the known issues), ``test-unit-track``, ``test-unit-timing``
    * - C2
      - The anchor was fixed for a zone on one sector's test. When the 0 dB
        reader wins the first sector's test, or a clean anchor drifts onto the
@@ -282,7 +283,9 @@ fails.
        fails the quality test as on TA, handed back at the higher hand-back
        threshold, and no correction measured against an anchor that is not
        clean and coherent is applied (section 6.6).
-     - ``test-top-standin``, ``test-top-ta``, ``test-top-anchor``
+     - ``test-unit-timing`` (hand-over below the threshold, hand-back only
+       at the hand-back level, held period), ``test-top-standin``,
+       ``test-top-ta``, ``test-top-anchor``
    * - C3
      - An adjacent track whose preamble lies in the same slot gives a side
        reader a steady phasor of the right frequency and a wrong phase, which
