@@ -154,6 +154,7 @@ module urn_align_est
   logic [NUM_READERS-1:0] pick_q;
   logic                   any_q;
   logic                   home_ok_q;
+  logic                   home_clean_q;
   reader_t                anchor_q;
   logic                   preset_q;
   reader_t                home_q;
@@ -164,6 +165,7 @@ module urn_align_est
   logic [NUM_READERS-1:0] from_home;
   logic [NUM_READERS-1:0] pick_d;
   logic                   home_ok;
+  logic                   home_clean;
   reader_t                anchor_d;
 
   always_comb begin
@@ -183,10 +185,12 @@ module urn_align_est
 
     // home while it passes, else the next qualified clean reader after it,
     // else the first clean reader from home on
-    home_ok = 1'b0;
+    home_ok    = 1'b0;
+    home_clean = 1'b0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       if (reader_t'(r) == home_q) begin
-        home_ok = clean_d[r] && (away_q ? back_i[r] : qualified_i[r]);
+        home_ok    = clean_d[r] && (away_q ? back_i[r] : qualified_i[r]);
+        home_clean = clean_d[r];
       end
     end
     after_home = '0;
@@ -230,19 +234,21 @@ module urn_align_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_q   <= '0;
-      pick_q    <= '0;
-      any_q     <= 1'b0;
-      home_ok_q <= 1'b0;
-      anchor_q  <= '0;
-      preset_q  <= 1'b0;
+      clean_q      <= '0;
+      pick_q       <= '0;
+      any_q        <= 1'b0;
+      home_ok_q    <= 1'b0;
+      home_clean_q <= 1'b0;
+      anchor_q     <= '0;
+      preset_q     <= 1'b0;
     end else begin
-      clean_q   <= clean_d;
-      pick_q    <= pick_d;
-      any_q     <= |clean_d;
-      home_ok_q <= home_ok;
-      anchor_q  <= anchor_d;
-      preset_q  <= preset_i;
+      clean_q      <= clean_d;
+      pick_q       <= pick_d;
+      any_q        <= |clean_d;
+      home_ok_q    <= home_ok;
+      home_clean_q <= home_clean;
+      anchor_q     <= anchor_d;
+      preset_q     <= preset_i;
     end
   end
 
@@ -395,22 +401,25 @@ module urn_align_est
   reader_t anchor_late_q;   // L + 11
   logic    preset_late_q;
   logic    home_ok_late_q;
+  logic    home_clean_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_late_q  <= '0;
-      preset_late_q  <= 1'b0;
-      home_ok_late_q <= 1'b0;
-      home_q         <= '0;
-      away_q         <= 1'b0;
+      anchor_late_q     <= '0;
+      preset_late_q     <= 1'b0;
+      home_ok_late_q    <= 1'b0;
+      home_clean_late_q <= 1'b0;
+      home_q            <= '0;
+      away_q            <= 1'b0;
     end else begin
-      anchor_late_q  <= anchor_q;
-      preset_late_q  <= preset_q;
-      home_ok_late_q <= home_ok_q;
+      anchor_late_q     <= anchor_q;
+      preset_late_q     <= preset_q;
+      home_ok_late_q    <= home_ok_q;
+      home_clean_late_q <= home_clean_q;
       if (load_q && preset_late_q) begin
         home_q <= anchor_late_q;
         away_q <= 1'b0;
-      end else if (load_q) begin
+      end else if (load_q && home_clean_late_q) begin
         away_q <= !home_ok_late_q;
       end
     end

@@ -68,8 +68,8 @@ module urn_align_track
   localparam int unsigned EN_W      = 20;   // Q_r
   localparam int unsigned EN_SHIFT  = 8;
   localparam int unsigned AVG_SHIFT = 3;
-  localparam int unsigned QUAL_THR  = 23;   // 32nds of the figure
-  localparam int unsigned BACK_THR  = 25;
+  localparam int unsigned QUAL_THR  = 24;   // 32nds of the figure
+  localparam int unsigned BACK_THR  = 26;
   localparam ofs_t        STEP_MAX  = ofs_t'(255);
   localparam ofs_t        STEP_MIN  = ofs_t'(-256);
 

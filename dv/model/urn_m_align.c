@@ -240,6 +240,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         return;
     na->anchor_est = (uint8_t)p;
     na->home_ok = (uint8_t)home_ok;
+    na->home_clean = (uint8_t)clean[pa->home];
 
     /* frequency: normalized sum through its CORDIC */
     {
@@ -433,7 +434,7 @@ void urn_m_align_cycle(urn_model_t *m)
         if (na->est_vld && na->load_preset) {
             na->home = na->anchor_est;
             na->away = 0;
-        } else if (na->est_vld) {
+        } else if (na->est_vld && na->home_clean) {
             na->away = !na->home_ok;
         }
         na->period_held = na->est_vld && na->held;

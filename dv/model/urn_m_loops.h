@@ -80,6 +80,7 @@ typedef struct {
     uint8_t  home;
     uint8_t  away;                    /* home handed over on its quality */
     uint8_t  home_ok;                 /* home passed at this sector's estimate */
+    uint8_t  home_clean;
     uint8_t  use_rank;                /* zone entry's order stands in */
     uint8_t  fig_qual[MAX_READERS];   /* tracker's figures at sector start */
     uint8_t  fig_back[MAX_READERS];

@@ -18,8 +18,8 @@
 #define FIGURE_BITS     20
 #define FIGURE_SHIFT    8
 #define AVERAGE_SHIFT   3
-#define QUAL_THR        23
-#define BACK_THR        25
+#define QUAL_THR        24
+#define BACK_THR        26
 
 void urn_m_track_reset(urn_track_t *t)
 {

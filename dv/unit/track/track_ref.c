@@ -25,8 +25,8 @@
 #define QUAL_LAT   21
 #define WEIGHT_BITS 17
 #define FIGURE_BITS 20
-#define QUAL_THR   23
-#define BACK_THR   25
+#define QUAL_THR   24
+#define BACK_THR   26
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
