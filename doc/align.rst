@@ -323,7 +323,8 @@ event of the register block (interface, section 2.4).
 One clean reader, the acquisition anchor p, keeps its offset and gives the zero
 phase. The zone's anchor is held in the register ``home`` (a reader index,
 zero after reset), beside a flag ``away`` (clear after reset) that records
-that ``home`` failed its test on the last load. Home passes on a sector when
+that ``home`` was clean but failed its quality test on the last load that
+found it clean. Home passes on a sector when
 it is clean and qualified, or, with ``away`` set, clean and at the hand-back
 level. p is chosen as follows.
 
@@ -338,10 +339,11 @@ level. p is chosen as follows.
 On a sector with a load and ``cfg_i.load_preset`` set, ``home`` takes p on
 cycle L + 11, the cycle on which the new offsets are formed, so it holds p
 from cycle L + 12 on, and ``away`` is cleared. On every other sector with a
-load ``home`` keeps its value and ``away`` takes the inverse of the pass test
-of ``home``. A stand-in chosen while ``home`` is masked, dead, in TA or below
-the quality threshold therefore hands the zone back at the first sector start
-on which ``home`` is clean and at the hand-back level. When no reader is clean
+load ``home`` keeps its value, and when ``home`` is clean ``away`` takes the
+inverse of its pass test. A stand-in chosen while ``home`` is masked, dead or
+in TA hands the zone back at the first sector start on which ``home`` is clean
+and qualified. A stand-in chosen while ``home`` is below the quality threshold
+hands it back only once ``home`` is also at the hand-back level. When no reader is clean
 there is no load, and ``home`` and ``away`` keep their values. Keeping the
 anchor of the zone from sector to sector keeps the offsets from creeping
 together, which they would if acquisition and tracking held different
@@ -1154,18 +1156,27 @@ The outputs on cycle c are formed from Q_r, W_r and k_r as they stand on cycle
 c - 2, by multiplication alone:
 
 * ``qual_known_o[r]`` is k_r,
-* ``qual_o[r]`` is set when k_r is set and 32 Q_r >= 23 W_r,
-* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 25 W_r,
+* ``qual_o[r]`` is set when k_r is set and 32 Q_r >= 24 W_r,
+* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 26 W_r,
 * ``qual_better_o[r][o]`` is set when k_r and k_o are set and
   Q_r W_o > Q_o W_r, so it is clear on a tie.
 
 The thresholds come from the reference model on the readback generator's
-channel at 70% and 40%, with 20-sector zones of 2,000 data bits. The ratio
-Q_r / W_r was 1.06 to 1.11 for a reader without adjacent-track interference,
-0.97 to 0.99 at 10 dB, 0.81 to 0.88 at 5 dB and 0.52 to 0.67 at 0 dB. The
-qualification threshold of 23/32 (0.72) lies between the 0 dB and 5 dB
-readers, and the hand-back threshold of 25/32 (0.78) leaves 2/32 of
-hysteresis above it.
+channel, with 100 sectors in zones of 20 and 2,000 data bits each. The table
+gives the range of Q_r / W_r at sector starts with a figure known, by the
+reader's signal-to-interference.
+
+==========================  =============  =============  =============  =============
+Channel                     No interferer  10 dB          5 dB           0 dB
+==========================  =============  =============  =============  =============
+70%, SIR 10 / 0 / 10 dB                    0.77 to 1.01                  0.45 to 0.60
+70%, SIR none / 5 / 0 dB    0.97 to 1.09                  0.74 to 0.85   0.54 to 0.62
+40%, SIR none / 5 / 0 dB    1.05 to 1.19                  0.82 to 0.94   0.59 to 0.72
+==========================  =============  =============  =============  =============
+
+The qualification threshold of 24/32 (0.75) lies above every 0 dB figure and
+drops a 5 dB reader only at the low end of its spread. The hand-back
+threshold of 26/32 (0.81) leaves 2/32 of hysteresis above it.
 
 6.10.10 Synthesis and verification
 ----------------------------------
