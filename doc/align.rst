@@ -1188,11 +1188,11 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               46,138
-Registers           7,138
-Slack at 1,739 ps   +18 ps
+Cells               46,169
+Registers           7,126
+Slack at 1,739 ps   +33 ps
 Slack for speed     596 ps, estimated without loads
-Worst path          Lane count times sample power, M_r
+Worst path          Product into the U'_r accumulator
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
