@@ -60,7 +60,7 @@ module urn_align_track
   localparam int unsigned ISSUE_W   = $clog2(SLOPE_N + 1);
   localparam int unsigned SQUARE_W  = 2 * INTERP_W - 1;   // x^2, u19
   localparam int unsigned QUAD_W    = SQUARE_W + 2;       // four lanes
-  localparam int unsigned POWER_W   = 26;   // X2_r
+  localparam int unsigned POWER_W   = 26;   // X_r
   localparam int unsigned LANE_CNT_W = 8;   // contributing lanes of a block
   localparam int unsigned MS_W      = POWER_W + LANE_CNT_W;  // M_r
   localparam int unsigned ENERGY_W  = 35;   // E_r
@@ -781,7 +781,7 @@ module urn_align_track
   logic                          sos_quad_q;
   power_t [NUM_READERS-1:0]      power_acc_q;
   lanes_t                        lane_acc_q;
-  power_t [NUM_READERS-1:0]      power_q;     // X2_r of the closed block
+  power_t [NUM_READERS-1:0]      power_q;     // X_r of the closed block
   lanes_t                        lanes_q;
   ms_t    [NUM_READERS-1:0]      ms_q;        // M_r
   logic   [NUM_READERS-1:0][4:0] norm_q;      // s_r
@@ -904,7 +904,8 @@ module urn_align_track
     end
   end
 
-  // A block whose response or power is zero carries no figure.
+  // A reader that was not clean at the close gets a zero weight, which the
+  // update skips.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quality_live_q <= 1'b0;

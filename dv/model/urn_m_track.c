@@ -46,7 +46,7 @@ static int bit_length(uint64_t v)
     return n;
 }
 
-/* scaled energy and power of one block close, datasheet section 6.10.9 */
+/* scaled energy and power of one block close, section 6.10.9 */
 static void block_quality(urn_model_t *m, urn_track_qual_t *q, const int64_t acc[MAX_READERS][TRACK_LAGS],
                           const int64_t *power, uint32_t lanes, const uint8_t *clean)
 {
