@@ -42,10 +42,13 @@ module urn_align
   localparam int unsigned CONJ_W    = 28;
   localparam int unsigned SUM_W     = 31;
   localparam int unsigned NORM_W    = 16;
+  localparam int unsigned SHIFT_W   = 4;
   localparam int unsigned MAG_W     = WHOLE_W + 2;
   localparam int unsigned BETA_W    = 32;      // bit position, 2^-24 bit
   localparam int unsigned BEAT_W    = 6;
   localparam int unsigned SUBS      = 3;       // sub-windows
+  localparam int unsigned SLOTS     = 4;       // preamble periods held at once
+  localparam int unsigned PERIOD_LSB = RATE_W + 2;  // preamble period of 4 bits
   localparam int unsigned SUB_WIDE  = 32;      // sub-window length in bits from 79%
   localparam int unsigned SUB_NARROW = 35;     // and below
   localparam int unsigned D_MAX     = 52;
@@ -64,9 +67,8 @@ module urn_align
   typedef logic [5:0]              shift_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [NORM_W-1:0] norm_t;
-  typedef logic signed [WHOLE_W-1:0] whole_t;
   typedef logic signed [CONJ_W-1:0] conj_t;
-  typedef logic signed [SUB_W-1:0] sub_t;
+  typedef logic [SHIFT_W-1:0]      norm_shift_t;
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
@@ -257,6 +259,11 @@ module urn_align
   ref_t    [LANES-1:0]              ref_im;
   weight_t [LANES-1:0][SUBS-1:0]    weight_q;
   weight_t [LANES-1:0]              whole_weight_q;
+  weight_t [LANES-1:0][SLOTS-1:0]   period_weight_q;
+  logic    [SLOTS-1:0]              fresh_q;
+  logic    [SLOTS-1:0]              closed_q;
+  logic                             prev_odd_q;
+  logic                             prev_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,8 +291,9 @@ module urn_align
   // for the whole window lets its sum finish with the sub-windows.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      weight_q       <= '0;
-      whole_weight_q <= '0;
+      weight_q        <= '0;
+      whole_weight_q  <= '0;
+      period_weight_q <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
         logic [6:0] whole;
@@ -312,7 +320,50 @@ module urn_align
           weight_q[l][k] <= (in_window && sub == 2'(k)) ? weight : '0;
         end
         whole_weight_q[l] <= in_window ? weight : '0;
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          period_weight_q[l][s] <= (in_window && beta_q[l][PERIOD_LSB+1:PERIOD_LSB] == 2'(s))
+                                   ? weight : '0;
+        end
       end
+    end
+  end
+
+  // A period starts on a sample whose period differs from the sample before
+  // and ends on one whose next sample differs or leaves the window. Neighbouring
+  // samples lie less than one period apart, so the lowest bit of the period
+  // index tells them apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q    <= '0;
+      closed_q   <= '0;
+      prev_odd_q <= 1'b0;
+      prev_in_q  <= 1'b0;
+    end else begin
+      logic [LANES:0] odd;
+      logic [LANES:0] in_span;
+      odd[LANES]     = base_q[PERIOD_LSB];
+      in_span[LANES] = base_q < win_end;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        odd[l]     = beta_q[l][PERIOD_LSB];
+        in_span[l] = beta_q[l] < win_end;
+      end
+      fresh_q  <= '0;
+      closed_q <= '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        logic [1:0] slot;
+        logic       starts;
+        slot   = beta_q[l][PERIOD_LSB+1:PERIOD_LSB];
+        starts = (l == 0) ? !prev_in_q || prev_odd_q != odd[0]
+                          : odd[l-1] != odd[l];
+        if (in_span[l] && starts) begin
+          fresh_q[slot] <= 1'b1;
+        end
+        if (in_span[l] && (!in_span[l+1] || odd[l+1] != odd[l])) begin
+          closed_q[slot] <= 1'b1;
+        end
+      end
+      prev_odd_q <= odd[LANES-1];
+      prev_in_q  <= in_span[LANES-1];
     end
   end
 
@@ -401,14 +452,17 @@ module urn_align
   // Correlators and reader CORDICs
   // ===========================================================================
 
-  whole_t [NUM_READERS-1:0]                      whole_re;
-  whole_t [NUM_READERS-1:0]                      whole_im;
-  sub_t   [NUM_READERS-1:0]                      last_re;
-  sub_t   [NUM_READERS-1:0]                      last_im;
-  logic   [NUM_READERS-1:0][15:0]                psi_last;
-  conj_t  [NUM_READERS-1:0][7:0]                 conj;
+  norm_t       [NUM_READERS-1:0]                 whole_re;
+  norm_t       [NUM_READERS-1:0]                 whole_im;
+  norm_shift_t [NUM_READERS-1:0]                 whole_shift;
+  norm_t       [NUM_READERS-1:0]                 last_re;
+  norm_t       [NUM_READERS-1:0]                 last_im;
+  norm_shift_t [NUM_READERS-1:0]                 last_shift;
+  logic        [NUM_READERS-1:0][15:0]           psi_last;
+  conj_t       [NUM_READERS-1:0][7:0]            conj;
   logic        [NUM_READERS-1:0][15:0]           psi;
   logic        [NUM_READERS-1:0][MAG_W-1:0]      mag;
+  logic        [NUM_READERS-1:0]                 coherent;
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_reader
     urn_align_corr #(
@@ -417,48 +471,61 @@ module urn_align
       .SUB_W    (SUB_W),
       .WHOLE_W  (WHOLE_W),
       .CONJ_W   (CONJ_W),
-      .SUBS     (SUBS)
+      .NORM_W   (NORM_W),
+      .SHIFT_W  (SHIFT_W),
+      .SUBS     (SUBS),
+      .SLOTS    (SLOTS)
     ) u_corr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (mark_i.sos),
-      .sample_i   (adc_q[r].sample),
-      .ref_re_i   (ref_re),
-      .ref_im_i   (ref_im),
-      .weight_i   (weight_q),
-      .whole_weight_i (whole_weight_q),
-      .whole_re_o (whole_re[r]),
-      .whole_im_o (whole_im[r]),
-      .last_re_o  (last_re[r]),
-      .last_im_o  (last_im[r]),
-      .conj_o     (conj[r])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (mark_i.sos),
+      .sample_i        (adc_q[r].sample),
+      .ref_re_i        (ref_re),
+      .ref_im_i        (ref_im),
+      .weight_i        (weight_q),
+      .whole_weight_i  (whole_weight_q),
+      .period_weight_i (period_weight_q),
+      .fresh_i         (fresh_q),
+      .closed_i        (closed_q),
+      .take_i          (event_now[3]),
+      .whole_re_o      (whole_re[r]),
+      .whole_im_o      (whole_im[r]),
+      .whole_shift_o   (whole_shift[r]),
+      .last_re_o       (last_re[r]),
+      .last_im_o       (last_im[r]),
+      .last_shift_o    (last_shift[r]),
+      .conj_o          (conj[r]),
+      .coherent_o      (coherent[r])
     );
 
     urn_align_cordic #(
-      .IN_W    (WHOLE_W),
-      .PRE_REG (1'b0)
+      .IN_W    (NORM_W),
+      .SHIFT_W (SHIFT_W),
+      .MAG_W   (MAG_W)
     ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .re_i    (whole_re[r]),
       .im_i    (whole_im[r]),
+      .shift_i (whole_shift[r]),
       .phase_o (psi[r]),
       .mag_o   (mag[r])
     );
 
     // the zero phase is taken nearer the apply beat
     // verilator lint_off UNUSEDSIGNAL
-    logic [SUB_W+1:0] last_mag;
+    logic [NORM_W+1:0] last_mag;
     // verilator lint_on UNUSEDSIGNAL
 
     urn_align_cordic #(
-      .IN_W    (SUB_W),
-      .PRE_REG (1'b0)
+      .IN_W    (NORM_W),
+      .SHIFT_W (SHIFT_W)
     ) u_last_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .re_i    (last_re[r]),
       .im_i    (last_im[r]),
+      .shift_i (last_shift[r]),
       .phase_o (psi_last[r]),
       .mag_o   (last_mag)
     );
@@ -474,7 +541,7 @@ module urn_align
   // The sum and its normalization share one stage, because the members are
   // known only on cycle L + 4 and the advance is due on L + 8. The bit length
   // is taken on the one's complement of negative parts, which keeps both
-  // shifted parts inside 15 bits without a negation.
+  // shifted parts in_span 15 bits without a negation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       norm_re_q <= '0;
@@ -488,7 +555,7 @@ module urn_align
       sum_re = '0;
       sum_im = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (member_now[r]) begin
+        if (member_now[r] && coherent[r]) begin
           sum_re = sum_re + sum_t'(conj[r][0]) + sum_t'(conj[r][1])
                    + sum_t'(conj[r][4]) + sum_t'(conj[r][5]);
           sum_im = sum_im + sum_t'(conj[r][2]) - sum_t'(conj[r][3])
@@ -518,13 +585,15 @@ module urn_align
 
   // four iterations in the first stage and three in the others
   urn_align_cordic #(
-    .IN_W   (NORM_W),
-    .STAGES (3)
+    .IN_W    (NORM_W),
+    .SHIFT_W (1),
+    .STAGES  (3)
   ) u_freq_cordic (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .re_i    (norm_re_q),
     .im_i    (norm_im_q),
+    .shift_i (1'b0),
     .phase_o (advance),
     .mag_o   (advance_mag)
   );

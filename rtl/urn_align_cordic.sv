@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_align_cordic.sv
-// Pipelined vectoring CORDIC, magnitude and phase
+// Pipelined vectoring CORDIC on a normalized word
 // =============================================================================
 
 `include "urn_assert.svh"
@@ -8,23 +8,26 @@
 module urn_align_cordic
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned IN_W   = 24,
-  parameter int unsigned STAGES = 5,   // fewer puts the extra iterations in the first stages
-  parameter bit          PRE_REG = 1'b0  // register the prerotation on its own
+  parameter int unsigned IN_W    = 16,
+  parameter int unsigned SHIFT_W = 4,
+  parameter int unsigned MAG_W   = IN_W + 2,
+  parameter int unsigned STAGES  = 5    // fewer puts the extra iterations in the first stages
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic signed [IN_W-1:0] re_i,
-  input  logic signed [IN_W-1:0] im_i,
-  output logic        [15:0]     phase_o,
-  output logic        [IN_W+1:0] mag_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic signed [IN_W-1:0]    re_i,
+  input  logic signed [IN_W-1:0]    im_i,
+  input  logic        [SHIFT_W-1:0] shift_i,   // normalization shift, restored on the magnitude
+  output logic        [15:0]        phase_o,
+  output logic        [MAG_W-1:0]   mag_o
 );
 
   localparam int unsigned ITERS = 10;
   localparam int unsigned XY_W  = IN_W + 2;
 
   typedef logic signed [XY_W-1:0] xy_t;
-  typedef logic [15:0] angle_t;
+  typedef logic [15:0]            angle_t;
+  typedef logic [SHIFT_W-1:0]     shift_t;
 
   // atan(2^-k) in units of 2^-16 cycle
   localparam angle_t [ITERS-1:0] Atan = {
@@ -71,24 +74,13 @@ module urn_align_cordic
   xy_t    [STAGES:0] y_q;
   // verilator lint_on UNUSEDSIGNAL
   angle_t [STAGES:0] z_q;
+  shift_t [STAGES-1:0] shift_q;
+  logic   [MAG_W-1:0]  mag_q;
 
-  if (PRE_REG) begin : g_pre_reg
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        x_q[0] <= '0;
-        y_q[0] <= '0;
-        z_q[0] <= '0;
-      end else begin
-        x_q[0] <= x_in;
-        y_q[0] <= y_in;
-        z_q[0] <= z_in;
-      end
-    end
-  end else begin : g_pre_comb
-    assign x_q[0] = x_in;
-    assign y_q[0] = y_in;
-    assign z_q[0] = z_in;
-  end
+  assign x_q[0]     = x_in;
+  assign y_q[0]     = y_in;
+  assign z_q[0]     = z_in;
+  assign shift_q[0] = shift_i;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     xy_t    x_d;
@@ -128,16 +120,44 @@ module urn_align_cordic
         z_q[s+1] <= z_d;
       end
     end
+
+    if (s < STAGES - 1) begin : g_shift
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          shift_q[s+1] <= '0;
+        end else begin
+          shift_q[s+1] <= shift_q[s];
+        end
+      end
+    end else begin : g_mag
+      logic [MAG_W-1:0] mag_d;
+
+      // the magnitude takes its shift back in the last stage
+      always_comb begin
+        mag_d           = '0;
+        mag_d[XY_W-1:0] = unsigned'(x_d);
+        mag_d           = mag_d << shift_q[s];
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          mag_q <= '0;
+        end else begin
+          mag_q <= mag_d;
+        end
+      end
+    end
   end
 
   assign phase_o = z_q[STAGES];
-  assign mag_o   = unsigned'(x_q[STAGES]);
+  assign mag_o   = mag_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `URN_STATIC_ASSERT(iterations_fit, STAGES >= 3 && STAGES <= 5)
+  `URN_STATIC_ASSERT(magnitude_fits, MAG_W >= XY_W - 1)
   `URN_ASSERT(magnitude_positive, !x_q[STAGES][XY_W-1])
   `URN_ASSERT_KNOWN(phase_known, phase_o)
 

@@ -13,34 +13,74 @@ module urn_align_corr
   parameter int unsigned SUB_W    = 23,
   parameter int unsigned WHOLE_W  = 25,
   parameter int unsigned CONJ_W   = 28,
-  parameter int unsigned SUBS     = 3
+  parameter int unsigned NORM_W   = 16,
+  parameter int unsigned SHIFT_W  = 4,
+  parameter int unsigned SUBS     = 3,
+  parameter int unsigned SLOTS    = 4
 ) (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
-  input  logic                                            clear_i,    // sector start
-  input  adc_sample_t [LANES-1:0]                         sample_i,   // beat b in cycle b + 1
-  input  logic signed [LANES-1:0][REF_W-1:0]              ref_re_i,   // beat b in cycle b + 1
-  input  logic signed [LANES-1:0][REF_W-1:0]              ref_im_i,
-  input  logic        [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0] weight_i,   // beat b in cycle b + 2
-  input  logic        [LANES-1:0][WEIGHT_W-1:0]           whole_weight_i,
-  output logic signed [WHOLE_W-1:0]                       whole_re_o,
-  output logic signed [WHOLE_W-1:0]                       whole_im_o,
-  output logic signed [SUB_W-1:0]                         last_re_o,  // last sub-window
-  output logic signed [SUB_W-1:0]                         last_im_o,
-  output logic signed [7:0][CONJ_W-1:0]                   conj_o
+  input  logic                                             clk_i,
+  input  logic                                             rst_ni,
+  input  logic                                             clear_i,    // sector start
+  input  adc_sample_t [LANES-1:0]                          sample_i,   // beat b in cycle b + 1
+  input  logic signed [LANES-1:0][REF_W-1:0]               ref_re_i,   // beat b in cycle b + 1
+  input  logic signed [LANES-1:0][REF_W-1:0]               ref_im_i,
+  input  logic        [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0]  weight_i,   // beat b in cycle b + 2
+  input  logic        [LANES-1:0][WEIGHT_W-1:0]            whole_weight_i,
+  input  logic        [LANES-1:0][SLOTS-1:0][WEIGHT_W-1:0] period_weight_i,
+  input  logic        [SLOTS-1:0]                          fresh_i,    // a period starts in the slot
+  input  logic        [SLOTS-1:0]                          closed_i,   // the slot's period ends
+  input  logic                                             take_i,     // cycle L + 3
+  output logic signed [NORM_W-1:0]                         whole_re_o,
+  output logic signed [NORM_W-1:0]                         whole_im_o,
+  output logic        [SHIFT_W-1:0]                        whole_shift_o,
+  output logic signed [NORM_W-1:0]                         last_re_o,  // last sub-window
+  output logic signed [NORM_W-1:0]                         last_im_o,
+  output logic        [SHIFT_W-1:0]                        last_shift_o,
+  output logic signed [7:0][CONJ_W-1:0]                    conj_o,
+  output logic                                             coherent_o
 );
 
-  localparam int unsigned PROD_W  = ADC_W + REF_W - 1;
-  localparam int unsigned TAPER_W = PROD_W + WEIGHT_W;
-  localparam int unsigned SHIFT   = 9;
-  localparam int unsigned SHORT_W = SUB_W - SHIFT;
+  localparam int unsigned PROD_W    = ADC_W + REF_W - 1;
+  localparam int unsigned TAPER_W   = PROD_W + WEIGHT_W;
+  localparam int unsigned SHIFT     = 9;
+  localparam int unsigned SHORT_W   = SUB_W - SHIFT;
+  localparam int unsigned FLOOR     = 4;        // 2^(NORM_W - 2 + FLOOR) bounds one beat
+  localparam int unsigned SLOT_W    = 20;       // eleven samples, rates down to 39%
+  localparam int unsigned PHASOR_SHIFT = 6;
+  localparam int unsigned PHASOR_W  = SLOT_W - PHASOR_SHIFT;
+  localparam int unsigned DOT_W     = 2 * PHASOR_W;
+  localparam int unsigned TEST_W    = DOT_W + 9;
+  localparam int unsigned UNITS     = 2;
 
-  typedef logic signed [PROD_W-1:0]  prod_t;
-  typedef logic signed [TAPER_W-1:0] taper_t;
-  typedef logic signed [SUB_W-1:0]   sub_t;
-  typedef logic signed [WHOLE_W-1:0] whole_t;
-  typedef logic signed [SHORT_W-1:0] short_t;
-  typedef logic signed [CONJ_W-1:0]  conj_t;
+  // a reader passes when 4 Re(sum s[m] s*[m-1]) >= 3 sum |s[m]|^2
+  localparam int unsigned COHERENCE_SHIFT = 2;
+  localparam int unsigned COHERENCE_NUM   = 3;
+
+  typedef logic signed [PROD_W-1:0]   prod_t;
+  typedef logic signed [TAPER_W-1:0]  taper_t;
+  typedef logic signed [SUB_W-1:0]    sub_t;
+  typedef logic signed [WHOLE_W-1:0]  whole_t;
+  typedef logic signed [SHORT_W-1:0]  short_t;
+  typedef logic signed [CONJ_W-1:0]   conj_t;
+  typedef logic signed [NORM_W-1:0]   norm_t;
+  typedef logic        [SHIFT_W-1:0]  shift_t;
+  typedef logic signed [SLOT_W-1:0]   slot_t;
+  typedef logic signed [PHASOR_W-1:0] phasor_t;
+  typedef logic signed [DOT_W-1:0]    dot_t;
+  typedef logic signed [TEST_W-1:0]   test_t;
+
+  // normalization shift of a sum: its folded bit length above NORM_W - 2,
+  // and never below FLOOR
+  function automatic shift_t norm_shift(input logic [WHOLE_W-1:0] folded);
+    int unsigned length;
+    length = NORM_W - 2 + FLOOR;
+    for (int unsigned b = 0; b < WHOLE_W; b++) begin
+      if (folded[b] && b + 1 > length) begin
+        length = b + 1;
+      end
+    end
+    return shift_t'(length - (NORM_W - 2));
+  endfunction
 
   // ===========================================================================
   // Sample times reference
@@ -119,6 +159,40 @@ module urn_align_corr
   end
 
   // ===========================================================================
+  // Block normalization for the CORDICs
+  // ===========================================================================
+
+  shift_t             whole_shift_q;
+  shift_t             last_shift_q;
+  logic [WHOLE_W-1:0] whole_folded;
+  logic [SUB_W-1:0]   last_folded;
+
+  assign whole_folded = (unsigned'(whole_re_q) ^ {WHOLE_W{whole_re_q[WHOLE_W-1]}})
+                        | (unsigned'(whole_im_q) ^ {WHOLE_W{whole_im_q[WHOLE_W-1]}});
+  assign last_folded  = (unsigned'(acc_re_q[SUBS-1]) ^ {SUB_W{acc_re_q[SUBS-1][SUB_W-1]}})
+                        | (unsigned'(acc_im_q[SUBS-1]) ^ {SUB_W{acc_im_q[SUBS-1][SUB_W-1]}});
+
+  // The shift follows the sums one beat late, so on the cycle after the last
+  // window beat it is that of the sums before that beat. One guard bit and the
+  // floor keep the last beat's increment inside the narrow word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_shift_q <= shift_t'(FLOOR);
+      last_shift_q  <= shift_t'(FLOOR);
+    end else begin
+      whole_shift_q <= norm_shift(whole_folded);
+      last_shift_q  <= norm_shift(WHOLE_W'(last_folded));
+    end
+  end
+
+  assign whole_re_o    = norm_t'(whole_re_q >>> whole_shift_q);
+  assign whole_im_o    = norm_t'(whole_im_q >>> whole_shift_q);
+  assign whole_shift_o = whole_shift_q;
+  assign last_re_o     = norm_t'(acc_re_q[SUBS-1] >>> last_shift_q);
+  assign last_im_o     = norm_t'(acc_im_q[SUBS-1] >>> last_shift_q);
+  assign last_shift_o  = last_shift_q;
+
+  // ===========================================================================
   // Conjugate products of neighbouring sub-windows
   // ===========================================================================
 
@@ -145,17 +219,130 @@ module urn_align_corr
     end
   end
 
-  assign last_re_o  = acc_re_q[SUBS-1];
-  assign last_im_o  = acc_im_q[SUBS-1];
-  assign whole_re_o = whole_re_q;
-  assign whole_im_o = whole_im_q;
+  // ===========================================================================
+  // Short phasors, one per preamble period
+  // ===========================================================================
+
+  slot_t [SLOTS-1:0] slot_re_q;
+  slot_t [SLOTS-1:0] slot_im_q;
+  slot_t [SLOTS-1:0] slot_re_d;
+  slot_t [SLOTS-1:0] slot_im_d;
+  logic  [SLOTS-1:0] closed_q;
+
+  // period m is kept in slot m mod 4 until period m + 4 starts there
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (fresh_i[s]) begin
+        slot_re_d[s] = '0;
+        slot_im_d[s] = '0;
+      end else begin
+        slot_re_d[s] = slot_re_q[s];
+        slot_im_d[s] = slot_im_q[s];
+      end
+      for (int unsigned l = 0; l < LANES; l++) begin
+        slot_re_d[s] = slot_re_d[s]
+                       + slot_t'(taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, period_weight_i[l][s]})));
+        slot_im_d[s] = slot_im_d[s]
+                       + slot_t'(taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, period_weight_i[l][s]})));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_re_q <= '0;
+      slot_im_q <= '0;
+      closed_q  <= '0;
+    end else if (clear_i) begin
+      slot_re_q <= '0;
+      slot_im_q <= '0;
+      closed_q  <= '0;
+    end else begin
+      slot_re_q <= slot_re_d;
+      slot_im_q <= slot_im_d;
+      closed_q  <= closed_i;
+    end
+  end
+
+  // ===========================================================================
+  // Coherence test over consecutive short phasors
+  // ===========================================================================
+
+  phasor_t [SLOTS-1:0] phasor_re;
+  phasor_t [SLOTS-1:0] phasor_im;
+  dot_t    [UNITS-1:0] dot_q;
+  dot_t    [UNITS-1:0] energy_q;
+  test_t               test_q;
+  test_t               test_d;
+  logic                coherent_q;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_phasor
+    assign phasor_re[s] = phasor_t'(slot_re_q[s] >>> PHASOR_SHIFT);
+    assign phasor_im[s] = phasor_t'(slot_im_q[s] >>> PHASOR_SHIFT);
+  end
+
+  // Two periods can end in one beat, one even and one odd, so unit 0 takes
+  // the even slots and unit 1 the odd ones, each with the slot before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dot_q    <= '0;
+      energy_q <= '0;
+    end else if (clear_i) begin
+      dot_q    <= '0;
+      energy_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < UNITS; u++) begin
+        int unsigned now;
+        int unsigned earlier;
+        now    = closed_q[u] ? u : u + 2;
+        earlier = (now + SLOTS - 1) % SLOTS;
+        if (closed_q[u] || closed_q[u+2]) begin
+          dot_q[u]    <= dot_t'(phasor_re[now]) * dot_t'(phasor_re[earlier])
+                         + dot_t'(phasor_im[now]) * dot_t'(phasor_im[earlier]);
+          energy_q[u] <= dot_t'(phasor_re[now]) * dot_t'(phasor_re[now])
+                         + dot_t'(phasor_im[now]) * dot_t'(phasor_im[now]);
+        end else begin
+          dot_q[u]    <= '0;
+          energy_q[u] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    test_d = test_q;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      test_d = test_d + (test_t'(dot_q[u]) <<< COHERENCE_SHIFT)
+               - test_t'(energy_q[u]) * test_t'(COHERENCE_NUM);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_q     <= '0;
+      coherent_q <= 1'b0;
+    end else begin
+      if (clear_i) begin
+        test_q <= '0;
+      end else begin
+        test_q <= test_d;
+      end
+      if (take_i) begin
+        coherent_q <= !test_d[TEST_W-1];
+      end
+    end
+  end
+
   assign conj_o     = conj_q;
+  assign coherent_o = coherent_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `URN_STATIC_ASSERT(short_fits, SHORT_W * 2 <= CONJ_W)
+  `URN_STATIC_ASSERT(shift_fits, WHOLE_W - NORM_W + 2 < 2 ** SHIFT_W)
   `URN_ASSERT_KNOWN(whole_known, whole_re_q)
+  `URN_ASSERT(one_period_per_unit, !(closed_q[0] && closed_q[2]) && !(closed_q[1] && closed_q[3]))
 
 endmodule

@@ -17,11 +17,17 @@
 #define CYC_EST         10
 #define CYC_OFS         11
 #define CYC_LOAD        (8 + LAT_SKEW)
-#define READER_CORDIC_W 27
-#define LAST_CORDIC_W   25
+#define READER_CORDIC_W 18
+#define NORM_IN_W       14
+#define NORM_FLOOR      4
 #define FREQ_CORDIC_W   18
 #define FREQ_IN_W       14
 #define Z_SHIFT         9
+#define CYC_COHERENT    3
+#define PERIOD_SHIFT    26
+#define PHASOR_SHIFT    6
+#define COHERENCE_SHIFT 2
+#define COHERENCE_NUM   3
 
 /* reference quarter wave, round(63 cos(2 pi (k + 0.5) / 256)) for k = 0 to 63 */
 static const int32_t cos_tab[64] = {
@@ -125,6 +131,62 @@ static int bit_length(uint64_t v)
     return n;
 }
 
+static uint64_t fold(int64_t v)
+{
+    return (uint64_t)(v < 0 ? -v - 1 : v);
+}
+
+/* Block-normalized CORDIC: the shift comes from the sum before the last
+ * window beat, and the magnitude is scaled back by it. */
+static void norm_cordic(int64_t pre_i, int64_t pre_q, int64_t v_i, int64_t v_q,
+                        uint32_t *psi, uint64_t *mag)
+{
+    int n = bit_length(fold(pre_i) | fold(pre_q));
+    int sh = (n > NORM_IN_W + NORM_FLOOR ? n : NORM_IN_W + NORM_FLOOR) - NORM_IN_W;
+    uint64_t m;
+
+    cordic(urn_asr(v_i, sh), urn_asr(v_q, sh), READER_CORDIC_W, psi, &m);
+    *mag = m << sh;
+}
+
+/* Phase and magnitude of the whole window and phase of the last sub-window */
+static void reader_phase(const urn_align_t *pa, int r, uint32_t *psi, uint32_t *psi2,
+                         uint64_t *mag)
+{
+    int64_t i_sum = 0, q_sum = 0, i_pre = 0, q_pre = 0;
+    uint64_t mag2;
+    int k;
+
+    for (k = 0; k < SUBWIN_N; k++) {
+        i_sum += pa->acc_i[r][k];
+        q_sum += pa->acc_q[r][k];
+        i_pre += pa->pre_i[r][k];
+        q_pre += pa->pre_q[r][k];
+    }
+    norm_cordic(i_pre, q_pre, i_sum, q_sum, psi, mag);
+    norm_cordic(pa->pre_i[r][SUBWIN_N - 1], pa->pre_q[r][SUBWIN_N - 1],
+                pa->acc_i[r][SUBWIN_N - 1], pa->acc_q[r][SUBWIN_N - 1], psi2, &mag2);
+}
+
+/* Coherence test over the short phasors of the periods that end by beat L - 1 */
+static int coherence(const urn_align_t *pa, int r)
+{
+    int64_t test = 0, prev_i = 0, prev_q = 0;
+    int m;
+
+    for (m = 0; m < PERIODS_N; m++) {
+        int64_t now_i = urn_asr(pa->period_i[r][m], PHASOR_SHIFT);
+        int64_t now_q = urn_asr(pa->period_q[r][m], PHASOR_SHIFT);
+        if (pa->period_end[m] < 0 || pa->period_end[m] >= (int32_t)pa->last)
+            break;
+        test += (now_i * prev_i + now_q * prev_q) * (1 << COHERENCE_SHIFT) -
+                COHERENCE_NUM * (now_i * now_i + now_q * now_q);
+        prev_i = now_i;
+        prev_q = now_q;
+    }
+    return test >= 0;
+}
+
 /* ============================================================================
  * Estimates, section 6.6
  * ============================================================================
@@ -145,7 +207,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         int64_t big_g = (pa->dint[r] * rr) >> 10;
         int64_t nn = 8 * ((int64_t)pa->last + APPLY_AFTER) - SKEW_BASE - pa->dint[r];
         int64_t c = pa->cfrac[r];
-        int64_t lam, i_sum = 0, q_sum = 0, str;
+        int64_t lam, str;
 
         g[r] = urn_wrapu(-big_g, 16);
         g6[r] = (big_g * subwin_cycles(pa->rate)) >> 18;
@@ -154,23 +216,14 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         lam6[r] = urn_asr(lam * subwin_cycles(pa->rate), 18);
 
         /* reader phases and strength */
-        for (k = 0; k < SUBWIN_N; k++) {
-            i_sum += pa->acc_i[r][k];
-            q_sum += pa->acc_q[r][k];
-        }
-        cordic(i_sum, q_sum, READER_CORDIC_W, &psi[r], &mag[r]);
-        {
-            uint64_t mag2;
-            cordic(pa->acc_i[r][SUBWIN_N - 1], pa->acc_q[r][SUBWIN_N - 1], LAST_CORDIC_W,
-                   &psi2[r], &mag2);
-        }
+        reader_phase(pa, r, &psi[r], &psi2[r], &mag[r]);
         str = (int64_t)((mag[r] * (uint64_t)(rr >> 12)) >> 21);
         clean[r] = !pa->not_member[r] && !pa->not_clean[r] && str >= (int64_t)pa->corr_thr;
         if (pa->load_preset && clean[r] && (p < 0 || mag[r] > mag[p]))
             p = r;
 
         /* sub-window products of the members */
-        if (!pa->not_member[r]) {
+        if (!pa->not_member[r] && pa->coherent[r]) {
             int64_t sub_re[SUBWIN_N], sub_im[SUBWIN_N];
             for (k = 0; k < SUBWIN_N; k++) {
                 sub_re[k] = urn_asr(pa->acc_i[r][k], Z_SHIFT);
@@ -290,9 +343,15 @@ void urn_m_align_cycle(urn_model_t *m)
                 na->acc_i[r][k] = 0;
                 na->acc_q[r][k] = 0;
             }
+            for (k = 0; k < PERIODS_N; k++) {
+                na->period_i[r][k] = 0;
+                na->period_q[r][k] = 0;
+            }
             na->not_member[r] = 0;
             na->not_clean[r] = 0;
         }
+        for (k = 0; k < PERIODS_N; k++)
+            na->period_end[k] = -1;
         na->est_vld = 0;
         na->ofs_dly_vld[0] = 1;
         na->rate = cfg->zone.rate;
@@ -318,23 +377,49 @@ void urn_m_align_cycle(urn_model_t *m)
 
     /* ---- correlators on the raw samples of beat cyc ---- */
     if (cyc <= last) {
+        if (cyc == last) {
+            memcpy(na->pre_i, na->acc_i, sizeof(na->pre_i));
+            memcpy(na->pre_q, na->acc_q, sizeof(na->pre_q));
+        }
+        for (k = 0; k < LANES; k++) {
+            int64_t beta = 8 * (int64_t)cyc * na->rate + (((int64_t)k * (na->rate >> 12)) << 12);
+            int64_t next = k < LANES - 1
+                               ? 8 * (int64_t)cyc * na->rate +
+                                     (((int64_t)(k + 1) * (na->rate >> 12)) << 12)
+                               : 8 * ((int64_t)cyc + 1) * na->rate;
+            if (beta >= SUBWIN_N * sub_len)
+                continue;
+            if (next >= SUBWIN_N * sub_len || (next >> PERIOD_SHIFT) != (beta >> PERIOD_SHIFT))
+                na->period_end[beta >> PERIOD_SHIFT] = (int32_t)cyc;
+        }
         for (r = 0; r < m->readers; r++) {
             const urn_adc_beat_t *adc = &m->p.in.adc[r];
             for (k = 0; k < LANES; k++) {
                 int64_t beta = 8 * (int64_t)cyc * na->rate +
                                (((int64_t)k * (na->rate >> 12)) << 12);
                 int bin, sub, j;
+                int64_t ti, tq;
                 if (beta >= SUBWIN_N * sub_len)
                     continue;
                 sub = (int)(beta / sub_len);
                 j = (int)(64 * (beta - sub * sub_len) / sub_len);
                 bin = (int)((beta >> 18) & 255);
-                na->acc_i[r][sub] += adc->sample[k] * ref_cos(bin) * taper(j);
-                na->acc_q[r][sub] += adc->sample[k] * ref_cos(bin + 64) * taper(j);
+                ti = adc->sample[k] * ref_cos(bin) * taper(j);
+                tq = adc->sample[k] * ref_cos(bin + 64) * taper(j);
+                na->acc_i[r][sub] += ti;
+                na->acc_q[r][sub] += tq;
+                na->period_i[r][beta >> PERIOD_SHIFT] += ti;
+                na->period_q[r][beta >> PERIOD_SHIFT] += tq;
             }
             if (!adc->valid)
                 na->not_member[r] = 1;
         }
+    }
+
+    /* ---- coherence of the short phasors, held from cycle L + 4 ---- */
+    if (cyc == last + CYC_COHERENT) {
+        for (r = 0; r < m->readers; r++)
+            na->coherent[r] = (uint8_t)coherence(na, r);
     }
 
     /* ---- member and clean flags ---- */

@@ -49,6 +49,7 @@ typedef struct {
  */
 
 #define SUBWIN_N        3
+#define PERIODS_N       28
 
 typedef struct {
     int32_t  ofs[MAX_READERS];        /* ofs_o, Q7.12 */
@@ -67,6 +68,12 @@ typedef struct {
     uint16_t corr_thr;
     int64_t  acc_i[MAX_READERS][SUBWIN_N];
     int64_t  acc_q[MAX_READERS][SUBWIN_N];
+    int64_t  pre_i[MAX_READERS][SUBWIN_N];     /* sums before the last window beat */
+    int64_t  pre_q[MAX_READERS][SUBWIN_N];
+    int64_t  period_i[MAX_READERS][PERIODS_N]; /* short phasors, one per preamble period */
+    int64_t  period_q[MAX_READERS][PERIODS_N];
+    int32_t  period_end[PERIODS_N];            /* beat holding the period's last sample */
+    uint8_t  coherent[MAX_READERS];            /* coherence test, from cycle L + 4 */
     uint8_t  not_member[MAX_READERS];
     uint8_t  not_clean[MAX_READERS];
     int32_t  ofs_est[MAX_READERS];    /* offsets estimated on L + 12 */
