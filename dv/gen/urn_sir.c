@@ -25,6 +25,7 @@
 #define SHOW_LIMIT      12
 #endif
 #define TWO_PI          6.283185307179586
+#define RATIO_STEPS     10
 
 enum { CH_STANDARD = 0, CH_SIR_READER1 = 1, CH_SIR_READER0 = 2, CH_ANCHOR = 3 };
 
@@ -67,6 +68,8 @@ typedef struct {
     int      clean[RUN_READERS_MAX];
     double   mag[RUN_READERS_MAX];
     double   coherence[RUN_READERS_MAX];
+    double   short_ratio[RUN_READERS_MAX];
+    int      coherent[RUN_READERS_MAX];
     double   ofs_error[RUN_READERS_MAX];
     double   period_error;
 } acq_t;
@@ -87,6 +90,10 @@ typedef struct {
     int    per_n[2];
     double coh_min[2][RUN_READERS_MAX];
     double coh_sum[2][RUN_READERS_MAX];
+    int    passed[RUN_READERS_MAX];
+    int    tested;
+    int    above[RUN_READERS_MAX][RATIO_STEPS];
+    double ratio_min[RUN_READERS_MAX];
     int    shown;
 } run_result_t;
 
@@ -123,6 +130,25 @@ static double mag_of(int64_t i, int64_t q)
     return sqrt((double)i * (double)i + (double)q * (double)q);
 }
 
+/* Re(sum s[m] s*[m-1]) / sum |s[m]|^2 over the periods of the coherence test */
+static double short_ratio(const urn_align_t *a, int r)
+{
+    double dot = 0.0, energy = 0.0, pi = 0.0, pq = 0.0;
+    for (int m = 0; m < PERIODS_N; m++) {
+        double ni, nq;
+        if (a->period_end[m] < 0 || a->period_end[m] >= (int32_t)a->last) {
+            break;
+        }
+        ni = (double)(a->period_i[r][m] >> 6);
+        nq = (double)(a->period_q[r][m] >> 6);
+        dot += ni * pi + nq * pq;
+        energy += ni * ni + nq * nq;
+        pi = ni;
+        pq = nq;
+    }
+    return energy > 0.0 ? dot / energy : 0.0;
+}
+
 static void take_acq(urn_model_t *mm)
 {
     const urn_align_t *a = &mm->s.align;
@@ -144,6 +170,8 @@ static void take_acq(urn_model_t *mm)
         acq.mag[r] = mag_of(i_sum, q_sum);
         acq.coherence[r] = parts > 0.0 ? acq.mag[r] / parts : 0.0;
         acq.clean[r] = !a->not_member[r] && !a->not_clean[r];
+        acq.coherent[r] = a->coherent[r];
+        acq.short_ratio[r] = short_ratio(a, r);
     }
     for (int r = 0; r < c->readers; r++) {
         double truth = urn_gen_delay(gen_now, r) - urn_gen_delay(gen_now, p);
@@ -253,10 +281,18 @@ static void close_sector(void)
                 res.ofs_worst[idx][r] = e > res.ofs_worst[idx][r] ? e : res.ofs_worst[idx][r];
             }
             res.coh_sum[idx][r] += acq.coherence[r];
+            res.passed[r] += acq.coherent[r];
+            for (int t = 0; t < RATIO_STEPS; t++) {
+                res.above[r][t] += acq.short_ratio[r] >= 0.6 + 0.025 * t;
+            }
+            if (res.tested == 0 || acq.short_ratio[r] < res.ratio_min[r]) {
+                res.ratio_min[r] = acq.short_ratio[r];
+            }
             if (res.per_n[idx] == 0 || acq.coherence[r] < res.coh_min[idx][r]) {
                 res.coh_min[idx][r] = acq.coherence[r];
             }
         }
+        res.tested++;
         res.per_sq[idx] += acq.period_error * acq.period_error;
         res.per_worst[idx] = fabs(acq.period_error) > res.per_worst[idx] ? fabs(acq.period_error)
                                                                         : res.per_worst[idx];
@@ -520,6 +556,14 @@ static void report(const run_cfg_t *c, double secs)
         printf("SIR anchor %d in %d sectors, %d of them without sync\n", r, res.anchor_count[r],
                res.anchor_fail[r]);
     }
+    for (int r = 0; r < c->readers; r++) {
+        printf("SIR reader %d coherent in %d of %d loads, short-phasor ratio least %.3f, "
+               "share at or above 0.600 to 0.825:", r, res.passed[r], res.tested, res.ratio_min[r]);
+        for (int t = 0; t < RATIO_STEPS; t++) {
+            printf(" %.3f", res.tested ? (double)res.above[r][t] / res.tested : 0.0);
+        }
+        printf("\n");
+    }
     for (int k = 0; k < 2; k++) {
         if (res.per_n[k] == 0) {
             continue;
@@ -571,6 +615,7 @@ static void report(const run_cfg_t *c, double secs)
 int main(int argc, char **argv)
 {
     run_cfg_t c;
+    double rate = 0.0;
     memset(&c, 0, sizeof(c));
     c.channel = CH_SIR_READER1;
     c.readers = 3;
@@ -599,6 +644,7 @@ int main(int argc, char **argv)
         else if (!strcmp(key, "sigma")) c.sigma = v;
         else if (!strcmp(key, "period")) c.period_bias = v / 100.0;
         else if (!strcmp(key, "offset")) c.rate_offset = v / 100.0;
+        else if (!strcmp(key, "rate")) rate = v / 100.0;
         else {
             fprintf(stderr, "unknown key %s\n", key);
             return 2;
@@ -610,6 +656,9 @@ int main(int argc, char **argv)
         return 2;
     }
     channel_defaults(&c);
+    if (rate > 0.0) {
+        c.ratio = rate;
+    }
 
     clock_t t0 = clock();
     run(&c);

@@ -10,7 +10,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-budget gen-tune test-gen-anchor test-gen-accuracy \
+.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy \
         test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
@@ -42,6 +42,14 @@ test-gen-interp:
 	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_interp_err \
 	  $(URN_ROOT)/dv/gen/urn_interp_err.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
 	$(BUILD)/gen/urn_interp_err
+
+# phase error of the model's normalized reader CORDIC against atan2
+test-gen-cordic:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -Wno-unused-function -I$(URN_ROOT)/dv/model \
+	  -o $(BUILD)/gen/urn_cordic_err $(URN_ROOT)/dv/gen/urn_cordic_err.c \
+	  $(filter-out %/urn_m_align.c,$(wildcard $(URN_ROOT)/dv/model/*.c)) -lm
+	$(BUILD)/gen/urn_cordic_err
 
 # shares of the accuracy budget on the model alone, three rates by five skews
 test-gen-budget:
@@ -161,6 +169,27 @@ gen-sir:
 	for ch in 0 1 2; do for n in 3 2; do \
 	  $(BUILD)/gen/urn_sir channel=$$ch readers=$$n sectors=$(SIR_SECTORS) | grep '^SIR' || exit 1; \
 	done; done
+
+# coherence test of the short phasors: clean readers at the ends of both bands
+# and at 70%, then the cases of gen-sir with one reader at 0 dB
+COHERENCE_SECTORS ?= 300
+COHERENCE_RATES   ?= 40:-1 40:1 70:0 79:-1 78.9:1 97:-1 97:1
+
+.PHONY: gen-coherence
+gen-coherence:
+	$(call model_prog,urn_sir)
+	for n in 3 2; do \
+	  for point in $(COHERENCE_RATES); do \
+	    echo "rate $${point%:*}% offset $${point#*:}%, $$n readers"; \
+	    $(BUILD)/gen/urn_sir channel=0 readers=$$n sectors=$(COHERENCE_SECTORS) \
+	      rate=$${point%:*} offset=$${point#*:} | grep -E '^SIR (reader [0-9] coherent|sync)' || exit 1; \
+	  done; \
+	  for ch in 1 2; do \
+	    echo "channel $$ch, $$n readers"; \
+	    $(BUILD)/gen/urn_sir channel=$$ch readers=$$n sectors=$(COHERENCE_SECTORS) \
+	      | grep -E '^SIR (reader [0-9] coherent|sync)' || exit 1; \
+	  done; \
+	done
 
 # =============================================================================
 # Equalizer and target drift over one zone on the model alone, outside make
