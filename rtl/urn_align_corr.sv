@@ -40,21 +40,24 @@ module urn_align_corr
   output logic                                             coherent_o
 );
 
-  localparam int unsigned PROD_W    = ADC_W + REF_W - 1;
-  localparam int unsigned TAPER_W   = PROD_W + WEIGHT_W;
-  localparam int unsigned SHIFT     = 9;
-  localparam int unsigned SHORT_W   = SUB_W - SHIFT;
-  localparam int unsigned FLOOR     = 4;        // 2^(NORM_W - 2 + FLOOR) bounds one beat
-  localparam int unsigned SLOT_W    = 20;       // eleven samples, rates down to 39%
+  localparam int unsigned PROD_W       = ADC_W + REF_W - 1;
+  localparam int unsigned TAPER_W      = PROD_W + WEIGHT_W;
+  localparam int unsigned SHIFT        = 9;
+  localparam int unsigned SHORT_W      = SUB_W - SHIFT;
+  localparam int unsigned FLOOR        = 4;     // 2^(NORM_W - 2 + FLOOR) bounds one beat
+  localparam int unsigned PICKS        = WHOLE_W - NORM_W + 3 - FLOOR;
+  localparam int unsigned SLOT_W       = 20;    // eleven samples, rates down to 39%
   localparam int unsigned PHASOR_SHIFT = 6;
-  localparam int unsigned PHASOR_W  = SLOT_W - PHASOR_SHIFT;
-  localparam int unsigned DOT_W     = 2 * PHASOR_W;
-  localparam int unsigned TEST_W    = DOT_W + 9;
-  localparam int unsigned UNITS     = 2;
+  localparam int unsigned PHASOR_W     = SLOT_W - PHASOR_SHIFT;
+  localparam int unsigned DOT_W        = 2 * PHASOR_W;
+  localparam int unsigned TEST_W       = DOT_W + 9;
+  localparam int unsigned UNITS        = 2;
 
   // a reader passes when 4 Re(sum s[m] s*[m-1]) >= 3 sum |s[m]|^2
   localparam int unsigned COHERENCE_SHIFT = 2;
   localparam int unsigned COHERENCE_NUM   = 3;
+
+  localparam logic [PICKS-1:0] PickFirst = 1;
 
   typedef logic signed [PROD_W-1:0]   prod_t;
   typedef logic signed [TAPER_W-1:0]  taper_t;
@@ -164,32 +167,67 @@ module urn_align_corr
 
   shift_t             whole_shift_q;
   shift_t             last_shift_q;
+  logic [PICKS-1:0]   whole_pick_re_q;
+  logic [PICKS-1:0]   whole_pick_im_q;
+  logic [PICKS-1:0]   last_pick_re_q;
+  logic [PICKS-1:0]   last_pick_im_q;
   logic [WHOLE_W-1:0] whole_folded;
   logic [SUB_W-1:0]   last_folded;
+  shift_t             whole_shift_d;
+  shift_t             last_shift_d;
 
-  assign whole_folded = (unsigned'(whole_re_q) ^ {WHOLE_W{whole_re_q[WHOLE_W-1]}})
-                        | (unsigned'(whole_im_q) ^ {WHOLE_W{whole_im_q[WHOLE_W-1]}});
-  assign last_folded  = (unsigned'(acc_re_q[SUBS-1]) ^ {SUB_W{acc_re_q[SUBS-1][SUB_W-1]}})
-                        | (unsigned'(acc_im_q[SUBS-1]) ^ {SUB_W{acc_im_q[SUBS-1][SUB_W-1]}});
+  assign whole_folded  = (unsigned'(whole_re_q) ^ {WHOLE_W{whole_re_q[WHOLE_W-1]}})
+                         | (unsigned'(whole_im_q) ^ {WHOLE_W{whole_im_q[WHOLE_W-1]}});
+  assign last_folded   = (unsigned'(acc_re_q[SUBS-1]) ^ {SUB_W{acc_re_q[SUBS-1][SUB_W-1]}})
+                         | (unsigned'(acc_im_q[SUBS-1]) ^ {SUB_W{acc_im_q[SUBS-1][SUB_W-1]}});
+  assign whole_shift_d = norm_shift(whole_folded);
+  assign last_shift_d  = norm_shift(WHOLE_W'(last_folded));
 
   // The shift follows the sums one beat late, so on the cycle after the last
   // window beat it is that of the sums before that beat. One guard bit and the
-  // floor keep the last beat's increment inside the narrow word.
+  // floor keep the last beat's increment inside the narrow word. The shift is
+  // also kept one-hot, once per part, so that the CORDIC's first stage sees an
+  // AND-OR select rather than a decoded shifter.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      whole_shift_q <= shift_t'(FLOOR);
-      last_shift_q  <= shift_t'(FLOOR);
+      whole_shift_q   <= shift_t'(FLOOR);
+      last_shift_q    <= shift_t'(FLOOR);
+      whole_pick_re_q <= PickFirst;
+      whole_pick_im_q <= PickFirst;
+      last_pick_re_q  <= PickFirst;
+      last_pick_im_q  <= PickFirst;
     end else begin
-      whole_shift_q <= norm_shift(whole_folded);
-      last_shift_q  <= norm_shift(WHOLE_W'(last_folded));
+      whole_shift_q   <= whole_shift_d;
+      last_shift_q    <= last_shift_d;
+      whole_pick_re_q <= PickFirst << (whole_shift_d - shift_t'(FLOOR));
+      whole_pick_im_q <= PickFirst << (whole_shift_d - shift_t'(FLOOR));
+      last_pick_re_q  <= PickFirst << (last_shift_d - shift_t'(FLOOR));
+      last_pick_im_q  <= PickFirst << (last_shift_d - shift_t'(FLOOR));
     end
   end
 
-  assign whole_re_o    = norm_t'(whole_re_q >>> whole_shift_q);
-  assign whole_im_o    = norm_t'(whole_im_q >>> whole_shift_q);
+  always_comb begin
+    logic [NORM_W-1:0] whole_re;
+    logic [NORM_W-1:0] whole_im;
+    logic [NORM_W-1:0] last_re;
+    logic [NORM_W-1:0] last_im;
+    whole_re = '0;
+    whole_im = '0;
+    last_re  = '0;
+    last_im  = '0;
+    for (int unsigned k = 0; k < PICKS; k++) begin
+      whole_re |= {NORM_W{whole_pick_re_q[k]}} & unsigned'(norm_t'(whole_re_q >>> (FLOOR + k)));
+      whole_im |= {NORM_W{whole_pick_im_q[k]}} & unsigned'(norm_t'(whole_im_q >>> (FLOOR + k)));
+      last_re  |= {NORM_W{last_pick_re_q[k]}} & unsigned'(norm_t'(acc_re_q[SUBS-1] >>> (FLOOR + k)));
+      last_im  |= {NORM_W{last_pick_im_q[k]}} & unsigned'(norm_t'(acc_im_q[SUBS-1] >>> (FLOOR + k)));
+    end
+    whole_re_o = signed'(whole_re);
+    whole_im_o = signed'(whole_im);
+    last_re_o  = signed'(last_re);
+    last_im_o  = signed'(last_im);
+  end
+
   assign whole_shift_o = whole_shift_q;
-  assign last_re_o     = norm_t'(acc_re_q[SUBS-1] >>> last_shift_q);
-  assign last_im_o     = norm_t'(acc_im_q[SUBS-1] >>> last_shift_q);
   assign last_shift_o  = last_shift_q;
 
   // ===========================================================================
