@@ -191,6 +191,89 @@ are I[r] = I[r][0] + I[r][1] + I[r][2] and Q[r] likewise, s25. They are
 accumulated beside the sub-window sums, so they are complete on the same
 cycle.
 
+6.4.1 Short phasors and coherence
+---------------------------------
+
+Each correlator is also read out once per preamble period. Period m holds the
+window samples with beta(i) >> 26 = m, four bits each, and its short phasor
+s[r][m] is the sum of the same tapered products x C w as the sub-window sums.
+Both parts are s20 for rates down to 39%, where a period holds at most 11
+samples. The short phasors of a reader add up to its whole-window sum, and
+the sub-window sums and every estimate are formed as before. Period m ends on
+the beat that holds its last sample, which is the sample whose successor lies
+in period m + 1 or outside the window.
+
+The coherence test of reader r runs over the periods that end on beats 0 to
+L - 1. With t[m] = s[r][m] >>> 6 (both parts s14) and t[-1] = 0, each such
+period adds
+
+* Re(t[m] conj t[m - 1]) = t_re[m] t_re[m - 1] + t_im[m] t_im[m - 1] to the
+  sum P[r] (each term s28),
+* |t[m]|^2 = t_re[m]^2 + t_im[m]^2 to the sum E[r] (each term u28),
+
+and the reader is coherent when 4 P[r] - 3 E[r] >= 0, which is P / E >= 0.75
+(the constant COHERENCE_NUM / 2^COHERENCE_SHIFT = 3 / 4 of
+``urn_align_corr``). The test sum 4 P - 3 E is s37. The real part is taken
+instead of the magnitude, because a rate error of 1% turns a short phasor by
+0.01 cycle per period, which lowers P by 0.2%. The taper weights the periods
+near the sub-window centres most, so a clean reader gives P / E of about 0.85
+to 0.9 rather than 1.
+
+The periods that end on beat L are left out, because their products could not
+reach the test before cycle L + 4. The table gives the periods in the test,
+counted from the schedule of section 6.3. Every period but the first adds one
+conjugate product.
+
+==========================  =======  ====================
+Zone                        L        Periods in the test
+==========================  =======  ====================
+97% - 1% and 97% + 1%       12       0 to 22
+79% - 1%                    15       0 to 22
+78.9% + 1%                  16       0 to 24
+70%                         18       0 to 24
+40% - 1% and 40% + 1%       32       0 to 24
+==========================  =======  ====================
+
+The signal ``coherent[r]`` is registered on cycle L + 3, so it is valid from
+cycle L + 4 and holds until cycle L + 3 of the next sector. A member that is
+not coherent adds no products to the frequency sum of section 6.6. The
+pipeline of the test is given below, for a period that ends on beat b.
+
+=====  ==============================================================
+Cycle  Action
+=====  ==============================================================
+b + 1  Period index of each lane, its end and start flags and weights
+b + 2  Short phasor updated in slot m mod 4 with beat b
+b + 3  Product with the phasor before and square formed, one unit for
+       even and one for odd periods, because two periods can end on
+       one beat
+b + 4  Both terms added to the test sum, 4 P - 3 E
+=====  ==============================================================
+
+The threshold was chosen from runs of the reference model (``make
+gen-coherence``), 300 sectors per case on both reader counts, the clean cases
+on the readback generator's standard channel and the others on the channels
+of ``make gen-sir``. The table gives the share of loads in which the reader
+passed.
+
+===================================  ==============  ==============
+Case                                 urn_tdmr3       urn_tdmr2
+===================================  ==============  ==============
+Clean, each of the seven rates       100%            100%
+Clean, least P / E                   0.821 (70%)     0.857 (70%)
+Reader 1 at 0 dB, 70%                9.3%            8.7%
+Reader 0 at 0 dB, 40%                17.7%           14.7%
+Readers at 10 dB in those cases      100%            100%
+===================================  ==============  ==============
+
+The clean rates are 40% - 1%, 40% + 1%, 70%, 79% - 1%, 78.9% + 1%, 97% - 1%
+and 97% + 1%. A reader at 0 dB signal-to-interference fails the test in 82%
+to 91% of sectors. A threshold of 0.8 would pass it in 0.7% to 2% of
+sectors, but it lies within 0.03 of the least value of a clean reader. In
+the same runs 4.0% and 5.0% of the sectors with a reader at 0 dB found no
+sync on urn_tdmr3, and 8.3% and 10.0% on urn_tdmr2, against 10.0% to 18.3%
+without the test (section 6.9.4). Every clean sector found sync.
+
 6.5 CORDIC and normalization
 ============================
 
@@ -219,14 +302,44 @@ n    a[n]   n    a[n]
 ===  =====  ===  =====
 
 The outputs are the phase z (u16) and the magnitude x (about 1.647 times the
-input magnitude). The whole-window CORDIC takes I[r] and Q[r] (s25, 27-bit x
-and y) and gives psi[r] and mag[r] (u27). The last sub-window's CORDIC takes
-I[r][2] and Q[r][2] (s23, 25-bit x and y) and gives psi2[r], whose magnitude is
-not used. The reader CORDICs make the prerotation and two iterations in their
-first register stage and two iterations in each of the other four. The
-frequency CORDIC makes four iterations in its first stage and three in each of
-the other two. With the correlator signs of section 6.4, a sample stream
+input magnitude). With the correlator signs of section 6.4, a sample stream
 x(i) = A cos(2 pi (theta(i) + psi)) gives phase psi.
+
+The reader CORDICs work on block-normalized sums. The whole-window CORDIC
+takes I[r] and Q[r] and gives psi[r] and mag[r], and the last sub-window's
+CORDIC takes I[r][2] and Q[r][2] and gives psi2[r], whose magnitude is not
+used. For each of the two, one shift serves both parts, and it is chosen from
+the sums over beats 0 to L - 1, before the last window beat is added. Each
+part v of those sums is folded to a = v for v >= 0 and a = -v - 1 for v < 0,
+n is the bit length of max(a_re, a_im), and
+
+* s = max(n, 18) - 14,
+* x = I >>> s and y = Q >>> s, formed from the complete sums.
+
+The sums before the last beat are then inside [-2^14, 2^14). The last beat
+adds less than 2^18 to each part (8 x 32 x 63 x 15), which the floor of 18
+keeps below 2^(14 + s), so one guard bit holds the complete sums and both
+inputs lie in [-2^15, 2^15). The CORDIC has 16-bit inputs and 18-bit x and y
+inside, and its magnitude is returned to the scale of the sums,
+mag[r] = x << s (u27), so the strength of section 6.6 keeps its definition.
+Note that mag[r] has its lowest s bits zero. The shift s is at most 10 for the
+whole window and at most 8 for the last sub-window.
+
+The shift drops less than one LSB of either part, and the narrower iterations
+round more coarsely. Where the larger part of the shifted sum is at least
+2^13, which holds for every reader whose sums before the last beat reach
+2^18, the shift turns the input by less than sqrt(2) x 2^-13 radian, or 1.8
+units of 2^-16 cycle. Over uniform phases, the narrow CORDIC at input
+magnitudes of 2^17 and more has an error of 11.8 units RMS and 24 at most,
+against 11.7 and 22 for a CORDIC on the full sums, so the normalization adds
+about 0.7 unit RMS (0.00001 cycle). For smaller sums, where the floor holds
+the shift at 4, the error grows to 18 units RMS at a magnitude of 2^13
+(``make test-gen-cordic``).
+
+The reader CORDICs make the shift, the prerotation and two iterations in
+their first register stage and two iterations in each of the other four, on
+cycles L + 3 to L + 7. The frequency CORDIC makes four iterations in its
+first stage and three in each of the other two.
 
 The frequency sum S (s31, section 6.6) is normalized before its CORDIC, so that
 the precision of the angle does not depend on the signal level. Each part v is
