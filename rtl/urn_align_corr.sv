@@ -381,6 +381,12 @@ module urn_align_corr
   `URN_STATIC_ASSERT(short_fits, SHORT_W * 2 <= CONJ_W)
   `URN_STATIC_ASSERT(shift_fits, WHOLE_W - NORM_W + 2 < 2 ** SHIFT_W)
   `URN_ASSERT_KNOWN(whole_known, whole_re_q)
+  `URN_ASSERT(whole_re_fits, whole_t'(norm_t'(whole_re_q >>> whole_shift_q)) == (whole_re_q >>> whole_shift_q))
+  `URN_ASSERT(whole_im_fits, whole_t'(norm_t'(whole_im_q >>> whole_shift_q)) == (whole_im_q >>> whole_shift_q))
+  `URN_ASSERT(last_re_fits, sub_t'(norm_t'(acc_re_q[SUBS-1] >>> last_shift_q))
+                            == (acc_re_q[SUBS-1] >>> last_shift_q))
+  `URN_ASSERT(last_im_fits, sub_t'(norm_t'(acc_im_q[SUBS-1] >>> last_shift_q))
+                            == (acc_im_q[SUBS-1] >>> last_shift_q))
   `URN_ASSERT(one_period_per_unit, !(closed_q[0] && closed_q[2]) && !(closed_q[1] && closed_q[3]))
 
 endmodule
