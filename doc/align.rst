@@ -242,7 +242,7 @@ pipeline of the test is given below, for a period that ends on beat b.
 =====  ==============================================================
 Cycle  Action
 =====  ==============================================================
-b + 1  Period index of each lane, its end and start flags and weights
+b + 1  Period index of each lane, its slot and its end and start flags
 b + 2  Short phasor updated in slot m mod 4 with beat b
 b + 3  Product with the phasor before and square formed, one unit for
        even and one for odd periods, because two periods can end on
