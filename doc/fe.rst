@@ -94,7 +94,8 @@ The register stages are listed below.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-1      u of every lane from the DC state (section 3.4)
+1      u of every lane from the DC state (section 3.4), or u = 4a for the
+       ``sos`` beat of a load
 2      p = u x G. Beat sums for the DC loop, TA and dead detection
 3      w_g and q = w_g^2. DC state update. TA and dead state machines
 4      m = asym[READER] x q as two parts. Gain error and gain step
@@ -104,8 +105,9 @@ Stage  Work
 Stage 4 registers m as two parts, asym[READER] times the low eight bits of q
 (unsigned) and asym[READER] times its high bits, and each lane holds its own
 copy of asym[READER]. Each lane also holds its own copy of G, which takes the
-next value of the gain state in the same cycle as GA, so stage 2 reads G on
-exactly the same beat as before. Stage 5 forms w_g - ((m + 4096) >>> 13) as
+next value of the gain state in the same cycle as GA, or the initial gain one
+cycle before GA on a load (section 3.6), so stage 2 reads G on the same beat
+as it would read GA. Stage 5 forms w_g - ((m + 4096) >>> 13) as
 (w_g x 8192 + 4095 - m) >>> 13, one sum that takes both parts, which gives the
 same value.
 
@@ -294,11 +296,11 @@ synthesis before layout.
 ==============================  ===================================
 Measure                         Value
 ==============================  ===================================
-Cells                           8,197
-Registers                       1,168
-Slack at 1,739 ps               +11 ps
-Slack at 1,539 ps               +11 ps
-Worst path at 1,539 ps          load copy through the beat sum to L
+Cells                           7,891
+Registers                       1,112
+Slack at 1,739 ps               0 ps
+Slack at 1,539 ps               +3 ps
+Worst path at 1,539 ps          u operand into the gain product
 ==============================  ===================================
 
 Synthesis spends spare time on smaller cells, so the slack it reports stays
@@ -311,15 +313,25 @@ register driving the multipliers of all eight lanes, the asymmetry path was
 among the longest of the whole design after buffer repair.
 
 The sector marker drives every front end and most other units, so the front
-end gives it as few loads as it can. The
-preset load of the DC and gain states of section 3.6 is written a cycle late,
-at the end of cycle c+1, from a register of its own. The ``sos`` beat takes
-u = 4a and the initial G in stage 2 instead, and the next beat reads D as zero
-in stage 1, so every beat sees the states that section 3.6 gives. Each lane
-has its own copy of that register for its stage-2 selects. With the
+end gives it as few loads as it can. The preset load of the DC and gain states
+of section 3.6 is written a cycle late, at the end of cycle c+1, from a
+register of its own, and the next beat reads D as zero in stage 1. With the
 load taken from the marker directly, the marker's path into the front ends
 missed the clock by 114 ps in the synthesis of the whole design
 (``make synth``).
+
+The ``sos`` beat of a load takes u = 4a and the initial G. Both are selected
+as the beat is registered at the end of stage 1, into the stage-2 operands
+of every lane (u and the lane's copy of G), so the select sits in front of
+those registers and stage 2 starts at its operands. With the select in stage
+2, in front of the gain product and the beat sums, the path from the load
+register through the product missed the clock by 155 ps in the synthesis of
+the whole design, and the same register through the beat sum to L was the
+longest path of the unit at 1,539 ps. The latency LAT_FE is unchanged, and
+the unit has 56 registers fewer, because the registered ADC samples and the
+lanes' copies of the load flag are no longer needed. The marker's load now
+drives the operand selects of every lane, and the whole design has not been
+synthesized with this unit.
 
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,

@@ -90,14 +90,13 @@ module urn_fe
 
   // The marker arrives late and from far away, so the preset load of the
   // DC and gain states is written a cycle after the sos beat enters, from a
-  // local register. The sos beat takes its u and G from the load values in
-  // stage 2 instead, and the next beat reads D as zero here. Every lane has
-  // its own copy of the register for its stage-2 selects.
+  // local register, and the next beat reads D as zero here. The sos beat's
+  // own u = 4a and initial G are selected into the stage-2 operand registers
+  // as the beat is registered, so stage 2 starts at its operands.
   dc_t              dc_q;
   dc_t              dc_eff;
   logic             load;
   logic             load_s1_q;
-  (* keep *) logic [LANES-1:0] load_lane_q;
   logic             active;
   u_t   [LANES-1:0] u_d;
 
@@ -111,30 +110,29 @@ module urn_fe
     end
   end
 
-  u_t          [LANES-1:0] u_s1_q;
-  adc_sample_t [LANES-1:0] adc_s1_q;
-  urn_mark_t               mark_s1_q;
-  logic                    valid_s1_q;
-  logic                    ovl_s1_q;
-  logic                    active_s1_q;
+  u_t        [LANES-1:0] u_s1_q;
+  urn_mark_t             mark_s1_q;
+  logic                  valid_s1_q;
+  logic                  ovl_s1_q;
+  logic                  active_s1_q;
 
+  // the sos beat of a load sees D = 0
   always_ff @(posedge clk_i) begin
-    u_s1_q   <= u_d;
-    adc_s1_q <= adc_i.sample;
+    for (int unsigned i = 0; i < LANES; i++) begin
+      u_s1_q[i] <= load ? (u_t'(adc_i.sample[i]) <<< 2) : u_d[i];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_s1_q   <= '0;
       load_s1_q   <= 1'b0;
-      load_lane_q <= '0;
       valid_s1_q  <= 1'b0;
       ovl_s1_q    <= 1'b0;
       active_s1_q <= 1'b0;
     end else begin
       mark_s1_q   <= mark_i;
       load_s1_q   <= load;
-      load_lane_q <= {LANES{load}};
       valid_s1_q  <= adc_i.valid;
       ovl_s1_q    <= adc_i.overload;
       active_s1_q <= active;
@@ -174,8 +172,6 @@ module urn_fe
   // does not merge them back into the gain state.
   (* keep *) logic [LANES-1:0][G_W-1:0] gain_q;
 
-  u_t                 [LANES-1:0] u_s2;
-  logic [LANES-1:0][G_W-1:0]      gain_s2;
   p_t                 [LANES-1:0] p_d;
   usum_t                          usum;
   usum_t                          abs_sum;
@@ -190,12 +186,9 @@ module urn_fe
     usum    = usum_t'(0);
     abs_sum = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      // the sos beat of a load sees D = 0 and the initial gain
-      u_s2[i]    = load_lane_q[i] ? (u_t'(adc_s1_q[i]) <<< 2) : u_s1_q[i];
-      gain_s2[i] = load_lane_q[i] ? GainInit[GA_W-1-:G_W] : gain_q[i];
-      p_d[i]     = p_t'(u_s2[i]) * p_t'({1'b0, gain_s2[i]});
-      usum       = usum + usum_t'(u_s2[i]);
-      abs_sum    = abs_sum + ((u_s2[i] < 0) ? -usum_t'(u_s2[i]) : usum_t'(u_s2[i]));
+      p_d[i]  = p_t'(u_s1_q[i]) * p_t'({1'b0, gain_q[i]});
+      usum    = usum + usum_t'(u_s1_q[i]);
+      abs_sum = abs_sum + ((u_s1_q[i] < 0) ? -usum_t'(u_s1_q[i]) : usum_t'(u_s1_q[i]));
     end
 
     // round to nearest: bit dc_mu - 1 of the product is the state add's carry-in
@@ -613,7 +606,8 @@ module urn_fe
     end
   end
 
-  // every lane's copy of G takes the next value with the state
+  // Every lane's copy of G takes the next value with the state, and the
+  // initial gain a cycle ahead of it for the sos beat of a load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ga_q <= GainInit;
@@ -623,7 +617,7 @@ module urn_fe
     end else begin
       ga_q <= ga_d;
       for (int unsigned i = 0; i < LANES; i++) begin
-        gain_q[i] <= ga_d[GA_W-1-:G_W];
+        gain_q[i] <= load ? GainInit[GA_W-1-:G_W] : ga_d[GA_W-1-:G_W];
       end
     end
   end
@@ -656,7 +650,9 @@ module urn_fe
                     && $past(rst_ni, 4) && $past(rst_ni, 5), mark_o == $past(mark_i, LAT_FE))
   `URN_ASSERT_IMPLY(erased_is_zero_a, fe_o.erase, fe_o.sample == '0)
   `URN_ASSERT(ta_matches_erase_a, ta_o == fe_o.erase)
-  `URN_ASSERT(load_copies_a, load_lane_q == {LANES{load_s1_q}})
+  for (genvar i = 0; i < LANES; i++) begin : g_gain_assert
+    `URN_ASSERT(gain_copy_a, gain_q[i] == (load_s1_q ? GainInit[GA_W-1-:G_W] : ga_q[GA_W-1-:G_W]))
+  end
   `URN_ASSERT_IMPLY(start_is_erased_a, ta_start_o, ta_o)
   `URN_ASSERT_IMPLY(start_in_sector_a, ta_start_o || dead_o, mark_o.in_sector)
   `URN_COVER(ta_start_c, ta_start_o)
