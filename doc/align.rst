@@ -940,11 +940,19 @@ D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in four parts each,
 D + 5 to 18    Parts added into the two products
 D + 6 to 19    Products added to P_r and U'_r
 D + 20         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
-               U_r, Pold_r, v_r and abs(P_r - Pold_r) registered
-D + 21         Steps on ``step_o``, N_r updated, x_r of the next block
-               registered
-D + 22         New offsets on ``ofs_o``
+               U_r, Pold_r, v_r and P_r - Pold_r registered
+D + 21         Steps on ``step_o``, abs(P_r - Pold_r) registered
+D + 22         New offsets on ``ofs_o``, abs(P_r - Pold_r) - N_r registered
+D + 23         N_r updated
+D + 24         Conditions of x_r registered
+D + 25         h_r of the next block registered
 =============  ================================================================
+
+The noise measure and the shift are formed once per block, so each of their
+cycles holds one wide add. The shift stages run on every cycle, and 5 U_r and
+3 U_r are registered from U_r a cycle ahead of the conditions. h_r holds its
+final value from cycle D + 26, and the next block reads it on its own cycle
+D + 20, at least 31 cycles later.
 
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 17
@@ -1019,17 +1027,26 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               31,094
-Registers           5,182
-Slack at 1,739 ps   +13 ps
-Slack for speed     605 ps, estimated without loads
-Worst path          Product into the P_r accumulator
+Cells               32,236
+Registers           5,653
+Slack at 1,739 ps   +29 ps
+Slack at 1,539 ps   +22 ps
+Slack for speed     603 ps, estimated without loads
+Worst path          Noise update into N_r (1,739 ps), tracking products
+                    (1,539 ps)
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
-small. The products of P_r and U'_r are formed from four narrow parts each and
-added in the next stage, so no multiplier lies on a path of its own stage
-with an adder. The whole design was not synthesized with this unit.
+small. The slack at 1,539 ps is that of the same target with the clock
+shortened by 200 ps in a copy of the constraints, the port delays kept at 40%
+of 1,739 ps. The products of P_r and U'_r are formed from four narrow parts
+each and added in the next stage, so no multiplier lies on a path of its own
+stage with an adder. The noise measure and the shift of section 6.10.7 hold
+one wide add per cycle, for 471 registers. With the change of the slope term,
+its magnitude and the update of N_r in two cycles and the three conditions
+and the shift in one, the noise measure missed the clock by 145 ps in the
+synthesis of the whole design. The whole design has not been synthesized again
+with the longer pipeline.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o`` and ``anchor_o`` with a C model written from this section on every

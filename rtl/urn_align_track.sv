@@ -628,42 +628,45 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Noise shift (D + 20 and D + 21, and every cycle for the next block)
+  // Noise shift (D + 20 to D + 23, and every cycle for the next block)
   // ===========================================================================
 
-  noise_t [NUM_READERS-1:0] noise_q;   // N_r
-  curve_t [NUM_READERS-1:0] stored_q;  // U_r
-  cross_t [NUM_READERS-1:0] prev_q;    // Pold_r
-  logic   [NUM_READERS-1:0] seen_q;    // v_r
-  noise_t [NUM_READERS-1:0] size_q;    // abs(P_r - Pold_r)
-  logic   [NUM_READERS-1:0] average_q;
+  noise_t [NUM_READERS-1:0] noise_q;    // N_r
+  curve_t [NUM_READERS-1:0] stored_q;   // U_r
+  cross_t [NUM_READERS-1:0] prev_q;     // Pold_r
+  logic   [NUM_READERS-1:0] seen_q;     // v_r
+  noise_t [NUM_READERS-1:0] change_q;   // P_r - Pold_r
+  noise_t [NUM_READERS-1:0] size_q;     // abs(P_r - Pold_r)
+  logic   [NUM_READERS-1:0][NOISE_W:0] gap_q;   // abs(P_r - Pold_r) - N_r
+  logic   [NUM_READERS-1:0] change_valid_q;
+  logic   [NUM_READERS-1:0] size_valid_q;
+  logic   [NUM_READERS-1:0] gap_valid_q;
 
-  // The change of the slope term is registered first and enters N_r on the
-  // next cycle, which no block reads before its own close.
+  // The noise average takes one wide add per cycle: the change of the slope
+  // term, its magnitude, the gap to N_r and then N_r itself. No block reads
+  // N_r before its own close, and an sos beat clears every stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stored_q  <= '0;
-      prev_q    <= '0;
-      seen_q    <= '0;
-      size_q    <= '0;
-      average_q <= '0;
+      stored_q       <= '0;
+      prev_q         <= '0;
+      seen_q         <= '0;
+      change_q       <= '0;
+      change_valid_q <= '0;
     end else if (sos_in) begin
-      stored_q  <= '0;
-      prev_q    <= '0;
-      seen_q    <= '0;
-      average_q <= '0;
+      stored_q       <= '0;
+      prev_q         <= '0;
+      seen_q         <= '0;
+      change_valid_q <= '0;
     end else begin
-      average_q <= '0;
+      change_valid_q <= '0;
       if (cross_done_q && block_live) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           if (block_enable_q[r]) begin
-            logic signed [NOISE_W-1:0] change;
-            change       = NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]);
-            size_q[r]    <= noise_t'(change[NOISE_W-1] ? -change : change);
-            average_q[r] <= seen_q[r];
-            prev_q[r]    <= cross_q[r];
-            stored_q[r]  <= curve_q[r];
-            seen_q[r]    <= 1'b1;
+            change_q[r]       <= $unsigned(NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]));
+            change_valid_q[r] <= seen_q[r];
+            prev_q[r]         <= cross_q[r];
+            stored_q[r]       <= curve_q[r];
+            seen_q[r]         <= 1'b1;
           end
         end
       end
@@ -672,43 +675,74 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      size_q       <= '0;
+      gap_q        <= '0;
+      size_valid_q <= '0;
+      gap_valid_q  <= '0;
+    end else if (sos_in) begin
+      size_valid_q <= '0;
+      gap_valid_q  <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        logic signed [NOISE_W-1:0] change;
+        change     = $signed(change_q[r]);
+        size_q[r]  <= $unsigned(change[NOISE_W-1] ? -change : change);
+        gap_q[r]   <= $unsigned($signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]}));
+      end
+      size_valid_q <= change_valid_q;
+      gap_valid_q  <= size_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       noise_q <= '0;
     end else if (sos_in) begin
       noise_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (average_q[r]) begin
-          logic signed [NOISE_W:0] gap;
-          gap        = $signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]});
-          noise_q[r] <= noise_t'($signed({1'b0, noise_q[r]}) + (gap >>> 4));
+        if (gap_valid_q[r]) begin
+          noise_q[r] <= noise_t'($signed({1'b0, noise_q[r]}) + ($signed(gap_q[r]) >>> 4));
         end
       end
     end
   end
 
-  // The shift is formed ahead from the stored values, so the step stage keeps
-  // only the barrel shift.
+  // The shift is formed ahead from the stored values over three cycles, so
+  // the step stage keeps only the barrel shift. Its inputs are not aligned
+  // in time, because they settle by D + 26 and the next close reads the
+  // shift on D + 51 at the earliest.
+  limit_t [NUM_READERS-1:0] curve5_q;
+  limit_t [NUM_READERS-1:0] curve3_q;
+  logic   [NUM_READERS-1:0][1:0] extra_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      curve5_q       <= '0;
+      curve3_q       <= '0;
+      extra_q        <= '0;
       reader_shift_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        limit_t      noise;
-        limit_t      curve;
-        logic [2:0]  extra;
-        logic [4:0]  sum;
-        noise = limit_t'($signed({1'b0, noise_q[r]}));
-        curve = limit_t'(stored_q[r]);
-        extra = '0;
+        limit_t     noise;
+        limit_t     curve;
+        logic [4:0] sum;
+        noise       = limit_t'($signed({1'b0, noise_q[r]}));
+        curve       = limit_t'(stored_q[r]);
+        curve5_q[r] <= curve * 5;
+        curve3_q[r] <= curve * 3;
+        extra_q[r]  <= '0;
         if (curve > 0) begin
-          extra = 3'(noise <<< 5 >= curve) + 3'(noise <<< 7 >= curve * 5)
-                  + 3'(noise <<< 6 >= curve * 3);
+          extra_q[r] <= 2'(noise <<< 5 >= curve) + 2'(noise <<< 7 >= curve5_q[r])
+                        + 2'(noise <<< 6 >= curve3_q[r]);
         end
-        sum = 5'(block_shift_q) + 5'(extra);
+        sum = 5'(block_shift_q) + 5'(extra_q[r]);
         reader_shift_q[r] <= sum > 5'(EXTRA_MAX) ? shift_t'(EXTRA_MAX) : shift_t'(sum);
       end
     end
   end
+
+  `URN_STATIC_ASSERT(shift_before_next_close, TRACK_BLOCK > 5)
 
   // ===========================================================================
   // Assertions
