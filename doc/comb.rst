@@ -3,8 +3,7 @@
 =============
 
 The combiner (``urn_comb``) filters each reader's compacted baud stream with a
-16-tap FIR branch and sums the branches into one combined stream. The branch
-outputs are also exported, because the alignment loop takes their slope. The
+16-tap FIR branch and sums the branches into one combined stream. The
 coefficients come from the adaptation engine (section 8). A beat leaves exactly
 LAT_COMB = 3 cycles after it entered, with its control word (marker and count
 n) unchanged.
@@ -24,7 +23,6 @@ erase_i     in    logic [reader]                      Reader's beat is erased
 mask_i      in    logic [reader]                      Reader enabled and not dead (live)
 coef_i      in    coef_t [reader][tap]                Live coefficients
 comb_o      out   urn_comb_beat_t                     Combined beat
-branch_o    out   comb_sample_t [reader][lane]        Branch outputs
 sat_o       out   logic                               Pulse: the beat on comb_o saturated
 ==========  ====  ==================================  ==========================================
 
@@ -64,19 +62,15 @@ Value        Format  Definition
 ===========  ======  =============================================================
 product      s22     c_r[t] x x_r[k - t], exact
 S_r          s26     sum of the 16 products of the branch, exact
-branch       s12     sat_12((S_r + 256) >>> 9)
 C            s28     sum of S_r over the contributing readers, exact
 combined     s12     sat_12((C + 256) >>> 9)
 ===========  ======  =============================================================
 
 Rounding is to nearest with ties toward plus infinity. The combined sample is
-rounded once from the exact sum, so it can differ by one LSB from the sum of
-the rounded branch outputs. The branch outputs do not saturate the combined
-sample and raise no flag.
+rounded once from the exact sum of the branches.
 
 A reader contributes to C when its ``mask_i`` is high and its ``erase_i`` is
-low on the cycle the beat enters. The branch output of every reader is formed
-in any case.
+low on the cycle the beat enters.
 
 7.4 Output beat
 ===============
@@ -84,7 +78,7 @@ in any case.
 For lanes k below n, ``comb_o.sample[k]`` is the combined sample and
 ``comb_o.erase[k]`` is the OR of ``erase_i[r]`` over the readers with
 ``mask_i[r]`` high on the cycle the beat entered. For lanes at or above n the
-sample, erasure flag and branch outputs are zero. ``sat_o`` is high for one
+sample and erasure flag are zero. ``sat_o`` is high for one
 cycle with a beat on ``comb_o`` in which at least one lane below n saturated,
 so the register block counts saturated beats, not samples.
 
@@ -114,9 +108,8 @@ Stage  Cycle      Work
                   registered
 2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
-3      c+2        One carry-propagate add per branch and one for the
-                  three-way sum, rounding, saturation, erasure and
-                  saturation flags
+3      c+2        Carry-propagate add of the sum over the readers,
+                  rounding, saturation, erasure and saturation flags
 =====  =========  ==========================================================
 
 Each product is formed from the five radix-4 Booth digits of its sample. Row
@@ -128,9 +121,9 @@ positive 22-bit words, whose sum is the product plus the bias 2^12 x 341. A
 product outside the window is registered as the bias alone. Stage 2 adds the
 32 words of a branch with 4:2 compressors modulo 2^28, removes the sixteen
 biases with one 3:2 level and registers the result as two words whose sum is
-S_r. Stage 3 adds the two words once for the branch output and, after a
-further compressor level per reader, once for the combined sum. Every value
-stays exact, so the results of section 7.3 are unchanged.
+S_r. Stage 3 merges the readers' words with one compressor level per further
+reader and adds the result once for the combined sum. Every value stays exact,
+so the results of section 7.3 are unchanged.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -157,10 +150,10 @@ as estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           153,348
-Registers                       17,031
-Slack at 1,739 ps               +5 ps
-Slack at 1,539 ps               +23 ps
+Cells                           148,883
+Registers                       16,743
+Slack at 1,739 ps               +22 ps
+Slack at 1,539 ps               +39 ps
 Worst path                      contributing readers to ``sat_o``
 ==============================  ==================================
 
@@ -169,14 +162,17 @@ stays small whatever the logic depth. The second slack is that of the same
 target with the clock shortened by 200 ps in a copy of the constraints, the
 port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. The
 carry-save products add 1,800 registers to the unit against the two registered
-parts of each product, and take the carry-propagate add out of stage 1.
+parts of each product, and take the carry-propagate add out of stage 1. The
+combiner has no branch outputs, because the offset tracking works on the deep
+decisions and the interpolated samples, which saves 288 registers with three
+readers.
 
 The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
 written from this section, with random lane counts from 0 to 8, coefficients
 changing on every beat, random tap windows including counts outside 8 to 16,
 sector starts 64 to 300 beats apart, random masks and erasures, stretches with
 full-scale samples and coefficients that saturate, and a reset in mid-traffic.
-Every output lane, branch output, erasure flag and ``sat_o`` is compared on
-every beat. A second instance built for two readers takes readers 0 and 1 of
-the same stimulus. Its branch outputs are compared on every beat, and its
-combined beat on the beats on which reader 2 is masked (9,283 of them).
+Every output lane, erasure flag and ``sat_o`` is compared on every beat. A
+second instance built for two readers takes readers 0 and 1 of the same
+stimulus, and its combined beat is compared on the beats on which reader 2 is
+masked (9,283 of them).

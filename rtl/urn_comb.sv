@@ -22,7 +22,6 @@ module urn_comb
   input  logic            [NUM_READERS-1:0]               mask_i,
   input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
   output urn_comb_beat_t                                  comb_o,
-  output comb_sample_t    [NUM_READERS-1:0][   LANES-1:0] branch_o,
   output logic                                            sat_o
 );
 
@@ -301,7 +300,7 @@ module urn_comb
   // The two words of a product start as one redundant pair, and pairs are
   // merged by 4:2 compressors. The biases of the 16 products leave with one
   // more 3:2 level. The stage ends without a carry-propagate add, which the
-  // next stage does once for the branch and once for the sum.
+  // next stage does once for the sum.
   always_comb begin
     node = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -337,19 +336,17 @@ module urn_comb
   end
 
   // ===========================================================================
-  // Stage 3: branch outputs and combined sum
+  // Stage 3: combined sum
   // ===========================================================================
 
-  redundant_t     [      LANES-1:0]            merged;
-  total_t         [      LANES-1:0]            total;
-  logic           [      LANES-1:0]            lane_valid;
-  urn_comb_beat_t                              comb_d;
-  comb_sample_t   [NUM_READERS-1:0][LANES-1:0] branch_d;
-  logic                                        sat_d;
+  redundant_t     [LANES-1:0] merged;
+  total_t         [LANES-1:0] total;
+  logic           [LANES-1:0] lane_valid;
+  urn_comb_beat_t             comb_d;
+  logic                       sat_d;
 
   always_comb begin
     comb_d     = '0;
-    branch_d   = '0;
     sat_d      = 1'b0;
     comb_d.ctl = ctl_s2_q;
     for (int unsigned k = 0; k < LANES; k++) begin
@@ -359,11 +356,6 @@ module urn_comb
         merged[k] = add4(merged[k], contrib_s2_q[r] ? sum_q[r][k] : redundant_t'(0));
       end
       total[k] = merged[k].sum + merged[k].carry;
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (lane_valid[k]) begin
-          branch_d[r][k] = round_sat(sum_q[r][k].sum + sum_q[r][k].carry);
-        end
-      end
       if (lane_valid[k]) begin
         comb_d.sample[k] = round_sat(total[k]);
         comb_d.erase[k]  = erase_s2_q;
@@ -374,13 +366,11 @@ module urn_comb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comb_o   <= '0;
-      branch_o <= '0;
-      sat_o    <= 1'b0;
+      comb_o <= '0;
+      sat_o  <= 1'b0;
     end else begin
-      comb_o   <= comb_d;
-      branch_o <= branch_d;
-      sat_o    <= sat_d;
+      comb_o <= comb_d;
+      sat_o  <= sat_d;
     end
   end
 
@@ -388,18 +378,12 @@ module urn_comb
   // Assertions
   // ===========================================================================
 
-  function automatic logic idle_lanes_clear(
-      input urn_comb_beat_t beat, input comb_sample_t [NUM_READERS-1:0][LANES-1:0] branch);
+  function automatic logic idle_lanes_clear(input urn_comb_beat_t beat);
     idle_lanes_clear = 1'b1;
     for (int unsigned k = 0; k < LANES; k++) begin
       if (cnt_t'(k) >= beat.ctl.n) begin
         if ((beat.sample[k] != comb_sample_t'(0)) || beat.erase[k]) begin
           idle_lanes_clear = 1'b0;
-        end
-        for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          if (branch[r][k] != comb_sample_t'(0)) begin
-            idle_lanes_clear = 1'b0;
-          end
         end
       end
     end
@@ -409,7 +393,7 @@ module urn_comb
   `URN_ASSERT_KNOWN(ctl_known_a, comb_o.ctl)
   `URN_ASSERT_IMPLY(ctl_latency_a, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni, 3),
                     comb_o.ctl == $past(ctl_i, LAT_COMB))
-  `URN_ASSERT(idle_lanes_zero_a, idle_lanes_clear(comb_o, branch_o))
+  `URN_ASSERT(idle_lanes_zero_a, idle_lanes_clear(comb_o))
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
 

@@ -96,11 +96,6 @@ module urn_tdmr_core
   interp_sample_t  [NUM_READERS-1:0][LANES-1:0] interp_sample;
   logic            [NUM_READERS-1:0]         interp_erase;
   urn_comb_beat_t                            comb_beat;
-  // The offset tracking works on the deep decisions, so the branch outputs of
-  // the combiner have no load.
-  // verilator lint_off UNUSEDSIGNAL
-  comb_sample_t    [NUM_READERS-1:0][LANES-1:0] branch_sample;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                      comb_sat;
   urn_fast_dec_t                             fast_dec;
   urn_deep_dec_t                             deep_dec;
@@ -353,7 +348,6 @@ module urn_tdmr_core
     .mask_i   (reader_mask),
     .coef_i   (coef),
     .comb_o   (comb_beat),
-    .branch_o (branch_sample),
     .sat_o    (comb_sat)
   );
 

@@ -103,7 +103,6 @@ module tb_adapt;
   logic            [    Readers-1:0]               interp_erase;
   logic            [      LANES-1:0]               interp_bits;
   urn_comb_beat_t                                  comb;
-  comb_sample_t    [    Readers-1:0][   LANES-1:0] branch;
   logic                                            comb_sat;
   urn_deep_dec_t                                   deep;
   urn_seq_state_e                                  seq_state;
@@ -125,7 +124,6 @@ module tb_adapt;
     .mask_i  (mask),
     .coef_i  (coef),
     .comb_o  (comb),
-    .branch_o(branch),
     .sat_o   (comb_sat)
   );
 

@@ -18,7 +18,6 @@ static int     active[READERS][TAPS];
 static int     sample_in[READERS][LANES];
 static int     coef_in[READERS][TAPS];
 static int     out_comb[LANES];
-static int     out_branch[READERS][LANES];
 static int     out_erase;
 static int     out_sat;
 
@@ -88,9 +87,6 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
 
     for (int k = 0; k < LANES; k++) {
         out_comb[k] = 0;
-        for (int r = 0; r < READERS; r++) {
-            out_branch[r][k] = 0;
-        }
     }
 
     for (int k = 0; k < n; k++) {
@@ -105,8 +101,6 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
                     sum += (int64_t)coef_in[r][t] * history[r][j % HIST_MAX];
                 }
             }
-            int dummy = 0;
-            out_branch[r][k] = round_sat12(sum, &dummy);
             if (((mask >> r) & 1) && !((erase >> r) & 1)) {
                 total += sum;
             }
@@ -119,6 +113,5 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
 }
 
 int comb_model_comb(int lane) { return out_comb[lane]; }
-int comb_model_branch(int reader, int lane) { return out_branch[reader][lane]; }
 int comb_model_erase(void) { return out_erase; }
 int comb_model_sat(void) { return out_sat; }

@@ -33,10 +33,6 @@ module tb_comb;
     input int erase
   );
   import "DPI-C" function int comb_model_comb(input int lane);
-  import "DPI-C" function int comb_model_branch(
-    input int reader,
-    input int lane
-  );
   import "DPI-C" function int comb_model_erase();
   import "DPI-C" function int comb_model_sat();
 
@@ -57,7 +53,6 @@ module tb_comb;
   logic            [Readers-1:0]               mask;
   coef_t           [Readers-1:0][FIR_TAPS-1:0] coef;
   urn_comb_beat_t                              comb;
-  comb_sample_t    [Readers-1:0][   LANES-1:0] branch;
   logic                                        sat;
 
   urn_comb #(
@@ -72,13 +67,11 @@ module tb_comb;
     .mask_i  (mask),
     .coef_i  (coef),
     .comb_o  (comb),
-    .branch_o(branch),
     .sat_o   (sat)
   );
 
   // the two-reader build on readers 0 and 1 of the same stimulus
   urn_comb_beat_t                                   comb2;
-  comb_sample_t    [    Readers-2:0][   LANES-1:0] branch2;
   logic                                             sat2;
 
   urn_comb #(
@@ -93,7 +86,6 @@ module tb_comb;
     .mask_i  (mask[Readers-2:0]),
     .coef_i  (coef[Readers-2:0]),
     .comb_o  (comb2),
-    .branch_o(branch2),
     .sat_o   (sat2)
   );
 
@@ -107,7 +99,6 @@ module tb_comb;
   typedef struct {
     urn_baud_ctl_t ctl;
     int            comb[LANES];
-    int            branch[Readers][LANES];
     logic          erase;
     logic          sat;
     logic          last_masked;  // the last reader adds nothing, so two readers give the same sum
@@ -142,28 +133,8 @@ module tb_comb;
                    comb.erase[k], e.comb[k], lane_erase);
         end
       end
-      for (int r = 0; r < Readers; r++) begin
-        if (int'(branch[r][k]) != e.branch[r][k]) begin
-          errors++;
-          if (errors < 10) begin
-            $display("beat %0d reader %0d lane %0d: branch %0d, expected %0d", index, r, k,
-                     branch[r][k], e.branch[r][k]);
-          end
-        end
-      end
     end
-    // two-reader build: branches always, the sum when the last reader is masked
-    for (int k = 0; k < LANES; k++) begin
-      for (int r = 0; r < Readers - 1; r++) begin
-        if (int'(branch2[r][k]) != e.branch[r][k]) begin
-          errors++;
-          if (errors < 10) begin
-            $display("beat %0d two readers, reader %0d lane %0d: branch %0d, expected %0d", index,
-                     r, k, branch2[r][k], e.branch[r][k]);
-          end
-        end
-      end
-    end
+    // two-reader build: the sum when the last reader is masked
     if (e.last_masked) begin
       if (comb2.ctl !== e.ctl || sat2 !== e.sat) begin
         errors++;
@@ -299,9 +270,6 @@ module tb_comb;
       expected[beat].last_masked = !mask[Readers-1];
       for (int k = 0; k < LANES; k++) begin
         expected[beat].comb[k] = comb_model_comb(k);
-        for (int r = 0; r < Readers; r++) begin
-          expected[beat].branch[r][k] = comb_model_branch(r, k);
-        end
       end
     end
 
