@@ -175,7 +175,7 @@ is 1 when the beat has at least one contributing lane and 0 otherwise. Both
 results are clamped to their accumulator range. The step s is limited to
 -2^25 to 2^25 - 1 before the subtraction, which never changes the result,
 because any larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any
-tap of branch r) or ``target_sat_o`` for one cycle, one cycle after the
+tap of branch r) or ``target_sat_o`` for one cycle, on the cycle on which the
 clamped value first shows on the outputs (cycle D + 8). The register block
 keeps them as the sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never
 goes unreported. A coefficient that does not update this beat (section 8.5)
@@ -241,7 +241,7 @@ the other part adapts on them.
 8.7 Pipeline and update latency
 ===============================
 
-The update is pipelined over seven stages, given below.
+The update is pipelined over eight stages, given below.
 
 =====  ========  ==========================================================
 Stage  Cycle     Work
@@ -256,52 +256,56 @@ E      D         Reference level, error, lane conditions, input window,
 4      D + 4     Step-size shifts by the schedule, rounding bits
 5      D + 5     Rounding bits added, centroid correction, step limit,
                  target leak
-6      D + 6     Accumulate and clamp, count B, live copies
+6      D + 6     Accumulate and clamp, count B
+7      D + 7     Live copies
 =====  ========  ==========================================================
 
 The new values of coefficients and target are on ``coef_o`` and ``target_o``
-from cycle D + 7, six cycles after the beat's error is on ``err_o``. This
-LMS update delay is ADAPT_UPD_LAT = 6 in the reference model. A beat entering
-the combiner on cycle D + 7 is the first one filtered with them. With the
-current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made from a
-beat entering the combiner on cycle I first acts on the beat entering on cycle
-I + 17, and the error of that beat is on ``err_o`` on cycle I + 28.
+from cycle D + 8, seven cycles after the beat's error is on ``err_o``. This
+LMS update delay is ADAPT_UPD_LAT = 7 in the reference model, whose
+accumulators take the update six cycles after ``err_o`` (ADAPT_ACC_LAT). A
+beat entering the combiner on cycle D + 8 is the first one filtered with them.
+With the current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made
+from a beat entering the combiner on cycle I first acts on the beat entering
+on cycle I + 18, and the error of that beat is on ``err_o`` on cycle I + 29.
 
 Every load of the live values has a register of its own beside it: one per
 combiner branch (``coef_o[r]``), one for the detector's reference levels
-(``target_o``) and one for the error of section 8.4. Each copy takes the
-accumulators' next value on the same clock edge as the accumulators, so all
-loads see an update from the same beat, cycle D + 7. The register block reads
-the same ``coef_o`` and ``target_o`` for its snapshot. ``target_o`` is zero at
-and above the registered ``target_len``, so the copies are written with the
-next sector's length on cycle S.
+(``target_o``) and one for the error of section 8.4. In stage 7 every copy
+takes the value that the accumulators hold, so all loads see an update from
+the same beat, cycle D + 8. A preset load is the exception. It is written into
+the copies on cycle S, on the same edge as into the accumulators, so that
+``coef_o`` and ``target_o`` show the preset from cycle I (section 8.3). The
+register block reads the same ``coef_o`` and ``target_o`` for its snapshot.
+``target_o`` is zero at and above the registered ``target_len``, so the copies
+are written with the next sector's length on cycle S.
 
 The update delay limits the gain of the two adaptive loops. A mode that an
 update scales by 1 - k, with the update written at the end of cycle n from the
-state of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The LMS
-update written at the end of cycle D + 6 comes from the beat that entered the
-combiner on cycle D - 10, so d = 16 and the limit is 0.095 (0.101 for the
-six-stage update, d = 15). The step sizes of a zone must keep the fastest
+state of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The
+live values written at the end of cycle D + 7 come from the beat that entered
+the combiner on cycle D - 10, so d = 17 and the limit is 0.090 (0.095 without
+stage 7, d = 16). The step sizes of a zone must keep the fastest
 mode's gain below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
 contributing lanes and P the summed mean square of the FIR input samples over
 every active tap of every branch, in interpolated-sample LSB squared.
 
 On the zones of the accuracy test, ``make test-gen-budget`` (section 13.4)
 gives the LMS share of the MMSE below, with the rounded steps and the target
-leak of section 8.6. The row of ADAPT_UPD_LAT = 5 is from a copy of the
-reference model with the shorter delay and the same sources otherwise. The
-longer loop changes the share by less than 0.15% of the MMSE, and the share
-stays below its budget of 4.5% at every rate.
+leak of section 8.6. The row of ADAPT_UPD_LAT = 6 is from the same sources
+without stage 7. The longer loop changes the share by less than 0.1% of the
+MMSE, and the share stays below its budget of 4.5% at every rate.
 
 ================  ==========  ==========  ==========
 ADAPT_UPD_LAT     40%         70%         97% + 1%
 ================  ==========  ==========  ==========
-5                 2.42%       2.12%       2.61%
-6                 2.28%       2.24%       2.74%
+6                 2.27%       2.21%       2.80%
+7                 2.34%       2.30%       2.77%
 ================  ==========  ==========  ==========
 
-The centroid correction of section 8.8 is formed from M_r of cycle D + 1 and
-written at the end of cycle D + 6, so d = 5. Its largest gain,
+The centroid correction of section 8.8 is formed from the accumulators'
+M_r of cycle D + 1 and written into them at the end of cycle D + 6, so
+d = 5 and stage 7 is not part of its loop. Its largest gain,
 2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.285 (0.347 for
 d = 4).
 
@@ -313,7 +317,7 @@ their split is not defined by the error alone. The engine therefore holds the
 first moment of each branch about the centre tap near a reference:
 
    M_r = sum over active taps t of (t - 8) x c_r[t]      (s20, coefficients
-   as on ``coef_o``)
+   A[23:12] as the accumulators hold them)
 
 The reference R_r is M_r of the preset over the new window. It is taken from
 the moment pipeline below two cycles after a preset load (section 8.3), when
@@ -325,7 +329,7 @@ Every update subtracts 2 x (t - 8) x (M_r - R_r) from the accumulator of tap t (
 below the stability limit of the loop for every window (section 8.7).
 
 The moment used by the update of the beat on cycle D is M_r(D + 1), formed
-from ``coef_o`` on cycle D + 1. It is summed in groups of four taps on cycle
+from the accumulators on cycle D + 1, which ``coef_o`` shows on cycle D + 2. It is summed in groups of four taps on cycle
 D + 1, the groups are added on cycle D + 2, M_r - R_r is formed on cycle
 D + 3, and the correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 4
 for stage 5 on cycle D + 5.
@@ -359,18 +363,21 @@ as estimated by synthesis before layout.
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           182,001
+Cells                           183,851
 Registers                       25,965
-Slack at 1,739 ps               +16 ps
-Slack at 1,539 ps               +12 ps
-Worst path at 1,539 ps          error copy to the upper-half products
+Slack at 1,739 ps               +32 ps
+Slack at 1,539 ps               -15 ps
+Worst path at 1,539 ps          lower-half products into the joined
+                                halves (gradient stage 2)
 ==============================  =======================================
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured by the same
 target with the clock of ``syn/urn_tdmr.sdc`` shortened by 200 ps in a copy,
-the port delays kept at 40% of 1,739 ps. The unit met that clock with 12 ps
-to spare, so its margin at 1,739 ps is about 212 ps.
+the port delays kept at 40% of 1,739 ps. The unit missed that clock by 15 ps
+in stage 2 of the gradients, so its margin at 1,739 ps is about 185 ps. Before
+stage 7 it met that clock with 12 ps to spare, with the worst path in stage 1
+of the gradients, which stage 7 does not touch.
 
 Several choices in the update path come from timing. Each sample is split into
 a signed upper and an unsigned lower half of five bits, and stage 1 forms the
@@ -401,6 +408,13 @@ of stage 6 are carry selects. Each forms its upper half for both carries of
 the lower half and takes the one that the lower half's carry selects. As plain
 sums they missed the shortened clock by 117 ps and 94 ps. The seventh stage
 costs about 1,450 registers.
+
+The live copies take the accumulators' registered value in stage 7 rather
+than their next value, because the path from the accumulators through the
+difference, the clamp and the load select into the copies missed the clock
+by 141 ps in the synthesis of the whole design. The copies existed before,
+so stage 7 adds no register. The whole design has not been synthesized again
+with it.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
@@ -437,12 +451,16 @@ over the twelve sectors (0.003 to 0.014 tap per sector and at most 0.16 tap on
 four seeds). The run measures the update delay of section 8.7 after every
 preset load that leaves something to adapt. Cycle D is that of the first beat
 of the sector whose error shows a contributing lane. No accumulator may change
-before cycle D + 7, and one must change on it. The run fails unless at least
-four loads are measured and every one gives seven cycles (five loads on each of
-four seeds). The main target tap is checked against the zone's value on every
-cycle after the first load. Assertions in the unit check that every clamp
-raises its flag two cycles later, that the main tap changes only on a load,
-and that every copy of the live values and of the shift equals its master.
+before cycle D + 7, and one must change on it. On every cycle that follows
+neither a preset load nor a reset, ``coef_o`` and ``target_o`` must equal the
+accumulators of the cycle before, so the outputs show the update from cycle
+D + 8. The run fails unless at least four loads are measured, and with seed 1
+it measures five, each with the update on the outputs eight cycles after D.
+The main target tap is checked against the zone's value on every cycle after
+the first load. Assertions in the unit check that every clamp raises its flag
+two cycles later, that the main tap changes only on a load, that every copy of
+the live values equals the accumulators of the cycle before, or the preset
+after a load, and that every copy of the shift equals its master.
 A reset in the middle of a sector checks that every output is zero in reset,
 and the model restarts with the unit. The two-reader configuration is not
 simulated, and the reader offset of section 8.8 is not part of this unit.

@@ -808,25 +808,35 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Live copies, one beside each load
+  // Stage 7: live copies, one beside each load
   // ===========================================================================
 
-  // Each load of the live values has its own register, which takes the next
-  // value of the accumulators on the same edge as they do. The keep attribute
-  // stops synthesis from merging the copies into the accumulators.
+  // Each load of the live values has its own register, and every copy takes
+  // the accumulators as they stand, a cycle after their update. A preset load
+  // goes into the copies directly on the same edge as into the accumulators,
+  // so the sos beat is still filtered with the preset. The keep attribute
+  // stops synthesis from merging the copies.
   (* keep *) coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_q;
   (* keep *) tap_t  [TARGET_TAPS-1:0]               target_live_q;
+  coef_t            [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_d;
   tap_t             [TARGET_TAPS-1:0]               target_d;
 
   // the target length changes with the sector fields
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        coef[r][t] = coef_acc_q[r][t][COEF_ACC_W-1-:COEF_W];
+        coef[r][t]        = coef_acc_q[r][t][COEF_ACC_W-1-:COEF_W];
+        coef_live_d[r][t] = load ? preset_coef_i[r][t] : coef[r][t];
       end
     end
     for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
-      target_d[j] = (3'(j) < target_len_d) ? tap_acc_d[j][TAP_ACC_W-1-:TAP_W] : tap_t'(0);
+      if (3'(j) >= target_len_d) begin
+        target_d[j] = tap_t'(0);
+      end else if (load) begin
+        target_d[j] = cfg_i.zone.target[j];
+      end else begin
+        target_d[j] = tap_acc_q[j][TAP_ACC_W-1-:TAP_W];
+      end
     end
   end
 
@@ -836,11 +846,7 @@ module urn_adapt
       target_live_q <= '0;
       target_err_q  <= '0;
     end else begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          coef_live_q[r][t] <= coef_acc_d[r][t][COEF_ACC_W-1-:COEF_W];
-        end
-      end
+      coef_live_q   <= coef_live_d;
       target_live_q <= target_d;
       target_err_q  <= target_d;
     end
@@ -850,7 +856,7 @@ module urn_adapt
   // Outputs
   // ===========================================================================
 
-  // clamp flags leave a cycle after the clamped value, off the accumulator path
+  // clamp flags leave with the clamped value on the outputs, off the accumulator path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_sat_o   <= '0;
@@ -896,15 +902,36 @@ module urn_adapt
     end
   end
 
-  // target as the accumulators give it, copies of the shift that differ, and
-  // the LSBs of the centroid correction
-  tap_t [TARGET_TAPS-1:0]                  target_master;
+  // live values as the accumulators of the cycle before give them, copies of
+  // the shift that differ, and the LSBs of the centroid correction
+  logic                                    load_past_q;
+  coef_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_past_q;
+  tap_t     [TARGET_TAPS-1:0]              target_past_q;
+  coef_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_master;
+  tap_t     [TARGET_TAPS-1:0]              target_master;
   logic                                    shift_split;
-  logic [NUM_READERS-1:0][FIR_TAPS-1:0]    corr_lsb;
+  logic     [NUM_READERS-1:0][FIR_TAPS-1:0] corr_lsb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_past_q    <= 1'b0;
+      coef_past_q    <= '0;
+      target_past_q  <= '0;
+    end else begin
+      load_past_q    <= load;
+      coef_past_q    <= coef;
+      for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+        target_past_q[j] <= tap_acc_q[j][TAP_ACC_W-1-:TAP_W];
+      end
+    end
+  end
 
   always_comb begin
+    coef_master = load_past_q ? coef : coef_past_q;
     for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
-      target_master[j] = (3'(j) < target_len_q) ? tap_acc_q[j][TAP_ACC_W-1-:TAP_W] : tap_t'(0);
+      tap_t past;
+      past             = load_past_q ? tap_acc_q[j][TAP_ACC_W-1-:TAP_W] : target_past_q[j];
+      target_master[j] = (3'(j) < target_len_q) ? past : tap_t'(0);
     end
     shift_split = 1'b0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -925,7 +952,7 @@ module urn_adapt
   `URN_ASSERT(bits_only_grow_a, $past(load) || (bits_q >= $past(bits_q)))
   `URN_ASSERT(discard_ahead_a, upd_ok_q == upd_ok)
   `URN_ASSERT(x_deep_copy_a, x_deep_o == x_lanes)
-  `URN_ASSERT(coef_copy_a, coef_o == coef)
+  `URN_ASSERT(coef_copy_a, coef_o == coef_master)
   `URN_ASSERT(target_copies_a, (target_o == target_master) && (target_err_q == target_master))
   `URN_ASSERT(shift_copies_a, !shift_split)
   `URN_ASSERT(corr_even_a, corr_lsb == '0)

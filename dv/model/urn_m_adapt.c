@@ -29,22 +29,17 @@ void urn_m_adapt_reset(urn_adapt_t *a)
 /* coefficients on coef_o this cycle; a preset load shows from the next cycle */
 void urn_m_adapt_coef(const urn_model_t *m, int16_t coef[MAX_READERS][FIR_TAPS])
 {
-    int r, t;
-
-    for (r = 0; r < MAX_READERS; r++)
-        for (t = 0; t < FIR_TAPS; t++)
-            coef[r][t] = (int16_t)urn_asr(m->p.adapt.acc[r][t], 12);
+    memcpy(coef, m->p.adapt.live, sizeof(m->p.adapt.live));
 }
 
 /* target_o: zero at and above the registered target length */
 int32_t urn_m_adapt_target(const urn_state_t *p, int j)
 {
-    if (j >= p->adapt.target_len)
-        return 0;
-    return (int32_t)urn_asr(p->adapt.tacc[j], 12);
+    return p->adapt.live_target[j];
 }
 
-/* first moment about the centre tap over the active window, as on coef_o */
+/* first moment about the centre tap over the active window, from the
+   accumulators */
 static int64_t moment(const int32_t *acc, int first, int last)
 {
     int64_t mo = 0;
@@ -186,11 +181,11 @@ void urn_m_adapt_cycle(urn_model_t *m)
     }
 
     /* ---- update pipeline, written in stage 6 ---- */
-    for (k = ADAPT_UPD_LAT - 1; k > 0; k--)
+    for (k = ADAPT_ACC_LAT - 1; k > 0; k--)
         na->upd[k] = pa->upd[k - 1];
     na->upd[0] = u;
 
-    /* centroid error from coef_o of cycle D + 1 */
+    /* centroid error from the accumulators of cycle D + 1 */
     for (r = 0; r < m->readers; r++)
         na->upd[1].mdiff[r] = moment(pa->acc[r], pa->first[r], pa->last[r]) - pa->mref[r];
 
@@ -203,7 +198,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
 
     /* stage 5: target leak from the accumulators of cycle D + 5 */
     for (j = 1; j < TARGET_TAPS; j++) {
-        urn_adapt_upd_t *a = &na->upd[ADAPT_UPD_LAT - 1];
+        urn_adapt_upd_t *a = &na->upd[ADAPT_ACC_LAT - 1];
         int64_t dist = (int64_t)pa->tacc[j] - 4096 * (int64_t)pa->zone_target[j];
         a->leak[j] = a->contributes ? urn_round_half_up(dist, TARGET_LEAK) : 0;
     }
@@ -213,7 +208,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
     memset(na->coef_sat_d, 0, sizeof(na->coef_sat_d));
     na->target_sat_d = 0;
     {
-        const urn_adapt_upd_t *a = &pa->upd[ADAPT_UPD_LAT - 1];
+        const urn_adapt_upd_t *a = &pa->upd[ADAPT_ACC_LAT - 1];
         if (a->valid && a->epoch == na->epoch) {
             na->bits = (uint16_t)urn_clamp((int64_t)pa->bits + a->lanes, 0, 65535);
             for (r = 0; r < m->readers; r++)
@@ -242,6 +237,13 @@ void urn_m_adapt_cycle(urn_model_t *m)
         }
     }
 
+    /* ---- live copies: the accumulators before this edge, or the preset ---- */
+    for (r = 0; r < MAX_READERS; r++)
+        for (t = 0; t < FIR_TAPS; t++)
+            na->live[r][t] = (int16_t)urn_asr(pa->acc[r][t], 12);
+    for (j = 0; j < TARGET_TAPS; j++)
+        na->live_target[j] = j < na->target_len ? (int16_t)urn_asr(pa->tacc[j], 12) : 0;
+
     /* ---- preset load, overrides any update of this edge ---- */
     if (start && cfg->load_preset) {
         na->bits = 0;
@@ -252,5 +254,10 @@ void urn_m_adapt_cycle(urn_model_t *m)
         }
         for (j = 0; j < TARGET_TAPS; j++)
             na->tacc[j] = j < cfg->zone.target_len ? (int32_t)cfg->zone.target[j] * 4096 : 0;
+        for (r = 0; r < MAX_READERS; r++)
+            for (t = 0; t < FIR_TAPS; t++)
+                na->live[r][t] = m->p.regs.active_preset[r][t];
+        for (j = 0; j < TARGET_TAPS; j++)
+            na->live_target[j] = j < na->target_len ? cfg->zone.target[j] : 0;
     }
 }

@@ -420,7 +420,8 @@ typedef struct {
  * ============================================================================
  */
 
-#define ADAPT_UPD_LAT   6
+#define ADAPT_ACC_LAT   6    /* err_o to the accumulators */
+#define ADAPT_UPD_LAT   (ADAPT_ACC_LAT + 1)   /* err_o to coef_o and target_o */
 #define TARGET_LEAK     16
 
 typedef struct {
@@ -463,6 +464,8 @@ typedef struct {
 
     int32_t         acc[MAX_READERS][FIR_TAPS];
     int32_t         tacc[TARGET_TAPS];
+    int16_t         live[MAX_READERS][FIR_TAPS];   /* coef_o */
+    int16_t         live_target[TARGET_TAPS];      /* target_o */
     int64_t         mref[MAX_READERS];  /* centroid reference R_r */
 
     /* delay lines to cycle D */
@@ -471,7 +474,7 @@ typedef struct {
     int16_t         hist[MAX_READERS][FIR_TAPS - 1];
     uint8_t         dec_hist;          /* four newest decisions, newest in bit 0 */
 
-    urn_adapt_upd_t upd[ADAPT_UPD_LAT];
+    urn_adapt_upd_t upd[ADAPT_ACC_LAT];
     urn_err_beat_t  err_q;
     uint8_t         coef_sat_d[MAX_READERS];
     uint8_t         target_sat_d;

@@ -56,6 +56,8 @@ static int in_taps[READERS];
 /* state */
 static int64_t acc[READERS][TAPS];
 static int64_t tacc[TTAPS];
+static int live[READERS][TAPS];
+static int live_target[TTAPS];
 static int tap_en[READERS][TAPS];
 static int target_len, coef_mu, target_mu, freeze_coef, freeze_target;
 static int coef_mu_trk, target_mu_trk, mu_switch;
@@ -96,6 +98,8 @@ void adapt_model_reset(void)
 {
     memset(acc, 0, sizeof(acc));
     memset(tacc, 0, sizeof(tacc));
+    memset(live, 0, sizeof(live));
+    memset(live_target, 0, sizeof(live_target));
     memset(tap_en, 0, sizeof(tap_en));
     target_len = coef_mu = target_mu = 0;
     coef_mu_trk = target_mu_trk = mu_switch = 0;
@@ -151,7 +155,7 @@ static int64_t moment_of(int reader, const int *active, int from_preset)
 
 static int target_out(int j)
 {
-    return j < target_len ? (int)asr(tacc[j], 12) : 0;
+    return live_target[j];
 }
 
 /* one clock edge with the inputs of the cycle */
@@ -296,6 +300,18 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
         }
     }
 
+    /* stage 7: the live values take the accumulators before this edge, or
+       the preset on a load */
+    for (int r = 0; r < READERS; r++) {
+        for (int t = 0; t < TAPS; t++) {
+            live[r][t] = load ? in_preset[r][t] : (int)asr(acc[r][t], 12);
+        }
+    }
+    for (int j = 0; j < TTAPS; j++) {
+        int len_next = start ? len : target_len;
+        live_target[j] = j >= len_next ? 0 : (load ? in_target[j] : (int)asr(tacc[j], 12));
+    }
+
     /* clamp flags leave one cycle after the clamp */
     memcpy(out_coef_sat, clamp, sizeof(clamp));
     out_target_sat = tap_clamp;
@@ -383,7 +399,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     gen = gen_d;
 }
 
-int adapt_model_coef(int reader, int tap) { return (int)asr(acc[reader][tap], 12); }
+int adapt_model_coef(int reader, int tap) { return live[reader][tap]; }
 int adapt_model_target(int tap) { return target_out(tap); }
 int adapt_model_err(int lane) { return out_err[lane]; }
 int adapt_model_sample(int lane) { return out_sample[lane]; }

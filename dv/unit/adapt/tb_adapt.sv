@@ -85,7 +85,7 @@ module tb_adapt;
   localparam real DriftPerSector = 0.02;  // centroid drift, taps per sector
   localparam real DriftMax = 0.25;  // centroid excursion from the first sector, taps
   localparam int unsigned LongSector = 1200;  // beats of each sector of the group
-  localparam int UpdateDelay = 7;  // decisions on cycle D to new values from cycle D + 7
+  localparam int UpdateDelay = 8;  // decisions on cycle D to new outputs from cycle D + 8
 
   // ===========================================================================
   // DUT: combiner and adaptation engine, detector replaced by the true bits
@@ -245,6 +245,8 @@ module tb_adapt;
   logic                                                seq_data_q;
   logic [Readers-1:0][FIR_TAPS-1:0][COEF_ACC_W-1:0]    acc_last;
   logic [TARGET_TAPS-1:0][TAP_ACC_W-1:0]               tacc_last;
+  logic                                                live_ready;
+  int                                                  live_checked;
 
   function automatic int rand_range(input int low, input int high);
     return low + int'($urandom_range(0, high - low));
@@ -269,26 +271,52 @@ module tb_adapt;
   endfunction
 
   // Beat D is the first beat of the sector whose error shows a contributing
-  // lane, and the delay runs to the first cycle on which any accumulator, and
-  // so coef_o and target_o, can show a new value. Nothing may move before it.
-  // Beats of the previous sector still in the pipeline are discarded, so D is
-  // taken only after the sos beat has shown on err_o.
+  // lane, and the delay runs to the first cycle on which any accumulator can
+  // show a new value. Nothing may move before it. Beats of the previous
+  // sector still in the pipeline are discarded, so D is taken only after the
+  // sos beat has shown on err_o. coef_o and target_o must show the
+  // accumulators of the cycle before on every cycle that does not follow a
+  // preset load, so the update delay to the outputs is one cycle longer.
   task automatic measure_delay();
     logic moved;
     cyc++;
     moved = (u_dut.coef_acc_q != acc_last) || (u_dut.tap_acc_q != tacc_last);
+    if (live_ready && rst_n) begin
+      for (int r = 0; r < Readers; r++) begin
+        for (int t = 0; t < FIR_TAPS; t++) begin
+          if (coef[r][t] != coef_t'(acc_last[r][t][COEF_ACC_W-1-:COEF_W])) begin
+            errors++;
+            $display("%0t coef_o[%0d][%0d] is not the accumulator of the cycle before", $time,
+                     r, t);
+          end
+        end
+      end
+      for (int j = 0; j < TARGET_TAPS; j++) begin
+        tap_t expected;
+        expected = (3'(j) < u_dut.target_len_q) ? tap_t'(tacc_last[j][TAP_ACC_W-1-:TAP_W])
+                                                 : tap_t'(0);
+        if (target[j] != expected) begin
+          errors++;
+          $display("%0t target_o[%0d] is not the accumulator of the cycle before", $time, j);
+        end
+      end
+      live_checked++;
+    end
+    live_ready = rst_n && !u_dut.load;
     if (delay_armed && delay_from < 0 && moved) begin
       errors++;
       $display("%0t accumulators moved before any contributing beat", $time);
       delay_armed = 1'b0;
     end
     if (delay_armed && delay_from >= 0 && moved) begin
-      if (cyc - delay_from != UpdateDelay) begin
+      int outputs_at;
+      // the outputs follow the accumulators a cycle later, checked above
+      outputs_at = cyc - delay_from + 1;
+      if (outputs_at != UpdateDelay) begin
         errors++;
-        $display("%0t update delay %0d cycles, expected %0d", $time, cyc - delay_from,
-                 UpdateDelay);
+        $display("%0t update delay %0d cycles, expected %0d", $time, outputs_at, UpdateDelay);
       end
-      if (cyc - delay_from > delay_worst) delay_worst = cyc - delay_from;
+      if (outputs_at > delay_worst) delay_worst = outputs_at;
       delays_measured++;
       delay_armed = 1'b0;
     end
@@ -474,6 +502,7 @@ module tb_adapt;
   task automatic reset_pulse();
     @(negedge clk);
     rst_n = 1'b0;
+    live_ready = 1'b0;
     adapt_model_reset();
     ctl_ahead    = '0;
     x_ahead      = '0;
@@ -522,6 +551,8 @@ module tb_adapt;
     seq_data_q      = 1'b0;
     acc_last        = '0;
     tacc_last       = '0;
+    live_ready      = 1'b0;
+    live_checked    = 0;
     switches         = 0;
     restarts         = 0;
     carried_tracking = 0;
@@ -678,9 +709,9 @@ module tb_adapt;
              switches, restarts, carried_tracking, saturated);
     $display("tb_adapt: centroid drift %0.4f tap per sector, excursion %0.4f tap", centroid_rate,
              centroid_max);
-    $display("tb_adapt: update delay %0d cycles from the decisions, worst of %0d loads",
-             delay_worst, delays_measured);
-    if (errors == 0 && delays_measured >= 4 && coef_sats > 0 && target_sats > 0
+    $display("tb_adapt: update delay %0d cycles from the decisions to coef_o and target_o, worst of %0d loads, outputs one cycle behind the accumulators on %0d cycles",
+             delay_worst, delays_measured, live_checked);
+    if (errors == 0 && delays_measured >= 4 && live_checked > 0 && coef_sats > 0 && target_sats > 0
         && mse_last * 20.0 < mse_first && max_drift <= MaxDrift && switches >= 3
         && restarts >= 1 && carried_tracking >= 2 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
