@@ -631,16 +631,16 @@ module urn_align_track
   // Noise shift (D + 20 to D + 23, and every cycle for the next block)
   // ===========================================================================
 
-  noise_t [NUM_READERS-1:0] noise_q;    // N_r
-  curve_t [NUM_READERS-1:0] stored_q;   // U_r
-  cross_t [NUM_READERS-1:0] prev_q;     // Pold_r
-  logic   [NUM_READERS-1:0] seen_q;     // v_r
-  noise_t [NUM_READERS-1:0] change_q;   // P_r - Pold_r
-  noise_t [NUM_READERS-1:0] size_q;     // abs(P_r - Pold_r)
-  logic   [NUM_READERS-1:0][NOISE_W:0] gap_q;   // abs(P_r - Pold_r) - N_r
-  logic   [NUM_READERS-1:0] change_valid_q;
-  logic   [NUM_READERS-1:0] size_valid_q;
-  logic   [NUM_READERS-1:0] gap_valid_q;
+  noise_t [NUM_READERS-1:0]            noise_q;          // N_r
+  curve_t [NUM_READERS-1:0]            stored_q;         // U_r
+  cross_t [NUM_READERS-1:0]            prev_q;           // Pold_r
+  logic   [NUM_READERS-1:0]            seen_q;           // v_r
+  noise_t [NUM_READERS-1:0]            change_q;         // P_r - Pold_r
+  noise_t [NUM_READERS-1:0]            size_q;           // abs(P_r - Pold_r)
+  logic   [NUM_READERS-1:0][NOISE_W:0] gap_q;            // abs(P_r - Pold_r) - N_r
+  logic   [NUM_READERS-1:0]            change_valid_q;
+  logic   [NUM_READERS-1:0]            size_valid_q;
+  logic   [NUM_READERS-1:0]            gap_valid_q;
 
   // The noise average takes one wide add per cycle: the change of the slope
   // term, its magnitude, the gap to N_r and then N_r itself. No block reads
@@ -685,9 +685,9 @@ module urn_align_track
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         logic signed [NOISE_W-1:0] change;
-        change     = $signed(change_q[r]);
-        size_q[r]  <= $unsigned(change[NOISE_W-1] ? -change : change);
-        gap_q[r]   <= $unsigned($signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]}));
+        change    = $signed(change_q[r]);
+        size_q[r] <= $unsigned(change[NOISE_W-1] ? -change : change);
+        gap_q[r]  <= $unsigned($signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]}));
       end
       size_valid_q <= change_valid_q;
       gap_valid_q  <= size_valid_q;
@@ -712,8 +712,8 @@ module urn_align_track
   // the step stage keeps only the barrel shift. Its inputs are not aligned
   // in time, because they settle by D + 26 and the next close reads the
   // shift on D + 51 at the earliest.
-  limit_t [NUM_READERS-1:0] curve5_q;
-  limit_t [NUM_READERS-1:0] curve3_q;
+  limit_t [NUM_READERS-1:0]      curve5_q;
+  limit_t [NUM_READERS-1:0]      curve3_q;
   logic   [NUM_READERS-1:0][1:0] extra_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
