@@ -509,7 +509,7 @@ module urn_adapt
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_TAPS = FIR_TAPS / GROUPS;
 
-  // coefficients of the accumulators, for the moment only
+  // coefficients of the accumulators, for the moment and the live copies
   coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef;
 
   // first moment about tap 8 of the active taps in one group
@@ -856,7 +856,7 @@ module urn_adapt
   // Outputs
   // ===========================================================================
 
-  // clamp flags leave with the clamped value on the outputs, off the accumulator path
+  // clamp flags leave with the clamped value, off the accumulator path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_sat_o   <= '0;
