@@ -1146,13 +1146,22 @@ D + 4 to 17    R'_r(i) x g(i) and g_r(i) x g(i) formed in four parts each,
 D + 5 to 18    Parts added into the two products
 D + 6 to 19    Products added to P_r and U'_r
 D + 20         Residue, sign, shift, clamp and gating, ``step_o``, Res_r,
-               U_r, Pold_r, v_r and abs(P_r - Pold_r) registered
-D + 21         Steps on ``step_o``, N_r updated, x_r of the next block
-               registered, Q_r, W_r and the known flags updated
-D + 22         New offsets on ``ofs_o``, products of the comparisons formed
-D + 23         Comparisons formed
-D + 24         Quality outputs of the block on their ports
+               U_r, Pold_r, v_r and P_r - Pold_r registered
+D + 21         Steps on ``step_o``, abs(P_r - Pold_r) registered, Q_r, W_r
+               and the known flags updated
+D + 22         New offsets on ``ofs_o``, abs(P_r - Pold_r) - N_r registered,
+               products of the comparisons formed
+D + 23         N_r updated, comparisons formed
+D + 24         Conditions of x_r registered, quality outputs of the block on
+               their ports
+D + 25         h_r of the next block registered
 =============  ================================================================
+
+The noise measure and the shift are formed once per block, so each of their
+cycles holds one wide add. The shift stages run on every cycle, and 5 U_r and
+3 U_r are registered from U_r a cycle ahead of the conditions. h_r holds its
+final value from cycle D + 26, and the next block reads it on its own cycle
+D + 20, at least 31 cycles later.
 
 The sample power runs beside the correlations. On cycle D + 1 the squares of
 the contributing lanes are formed, on D + 2 their sums over four lanes, on
@@ -1309,9 +1318,15 @@ Worst path          Product into the U'_r accumulator
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
-small. The own-track quality adds about 15,000 cells and 2,000 registers. The products of P_r and U'_r are formed from four narrow parts each and
-added in the next stage, so no multiplier lies on a path of its own stage
-with an adder. The whole design was not synthesized with this unit.
+small. The own-track quality adds about 15,000 cells and 2,000 registers. The
+products of P_r and U'_r are formed from four narrow parts each and added in
+the next stage, so no multiplier lies on a path of its own stage with an
+adder. The figures were taken before the noise measure and the shift were
+spread over the cycles of section 6.10.7. That change alone, on the unit
+without the own-track quality, gave 32,236 cells, 5,653 registers and +29 ps
+at 1,739 ps, where the noise measure had missed the clock by 145 ps in the
+synthesis of the whole design. The unit with both changes has not been
+synthesized alone.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
