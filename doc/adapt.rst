@@ -425,9 +425,11 @@ this section runs cycle by cycle on the same inputs, and ``coef_o``,
 ``target_o``, ``err_o``, both clamp flags, the count B and the two shifts of
 the schedule are compared on every cycle.
 
-The run starts with twelve sectors of 1,200 beats in one zone, a preset load
-on the first only, whose count saturates at 65,535 with ``mu_switch`` at
-65,535, so the switch to the tracking steps happens at saturation. Eight
+The run starts with twelve sectors in one zone, a preset load on the first
+only. The first sector runs 14,000 beats, so the equalizer converges from the
+zero preset and the count saturates at 65,535 within it, with ``mu_switch`` at
+65,535, so the switch to the tracking steps happens there. The other eleven
+run 1,200 beats. Eight
 single sectors follow: a new zone with only the coefficients frozen, a
 carry-over sector with only the target frozen, a reset in mid-sector, a zone
 whose tracking shift is 17 and which switches within the sector, a carry-over
@@ -446,9 +448,9 @@ The target adapts far enough from the zone's taps that the leak of section
 The run also checks that the error power falls by more than 13 dB between the
 start of the first sector and the end of the twelfth, that the first moment of
 every branch stays within 200 coefficient LSB x taps of the zero reference
-(112 to 142 on four seeds), and the drift rule of section 8.8 on the centroid
-over the twelve sectors (0.003 to 0.014 tap per sector and at most 0.16 tap on
-four seeds). The run measures the update delay of section 8.7 after every
+(136 to 151 at seeds 1 to 3), and the drift rule of section 8.8 on the centroid
+over the twelve sectors (0.0008 to 0.0020 tap per sector and at most 0.033 tap
+at seeds 1 to 3). The run measures the update delay of section 8.7 after every
 preset load that leaves something to adapt. Cycle D is that of the first beat
 of the sector whose error shows a contributing lane. No accumulator may change
 before cycle D + 7, and one must change on it. On every cycle that follows
