@@ -448,8 +448,8 @@ The target adapts far enough from the zone's taps that the leak of section
 The run also checks that the error power falls by more than 13 dB between the
 start of the first sector and the end of the twelfth, that the first moment of
 every branch stays within 200 coefficient LSB x taps of the zero reference
-(136 to 151 at seeds 1 to 3), and the drift rule of section 8.8 on the centroid
-over the twelve sectors (0.0008 to 0.0020 tap per sector and at most 0.033 tap
+(136 to 162 at seeds 1 to 3), and the drift rule of section 8.8 on the centroid
+over the twelve sectors (0.0017 to 0.0028 tap per sector and at most 0.047 tap
 at seeds 1 to 3). The run measures the update delay of section 8.7 after every
 preset load that leaves something to adapt. Cycle D is that of the first beat
 of the sector whose error shows a contributing lane. No accumulator may change
