@@ -324,7 +324,7 @@ module urn_align
   ref_t    [LANES-1:0]              ref_im;
   weight_t [LANES-1:0][SUBS-1:0]    weight_q;
   weight_t [LANES-1:0]              whole_weight_q;
-  logic    [LANES-1:0][SLOTS-1:0]   period_pick_q;
+  weight_t [LANES-1:0][SLOTS-1:0]   period_weight_q;
   logic    [SLOTS-1:0]              fresh_q;
   logic    [SLOTS-1:0]              closed_q;
   logic                             prev_odd_q;
@@ -358,7 +358,7 @@ module urn_align
     if (!rst_ni) begin
       weight_q        <= '0;
       whole_weight_q  <= '0;
-      period_pick_q   <= '0;
+      period_weight_q <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
         logic [6:0] whole;
@@ -386,7 +386,8 @@ module urn_align
         end
         whole_weight_q[l] <= in_window ? weight : '0;
         for (int unsigned s = 0; s < SLOTS; s++) begin
-          period_pick_q[l][s] <= in_window && beta_q[l][PERIOD_LSB+1:PERIOD_LSB] == 2'(s);
+          period_weight_q[l][s] <= (in_window && beta_q[l][PERIOD_LSB+1:PERIOD_LSB] == 2'(s))
+                                   ? weight : '0;
         end
       end
     end
@@ -556,7 +557,7 @@ module urn_align
       .ref_im_i        (ref_im),
       .weight_i        (weight_q),
       .whole_weight_i  (whole_weight_q),
-      .period_pick_i   (period_pick_q),
+      .period_weight_i (period_weight_q),
       .fresh_i         (fresh_q),
       .closed_i        (closed_q),
       .take_i          (event_now[3]),

@@ -26,7 +26,7 @@ module urn_align_corr
   input  logic signed [LANES-1:0][REF_W-1:0]               ref_im_i,
   input  logic        [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0]  weight_i,   // beat b in cycle b + 2
   input  logic        [LANES-1:0][WEIGHT_W-1:0]            whole_weight_i,
-  input  logic        [LANES-1:0][SLOTS-1:0]               period_pick_i,
+  input  logic        [LANES-1:0][SLOTS-1:0][WEIGHT_W-1:0] period_weight_i,
   input  logic        [SLOTS-1:0]                          fresh_i,    // a period starts in the slot
   input  logic        [SLOTS-1:0]                          closed_i,   // the slot's period ends
   input  logic                                             take_i,     // cycle L + 3
@@ -268,16 +268,6 @@ module urn_align_corr
   logic  [SLOTS-1:0] closed_q;
 
   // period m is kept in slot m mod 4 until period m + 4 starts there
-  // each lane's tapered product is formed once, as for the whole window, and
-  // picked by its slot
-  taper_t [LANES-1:0] taper_re;
-  taper_t [LANES-1:0] taper_im;
-
-  for (genvar l = 0; l < LANES; l++) begin : g_taper
-    assign taper_re[l] = taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, whole_weight_i[l]}));
-    assign taper_im[l] = taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, whole_weight_i[l]}));
-  end
-
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
       if (fresh_i[s]) begin
@@ -288,10 +278,10 @@ module urn_align_corr
         slot_im_d[s] = slot_im_q[s];
       end
       for (int unsigned l = 0; l < LANES; l++) begin
-        if (period_pick_i[l][s]) begin
-          slot_re_d[s] = slot_re_d[s] + slot_t'(taper_re[l]);
-          slot_im_d[s] = slot_im_d[s] + slot_t'(taper_im[l]);
-        end
+        slot_re_d[s] = slot_re_d[s]
+                       + slot_t'(taper_t'(prod_re_q[l]) * taper_t'(signed'({1'b0, period_weight_i[l][s]})));
+        slot_im_d[s] = slot_im_d[s]
+                       + slot_t'(taper_t'(prod_im_q[l]) * taper_t'(signed'({1'b0, period_weight_i[l][s]})));
       end
     end
   end
