@@ -413,8 +413,9 @@ The live copies take the accumulators' registered value in stage 7 rather
 than their next value, because the path from the accumulators through the
 difference, the clamp and the load select into the copies missed the clock
 by 141 ps in the synthesis of the whole design. The copies existed before,
-so stage 7 adds no register. The whole design has not been synthesized again
-with it.
+so stage 7 adds no register. With stage 7 no path into the copies fails in
+the synthesis of the whole design, and the worst path of the unit before
+repair is the step-size shift from the bit count, at -105 ps (urn_tdmr3).
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and

@@ -330,8 +330,9 @@ the whole design, and the same register through the beat sum to L was the
 longest path of the unit at 1,539 ps. The latency LAT_FE is unchanged, and
 the unit has 56 registers fewer, because the registered ADC samples and the
 lanes' copies of the load flag are no longer needed. The marker's load now
-drives the operand selects of every lane, and the whole design has not been
-synthesized with this unit.
+drives the operand selects of every lane. In the synthesis of the whole design
+(urn_tdmr3) the gain product from its operand registers misses by 81 ps before
+repair, and the worst path of the unit is the asymmetry product at -84 ps.
 
 The unit testbench (``dv/unit/fe``) runs 60 sectors against a C model written
 from this section and compares every sample, erasure flag, marker, ``ta_o``,
