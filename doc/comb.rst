@@ -23,6 +23,7 @@ erase_i     in    logic [reader]                      Reader's beat is erased
 mask_i      in    logic [reader]                      Reader enabled and not dead (live)
 coef_i      in    coef_t [reader][tap]                Live coefficients
 comb_o      out   urn_comb_beat_t                     Combined beat
+empty_o     out   logic [lane]                        Erased lane with no contributing reader
 sat_o       out   logic                               Pulse: the beat on comb_o saturated
 ==========  ====  ==================================  ==========================================
 
@@ -77,8 +78,11 @@ low on the cycle the beat enters.
 
 For lanes k below n, ``comb_o.sample[k]`` is the combined sample and
 ``comb_o.erase[k]`` is the OR of ``erase_i[r]`` over the readers with
-``mask_i[r]`` high on the cycle the beat entered. For lanes at or above n the
-sample and erasure flag are zero. ``sat_o`` is high for one
+``mask_i[r]`` high on the cycle the beat entered. ``empty_o[k]`` is high when
+``comb_o.erase[k]`` is high and no reader contributes to C, which is when every
+reader with ``mask_i[r]`` high had ``erase_i[r]`` high. A lane that is erased
+but not empty still holds the sum of the clean readers' branches. For lanes at
+or above n the sample, erasure flag and empty flag are zero. ``sat_o`` is high for one
 cycle with a beat on ``comb_o`` in which at least one lane below n saturated,
 so the register block counts saturated beats, not samples.
 
@@ -109,7 +113,7 @@ Stage  Cycle      Work
 2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
 3      c+2        Carry-propagate add of the sum over the readers,
-                  rounding, saturation, erasure and saturation flags
+                  rounding, saturation, erasure, empty and saturation flags
 =====  =========  ==========================================================
 
 Each product is formed from the five radix-4 Booth digits of its sample. Row

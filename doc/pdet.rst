@@ -23,6 +23,7 @@ Port        Dir  Type                      Meaning
 ==========  ===  ========================  ================================================
 cfg_i       in   urn_sector_cfg_t          Active configuration (``zone.target_len`` only)
 comb_i      in   urn_comb_beat_t           Combined beat: marker, n, erasures, samples
+empty_i     in   logic [8]                 Lanes with no contributing reader (section 7.4)
 target_i    in   tap_t [5]                 Live target, tap 0 is the main tap
 fast_o      out  urn_fast_dec_t            n, erasures, fast decisions, Mueller-Muller outputs
 deep_o      out  urn_deep_dec_t            Marker, n, erasures and deep decisions
@@ -119,9 +120,16 @@ Branch metric       bm_k(w) = min(magnitude, 255)                         8 u
 
 The magnitude is the distance from the centre of the quantization interval of
 y, less half an LSB, so it needs no increment. On an identity lane (k >= n) and
-on an erased lane (``comb_i.erase[k]`` set) every branch metric is zero. An
-erased lane therefore adds nothing to any path, and its bit is decided from the
+on an empty lane (``empty_i[k]`` set) every branch metric is zero. An empty
+lane therefore adds nothing to any path, and its bit is decided from the
 neighbouring lanes through the target.
+
+A lane that is erased but not empty keeps its branch metrics, because its
+sample then holds the clean readers' branches alone (section 7.4). While some
+readers are in TA the decisions follow the bits, and a sync mark under such an
+asperity can still be found (section 10.5). The erasure flags pass to
+``fast_o`` and ``deep_o`` unchanged, so adaptation, timing recovery and the
+output still treat the lane as erased.
 
 Lanes are summed in pairs p = 0 to 3 (lanes 2p and 2p+1). The pair window u is
 a 6-bit number whose bit 0 is d[2p+1] and bit 5 is d[2p-4], and the pair sum is

@@ -365,9 +365,10 @@ dead        Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and th
             in the data of the first of three sectors in one      of the dead branch held and the
             zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
             DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
-taone       Asperities on reader 1 alone, one that ends in the    Sync in the first two sectors and    9 s
-            preamble before the mark, one in the data of the      NO_SYNC in the third, TA_COUNT1 of
-            next sector and one over the mark of the third        3 and the others 0, TA[1] alone,
+taone       Asperities on reader 1 alone, one that ends in the    Sync in every sector, data on the    9 s
+            preamble before the mark, one in the data of the      written bits, NO_SYNC clear,
+            next sector and one over the mark of the third        TA_COUNT1 of 3 and the others 0,
+                                                                  TA[1] alone,
                                                                   erasure before the mark, in the
                                                                   data and in the window, reader 1's
                                                                   offset at sync as loaded, the
@@ -485,9 +486,9 @@ beats, so reader 1 leaves TA before the mark. Because reader 1 is in TA over
 the estimation window, it must keep the zone delay that the sector loaded
 (section 6.6). The third asperity starts at preamble bit 40, decays over 6
 beats and keeps reader 1 in TA through the mark. The combined lanes then
-carry erasure (section 7.4), an erased lane gives the detector no branch
-metric (section 9.5) and the search ignores erasure flags (section 10.5), so
-that sector must close with NO_SYNC (section 2.10).
+carry erasure but are not empty (section 7.4), and the detector decides them
+from the clean readers' branches (section 9.5). That sector must therefore
+find sync and deliver its data on the written bits.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
