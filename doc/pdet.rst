@@ -339,7 +339,8 @@ one 1.63 to 3.33 times, that of the search. With sigma 8 LSBs the detector made
 no error in four sectors of 3-, 4- and 5-tap targets (23,805 bits), in five
 short sectors with a new target and length at every start, in a sector of beats
 with at most two lanes, in a sector whose target moves every cycle, and in the
-deep decisions of a sector with 3% of its lanes erased. Twelve short sectors
+deep decisions of a sector with 3% of its lanes erased, about half of them
+empty. Twelve short sectors
 that start on the ++-- preamble at a random phase, with the 4- and 5-tap targets
 and the gap before them on the same pattern, are scored from their first bit
 and have no error. With older bits of zero at the start

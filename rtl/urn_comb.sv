@@ -22,6 +22,7 @@ module urn_comb
   input  logic            [NUM_READERS-1:0]               mask_i,
   input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
   output urn_comb_beat_t                                  comb_o,
+  output logic            [      LANES-1:0]               empty_o,
   output logic                                            sat_o
 );
 
@@ -343,10 +344,12 @@ module urn_comb
   total_t         [LANES-1:0] total;
   logic           [LANES-1:0] lane_valid;
   urn_comb_beat_t             comb_d;
+  logic           [LANES-1:0] empty_d;
   logic                       sat_d;
 
   always_comb begin
     comb_d     = '0;
+    empty_d    = '0;
     sat_d      = 1'b0;
     comb_d.ctl = ctl_s2_q;
     for (int unsigned k = 0; k < LANES; k++) begin
@@ -359,6 +362,7 @@ module urn_comb
       if (lane_valid[k]) begin
         comb_d.sample[k] = round_sat(total[k]);
         comb_d.erase[k]  = erase_s2_q;
+        empty_d[k]       = erase_s2_q && !(|contrib_s2_q);
         sat_d            = sat_d | saturates(total[k]);
       end
     end
@@ -366,11 +370,13 @@ module urn_comb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comb_o <= '0;
-      sat_o  <= 1'b0;
+      comb_o  <= '0;
+      empty_o <= '0;
+      sat_o   <= 1'b0;
     end else begin
-      comb_o <= comb_d;
-      sat_o  <= sat_d;
+      comb_o  <= comb_d;
+      empty_o <= empty_d;
+      sat_o   <= sat_d;
     end
   end
 
@@ -378,11 +384,12 @@ module urn_comb
   // Assertions
   // ===========================================================================
 
-  function automatic logic idle_lanes_clear(input urn_comb_beat_t beat);
+  function automatic logic idle_lanes_clear(input urn_comb_beat_t beat,
+                                            input logic [LANES-1:0] empty);
     idle_lanes_clear = 1'b1;
     for (int unsigned k = 0; k < LANES; k++) begin
       if (cnt_t'(k) >= beat.ctl.n) begin
-        if ((beat.sample[k] != comb_sample_t'(0)) || beat.erase[k]) begin
+        if ((beat.sample[k] != comb_sample_t'(0)) || beat.erase[k] || empty[k]) begin
           idle_lanes_clear = 1'b0;
         end
       end
@@ -393,7 +400,8 @@ module urn_comb
   `URN_ASSERT_KNOWN(ctl_known_a, comb_o.ctl)
   `URN_ASSERT_IMPLY(ctl_latency_a, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni, 3),
                     comb_o.ctl == $past(ctl_i, LAT_COMB))
-  `URN_ASSERT(idle_lanes_zero_a, idle_lanes_clear(comb_o))
+  `URN_ASSERT(idle_lanes_zero_a, idle_lanes_clear(comb_o, empty_o))
+  `URN_ASSERT_IMPLY(empty_is_erased_a, |empty_o, empty_o == (empty_o & comb_o.erase))
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
 

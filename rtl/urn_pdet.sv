@@ -15,6 +15,7 @@ module urn_pdet
   input  urn_sector_cfg_t                   cfg_i,
   // verilator lint_on UNUSEDSIGNAL
   input  urn_comb_beat_t                    comb_i,
+  input  logic            [      LANES-1:0] empty_i,
   input  tap_t            [TARGET_TAPS-1:0] target_i,
   output urn_fast_dec_t                     fast_o,
   output urn_deep_dec_t                     deep_o
@@ -141,7 +142,7 @@ module urn_pdet
 
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      lane_on[k] = (cnt_t'(k) < comb_i.ctl.n) && !comb_i.erase[k];
+      lane_on[k] = (cnt_t'(k) < comb_i.ctl.n) && !empty_i[k];
     end
   end
 
@@ -280,5 +281,6 @@ module urn_pdet
   `URN_COVER(pdet_cover_empty_beat, comb_i.ctl.n == '0)
   `URN_COVER(pdet_cover_single_step, comb_i.ctl.n == cnt_t'(1))
   `URN_COVER(pdet_cover_erased_lane, comb_i.erase[0] && (comb_i.ctl.n != '0))
+  `URN_COVER(pdet_cover_erased_live_lane, comb_i.erase[0] && !empty_i[0] && (comb_i.ctl.n != '0))
 
 endmodule

@@ -96,6 +96,7 @@ module urn_tdmr_core
   interp_sample_t  [NUM_READERS-1:0][LANES-1:0] interp_sample;
   logic            [NUM_READERS-1:0]         interp_erase;
   urn_comb_beat_t                            comb_beat;
+  logic            [LANES-1:0]               comb_empty;
   logic                                      comb_sat;
   urn_fast_dec_t                             fast_dec;
   urn_deep_dec_t                             deep_dec;
@@ -365,6 +366,7 @@ module urn_tdmr_core
     .mask_i   (reader_mask),
     .coef_i   (coef),
     .comb_o   (comb_beat),
+    .empty_o  (comb_empty),
     .sat_o    (comb_sat)
   );
 
@@ -373,6 +375,7 @@ module urn_tdmr_core
     .rst_ni   (rst_n),
     .cfg_i    (sector_cfg),
     .comb_i   (comb_beat),
+    .empty_i  (comb_empty),
     .target_i (target),
     .fast_o   (fast_dec),
     .deep_o   (deep_dec)

@@ -40,7 +40,7 @@ void urn_m_comb_cycle(urn_model_t *m)
     for (k = 0; k < n; k++) {
         int64_t total = 0;
         int sat = 0;
-        uint8_t er = 0;
+        uint8_t er = 0, live = 0;
         for (r = 0; r < m->readers; r++) {
             int64_t acc = 0;
             for (t = first[r]; t <= last[r]; t++) {
@@ -55,8 +55,10 @@ void urn_m_comb_cycle(urn_model_t *m)
                 acc += (int64_t)coef[r][t] * x;
             }
             o.branch[r][k] = (int16_t)urn_sat(urn_asr(acc + 256, 9), COMB_W);
-            if (((mask >> r) & 1) && !in->erase[r])
+            if (((mask >> r) & 1) && !in->erase[r]) {
                 total += acc;
+                live = 1;
+            }
             if ((mask >> r) & 1)
                 er |= in->erase[r];
         }
@@ -67,6 +69,7 @@ void urn_m_comb_cycle(urn_model_t *m)
             o.beat.sample[k] = (int16_t)cs;
         }
         o.beat.erase[k] = er;
+        o.empty[k] = er && !live;
         o.sat |= (uint8_t)sat;
     }
     o.samples += (uint64_t)n;

@@ -405,6 +405,7 @@ typedef struct {
 
 typedef struct {
     urn_comb_beat_t beat;
+    uint8_t         empty[LANES];
     int16_t         branch[MAX_READERS][LANES];
     uint8_t         sat;
     uint64_t        samples;

@@ -59,6 +59,7 @@ void urn_m_pdet_cycle(urn_model_t *m)
     const urn_pdet_t *pd = &m->p.pdet;
     urn_pdet_t *nd = &m->s.pdet;
     const urn_comb_beat_t *cb = &m->p.comb.r[LAT_COMB - 1].beat;
+    const uint8_t *empty = m->p.comb.r[LAT_COMB - 1].empty;
     const urn_sector_cfg_t *cfg = &m->p.regs.active;
     int32_t h[TARGET_TAPS], q[32], bm[LANES][32], pair[4][64];
     half_t th[2][16][4];
@@ -92,7 +93,7 @@ void urn_m_pdet_cycle(urn_model_t *m)
         for (w = 0; w < 32; w++) {
             int32_t dd = y - q[w];
             int32_t mag = dd >= 0 ? dd : -dd - 1;
-            bm[k][w] = (k >= n || cb->erase[k]) ? 0 : (mag > 255 ? 255 : mag);
+            bm[k][w] = (k >= n || empty[k]) ? 0 : (mag > 255 ? 255 : mag);
         }
     }
     for (p = 0; p < 4; p++)

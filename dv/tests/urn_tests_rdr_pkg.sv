@@ -389,10 +389,9 @@ package urn_tests_rdr_pkg;
       end
     endfunction
 
-    // The sector with the asperity over the mark must close NO_SYNC. A beat
-    // in TA is erased, the combined lane takes the erasure of any active
-    // reader, an erased lane gives the detector no branch metric and the
-    // search ignores erasures, so the mark under the asperity is never found.
+    // The sector with the asperity over the mark must still find sync. Its
+    // lanes are erased but not empty, so the detector decides the mark from
+    // the clean readers' branches.
     virtual task run();
       int          s[3];
       int          ta_beat, first, last, sync_at;
@@ -415,7 +414,7 @@ package urn_tests_rdr_pkg;
       urn_gen_add_ta(env.gen, ta_r, ta_beat, 28.0, 6.0);
 
       // over the mark: from bit 40 over 6 beats, in TA through the mark
-      s[2] = add_sector_after(30, data_len, OutNoSync, 0);
+      s[2] = add_sector_after(30, data_len, OutDone);
       urn_gen_add_ta(env.gen, ta_r, bit_beat(s[2], SEC_PREAMBLE, 40), 28.0, 6.0);
 
       // The first sector after the enable loads the zone delays, and the
@@ -443,7 +442,7 @@ package urn_tests_rdr_pkg;
       for (int r = 0; r < num_readers; r++) begin
         expect_bit("STICKY", 0, urn_prog_event_mask(EV_TA, r), r == ta_r, $sformatf("TA[%0d]", r));
       end
-      expect_sticky(EV_NO_SYNC, 1'b1);
+      expect_sticky(EV_NO_SYNC, 1'b0);
 
       // erased samples: before the mark, in the data, inside the sync window
       for (int i = 0; i < env.sb.sectors.size() && i < 3; i++) begin

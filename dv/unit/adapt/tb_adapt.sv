@@ -104,6 +104,7 @@ module tb_adapt;
   logic            [    Readers-1:0]               interp_erase;
   logic            [      LANES-1:0]               interp_bits;
   urn_comb_beat_t                                  comb;
+  logic            [      LANES-1:0]               comb_empty;
   logic                                            comb_sat;
   urn_deep_dec_t                                   deep;
   urn_seq_state_e                                  seq_state;
@@ -125,6 +126,7 @@ module tb_adapt;
     .mask_i  (mask),
     .coef_i  (coef),
     .comb_o  (comb),
+    .empty_o (comb_empty),
     .sat_o   (comb_sat)
   );
 

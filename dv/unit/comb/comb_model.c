@@ -19,6 +19,7 @@ static int     sample_in[READERS][LANES];
 static int     coef_in[READERS][TAPS];
 static int     out_comb[LANES];
 static int     out_erase;
+static int     out_empty;
 static int     out_sat;
 
 static int64_t floor_shift(int64_t value, int shift)
@@ -79,11 +80,16 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
 
     out_sat = 0;
     out_erase = 0;
+    out_empty = 1;
     for (int r = 0; r < READERS; r++) {
         if (((mask >> r) & 1) && ((erase >> r) & 1)) {
             out_erase = 1;
         }
+        if (((mask >> r) & 1) && !((erase >> r) & 1)) {
+            out_empty = 0;
+        }
     }
+    out_empty &= out_erase;
 
     for (int k = 0; k < LANES; k++) {
         out_comb[k] = 0;
@@ -114,4 +120,5 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
 
 int comb_model_comb(int lane) { return out_comb[lane]; }
 int comb_model_erase(void) { return out_erase; }
+int comb_model_empty(void) { return out_empty; }
 int comb_model_sat(void) { return out_sat; }

@@ -34,6 +34,7 @@ module tb_comb;
   );
   import "DPI-C" function int comb_model_comb(input int lane);
   import "DPI-C" function int comb_model_erase();
+  import "DPI-C" function int comb_model_empty();
   import "DPI-C" function int comb_model_sat();
 
   localparam int unsigned Readers = 3;
@@ -53,6 +54,7 @@ module tb_comb;
   logic            [Readers-1:0]               mask;
   coef_t           [Readers-1:0][FIR_TAPS-1:0] coef;
   urn_comb_beat_t                              comb;
+  logic            [  LANES-1:0]               empty;
   logic                                        sat;
 
   urn_comb #(
@@ -67,11 +69,13 @@ module tb_comb;
     .mask_i  (mask),
     .coef_i  (coef),
     .comb_o  (comb),
+    .empty_o (empty),
     .sat_o   (sat)
   );
 
   // the two-reader build on readers 0 and 1 of the same stimulus
   urn_comb_beat_t                                   comb2;
+  logic            [      LANES-1:0]                empty2;
   logic                                             sat2;
 
   urn_comb #(
@@ -86,6 +90,7 @@ module tb_comb;
     .mask_i  (mask[Readers-2:0]),
     .coef_i  (coef[Readers-2:0]),
     .comb_o  (comb2),
+    .empty_o (empty2),
     .sat_o   (sat2)
   );
 
@@ -100,6 +105,7 @@ module tb_comb;
     urn_baud_ctl_t ctl;
     int            comb[LANES];
     logic          erase;
+    logic          empty;
     logic          sat;
     logic          last_masked;  // the last reader adds nothing, so two readers give the same sum
   } expect_t;
@@ -109,6 +115,7 @@ module tb_comb;
   int      checked;
   int      sat_beats;
   int      erase_beats;
+  int      empty_beats;
   int      sectors;
   int      checked2;
 
@@ -125,12 +132,15 @@ module tb_comb;
     end
     for (int k = 0; k < LANES; k++) begin
       logic lane_erase;
+      logic lane_empty;
       lane_erase = (k < int'(e.ctl.n)) ? e.erase : 1'b0;
-      if (int'(comb.sample[k]) != e.comb[k] || comb.erase[k] !== lane_erase) begin
+      lane_empty = (k < int'(e.ctl.n)) ? e.empty : 1'b0;
+      if (int'(comb.sample[k]) != e.comb[k] || comb.erase[k] !== lane_erase ||
+          empty[k] !== lane_empty) begin
         errors++;
         if (errors < 10) begin
-          $display("beat %0d lane %0d: comb %0d/%b, expected %0d/%b", index, k, comb.sample[k],
-                   comb.erase[k], e.comb[k], lane_erase);
+          $display("beat %0d lane %0d: comb %0d/%b/%b, expected %0d/%b/%b", index, k,
+                   comb.sample[k], comb.erase[k], empty[k], e.comb[k], lane_erase, lane_empty);
         end
       end
     end
@@ -142,12 +152,16 @@ module tb_comb;
       end
       for (int k = 0; k < LANES; k++) begin
         logic lane_erase;
+        logic lane_empty;
         lane_erase = (k < int'(e.ctl.n)) ? e.erase : 1'b0;
-        if (int'(comb2.sample[k]) != e.comb[k] || comb2.erase[k] !== lane_erase) begin
+        lane_empty = (k < int'(e.ctl.n)) ? e.empty : 1'b0;
+        if (int'(comb2.sample[k]) != e.comb[k] || comb2.erase[k] !== lane_erase ||
+            empty2[k] !== lane_empty) begin
           errors++;
           if (errors < 10) begin
-            $display("beat %0d two readers lane %0d: comb %0d/%b, expected %0d/%b", index, k,
-                     comb2.sample[k], comb2.erase[k], e.comb[k], lane_erase);
+            $display("beat %0d two readers lane %0d: comb %0d/%b/%b, expected %0d/%b/%b", index,
+                     k, comb2.sample[k], comb2.erase[k], empty2[k], e.comb[k], lane_erase,
+                     lane_empty);
           end
         end
       end
@@ -156,6 +170,7 @@ module tb_comb;
     checked++;
     if (e.sat) sat_beats++;
     if (e.erase && e.ctl.n != 0) erase_beats++;
+    if (e.empty && e.ctl.n != 0) empty_beats++;
   endtask
 
   function automatic int rand_range(input int low, input int high);
@@ -177,6 +192,7 @@ module tb_comb;
     checked2          = 0;
     sat_beats         = 0;
     erase_beats       = 0;
+    empty_beats       = 0;
     sectors           = 0;
     first_after_reset = 0;
     cfg               = '0;
@@ -266,6 +282,7 @@ module tb_comb;
                       int'(mask), int'(erase));
       expected[beat].ctl   = ctl;
       expected[beat].erase = logic'(comb_model_erase());
+      expected[beat].empty = logic'(comb_model_empty());
       expected[beat].sat   = logic'(comb_model_sat());
       expected[beat].last_masked = !mask[Readers-1];
       for (int k = 0; k < LANES; k++) begin
@@ -277,14 +294,15 @@ module tb_comb;
       @(negedge clk);
     end
 
-    if (errors == 0 && sat_beats > 0 && erase_beats > 0 && checked > Beats - 10
+    if (errors == 0 && sat_beats > 0 && erase_beats > 0 && empty_beats > 0 &&
+        empty_beats < erase_beats && checked > Beats - 10
         && checked2 > Beats / 4) begin
       $display(
-          "PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased, %0d sums of the two-reader build",
-          checked, sectors, sat_beats, erase_beats, checked2);
+          "PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased, %0d empty, %0d sums of the two-reader build",
+          checked, sectors, sat_beats, erase_beats, empty_beats, checked2);
     end else begin
-      $display("FAIL tb_comb: %0d errors in %0d beats, %0d saturated, %0d erased", errors, checked,
-               sat_beats, erase_beats);
+      $display("FAIL tb_comb: %0d errors in %0d beats, %0d saturated, %0d erased, %0d empty",
+               errors, checked, sat_beats, erase_beats, empty_beats);
       $error("combiner mismatch");
     end
     $finish;

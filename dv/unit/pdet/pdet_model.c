@@ -177,7 +177,7 @@ static int half_lane_bits(int steps, int end_context)
  * =============================================================================
  */
 
-void pdet_model_beat(int n, int sos, int erase, int len_cfg, int x0, int x1, int x2, int x3,
+void pdet_model_beat(int n, int sos, int empty, int len_cfg, int x0, int x1, int x2, int x3,
                      int x4, int x5, int x6, int x7, int t0, int t1, int t2, int t3, int t4)
 {
     const int sample[LANES] = {x0, x1, x2, x3, x4, x5, x6, x7};
@@ -214,7 +214,7 @@ void pdet_model_beat(int n, int sos, int erase, int len_cfg, int x0, int x1, int
             int d = y - q;
             int magnitude = d >= 0 ? d : -d - 1;
             bm[k][w] = magnitude > 255 ? 255 : magnitude;
-            if (k >= n || ((erase >> k) & 1)) {
+            if (k >= n || ((empty >> k) & 1)) {
                 bm[k][w] = 0;
             }
         }

@@ -68,7 +68,7 @@ int pdet_noisy_sample(int ideal, int sigma_x16)
 #define MAX_STATES 16
 
 static int sample_store[MAX_SAMPLES];
-static int erased_store[MAX_SAMPLES];
+static int empty_store[MAX_SAMPLES];
 static unsigned char decision_store[MAX_SAMPLES];
 static int sample_count;
 
@@ -77,11 +77,11 @@ void pdet_search_clear(void)
     sample_count = 0;
 }
 
-void pdet_search_push(int sample, int erased)
+void pdet_search_push(int sample, int empty)
 {
     if (sample_count < MAX_SAMPLES) {
         sample_store[sample_count] = sample;
-        erased_store[sample_count] = erased;
+        empty_store[sample_count] = empty;
         sample_count++;
     }
 }
@@ -124,7 +124,7 @@ int pdet_search_run(int length, int tap0, int tap1, int tap2, int tap3, int tap4
                 for (int j = 1; j < length; j++) {
                     level += taps[j] * (2.0 * ((s >> (j - 1)) & 1) - 1.0);
                 }
-                double error = erased_store[k] ? 0.0 : sample_store[k] - level;
+                double error = empty_store[k] ? 0.0 : sample_store[k] - level;
                 double candidate = metric[s] + error * error;
                 int next = ((s << 1) | bit) & (states - 1);
                 if (candidate < next_metric[next]) {

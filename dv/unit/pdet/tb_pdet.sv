@@ -20,7 +20,7 @@ module tb_pdet;
   import "DPI-C" function void pdet_search_clear();
   import "DPI-C" function void pdet_search_push(
     input int sample,
-    input int erased
+    input int empty
   );
   import "DPI-C" function int pdet_search_run(
     input int length,
@@ -37,7 +37,7 @@ module tb_pdet;
   import "DPI-C" function void pdet_model_beat(
     input int n,
     input int sos,
-    input int erase,
+    input int empty,
     input int len_cfg,
     input int x0,
     input int x1,
@@ -75,6 +75,7 @@ module tb_pdet;
   logic                              rst_n;
   urn_sector_cfg_t                   cfg;
   urn_comb_beat_t                    comb;
+  logic            [      LANES-1:0] empty;
   tap_t            [TARGET_TAPS-1:0] target;
   urn_fast_dec_t                     fast;
   urn_deep_dec_t                     deep;
@@ -84,6 +85,7 @@ module tb_pdet;
     .rst_ni  (rst_n),
     .cfg_i   (cfg),
     .comb_i  (comb),
+    .empty_i (empty),
     .target_i(target),
     .fast_o  (fast),
     .deep_o  (deep)
@@ -122,6 +124,7 @@ module tb_pdet;
   cnt_t               beat_n           [  MaxBeats];
   urn_mark_t          beat_mark        [  MaxBeats];
   logic         [7:0] beat_erase       [  MaxBeats];
+  logic         [7:0] beat_empty       [  MaxBeats];
   comb_sample_t       beat_sample      [  MaxBeats]                         [LANES];
   int                 beat_first       [  MaxBeats];  // bit index of lane 0
   int                 beat_sector      [  MaxBeats];  // -1 outside a sector
@@ -138,6 +141,7 @@ module tb_pdet;
   int                 bit_sector       [   MaxBits];
   bit                 bit_counted      [   MaxBits];
   bit                 bit_erased       [   MaxBits];
+  bit                 bit_empty        [   MaxBits];
   int                 bit_sample       [   MaxBits];
 
   // per sector results
@@ -226,6 +230,7 @@ module tb_pdet;
     for (int i = 0; i < int'(MaxBits); i++) begin
       bit_counted[i] = 1'b0;
       bit_erased[i]  = 1'b0;
+      bit_empty[i]   = 1'b0;
     end
     for (int i = 0; i < int'(MaxSectors); i++) begin
       fast_errors[i]  = 0;
@@ -260,6 +265,7 @@ module tb_pdet;
         beat_mark[beat] = '0;
         beat_mark[beat].eos = (g == 0) && (s > 0);
         beat_erase[beat] = 8'($urandom);
+        beat_empty[beat] = beat_erase[beat] & 8'($urandom);
         beat_first[beat] = bit_count;
         beat_sector[beat] = -1;
         beat_len_cfg[beat] = len_code;
@@ -286,6 +292,7 @@ module tb_pdet;
         beat_mark[beat].in_sector = 1'b1;
         beat_mark[beat].sos = (b == 0);
         beat_erase[beat] = '0;
+        beat_empty[beat] = '0;
         beat_first[beat] = bit_count;
         beat_sector[beat] = s;
         beat_len_cfg[beat] = len_code;
@@ -296,7 +303,9 @@ module tb_pdet;
             bit_sector[bit_count] = s;
             bit_counted[bit_count] = (bit_count >= sector_first_bit[s] + skip);
             bit_erased[bit_count] = ($urandom_range(99, 0) < sectors[s].erase_pct);
+            bit_empty[bit_count] = bit_erased[bit_count] && 1'($urandom);
             beat_erase[beat][k] = bit_erased[bit_count];
+            beat_empty[beat][k] = bit_empty[bit_count];
             bit_sample[bit_count] = pdet_noisy_sample(
               ideal_level(bit_count, sectors[s].taps, sectors[s].len), sectors[s].sigma_x16);
             beat_sample[beat][k] = comb_sample_t'(bit_sample[bit_count]);
@@ -304,6 +313,7 @@ module tb_pdet;
           end else begin
             // lanes at and above n carry rubbish and flags that must be ignored
             beat_erase[beat][k]  = 1'($urandom);
+            beat_empty[beat][k]  = beat_erase[beat][k] && 1'($urandom);
             beat_sample[beat][k] = comb_sample_t'($urandom);
           end
         end
@@ -320,6 +330,7 @@ module tb_pdet;
       beat_mark[beat] = '0;
       beat_mark[beat].eos = (g == 0);
       beat_erase[beat] = '0;
+      beat_empty[beat] = '0;
       beat_first[beat] = bit_count;
       beat_sector[beat] = -1;
       beat_len_cfg[beat] = 0;
@@ -465,12 +476,14 @@ module tb_pdet;
       comb.ctl.mark = beat_mark[beat];
       comb.ctl.n    = beat_n[beat];
       comb.erase    = beat_erase[beat];
+      empty         = beat_empty[beat];
       for (int k = 0; k < LANES; k++) begin
         comb.sample[k] = beat_sample[beat][k];
       end
       cfg.zone.target_len = 3'(beat_len_cfg[beat]);
     end else begin
-      comb = '0;
+      comb  = '0;
+      empty = '0;
     end
 
     // the target is sampled two cycles ahead of its beat
@@ -486,7 +499,7 @@ module tb_pdet;
 
     // the model sees exactly what the DUT samples on this cycle
     pdet_model_beat(
-      int'(comb.ctl.n), int'(comb.ctl.mark.sos), int'(comb.erase), int'(cfg.zone.target_len),
+      int'(comb.ctl.n), int'(comb.ctl.mark.sos), int'(empty), int'(cfg.zone.target_len),
       int'(comb.sample[0]), int'(comb.sample[1]), int'(comb.sample[2]), int'(comb.sample[3]),
       int'(comb.sample[4]), int'(comb.sample[5]), int'(comb.sample[6]), int'(comb.sample[7]),
       int'(target[0]), int'(target[1]), int'(target[2]), int'(target[3]), int'(target[4]));
@@ -553,7 +566,7 @@ module tb_pdet;
         real search_rate;
         pdet_search_clear();
         for (int i = sector_first_bit[s]; i <= sector_last_bit[s]; i++) begin
-          pdet_search_push(bit_sample[i], int'(bit_erased[i]));
+          pdet_search_push(bit_sample[i], int'(bit_empty[i]));
         end
         searched = pdet_search_run(
           sectors[s].len,
@@ -611,6 +624,7 @@ module tb_pdet;
   // random traffic that is not scored
   task automatic drive_rubbish(bit start);
     comb = urn_comb_beat_t'({$urandom, $urandom, $urandom, $urandom});
+    empty = comb.erase & 8'($urandom);
     comb.ctl.n = cnt_t'($urandom_range(8, 0));
     comb.ctl.mark = '0;
     comb.ctl.mark.in_sector = 1'b1;
