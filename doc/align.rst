@@ -830,19 +830,30 @@ same period error (section 6.9.1). Its frequency sum has one member, which
 is where its larger period errors come from.
 
 With the other readers in TA over the window, the lone reader acquires
-correctly, and the sectors that miss sync at 97% + 1% do so with loaded
-period errors within 0.1%. The asperity of the test from preamble bit 10
-stays above the TA threshold for about four beats and the zone's hang of
-8 beats follows it, so the TA flags of the other readers fall at the
-front-end output one cycle before the beat that holds the first sync bit
-enters the block. The combination is erased until then (section 7.4), which
-leaves the equalizer and the detector too short a run-in before the sync
-mark. The other readers' TA flags, hang included, must therefore fall at
-least 4 cycles before that beat enters the block. On the model with
-``ta_hang`` = 4, where the flags fall 4 to 5 cycles before it, 100 of 100
-such sectors at 97% + 1% found sync, against 93 of 100 with the hang of 8
-(``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=400 points=32
-kinds=4'``, the first on a copy of the program that sets the field).
+correctly. The asperity of the test from preamble bit 10 stays above the TA
+threshold for about four beats and the zone's hang of 8 beats follows it, so
+the TA flags of the other readers fall at the front-end output about one cycle
+before the beat that holds the first sync bit enters the block. Behind the
+skew buffer and the interpolator the combined lanes stay erased up to the
+first few bits of the sync mark. Those lanes are not empty (section 7.4), and
+the detector decides them from the lone reader's branch (section 9.5), so the
+mark is found. The table gives the sectors at 97% + 1%, 1,000 per build,
+before and after the detector took erased lanes that are not empty into its
+branch metrics (``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=4000
+points=32 kinds=4'`` on urn_tdmr3 and ``kinds=16`` on urn_tdmr2).
+
+==============================  =========  ============  ======  =======
+Detector                        Build      Sync missing  Locked  Slipped
+==============================  =========  ============  ======  =======
+Branch metrics zero on erasure  urn_tdmr3  103           888     9
+Branch metrics zero when empty  urn_tdmr3  0             986     14
+Branch metrics zero on erasure  urn_tdmr2  33            967     0
+Branch metrics zero when empty  urn_tdmr2  0             1,000   0
+==============================  =========  ============  ======  =======
+
+Every sector that slipped with the present detector had a loaded period
+error of 0.10% or more (2 from 0.10% to 0.15% and 12 from 0.15% to 0.20%),
+which is the lock margin of section 6.9.1.
 
 6.9.4 Interference on one reader
 --------------------------------

@@ -769,7 +769,9 @@ Reader 0 alone        97% + 1%  32 (32)           8 (8)
 ====================  ========  ================  ================
 
 The lone-reader run draws reader delays of up to 48 samples, and the sectors
-it loses miss sync, as the lonereturn sectors with the longer delays do.
+it loses miss sync, as the lonereturn sectors with the longer delays did. The
+figures were measured before the detector decided erased lanes that are not
+empty (section 9.5), and the run was not made again.
 
 14.9 Status
 ===========
@@ -794,11 +796,6 @@ Test        urn_tdmr3                                   urn_tdmr2
 anchorfade  Fails: STATUS.ANCHOR 0 from sector 0, 12    Fails: STATUS.ANCHOR 0 from sector 0, 28
             of 500 sectors lost from sector 365         of 500 sectors lost from sector 333
             (5.4 dB) on, 2 without sync                 (6.7 dB) on, 1 without sync
-lonereturn  Fails: 7 of 16 sectors without sync, all    Fails: 8 of 32 sectors without sync, all
-            with a reader delay of 40 samples or more,  with reader 1 at 44.2 or 47.6 samples,
-            TA falling on the edge that takes in the    TA falling on the edge that takes in the
-            first sync bit's beat (14 sectors) or one   first sync bit's beat (31 sectors) or one
-            cycle later (2)                             cycle later (1)
 mixed       Fails: sector 4 slips, pairs within         Fails: sectors 3 and 4 slip, pairs within
             0.034 bit                                   0.030 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
@@ -807,9 +804,11 @@ align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, th
 
 The present block chooses the first-sector anchor by correlation strength and
 has no quality test, which is why anchorfade finds reader 0, the strongest,
-as the anchor of sector 0. The lonereturn sectors whose other readers have
-delays of 13.4 and 29.8 samples all found sync in an earlier run of the test
-with those delays alone. The figures measured by the passing runs of
+as the anchor of sector 0. lonereturn failed in that set because the detector
+then gave an erased lane no branch metric, and the sectors with the longer
+delays lost their sync mark under the erasure. With erased lanes that are not
+empty decided from the clean reader's branch (section 9.5), lonereturn passes
+on both builds with seed 1 (``make test-top-lonereturn``). The figures measured by the passing runs of
 the 70-run set are listed below, each with the target that measured it. The
 alignment residual is that of the align test before the adjacent-track
 preamble was added.
