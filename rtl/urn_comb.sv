@@ -401,7 +401,7 @@ module urn_comb
   `URN_ASSERT_IMPLY(ctl_latency_a, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni, 3),
                     comb_o.ctl == $past(ctl_i, LAT_COMB))
   `URN_ASSERT(idle_lanes_zero_a, idle_lanes_clear(comb_o, empty_o))
-  `URN_ASSERT_IMPLY(empty_is_erased_a, |empty_o, empty_o == (empty_o & comb_o.erase))
+  `URN_ASSERT(empty_is_erased_a, (empty_o & ~comb_o.erase) == '0)
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
 
