@@ -283,9 +283,10 @@ fails.
        fails the quality test as on TA, handed back at the higher hand-back
        threshold, and no correction measured against an anchor that is not
        clean and coherent is applied (section 6.6).
-     - ``test-unit-timing`` (hand-over below the threshold, hand-back only
-       at the hand-back level, held period), ``test-top-standin``,
-       ``test-top-ta``, ``test-top-anchor``
+     - ``test-top-anchorfade`` (the anchor's interference from 20 dB to
+       0 dB over 500 sectors of one zone), ``test-unit-timing`` (hand-over
+       below the threshold, hand-back only at the hand-back level, held
+       period), ``test-top-standin``, ``test-top-ta``, ``test-top-anchor``
    * - C3
      - An adjacent track whose preamble lies in the same slot gives a side
        reader a steady phasor of the right frequency and a wrong phase, which
@@ -296,4 +297,19 @@ fails.
        zone's sectors, with the zone entry's ``reader_rank`` on a zone's first
        sector (sections 6.6.1 and 6.10.9).
      - ``test-unit-track`` (a noisy reader ranked below the others, the
-       figures cleared by a preset load), ``test-top-anchor``
+       figures cleared by a preset load), ``test-top-anchor``,
+       ``test-top-align`` and ``test-top-mixed`` (an adjacent-track preamble
+       on the last reader), ``gen-sir`` (its adjacent-track case)
+   * - C4
+     - A third interpolator stage makes the timing loop 15 cycles. The fast
+       decisions are the best state's block path without traceback, so they
+       have no depth to give, and dropping the best-state pick would commit
+       the last lanes with one sample of look-ahead.
+     - Serious
+     - The Mueller-Muller stage folds into the detector's last stage. The
+       products of combined samples and target taps are formed while the
+       detector runs, and each survivor's decision-signed sum is built in
+       carry-save beside the best-state compare and selected with the best
+       state (sections 5.7, 9 and 13.1).
+     - ``test-unit-timing`` (loop latency of 14 cycles), ``test-unit-pdet``
+       (Mueller-Muller outputs against the written bits), ``test-gen-lock``
