@@ -504,7 +504,7 @@ void urn_m_align_cycle(urn_model_t *m)
         reader_order(m, na, qualified, back, before);
         na->held = 1;
         for (r = 0; r < m->readers; r++)
-            if (!na->not_member[r] && qualified[r])
+            if (!na->not_member[r] && qualified[r] && na->coherent[r])
                 na->held = 0;
     }
 
