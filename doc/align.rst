@@ -44,7 +44,8 @@ acq_phase_o     out   phase_t                     Zero phase for timing recovery
 acq_period_o    out   period_t                    Period estimate, Q2.22
 anchor_load_o   out   logic                       One-cycle pulse on cycle L + 11 of a load
 anchor_o        out   logic [READER_W]            Acquisition anchor p, valid with ``anchor_load_o``
-home_o          out   logic [READER_W]            Anchor of the zone, ``home`` (section 6.6)
+home_o          out   logic [READER_W]            Anchor of the zone, ``home`` or the stand-in
+                                                  (section 6.6)
 period_held_o   out   logic                       One-cycle pulse on cycle L + 12, the load holds
                                                   the period
 ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
@@ -436,10 +437,11 @@ event of the register block (interface, section 2.4).
 One clean reader, the acquisition anchor p, keeps its offset and gives the zero
 phase. The zone's anchor is held in the register ``home`` (a reader index,
 zero after reset), beside a flag ``away`` (clear after reset) that records
-that ``home`` was clean but failed its quality test on the last load that
-found it clean. Home passes on a sector when
-it is clean and qualified, or, with ``away`` set, clean and at the hand-back
-level. p is chosen as follows.
+that ``home`` failed its test on the last load that found it present. Home is
+present on a sector when it is present as defined above and ``ta_i`` was low
+on cycles L + 4 and L + 5. A reader that is incoherent, weak or unqualified is
+therefore present. Home passes on a sector when it is clean and qualified, or,
+with ``away`` set, clean and at the hand-back level. p is chosen as follows.
 
 * On a sector with ``cfg_i.load_preset`` set (the first sector of a zone or a
   software request), p is the first clean reader in the reader order of
@@ -452,14 +454,21 @@ level. p is chosen as follows.
 On a sector with a load and ``cfg_i.load_preset`` set, ``home`` takes p on
 cycle L + 11, the cycle on which the new offsets are formed, so it holds p
 from cycle L + 12 on, and ``away`` is cleared. On every other sector with a
-load ``home`` keeps its value, and when ``home`` is clean ``away`` takes the
+load ``home`` keeps its value, and when ``home`` is present ``away`` takes the
 inverse of its pass test. A stand-in chosen while ``home`` is masked, dead or
 in TA hands the zone back at the first sector start on which ``home`` is clean
-and qualified. A stand-in chosen while ``home`` is below the quality threshold
-hands it back only once ``home`` is also at the hand-back level. When no reader is clean
-there is no load, and ``home`` and ``away`` keep their values. Keeping the
-anchor of the zone from sector to sector keeps the offsets from creeping
-together, which they would if acquisition and tracking held different
+and qualified. A stand-in chosen while ``home`` is present but fails its test
+hands it back only once ``home`` is also at the hand-back level. When no reader
+is clean there is no load, and ``home``, ``away`` and the stand-in register
+keep their values.
+
+The anchor of the zone on ``home_o`` is ``home``, or while ``away`` is set, the
+register ``standin`` (zero after reset), which takes p on cycle L + 11 of every
+load. A handover on quality therefore shows at once, and a stand-in for a
+masked or dead ``home`` or one in TA does not.
+
+Keeping the anchor of the zone from sector to sector keeps the offsets from
+creeping together, which they would if acquisition and tracking held different
 readers. The offset tracking starts from the same reader (section 6.10.3).
 
 Because p is always clean, and so coherent, no correction is applied that was
@@ -570,9 +579,9 @@ t      Action
 9      Clean flags and acquisition anchor p, and with them u, rel,
        T_lin and p2 formed
 10     phase, T_est and corr formed
-11     New offsets formed, the tracking anchor takes p, ``home``
-       takes p on a sector with ``cfg_i.load_preset`` and ``away`` is
-       updated
+11     New offsets formed, the tracking anchor and ``standin`` take
+       p, ``home`` takes p on a sector with ``cfg_i.load_preset`` and
+       ``away`` is updated
 12     Offsets on ``ofs_o``, steps start, ``period_held_o``
 13     ``acq_load_o``, ``acq_phase_o`` and ``acq_period_o`` on the
        ports

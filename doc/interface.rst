@@ -225,7 +225,8 @@ STATUS           7      ENABLED          0      Committed enable bit
 STATUS           12:8   COPY_ZONE        0      Zone number of the prefetched copy
 STATUS           20:16  ACTIVE_ZONE      0      Zone number of the active sector
 STATUS           24     PRESET_PENDING   0      A preset request waits for a start
-STATUS           29:28  ANCHOR           0      Anchor reader of the zone (section 6.6)
+STATUS           29:28  ANCHOR           0      Anchor of the zone, or its stand-in after a
+                                                handover on quality (section 6.6)
 STATUS           31:30  TRACK_ANCHOR     0      Tracking anchor (section 6.10.3)
 STAGE            4:0    STAGE_ZONE       0      Entry of the staged words
 STAGE            31:16  STAGE_MASK       0      Bit w set when word w is staged

@@ -154,7 +154,7 @@ module urn_align_est
   logic [NUM_READERS-1:0] pick_q;
   logic                   any_q;
   logic                   home_ok_q;
-  logic                   home_clean_q;
+  logic                   home_present_q;
   reader_t                anchor_q;
   logic                   preset_q;
   reader_t                home_q;
@@ -165,7 +165,7 @@ module urn_align_est
   logic [NUM_READERS-1:0] from_home;
   logic [NUM_READERS-1:0] pick_d;
   logic                   home_ok;
-  logic                   home_clean;
+  logic                   home_present;
   reader_t                anchor_d;
 
   always_comb begin
@@ -185,12 +185,12 @@ module urn_align_est
 
     // home while it passes, else the next qualified clean reader after it,
     // else the first clean reader from home on
-    home_ok    = 1'b0;
-    home_clean = 1'b0;
+    home_ok      = 1'b0;
+    home_present = 1'b0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       if (reader_t'(r) == home_q) begin
-        home_ok    = clean_d[r] && (away_q ? back_i[r] : qualified_i[r]);
-        home_clean = clean_d[r];
+        home_ok      = clean_d[r] && (away_q ? back_i[r] : qualified_i[r]);
+        home_present = member_i[r] && !late_ta_i[r];
       end
     end
     after_home = '0;
@@ -234,21 +234,21 @@ module urn_align_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_q      <= '0;
-      pick_q       <= '0;
-      any_q        <= 1'b0;
-      home_ok_q    <= 1'b0;
-      home_clean_q <= 1'b0;
-      anchor_q     <= '0;
-      preset_q     <= 1'b0;
+      clean_q        <= '0;
+      pick_q         <= '0;
+      any_q          <= 1'b0;
+      home_ok_q      <= 1'b0;
+      home_present_q <= 1'b0;
+      anchor_q       <= '0;
+      preset_q       <= 1'b0;
     end else begin
-      clean_q      <= clean_d;
-      pick_q       <= pick_d;
-      any_q        <= |clean_d;
-      home_ok_q    <= home_ok;
-      home_clean_q <= home_clean;
-      anchor_q     <= anchor_d;
-      preset_q     <= preset_i;
+      clean_q        <= clean_d;
+      pick_q         <= pick_d;
+      any_q          <= |clean_d;
+      home_ok_q      <= home_ok;
+      home_present_q <= home_present;
+      anchor_q       <= anchor_d;
+      preset_q       <= preset_i;
     end
   end
 
@@ -397,36 +397,42 @@ module urn_align_est
 
   // The zone's anchor moves only on a preset load. A stand-in chosen while
   // home is in TA, masked or below the quality threshold must not keep the
-  // zone, or home is never handed back.
+  // zone, or home is never handed back. While home is away on its quality
+  // the stand-in of the last load is reported in its place.
   reader_t anchor_late_q;   // L + 11
+  reader_t standin_q;
   logic    preset_late_q;
   logic    home_ok_late_q;
-  logic    home_clean_late_q;
+  logic    home_present_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_late_q     <= '0;
-      preset_late_q     <= 1'b0;
-      home_ok_late_q    <= 1'b0;
-      home_clean_late_q <= 1'b0;
-      home_q            <= '0;
-      away_q            <= 1'b0;
+      anchor_late_q       <= '0;
+      preset_late_q       <= 1'b0;
+      home_ok_late_q      <= 1'b0;
+      home_present_late_q <= 1'b0;
+      home_q              <= '0;
+      away_q              <= 1'b0;
+      standin_q           <= '0;
     end else begin
-      anchor_late_q     <= anchor_q;
-      preset_late_q     <= preset_q;
-      home_ok_late_q    <= home_ok_q;
-      home_clean_late_q <= home_clean_q;
+      anchor_late_q       <= anchor_q;
+      preset_late_q       <= preset_q;
+      home_ok_late_q      <= home_ok_q;
+      home_present_late_q <= home_present_q;
+      if (load_q) begin
+        standin_q <= anchor_late_q;
+      end
       if (load_q && preset_late_q) begin
         home_q <= anchor_late_q;
         away_q <= 1'b0;
-      end else if (load_q && home_clean_late_q) begin
+      end else if (load_q && home_present_late_q) begin
         away_q <= !home_ok_late_q;
       end
     end
   end
 
   assign anchor_o = anchor_late_q;
-  assign home_o   = home_q;
+  assign home_o   = away_q ? standin_q : home_q;
   assign load_o   = load_q;
   assign phase_o  = phase_q;
   assign period_o = period_q;
@@ -442,6 +448,7 @@ module urn_align_est
   `URN_ASSERT_IMPLY(estimator_clean, any_q, (pick_q & ~clean_q) == '0 && pick_q != '0)
   `URN_ASSERT_KNOWN(load_known, load_o)
   `URN_ASSERT(home_range, home_q < reader_t'(NUM_READERS))
+  `URN_ASSERT(standin_range, standin_q < reader_t'(NUM_READERS))
   `URN_ASSERT_IMPLY(home_kept_while_fit, any_q && !preset_q && home_ok_q, anchor_q == home_q)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_anchor_assert

@@ -293,7 +293,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         return;
     na->anchor_est = (uint8_t)p;
     na->home_ok = (uint8_t)home_ok;
-    na->home_clean = (uint8_t)clean[pa->home];
+    na->home_present = (uint8_t)(!pa->not_member[pa->home] && !pa->not_clean[pa->home]);
 
     /* frequency: normalized sum through its CORDIC */
     {
@@ -516,10 +516,12 @@ void urn_m_align_cycle(urn_model_t *m)
     if (cyc == last + CYC_OFS) {
         if (na->est_vld)
             memcpy(na->ofs, na->ofs_est, sizeof(na->ofs));
+        if (na->est_vld)
+            na->standin = na->anchor_est;
         if (na->est_vld && na->load_preset) {
             na->home = na->anchor_est;
             na->away = 0;
-        } else if (na->est_vld && na->home_clean) {
+        } else if (na->est_vld && na->home_present) {
             na->away = !na->home_ok;
         }
         na->period_held = na->est_vld && na->held;

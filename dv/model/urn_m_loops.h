@@ -82,8 +82,9 @@ typedef struct {
     uint8_t  anchor_load;             /* anchor_load_o, cycle L + 13 */
     uint8_t  home;
     uint8_t  away;                    /* home handed over on its quality */
+    uint8_t  standin;                 /* p of the last load, shown while away */
     uint8_t  home_ok;                 /* home passed at this sector's estimate */
-    uint8_t  home_clean;
+    uint8_t  home_present;             /* home a member and free of TA */
     uint8_t  use_rank;                /* zone entry's order stands in */
     uint8_t  fig_qual[MAX_READERS];   /* tracker's figures at sector start */
     uint8_t  fig_back[MAX_READERS];
@@ -93,6 +94,12 @@ typedef struct {
     uint8_t  held;                    /* no member in the frequency sum */
     uint8_t  period_held;             /* period_held_o */
 } urn_align_t;
+
+/* anchor of the zone as read in STATUS.ANCHOR */
+static inline uint8_t urn_m_zone_anchor(const urn_align_t *a)
+{
+    return a->away ? a->standin : a->home;
+}
 
 /* ============================================================================
  * Offset tracking, section 6.10

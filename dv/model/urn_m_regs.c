@@ -460,7 +460,7 @@ int urn_m_regs_read(const urn_model_t *m, uint32_t addr, uint32_t *data)
         d |= (uint32_t)(g->pf_tag & 31u) << 8;
         d |= (uint32_t)(g->active.zone_idx & 31u) << 16;
         d |= (uint32_t)(g->preset_pending != 0) << 24;
-        d |= (uint32_t)(s->align.home & 3u) << 28;
+        d |= (uint32_t)(urn_m_zone_anchor(&s->align) & 3u) << 28;
         d |= (uint32_t)(s->track.anchor & 3u) << 30;
         break;
     case A_STICKY:       d = g->sticky & STICKY_MASK; break;

@@ -372,7 +372,7 @@ int64_t urn_model_probe(void *h, int what)
         return ta;
     }
     case URN_PROBE_ANCHOR:
-        return (int64_t)(s->track.anchor & 3u) | (int64_t)(s->align.home & 3u) << 2;
+        return (int64_t)(s->track.anchor & 3u) | (int64_t)(urn_m_zone_anchor(&s->align) & 3u) << 2;
     case URN_PROBE_IRQ:
         return s->regs.irq;
     default:

@@ -973,6 +973,7 @@ module tb_timing;
   // Qualification, anchor hand-over on quality and the held period
   // ===========================================================================
 
+  // home_o gives the stand-in while home is away on its quality
   task automatic qual_expect(input string what, input int pick, input int home);
     $display("RESULT qualification: %s: anchor %0d, home %0d", what, last_pick, dut_align.home_o);
     if (last_pick != pick || int'(dut_align.home_o) != home) begin
@@ -1005,12 +1006,12 @@ module tb_timing;
     q_qual = 3'b110;
     q_back = 3'b110;
     acq_one(2, 0, run++);
-    qual_expect("home below the threshold", 1, 0);
+    qual_expect("home below the threshold", 1, 1);
 
     q_qual = 3'b111;
     q_back = 3'b110;
     acq_one(2, 0, run++);
-    qual_expect("home qualified below the hand-back level", 1, 0);
+    qual_expect("home qualified below the hand-back level", 1, 1);
 
     q_back = 3'b111;
     acq_one(2, 0, run++);
