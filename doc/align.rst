@@ -1288,7 +1288,7 @@ c - 2, by multiplication alone:
 
 * ``qual_known_o[r]`` is k_r,
 * ``qual_o[r]`` is set when k_r is set and 32 Q_r >= 24 W_r,
-* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 26 W_r,
+* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 30 W_r,
 * ``qual_better_o[r][o]`` is set when k_r and k_o are set and
   Q_r W_o > Q_o W_r, so it is clear on a tie.
 
@@ -1307,7 +1307,12 @@ Channel                     No interferer  10 dB          5 dB           0 dB
 
 The qualification threshold of 24/32 (0.75) lies above every 0 dB figure and
 drops a 5 dB reader only at the low end of its spread. The hand-back
-threshold of 26/32 (0.81) leaves 2/32 of hysteresis above it.
+threshold of 30/32 (0.94) lies below every figure without an interferer at
+70% and 40%, so a recovered reader is handed the zone back. A reader near 6 dB
+has a figure of about 0.78 to 0.88 that moves by up to about 0.06 from one
+sector to the next (``make test-top-anchorfade-urn_tdmr2``), and with a
+hand-back level of 26/32 or 28/32 such a reader took the zone back within a few
+sectors of losing it.
 
 6.10.10 Synthesis and verification
 ----------------------------------

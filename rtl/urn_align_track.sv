@@ -69,7 +69,7 @@ module urn_align_track
   localparam int unsigned EN_SHIFT  = 8;
   localparam int unsigned AVG_SHIFT = 3;
   localparam int unsigned QUAL_THR  = 24;   // 32nds of the figure
-  localparam int unsigned BACK_THR  = 26;
+  localparam int unsigned BACK_THR  = 30;
   localparam ofs_t        STEP_MAX  = ofs_t'(255);
   localparam ofs_t        STEP_MIN  = ofs_t'(-256);
 

@@ -19,7 +19,7 @@
 #define FIGURE_SHIFT    8
 #define AVERAGE_SHIFT   3
 #define QUAL_THR        24
-#define BACK_THR        26
+#define BACK_THR        30
 
 void urn_m_track_reset(urn_track_t *t)
 {

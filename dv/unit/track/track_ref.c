@@ -26,7 +26,7 @@
 #define WEIGHT_BITS 17
 #define FIGURE_BITS 20
 #define QUAL_THR   24
-#define BACK_THR   26
+#define BACK_THR   30
 
 /* ============================================================================
  * Bit-exact model of the tracking unit, one call per clock cycle
