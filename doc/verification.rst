@@ -790,23 +790,27 @@ run is listed in ``dv/tests/known_issues.txt``.
 ==========  ==========================================  ==========================================
 Test        urn_tdmr3                                   urn_tdmr2
 ==========  ==========================================  ==========================================
-anchorfade  Fails: STATUS.ANCHOR 0 from sector 0, 12    Fails: STATUS.ANCHOR 0 from sector 0, 28
-            of 500 sectors lost from sector 365         of 500 sectors lost from sector 333
-            (5.4 dB) on, 2 without sync                 (6.7 dB) on, 1 without sync
+anchorfade  Fails: handover to reader 2 in sector 388   Fails: handover to reader 0 in sector 344
+            (4.4 dB) and none back, 6 of 500 sectors    (6.2 dB) and none back, 6 of 500 sectors
+            lost from sector 327 (6.9 dB) on, 4         lost from sector 333 (6.7 dB) on, 2
+            without sync                                without sync
 lonereturn  Fails: 7 of 16 sectors without sync, all    Fails: 8 of 32 sectors without sync, all
             with a reader delay of 40 samples or more,  with reader 1 at 44.2 or 47.6 samples,
             TA falling on the edge that takes in the    TA falling on the edge that takes in the
             first sync bit's beat (14 sectors) or one   first sync bit's beat (31 sectors) or one
             cycle later (2)                             cycle later (1)
-mixed       Fails: sector 4 slips, pairs within         Fails: sectors 3 and 4 slip, pairs within
-            0.034 bit                                   0.030 bit
+mixed       Fails: sector 4 slips, pairs within         Fails: sectors 2, 3 and 4 slip, pairs
+            0.026 bit                                   within 0.025 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 ==========  ==========================================  ==========================================
 
-The present block chooses the first-sector anchor by correlation strength and
-has no quality test, which is why anchorfade finds reader 0, the strongest,
-as the anchor of sector 0. The lonereturn sectors whose other readers have
+In anchorfade the fading reader keeps a figure of about 0.8 to 0.9 from 7 dB
+down to 5 dB, so it stays qualified, and on urn_tdmr3 it stays the anchor,
+while the first sectors are lost. Mixed and align run every case on the first
+sector of a zone, where no figure is known and the zone entry's order
+qualifies every reader, so the qualification cannot keep out the reader with
+the adjacent-track preamble there. The lonereturn sectors whose other readers have
 delays of 13.4 and 29.8 samples all found sync in an earlier run of the test
 with those delays alone. The figures measured by the passing runs of
 the 70-run set are listed below, each with the target that measured it. The
