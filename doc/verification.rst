@@ -793,22 +793,24 @@ run is listed in ``dv/tests/known_issues.txt``.
 ==========  ==========================================  ==========================================
 Test        urn_tdmr3                                   urn_tdmr2
 ==========  ==========================================  ==========================================
-anchorfade  Fails: STATUS.ANCHOR 0 from sector 0, 12    Fails: STATUS.ANCHOR 0 from sector 0, 28
-            of 500 sectors lost from sector 365         of 500 sectors lost from sector 333
-            (5.4 dB) on, 2 without sync                 (6.7 dB) on, 1 without sync
-mixed       Fails: sector 4 slips, pairs within         Fails: sectors 3 and 4 slip, pairs within
-            0.034 bit                                   0.030 bit
+anchorfade  Fails: handover to reader 2 in sector 388   Fails: handover to reader 0 in sector 344
+            (4.4 dB) and none back, 6 of 500 sectors    (6.2 dB) and none back, 6 of 500 sectors
+            lost from sector 327 (6.9 dB) on, 4         lost from sector 333 (6.7 dB) on, 2
+            without sync                                without sync
+mixed       Fails: sector 4 slips, pairs within         Fails: sectors 2, 3 and 4 slip, pairs
+            0.026 bit                                   within 0.025 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 ==========  ==========================================  ==========================================
 
-The present block chooses the first-sector anchor by correlation strength and
-has no quality test, which is why anchorfade finds reader 0, the strongest,
-as the anchor of sector 0. lonereturn failed in that set because the detector
-then gave an erased lane no branch metric, and the sectors with the longer
-delays lost their sync mark under the erasure. With erased lanes that are not
-empty decided from the clean reader's branch (section 9.5), lonereturn passes
-on both builds with seed 1 (``make test-top-lonereturn``). The figures measured by the passing runs of
+In anchorfade the fading reader keeps a figure of about 0.8 to 0.9 from 7 dB
+down to 5 dB, so it stays qualified, and on urn_tdmr3 it stays the anchor,
+while the first sectors are lost. Mixed and align run every case on the first
+sector of a zone, where no figure is known and the zone entry's order
+qualifies every reader, so the qualification cannot keep out the reader with
+the adjacent-track preamble there. lonereturn passes on both builds now that
+an erased lane with a clean reader is decided from that reader's branch
+(section 9.5). The figures measured by the passing runs of
 the 70-run set are listed below, each with the target that measured it. The
 alignment residual is that of the align test before the adjacent-track
 preamble was added.
