@@ -217,7 +217,7 @@ period adds
 
 * Re(t[m] conj t[m - 1]) = t_re[m] t_re[m - 1] + t_im[m] t_im[m - 1] to the
   sum P[r] (each term s28),
-* |t[m]|^2 = t_re[m]^2 + t_im[m]^2 to the sum E[r] (each term u28),
+* abs(t[m])^2 = t_re[m]^2 + t_im[m]^2 to the sum E[r] (each term u28),
 
 and the reader is coherent when 4 P[r] - 3 E[r] >= 0, which is P / E >= 0.75
 (the constant COHERENCE_NUM / 2^COHERENCE_SHIFT = 3 / 4 of

@@ -624,8 +624,8 @@ OFS_LIMIT cleared while an offset stays near a limit  ofslimit
 A stand-in anchor serving a sector of the zone        standin
 Adapted-bit count at 65,535, every clamp              adaptsat
 TA start and death on every reader                    deadeach
-CAP_STOP on each cycle around the start event        capstop
-Zone-table read decoded during a prefetch            zoneread
+CAP_STOP on each cycle around the start event         capstop
+Zone-table read decoded during a prefetch             zoneread
 psel_i dropped during a commit burst                  apbdrop
 Capture beat dropped by a re-arm and by a reset       caprearm
 ====================================================  ==============
@@ -642,7 +642,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 74 runs of the tests in section
+and ends with a count of each. It covers the 76 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -777,18 +777,10 @@ empty (section 9.5), and the run was not made again.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 72 runs, 69 pass. The three that fail are listed with
-their reasons in ``dv/tests/known_issues.txt``, and in each of them the block
-and the model agree. In mixed, one sector of each build slips when one reader
-is at 0 dB signal-to-interference on the first sector of its zone, although
-every reader pair stays within 0.026 bit. In dstep on urn_tdmr3, the first pair reading of the 97% case,
-before the tracking has taken up the acquisition's error, is 0.0728 bit
-against the test's limit of 1/16 bit on every reading.
-
-The runs below were made with seed 1 after anchorfade and lonereturn were
-added and the adjacent-track preamble was put into mixed and align. The block
-and the model agree on every beat and read of each of them, and every failing
-run is listed in ``dv/tests/known_issues.txt``.
+test-top``). Of the 76 runs, 69 pass, and the seven that fail are listed with
+their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
+on every beat, read and interrupt edge of every run, failing or not. The table
+gives the failing runs.
 
 ==========  ==========================================  ==========================================
 Test        urn_tdmr3                                   urn_tdmr2
@@ -801,6 +793,8 @@ mixed       Fails: sector 4 slips, pairs within         Fails: sectors 2, 3 and 
             0.026 bit                                   within 0.025 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
+dstep       Fails: first reading of the 97% case        Passes
+            0.0728 bit against 1/16
 ==========  ==========================================  ==========================================
 
 In anchorfade the fading reader keeps a figure of about 0.8 to 0.9 from 7 dB
@@ -808,21 +802,16 @@ down to 5 dB, so it stays qualified, and on urn_tdmr3 it stays the anchor,
 while the first sectors are lost. Mixed and align run every case on the first
 sector of a zone, where no figure is known and the zone entry's order
 qualifies every reader, so the qualification cannot keep out the reader with
-the adjacent-track preamble there. lonereturn passes on both builds now that
-an erased lane with a clean reader is decided from that reader's branch
-(section 9.5). The figures measured by the passing runs of
-the 70-run set are listed below, each with the target that measured it. The
-alignment residual is that of the align test before the adjacent-track
-preamble was added.
+the adjacent-track preamble there. The figures measured by the passing runs
+are listed below, each with the target that measured it.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
 =====================================  ===============  ===============  ==========================================
-ADC to output, 97% + 1% and 40% - 1%   29 cycles        29 cycles        ``make test-top-latency-BUILD``
+ADC to output, 97% + 1% and 40% - 1%   30 cycles        30 cycles        ``make test-top-latency-BUILD``
 No-loss count, four 64 kbit sectors    exact            exact            ``make test-top-long-BUILD``
-Alignment residual at sync             0.021 bit RMS    0.010 bit RMS    ``make test-top-align-BUILD``
 Tracking residual with drift           0.034 bit RMS    0.038 bit RMS    ``make test-top-trackres-BUILD``
-Accuracy, largest gap to the solver    0.33 dB          0.32 dB          ``make test-top-accuracy-BUILD``
+Accuracy, largest gap to the solver    0.32 dB          0.32 dB          ``make test-top-accuracy-BUILD``
 =====================================  ===============  ===============  ==========================================
 
 The accuracy test gives the gaps below, in dB over the second half of an
@@ -832,21 +821,21 @@ largest reader delay of the setting in samples.
 ==========  ======  ===========  ===========
 Rate        Skew    urn_tdmr3    urn_tdmr2
 ==========  ======  ===========  ===========
-40%         0.0     0.24         0.29
+40%         0.0     0.24         0.28
 40%         12.7    0.32         0.32
-40%         35.1    0.21         0.20
-40%         31.6    0.20         0.14
-40%         47.5    0.25         0.25
+40%         35.1    0.21         0.21
+40%         31.6    0.19         0.14
+40%         47.5    0.26         0.26
 70%         0.0     0.19         0.16
-70%         12.7    0.20         0.17
-70%         35.1    0.25         0.20
-70%         31.6    0.19         0.13
-70%         47.5    0.33         0.24
-97%         0.0     0.23         0.19
+70%         12.7    0.19         0.18
+70%         35.1    0.26         0.20
+70%         31.6    0.18         0.14
+70%         47.5    0.32         0.24
+97%         0.0     0.24         0.19
 97%         12.7    0.24         0.24
 97%         35.1    0.28         0.30
-97%         31.6    0.28         0.24
-97%         47.5    0.28         0.24
+97%         31.6    0.28         0.23
+97%         47.5    0.29         0.24
 ==========  ======  ===========  ===========
 
 The largest gap is 0.33 dB (urn_tdmr3) and 0.32 dB (urn_tdmr2), within the
