@@ -720,6 +720,24 @@ five standard deviations of the error at the first correction reaches 0.41
 bit at 97% plus 1% and 0.44 bit at 98%. The one-reader runs below were not
 repeated with it.
 
+With the interpolator's fourth stage, the Mueller-Muller outputs of the
+detector, the qualification of readers and the coherence test, the run was
+made again at 2,000 sectors per rate on urn_tdmr3 (``make test-gen-lock``,
+``LOCK_ARGS='sectors=2000 lone=400'``). The table gives the errors in bits
+with every reader clean. No sector slipped.
+
+========  =======  =======  ===========  =====  =======  =============  =====  =======
+Rate      Sectors  Slipped  First, mean  sigma  m + 5 s  Largest, mean  sigma  m + 5 s
+========  =======  =======  ===========  =====  =======  =============  =====  =======
+40% - 1%  2,000    0        +0.003       0.034  0.175    0.043          0.019  0.138
+40% + 1%  2,000    0        -0.001       0.034  0.170    0.043          0.019  0.137
+70%       2,000    0        -0.038       0.047  0.274    0.070          0.029  0.215
+96%       2,000    0        +0.009       0.075  0.384    0.086          0.044  0.308
+97% - 1%  2,000    0        -0.005       0.075  0.380    0.086          0.045  0.311
+97% + 1%  2,000    0        +0.006       0.079  0.402    0.097          0.047  0.330
+98%       2,000    0        +0.015       0.082  0.427    0.100          0.049  0.346
+========  =======  =======  ===========  =====  =======  =============  =====  =======
+
 Runs with one clean reader cover two cases. With one reader enabled, the zone
 enables one reader and the others carry noise alone. With the others in TA
 over the window, every other reader has an asperity of 28 LSB from preamble
