@@ -840,7 +840,12 @@ package urn_tests_rel_pkg;
       shape_reader(Fading, pw50, 1.0 - 0.05 * Fading, sir_of(0));
       program_zone(1, 1);
       for (int r = 0; r < num_readers; r++) begin
-        urn_prog_zone_field(1, ZF_READER_RANK, r, r == Fading ? 0 : rank++);
+        if (r == Fading) begin
+          urn_prog_zone_field(1, ZF_READER_RANK, r, 0);
+        end else begin
+          urn_prog_zone_field(1, ZF_READER_RANK, r, rank);
+          rank++;
+        end
       end
       urn_prog_zone_write(1);
       enter_zone(1);
