@@ -529,9 +529,16 @@ the own-track quality that the offset tracking measures in the data phase
 qualification and the order from them on cycle 1.
 
 The zone entry's order stands in when ``cfg_i.load_preset`` is set or no
-reader has ``qual_known_i`` set. Every reader then counts as qualified and at
-the hand-back level, and reader r is ahead of reader o when ``reader_rank[r]``
-is lower than ``reader_rank[o]``, or equal with r below o.
+reader has ``qual_known_i`` set. Every reader with ``reader_rank`` 0 to 2 then
+counts as qualified and at the hand-back level, and reader r is ahead of reader
+o when ``reader_rank[r]`` is lower than ``reader_rank[o]``, or equal with r
+below o. A reader with ``reader_rank`` 3 is neither qualified nor at the
+hand-back level while the order stands in, and it is behind every reader of a
+lower rank. The zone's calibration gives rank 3 to a reader that straddles the
+adjacent track in that zone, because neither its preamble phase nor its
+correlation power tells it apart from a clean reader. Such a reader keeps the
+zone delay, stays out of the frequency sum and can be the anchor only when no
+other reader is clean. From the second sector on its own-track quality decides.
 
 Otherwise reader r is qualified when ``qual_i[r]`` and ``qual_known_i[r]`` are
 both set, and at the hand-back level when ``qual_back_i[r]`` and

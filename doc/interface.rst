@@ -458,7 +458,7 @@ Word  Bits   Field           Format  Description
 4     4:0    fir_taps[0]     uint    Active taps of branch 0, 8 to 16
 4     12:8   fir_taps[1]     uint    Active taps of branch 1
 4     20:16  fir_taps[2]     uint    Active taps of branch 2
-4     25:24  reader_rank[0]  uint    Reader 0 place in the first-sector order, 0 best
+4     25:24  reader_rank[0]  uint    Reader 0 place in the first-sector order, 0 best, 3 left out
 4     27:26  reader_rank[1]  uint    Reader 1 place in the first-sector order
 4     29:28  reader_rank[2]  uint    Reader 2 place in the first-sector order
 5     9:0    target[0]       signed  Main target tap, combined LSBs
