@@ -29,7 +29,7 @@ check-tools:
 VERILATOR_LINT := verilator --lint-only -Wall --timing \
                   $(URN_ROOT)/rtl/lint_waivers.vlt -f $(URN_ROOT)/rtl/macros.f
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) format-check
 
 lint-%:
 	$(VERILATOR_LINT) -f $(URN_ROOT)/rtl/$*.f --top-module $*
@@ -38,9 +38,8 @@ lint-%:
 
 # =============================================================================
 # Layout of the RTL: make format rewrites every file in place, and
-# make format-check lists the files that differ from their formatted text.
-# Lint does not run the check, because the formatter undoes the column
-# alignment of the hand layout (README, known issues).
+# make format-check, part of lint, fails on every file that differs from its
+# formatted text or that the formatter can't read.
 # =============================================================================
 
 FORMAT       ?= verible-verilog-format
