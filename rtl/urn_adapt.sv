@@ -38,7 +38,6 @@ module urn_adapt
   // Word lengths
   // ===========================================================================
 
-  // verilog_format: off
   localparam int unsigned HIST_LEN   = FIR_TAPS - 1;
   localparam int unsigned SEQ_LEN    = HIST_LEN + LANES;
   localparam int unsigned DEC_HIST   = TARGET_TAPS - 1;
@@ -89,7 +88,6 @@ module urn_adapt
   localparam tap_sum_t  TapAccMin  = tap_sum_t'(-(1 << (TAP_ACC_W - 1)));
   localparam ediff_t    ErrMax     = ediff_t'((1 << (ERR_W - 1)) - 1);
   localparam ediff_t    ErrMin     = ediff_t'(-(1 << (ERR_W - 1)));
-  // verilog_format: on
 
   // ===========================================================================
   // Split adders

@@ -22,7 +22,6 @@ module urn_adapt_grad
   // Word lengths
   // ===========================================================================
 
-  // verilog_format: off
   localparam int unsigned HIST_LEN = FIR_TAPS - 1;
   localparam int unsigned PAIRS    = LANES / 2;
   localparam int unsigned HALVES   = 2;
@@ -38,7 +37,6 @@ module urn_adapt_grad
   typedef logic signed [GRAD_W-1:0] grad_t;
   typedef logic signed [  HI_W-1:0] sample_hi_t;
   typedef logic signed [  LO_W:0]   sample_lo_t;
-  // verilog_format: on
 
   // ===========================================================================
   // Stage E: operands of every multiplier pair

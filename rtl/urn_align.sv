@@ -84,6 +84,8 @@ module urn_align
   // ===========================================================================
 
   // quarter wave of 63 cos(2 pi (j + 0.5) / 256), entry j = 0 last
+  // rows kept by hand, because the formatter puts each entry on a line of its own
+  // verilog_format: off
   localparam ref_t [63:0] Quarter = {
     7'sd1, 7'sd2, 7'sd4, 7'sd5, 7'sd7, 7'sd8, 7'sd10, 7'sd12,
     7'sd13, 7'sd15, 7'sd16, 7'sd18, 7'sd19, 7'sd20, 7'sd22, 7'sd23,
@@ -94,14 +96,18 @@ module urn_align
     7'sd58, 7'sd59, 7'sd60, 7'sd60, 7'sd61, 7'sd61, 7'sd61, 7'sd62,
     7'sd62, 7'sd62, 7'sd62, 7'sd63, 7'sd63, 7'sd63, 7'sd63, 7'sd63
   };
+  // verilog_format: on
 
   // half of 15 sin^2(pi (j + 0.5) / 64), entry j = 0 last
+  // rows kept by hand, because the formatter puts each entry on a line of its own
+  // verilog_format: off
   localparam weight_t [31:0] HalfTaper = {
     4'd15, 4'd15, 4'd15, 4'd15, 4'd14, 4'd14, 4'd14, 4'd13,
     4'd13, 4'd12, 4'd11, 4'd11, 4'd10, 4'd9, 4'd9, 4'd8,
     4'd7, 4'd6, 4'd6, 4'd5, 4'd4, 4'd4, 4'd3, 4'd2,
     4'd2, 4'd1, 4'd1, 4'd1, 4'd0, 4'd0, 4'd0, 4'd0
   };
+  // verilog_format: on
 
   // lane l of a beat: (l (R >> 12)) << 12
   function automatic logic [BETA_W-1:0] lane_term(input logic [2:0] l,

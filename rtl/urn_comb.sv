@@ -30,7 +30,6 @@ module urn_comb
   // Word lengths
   // ===========================================================================
 
-  // verilog_format: off
   localparam int unsigned HIST_LEN    = FIR_TAPS - 1;
   localparam int unsigned SEQ_LEN     = HIST_LEN + LANES;
   localparam int unsigned COEF_FRAC_W = 9;
@@ -74,7 +73,6 @@ module urn_comb
   localparam total_t CombMax  = total_t'((1 << (COMB_W - 1)) - 1);
   localparam total_t CombMin  = total_t'(-(1 << (COMB_W - 1)));
   localparam total_t RoundBit = total_t'(1 << (COEF_FRAC_W - 1));
-  // verilog_format: on
 
   // ===========================================================================
   // Helpers

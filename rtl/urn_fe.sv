@@ -29,7 +29,6 @@ module urn_fe
   // Word lengths
   // ===========================================================================
 
-  // verilog_format: off
   localparam int unsigned U_W      = 9;
   localparam int unsigned USUM_W   = 12;
   localparam int unsigned DC_W     = 18;
@@ -68,7 +67,6 @@ module urn_fe
   typedef logic        [BITS_W-1:0]   bits_t;
 
   localparam ga_t GainInit = ga_t'(1 << 18);
-  // verilog_format: on
 
   // ===========================================================================
   // Helpers
