@@ -50,7 +50,7 @@ TOOLS_NEEDED += $(FORMAT)
 FORMAT_FILES  = $(filter-out %/urn_farrow_coef_pkg.sv,$(wildcard $(URN_ROOT)/rtl/*.sv \
                 $(URN_ROOT)/rtl/*.svh $(URN_ROOT)/rtl/macros/*.sv))
 
-.PHONY: format format-check
+.PHONY: format format-check format-tokens
 
 format:
 	$(FORMAT) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
@@ -67,6 +67,16 @@ format-check:
 	  fi; \
 	done; \
 	test $$fail -eq 0 && echo "PASS format-check" || { echo "FAIL format-check, run make format"; exit 1; }
+
+# every file against its formatted text, token by token
+format-tokens:
+	@command -v $(FORMAT) > /dev/null || { echo "missing tool: $(FORMAT)"; exit 1; }
+	@mkdir -p $(BUILD)/format
+	@for f in $(FORMAT_FILES); do \
+	  $(FORMAT) $(FORMAT_FLAGS) $$f > $(BUILD)/format/$$(basename $$f) || exit 1; \
+	done
+	python3 $(URN_ROOT)/scripts/format_tokens.py \
+	  $(foreach f,$(FORMAT_FILES),$(f) $(BUILD)/format/$(notdir $(f)))
 
 # =============================================================================
 # Elaboration with chip rules
