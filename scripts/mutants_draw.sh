@@ -3,19 +3,27 @@
 # mutants_draw.sh
 # Draw mutant lines once and write the mutant table
 # =============================================================================
-# usage: scripts/mutants_draw.sh COUNT SEED FIRST_ID [FILES] >> dv/mutants/table.tsv
+# usage: scripts/mutants_draw.sh COUNT SEED FIRST_ID [FILES [SINCE=COMMIT]] >> dv/mutants/table.tsv
 # Half the lines come from control logic (conditions, states, flags), half from
 # datapath arithmetic. Each line takes the first operator of the fixed list
 # below that it contains. FILES, a regular expression on the file path, limits
-# the draw to the files of a new unit. Rows are only ever appended.
+# the draw to the files of a new unit. SINCE limits it to the lines that
+# git diff -U0 COMMIT adds to the working tree. Rows are only ever appended.
 set -euo pipefail
 
 count=${1:-30}
 seed=${2:-1}
 next_id=${3:-1}
 files=${4:-.}
+since=${5:-}
+since=${since#SINCE=}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
+
+if [ -n "$since" ] && ! git rev-parse --quiet --verify "$since^{commit}" > /dev/null; then
+  echo "mutants_draw.sh: no commit $since" >&2
+  exit 1
+fi
 
 # fixed operator list: pattern, replacement
 ops=(
@@ -41,7 +49,46 @@ candidates() {
     | grep -vE 'urn_tdmr_pkg|urn_tdmr[23]\.sv|urn_tdmr_core|_coef_pkg|urn_ram_|urn_rst_sync' \
     | grep -vE ':\s*(//|`|localparam|parameter|input|output|logic|typedef)' \
     | grep -vE 'URN_(ASSERT|COVER)|\$error|\$display|\bfor \(' \
-    | grep -E "^[^:]*($files)"
+    | grep -E "^[^:]*($files)" \
+    | only_added
+}
+
+# file:line of every line added since the commit, from the hunk headers
+added_lines() {
+  local file
+  for file in rtl/urn_*.sv; do
+    git diff -U0 --no-color "$since" -- "$file" \
+      | awk -v file="$file" '/^@@ / {
+          split($3, hunk, ",")
+          first = substr(hunk[1], 2) + 0
+          lines = (hunk[2] == "") ? 1 : hunk[2] + 0
+          for (i = 0; i < lines; i++) print file ":" first + i
+        }'
+  done
+}
+
+# Continuation lines of a multi-line assertion or cover point, skipped in the
+# draw rather than dropped from the candidates, so the shuffle of every
+# earlier draw stays as it was.
+check_lines() {
+  awk '
+    FNR == 1 { depth = 0 }
+    depth > 0 {
+      print FILENAME ":" FNR
+      depth += gsub(/\(/, "(") - gsub(/\)/, ")")
+      next
+    }
+    /`URN_(ASSERT|COVER)/ { depth = gsub(/\(/, "(") - gsub(/\)/, ")") }
+  ' rtl/urn_*.sv
+}
+
+# without SINCE every candidate passes
+only_added() {
+  if [ -z "$since" ]; then
+    cat
+  else
+    awk -F: 'NR == FNR { keep[$0]; next } ($1 ":" $2) in keep' <(added_lines) -
+  fi
 }
 
 pick_op() {
@@ -88,6 +135,11 @@ unit_test() {
   esac
 }
 
+declare -A in_check=()
+while IFS= read -r place; do
+  in_check[$place]=1
+done < <(check_lines)
+
 control_re='(==|!=|&&|\|\||state|_q <= 1.b|1.b[01];|\bif \()'
 half=$((count / 2))
 random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt < /dev/zero 2>/dev/null; }
@@ -102,6 +154,7 @@ draw() {
     local rest=${hit#*:}
     local line=${rest%%:*}
     local text=${rest#*:}
+    [ -z "${in_check[$file:$line]+set}" ] || continue
     local pair
     pair=$(pick_op "$text") || continue
     local old=${pair%%$'\t'*}
