@@ -8,8 +8,9 @@
 # Rows whose status is "ci" run their test; "equivalent" rows are proved equal
 # to the original by scripts/mutants_equiv.sh instead; "waived" rows are
 # reported and skipped with their reason in the table; other rows wait for
-# their unit's tests. With "locate", every row's old text is only looked up in
-# the present sources, and a row that does not locate fails.
+# their unit's tests. The log of a killed row is kept as BUILD_DIR/ID.log.
+# With "locate", every row's old text is only looked up in the present
+# sources, and a row that does not locate fails.
 set -uo pipefail
 
 table=$1
@@ -81,6 +82,19 @@ if mode == "apply":
 print(line_of(start))
 PY
 
+# A failed test shows a FAIL line, a failed assertion's time or the cycle
+# watchdog. Make prints only the tail of a failed simulation, so the full
+# simulation logs are searched too.
+verdict() {
+  local log
+  for log in "$1/run.log" $(find "$1/build" -name sim.log 2> /dev/null); do
+    if grep -qE '^FAIL|Time: [0-9]+|watchdog' "$log"; then
+      return 0
+    fi
+  done
+  return 1
+}
+
 killed=0
 proved=0
 survived=0
@@ -139,9 +153,10 @@ while IFS=$'\t' read -r id file line old new test status; do
        > "$copy/run.log" 2>&1; then
     echo "$id: SURVIVED $file:$line under $test"
     survived=$((survived + 1))
-  elif [ "$(tail -c 100000 "$copy/run.log" | grep -cE '^FAIL|Time: [0-9]+|watchdog')" -gt 0 ]; then
+  elif verdict "$copy"; then
     echo "$id: killed by $test"
     killed=$((killed + 1))
+    mv "$copy/run.log" "$build/$id.log"
     rm -rf "$copy"
   else
     echo "$id: FAIL no test verdict in the log (build error or time-out is no kill)"
