@@ -1030,14 +1030,20 @@ module tb_regs;
                                 $sformatf("rogue master %0d", i));
     end
 
-    // a plain write or a table read let go in its wait state gets no ready
-    for (int i = 0; i < 2; i++) begin
-      prior = model_image[hdr("SYNC_PATTERN")];
+    // a plain write, a table read or a preset write let go in its wait state gets no ready
+    for (int i = 0; i < 3; i++) begin
+      logic [11:0] written;
+      written = (i == 2) ? hdr("PRESET_BASE") + 12'h0A8 : hdr("SYNC_PATTERN");
+      if (i == 2) begin
+        prior = model_preset.exists(written) ? model_preset[written] : '0;
+      end else begin
+        prior = model_image[written];
+      end
       @(negedge clk);
       psel    = 1'b1;
       penable = 1'b0;
-      pwrite  = (i == 0);
-      paddr   = (i == 0) ? hdr("SYNC_PATTERN") : hdr("ZONE_BASE") + 12'h044;
+      pwrite  = (i != 1);
+      paddr   = (i == 1) ? hdr("ZONE_BASE") + 12'h044 : written;
       pwdata  = ~prior;
       pstrb   = 4'hF;
       @(negedge clk);
@@ -1048,7 +1054,7 @@ module tb_regs;
         readies += int'(pready);
       end
       check(readies == 0, $sformatf("no ready for a transfer let go (%0d)", readies));
-      rd_check(hdr("SYNC_PATTERN"), prior, "a write let go changes nothing");
+      rd_check(written, prior, "a write let go changes nothing");
     end
   endtask
 
