@@ -1087,24 +1087,105 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Block normalization of the reader CORDIC inputs, from the correlator sums
+  // ===========================================================================
+
+  // s = max(n, 18) - 14, with n the bit length of the larger folded part
+  function automatic int norm_shift_of(input longint re, input longint im);
+    longint folded;
+    int     length;
+    folded = (re < 0 ? -re - 1 : re) | (im < 0 ? -im - 1 : im);
+    length = 18;
+    for (int b = 0; b < 62; b++) begin
+      if (folded[b] && b + 1 > length) begin
+        length = b + 1;
+      end
+    end
+    return length - 14;
+  endfunction
+
+  int norm_checks;
+
+  // The shift follows the sums one cycle late, and both parts of a phasor are
+  // the complete sums shifted by it, kept to 16 bits.
+  for (genvar r = 0; r < READERS; r++) begin : g_norm_check
+    longint whole_before_re;
+    longint whole_before_im;
+    longint last_before_re;
+    longint last_before_im;
+    logic   before_valid;
+
+    always @(negedge clk) begin
+      longint      whole_re;
+      longint      whole_im;
+      longint      last_re;
+      longint      last_im;
+      logic [15:0] want_re;
+      logic [15:0] want_im;
+      int          shift;
+      whole_re = longint'(dut_align.g_reader[r].u_corr.whole_re_q);
+      whole_im = longint'(dut_align.g_reader[r].u_corr.whole_im_q);
+      last_re  = longint'(dut_align.g_reader[r].u_corr.acc_re_q[2]);
+      last_im  = longint'(dut_align.g_reader[r].u_corr.acc_im_q[2]);
+      if (!rst_n) begin
+        before_valid = 1'b0;
+      end else begin
+        shift   = int'(dut_align.g_reader[r].u_corr.whole_shift_q);
+        want_re = 16'(whole_re >>> shift);
+        want_im = 16'(whole_im >>> shift);
+        if ((before_valid && shift != norm_shift_of(whole_before_re, whole_before_im))
+            || dut_align.g_reader[r].u_corr.whole_re_o != want_re
+            || dut_align.g_reader[r].u_corr.whole_im_o != want_im) begin
+          errors++;
+          $display("ERROR cycle %0d: reader %0d whole-window phasor %0d %0d shift %0d, expected %0d %0d",
+                   cycle, r, dut_align.g_reader[r].u_corr.whole_re_o,
+                   dut_align.g_reader[r].u_corr.whole_im_o, shift, $signed(want_re),
+                   $signed(want_im));
+        end
+        shift   = int'(dut_align.g_reader[r].u_corr.last_shift_q);
+        want_re = 16'(last_re >>> shift);
+        want_im = 16'(last_im >>> shift);
+        if ((before_valid && shift != norm_shift_of(last_before_re, last_before_im))
+            || dut_align.g_reader[r].u_corr.last_re_o != want_re
+            || dut_align.g_reader[r].u_corr.last_im_o != want_im) begin
+          errors++;
+          $display("ERROR cycle %0d: reader %0d last sub-window phasor %0d %0d shift %0d, expected %0d %0d",
+                   cycle, r, dut_align.g_reader[r].u_corr.last_re_o,
+                   dut_align.g_reader[r].u_corr.last_im_o, shift, $signed(want_re),
+                   $signed(want_im));
+        end
+        before_valid = 1'b1;
+        if (r == 0) begin
+          norm_checks++;
+        end
+      end
+      whole_before_re = whole_re;
+      whole_before_im = whole_im;
+      last_before_re  = last_re;
+      last_before_im  = last_im;
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
   initial begin
-    errors   = 0;
-    cycle    = 0;
-    rst_n    = 1'b0;
-    cfg      = '0;
-    adc      = '0;
-    adc_mark = '0;
-    ta       = '0;
-    mask     = '1;
-    step     = '0;
-    q_qual   = '0;
-    q_back   = '0;
-    q_known  = '0;
-    q_better = '0;
-    q_preset = 1'b1;
+    errors      = 0;
+    cycle       = 0;
+    norm_checks = 0;
+    rst_n       = 1'b0;
+    cfg         = '0;
+    adc         = '0;
+    adc_mark    = '0;
+    ta          = '0;
+    mask        = '1;
+    step        = '0;
+    q_qual      = '0;
+    q_back      = '0;
+    q_known     = '0;
+    q_better    = '0;
+    q_preset    = 1'b1;
     idle_inputs();
     cfg.zone.period = period_code(2.0);
     tm_reset();
@@ -1130,6 +1211,7 @@ module tb_timing;
     acq_sweep();
     qual_run();
     step_run();
+    $display("RESULT block normalization: %0d cycles checked on every reader", norm_checks);
 
     if (errors == 0) begin
       $display("PASS tb_timing");
