@@ -27,12 +27,16 @@ typedef struct {
     double        side;
     int           ta_reader;
     int           ta_first;        /* first sample of the TA */
+    int           flip_reader;     /* none when negative */
+    double        flip_first;      /* first bit of the flipped periods */
+    int           flip_periods;
+    double        flip_gain;
     int           sample[READERS][SAMPLES];
     unsigned char side_bit[2][SIDE_BITS];
     double        side_shift[2];
 } acq_t;
 
-static acq_t    acq;
+static acq_t    acq = {.flip_reader = -1};
 static uint64_t rng = 1;
 
 /* ------------------------------------------------------------------------ */
@@ -119,6 +123,27 @@ void ag_reader(int r, double delay, double amp)
     acq.amp[r]   = amp;
 }
 
+/* Reader r's preamble is scaled by gain over the given number of four-bit
+ * periods from bit first, counted at the true rate from sample 0, with its
+ * sign turned on every other period. Consecutive periods then point apart
+ * while their sum over a sub-window stays small. r < 0 for none. */
+void ag_flip(int r, double first, int periods, double gain)
+{
+    acq.flip_reader  = r;
+    acq.flip_first   = first;
+    acq.flip_periods = periods;
+    acq.flip_gain    = gain;
+}
+
+static double flip_factor(int r, int i)
+{
+    double from = i * acq.rate_true - acq.flip_first;
+    if (r != acq.flip_reader || from < 0.0 || from >= 4.0 * acq.flip_periods) {
+        return 1.0;
+    }
+    return ((int)floor(from / 4.0) % 2 == 0) ? acq.flip_gain : -acq.flip_gain;
+}
+
 /* ta_reader < 0 for none; the TA baseline starts at sample ta_first */
 void ag_make(double rate_true, double phase0, double sigma, double side, int ta_reader,
              int ta_first)
@@ -139,7 +164,7 @@ void ag_make(double rate_true, double phase0, double sigma, double side, int ta_
         for (int i = 0; i < SAMPLES; i++) {
             double medium = i + acq.delay[r];
             double bits   = medium * rate_true;
-            double v      = acq.amp[r] * preamble(bits + phase0, rate_true);
+            double v      = acq.amp[r] * flip_factor(r, i) * preamble(bits + phase0, rate_true);
             if (side > 0.0) {
                 for (int t = 0; t < 2; t++) {
                     v += side * side_weight[r][t] * acq.amp[r] * PULSE_OVER_FUNDAMENTAL

@@ -40,6 +40,8 @@ module tb_timing;
   import "DPI-C" function void ag_make(input real rate_true, input real phase0,
                                        input real sigma, input real side, input int ta_reader,
                                        input int ta_first);
+  import "DPI-C" function void ag_flip(input int r, input real first, input int periods,
+                                       input real gain);
   import "DPI-C" function int ag_sample(input int r, input int i);
   import "DPI-C" function real ag_expect_phase(input int e, input real ofs, input int beat,
                                                input real zero_phase, input real skew_base);
@@ -721,7 +723,8 @@ module tb_timing;
     return i / 8;
   endfunction
 
-  // one preamble; kind 0 plain, 1 TA on one reader, 2 weak reader, 3 TA on all
+  // one preamble; kind 0 plain, 1 TA on one reader, 2 weak reader, 3 TA on all,
+  // 4 incoherent reader 1 or 2
   task automatic acq_one(input int pt, input int kind, input int run);
     real    rate_true;
     real    period_true;
@@ -768,9 +771,14 @@ module tb_timing;
     if (kind == 1) begin
       keep[special] = 1'b1;
     end
+    if (kind == 4) begin
+      special       = 1 + special % 2;
+      keep[special] = 1'b1;
+    end
     for (int r = 0; r < READERS; r++) begin
       ag_reader(r, delay[r], amp[r]);
     end
+    ag_flip((kind == 4) ? special : -1, 40.0, 4, 2.0);
     ag_make(rate_true, 4.0 * ag_uniform(), Sigma, 1.0,
             (kind == 1) ? special : ((kind == 3) ? -2 : -1), 8 * ta_beat);
 
@@ -967,6 +975,27 @@ module tb_timing;
         $display("ERROR relative offsets above 1/16 bit RMS");
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Coherence test
+  // ===========================================================================
+
+  // Four periods of reader 1 or 2 around bit 48 are doubled and turned by half
+  // a cycle in turn. Its whole-window sum stays above the threshold, but it
+  // fails the coherence test, so it keeps its offset and is not the anchor.
+  task automatic coherence_run();
+    int run;
+    int errors_before;
+    run           = 200000;
+    errors_before = errors;
+    for (int i = 0; i < 20; i++) begin
+      acq_one(i % Points, 4, run++);
+      @(posedge clk);
+      #0.1;
+    end
+    $display("RESULT coherence: 20 preambles with an incoherent reader, %0d errors",
+             errors - errors_before);
   endtask
 
   // ===========================================================================
@@ -1209,6 +1238,7 @@ module tb_timing;
     closed_loop_run(1.0 / 0.396, 90.3 * 0.0036, 0.0036, 4, 4);
 
     acq_sweep();
+    coherence_run();
     qual_run();
     step_run();
     $display("RESULT block normalization: %0d cycles checked on every reader", norm_checks);
