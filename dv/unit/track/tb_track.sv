@@ -275,6 +275,15 @@ module tb_track;
   real    eps_sq    [READERS];
   int     eps_count;
 
+  // noise shift x_r of the datasheet from N_r and U_r
+  function automatic int noise_shift(input longint noise_avg, input longint curve);
+    if (curve <= 0) begin
+      return 0;
+    end
+    return int'(32 * noise_avg >= curve) + int'(128 * noise_avg >= 5 * curve)
+           + int'(64 * noise_avg >= 3 * curve);
+  endfunction
+
   function automatic real eps_of(input int r);
     return real'(ofs[r] - truth[r]) / real'(ONE);
   endfunction
@@ -650,6 +659,9 @@ module tb_track;
     int ofs_before [READERS];
     int steps_before;
     static int sos_after [4] = '{0, 1, 10, 20};
+    // ties of 32 N = U, 128 N = 5 U and 64 N = 3 U
+    static int tie_noise [3] = '{2, 5, 3};
+    static int tie_curve [3] = '{64, 128, 64};
 
     errors      = 0;
     cycles      = 0;
@@ -1146,6 +1158,30 @@ module tb_track;
         end
       end
     end
+
+    // -------------------------------------------------------------------------
+    // Noise shift at the tie of each comparison
+    // -------------------------------------------------------------------------
+
+    // N_r and U_r of every reader are forced to each tie in turn, because the
+    // runs above need not meet one. No model cycle follows these checks.
+    foreach (tie_noise[j]) begin
+      force u_track3.noise_q  = {3{38'(tie_noise[j])}};
+      force u_track3.stored_q = {3{38'(tie_curve[j])}};
+      repeat (3) @(posedge clk);
+      #0.1;
+      for (int r = 0; r < READERS; r++) begin
+        if (int'(u_track3.extra_q[r]) != noise_shift(tie_noise[j], tie_curve[j])) begin
+          $error("noise shift of reader %0d at N %0d and U %0d is %0d, expected %0d", r,
+                 tie_noise[j], tie_curve[j], u_track3.extra_q[r],
+                 noise_shift(tie_noise[j], tie_curve[j]));
+          errors++;
+        end
+      end
+      release u_track3.noise_q;
+      release u_track3.stored_q;
+    end
+    $display("RESULT noise shift checked at %0d ties on every reader", $size(tie_noise));
 
     // -------------------------------------------------------------------------
     // Result
