@@ -10,7 +10,7 @@ BUILDS          := urn_tdmr3 urn_tdmr2
 include $(URN_ROOT)/tools/tools.mk
 include $(URN_ROOT)/dv/tests/tests.mk
 
-.PHONY: all ci check-tools lint elab test regs-check mutants syn-unit syn-stages
+.PHONY: all ci check-tools lint elab test regs-check mutants mutants-locate syn-unit syn-stages
 
 all: lint elab test
 
@@ -139,6 +139,10 @@ synth:
 
 mutants:
 	$(URN_ROOT)/scripts/mutants_run.sh $(URN_ROOT)/dv/mutants/table.tsv $(BUILD)/mutants
+
+# every row's old text looked up in the present sources, nothing run
+mutants-locate:
+	$(URN_ROOT)/scripts/mutants_run.sh $(URN_ROOT)/dv/mutants/table.tsv $(BUILD)/mutants locate
 
 # =============================================================================
 # Formal proofs with SymbiYosys, and the same properties bound in simulation
