@@ -84,11 +84,11 @@ PY
 
 # A failed test shows a FAIL line, a failed assertion's time or the cycle
 # watchdog. Make prints only the tail of a failed simulation, so the full
-# simulation logs are searched too.
+# simulation logs are searched too, and the first verdict line is printed.
 verdict() {
   local log
   for log in "$1/run.log" $(find "$1/build" -name sim.log 2> /dev/null); do
-    if grep -qE '^FAIL|Time: [0-9]+|watchdog' "$log"; then
+    if grep -m 1 -E '^FAIL|Time: [0-9]+|watchdog' "$log"; then
       return 0
     fi
   done
@@ -135,9 +135,11 @@ while IFS=$'\t' read -r id file line old new test status; do
   fi
   line=$found
 
+  # the register that the mutated line assigns is left unpaired
   if [ "${status%%:*}" = "equivalent" ]; then
+    target=$(printf '%s\n' "$old" | sed -nE 's/^[[:space:]]*([A-Za-z_][A-Za-z0-9_]*_[qd])[^=]*<?=.*/\1/p')
     if timeout "${EQUIV_TIMEOUT:-900}" "$root/scripts/mutants_equiv.sh" "$root" "$copy" "$file" \
-         > "$copy/equiv.log" 2>&1; then
+         $target > "$copy/equiv.log" 2>&1; then
       echo "$id: proved equivalent"
       proved=$((proved + 1))
       rm -rf "$copy"
@@ -153,10 +155,10 @@ while IFS=$'\t' read -r id file line old new test status; do
        > "$copy/run.log" 2>&1; then
     echo "$id: SURVIVED $file:$line under $test"
     survived=$((survived + 1))
-  elif verdict "$copy"; then
+  elif verdict "$copy" > "$copy/verdict.log"; then
     echo "$id: killed by $test"
     killed=$((killed + 1))
-    mv "$copy/run.log" "$build/$id.log"
+    cat "$copy/run.log" "$copy/verdict.log" > "$build/$id.log"
     rm -rf "$copy"
   else
     echo "$id: FAIL no test verdict in the log (build error or time-out is no kill)"
