@@ -1162,3 +1162,63 @@ prefetch never waits for an APB read.
 prints the file table, the cover points and a PASS or FAIL line. The merged
 data, an lcov file and annotated sources are written to the coverage folder of
 the build.
+
+14.12 Mutants
+=============
+
+A mutant is a one-line change of the RTL that its test must catch. The rows of
+``dv/mutants/table.tsv`` give the file, the line, the old and the new text,
+the catching test and a status. ``make mutants`` applies each row to a copy
+of the tree and runs its test there. A row is killed when the test reaches a
+verdict of failure: a FAIL line, a failed assertion or the testbench's cycle
+watchdog, found in the make output or in any simulation log of the copy. A
+build error or a wall-clock time-out is no kill and fails the row. A row
+marked equivalent is not run but proved equal to the original by
+``scripts/mutants_equiv.sh``, which reads both trees with the mutated unit as
+top and proves every output and every register of the same name by induction
+over two cycles. The register that the mutated line assigns is left unpaired,
+because it may differ in reset while the outputs do not. A waived row is
+skipped with the reason given in the table, and at most two rows may be
+waived.
+
+The old text of a row is located with every blank ignored, so the rows
+survive a change of layout. The text on the recorded line is taken first,
+and otherwise the text must occur exactly once in the file, whole or spread
+over several lines but never inside a name. A text found nowhere or in
+several places fails the row. ``make mutants-locate`` looks up every row
+without running a test.
+
+Rows are drawn by ``scripts/mutants_draw.sh`` with a fixed seed, half from
+control lines and half from datapath arithmetic, each with the first operator
+of a fixed list that it contains. A draw can be limited to the files that
+match a pattern and to the lines added since a commit. Continuation lines of
+assertions are skipped. Rows are only appended, and the header of the table
+records every draw.
+
+Rows M52 to M63 were drawn from the lines added since commit 9d1aeb8, and they
+fall in the alignment estimator, the tracker, timing recovery, the
+interpolator lanes and the register block. The table gives the result of the
+53 rows. The rows of the register, timing and tracking tests among M01 to M51
+(M02, M04, M06, M19, M23, M26, M39, M41, M45, M46 and M47) were run again one
+at a time after the checks below were added, and all were killed.
+
+===========  =====  ======  ==========  ======  ============================================
+Rows         Count  Killed  Proved      Waived  Run
+                            equivalent
+===========  =====  ======  ==========  ======  ============================================
+M01 to M51   41     39      0           2       The last ``make mutants`` run
+M52 to M63   12     11      1           0       One row at a time through
+                                                ``scripts/mutants_run.sh``
+Total        53     50      1           2
+===========  =====  ======  ==========  ======  ============================================
+
+Four of the new rows survived their tests at first and are caught by checks
+added to the unit testbenches. The register test lets go of a preset write in
+its wait state and reads the word back. The timing test compares every
+reader's normalized phasors and shifts with the correlator sums (section
+6.5) on every cycle, and it adds preambles in which one reader's periods are
+turned against each other, so that the reader fails the coherence test and
+keeps its offset. The tracking test forces the noise average and the stored
+curvature to the tie of each comparison of the noise shift (section 6.10.5).
+Row M52 changes the reset value of a strobe that only loads registers which
+hold zero in the first cycle after reset, and it is proved equivalent.
