@@ -11,13 +11,9 @@
 #include <string.h>
 
 #include "urn_gen.h"
-#include "urn_gen_int.h"
-#include "urn_model.h"
 #include "urn_run.h"
-#include "../tb/urn_prog.h"
 
 #define DATA_BITS    8192
-#define MAX_SAMPLES  (DATA_BITS + 4096)
 #define MAX_BEATS    16384
 #define TAPS         16
 #define TARGET_LEN   3
@@ -30,50 +26,6 @@ static const double rates[RATES] = {0.40, 0.70, 0.97};
 static const double skews[SKEWS][3] = {
     {0.0, 0.0, 0.0}, {0.0, 6.3, 12.7}, {0.0, 18.4, 35.1}, {0.0, 31.6, 9.2}, {0.0, 47.5, 24.8}
 };
-
-/* ============================================================================
- * One sector on the model
- * ============================================================================
- */
-
-typedef struct {
-    int8_t out[MAX_SAMPLES];
-    int    out_len;
-    int    started;
-    int    sync_found;
-    int    data_first;
-    int    data_samples;
-    int    in_data;
-    int    closed;
-} run_t;
-
-static void take_beat(void *ctx, urn_run_t *rn, int64_t tdata, int tkeep, int tuser, int tlast)
-{
-    run_t *run = (run_t *)ctx;
-    int n = __builtin_popcount((unsigned)tkeep);
-    (void)rn;
-    if (tuser & 1) {
-        run->started = 1;
-    }
-    if (!run->started || run->closed) {
-        return;
-    }
-    if (tuser & 2) {
-        run->sync_found = 1;
-        run->data_first = run->out_len;
-        run->in_data = 1;
-    }
-    if (run->in_data) {
-        run->data_samples += n;
-    }
-    if (tlast) {
-        run->closed = 1;
-        run->in_data = 0;
-    }
-    for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
-        run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-    }
-}
 
 typedef struct {
     int    readers;
@@ -89,31 +41,15 @@ typedef struct {
     int    lag;
 } result_t;
 
-/* The channel, zone and generator seed of the accuracy test's setting,
- * including the seed's offset of the testbench. */
-static void *make_channel(const setting_t *s)
-{
-    int zone = 1 + SKEWS * s->rate + s->skew;
-    void *g = urn_gen_create(s->readers, 131 + zone + 7919 * (s->seed - 1));
-    urn_gen_set_channel(g, rates[s->rate], 1.0, URN_GEN_LORENTZ);
-    urn_gen_set_amplitude(g, 18.0);
-    urn_gen_set_noise(g, 0.8, 0.02);
-    urn_gen_set_filter(g, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
-    for (int r = 0; r < s->readers; r++) {
-        double w_side = 0.06 + 0.08 * r;
-        urn_gen_set_reader(g, r, skews[s->skew][r], 0.0, r == 1 ? 0.04 : w_side,
-                           1.0 - 0.05 * r, r == 1 ? w_side : 0.04);
-    }
-    return g;
-}
-
 /* Output MSE over the second half of the data against the preset's target on
  * the written bits, after a least-squares gain at the best lag, relative to a
  * main tap of 1. The testbench scores the sector the same way. */
-static double output_mse(void *g, int sector, const run_t *run, const double *target, int *lag_out)
+static double output_mse(const urn_run_t *run, const double *target, int *lag_out)
 {
-    int64_t bit0 = urn_gen_sector_bit(g, sector, URN_GEN_SEC_DATA) + DATA_BITS / 2;
-    const int8_t *o = run->out + run->data_first + DATA_BITS / 2;
+    void *g = run->gen;
+    const urn_run_sec_t *sc = &run->sec[0];
+    int64_t bit0 = urn_gen_sector_bit(g, run->gs[0], URN_GEN_SEC_DATA) + DATA_BITS / 2;
+    const int8_t *o = run->stream + sc->first_sample + sc->data_first + DATA_BITS / 2;
     double power = 0.0, best = 1.0e30;
     for (int j = 0; j < TARGET_LEN; j++) {
         power += target[j] * target[j];
@@ -141,22 +77,21 @@ static double output_mse(void *g, int sector, const run_t *run, const double *ta
     return best * power;
 }
 
+/* The channel, zone and generator seed of the accuracy test's setting,
+ * including the seed's offset of the testbench. */
 static result_t run_setting(const setting_t *s)
 {
-    static run_t run;
     result_t res = {0, 0.0, 0.0, 0};
     int zone = 1 + SKEWS * s->rate + s->skew;
     double target[TARGET_LEN];
-    int sector;
+    urn_run_channel_t ch;
     urn_run_t rn;
 
-    memset(&run, 0, sizeof(run));
-    urn_run_init(&rn, s->readers, make_channel(s), &run);
+    urn_run_channel(&ch, rates[s->rate], skews[s->skew]);
+    urn_run_init(&rn, s->readers, urn_run_gen(s->readers, 131 + zone + 7919 * (s->seed - 1), &ch),
+                 NULL);
     rn.zone_in = zone;
-    rn.on_beat = take_beat;
-    urn_run_reset(&rn);
-
-    /* zone programming of the test */
+    rn.record = URN_RUN_REC_STREAM;
     urn_run_zone_t z = {
         .preamble_len = 160, .sync_tol = 2, .sync_window = 64, .data_len = DATA_BITS,
         .zone = zone, .preset = zone % 4, .ratio = rates[s->rate]
@@ -164,22 +99,20 @@ static result_t run_setting(const setting_t *s)
     for (int r = 0; r < s->readers; r++) {
         z.delay[r] = skews[s->skew][r];
     }
-    urn_run_program(&rn, &z);
-    for (int j = 0; j < TARGET_LEN; j++) {
-        target[j] = urn_gen_solve_target(rn.gen, j);
-    }
-
-    /* one sector, then the drain */
     urn_run_plan_t plan = {
         .sectors = 1, .lead_bits = 16, .preamble_len = 160, .data_len = DATA_BITS,
         .tail_beats = 400, .beat_limit = MAX_BEATS - 1, .drain = 2000
     };
-    urn_run_sectors(&rn, &plan, &sector);
+    urn_run_go(&rn, &z, &plan);
+    for (int j = 0; j < TARGET_LEN; j++) {
+        target[j] = urn_gen_solve_target(rn.gen, j);
+    }
 
-    res.locked = run.sync_found && run.closed && run.data_samples == DATA_BITS;
-    res.mmse_db = 10.0 * log10(urn_gen_solve_sector(rn.gen, sector, TAPS, TARGET_LEN));
+    const urn_run_sec_t *sc = &rn.sec[0];
+    res.locked = sc->sync_found && sc->closed && sc->data_samples == DATA_BITS;
+    res.mmse_db = 10.0 * log10(urn_gen_solve_sector(rn.gen, rn.gs[0], TAPS, TARGET_LEN));
     if (res.locked) {
-        res.output_db = 10.0 * log10(output_mse(rn.gen, sector, &run, target, &res.lag));
+        res.output_db = 10.0 * log10(output_mse(&rn, target, &res.lag));
     }
     urn_run_free(&rn);
     return res;

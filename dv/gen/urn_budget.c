@@ -15,12 +15,10 @@
 #include "urn_m_int.h"
 #include "urn_model.h"
 #include "urn_run.h"
-#include "../tb/urn_prog.h"
 
 #define READERS            3
 #define DATA_BITS          8192
 #define MAX_BEATS          16384
-#define MAX_SAMPLES        (DATA_BITS + 4096)
 #define TAPS               16
 #define TARGET_LEN         3
 #define MAIN_TAP           384
@@ -62,73 +60,7 @@ static void check(int cond, const char *what)
 }
 
 /* ============================================================================
- * One model run: output stream and the loop state of every beat
- * ============================================================================
- */
-
-typedef struct {
-    int8_t  out[MAX_SAMPLES];
-    int     out_len;
-    int     started;
-    int     sync_found;
-    int     data_first;
-    int     data_samples;
-    int     in_data;
-    int     closed;
-    int64_t instants[MAX_BEATS];
-    int64_t phase[MAX_BEATS];
-    int64_t period[MAX_BEATS];
-    int32_t offset[READERS][MAX_BEATS];
-    int32_t gain[READERS][MAX_BEATS];   /* front-end gain G, 1024 for 4.0 */
-} run_t;
-
-/* loop state after the cycle that took generator beat b */
-static void record_loops(void *ctx, urn_run_t *rn, int traffic)
-{
-    run_t *run = (run_t *)ctx;
-    void *model = rn->model;
-    int64_t b = urn_gen_beat(rn->gen);
-    if (traffic && b >= 0 && b < MAX_BEATS) {
-        run->instants[b] = urn_model_probe(model, URN_PROBE_NCO_INSTANTS);
-        run->phase[b] = urn_model_probe(model, URN_PROBE_PHASE);
-        run->period[b] = urn_model_probe(model, URN_PROBE_PERIOD);
-        for (int r = 0; r < READERS; r++) {
-            run->offset[r][b] = (int32_t)urn_model_probe(model, URN_PROBE_OFFSET | (r << 8));
-            run->gain[r][b] = ((urn_model_t *)model)->s.fe[r].ga >> 8;
-        }
-    }
-}
-
-static void take_beat(void *ctx, urn_run_t *rn, int64_t tdata, int tkeep, int tuser, int tlast)
-{
-    run_t *run = (run_t *)ctx;
-    int n = __builtin_popcount((unsigned)tkeep);
-    (void)rn;
-    if (tuser & 1) {
-        run->started = 1;
-    }
-    if (!run->started || run->closed) {
-        return;
-    }
-    if (tuser & 2) {
-        run->sync_found = 1;
-        run->data_first = run->out_len;
-        run->in_data = 1;
-    }
-    if (run->in_data) {
-        run->data_samples += n;
-    }
-    if (tlast) {
-        run->closed = 1;
-        run->in_data = 0;
-    }
-    for (int lane = 0; lane < n && run->out_len < MAX_SAMPLES; lane++) {
-        run->out[run->out_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-    }
-}
-
-/* ============================================================================
- * Channel of the accuracy test
+ * One model run on the accuracy test's channel
  * ============================================================================
  */
 
@@ -139,39 +71,37 @@ typedef struct {
     int    seed;
 } setting_t;
 
-static double ratio_of(const setting_t *s)
-{
-    return s->nominal * (1.0 + s->offset);
-}
+/* front-end gain G (1024 for 4.0) and reader offsets by beat */
+typedef struct {
+    int32_t offset[READERS][MAX_BEATS];
+    int32_t gain[READERS][MAX_BEATS];
+} readers_t;
 
-static void *make_channel(const setting_t *s)
+static void record_readers(void *ctx, urn_run_t *rn, int traffic)
 {
-    void *g = urn_gen_create(READERS, s->seed);
-    urn_gen_set_channel(g, ratio_of(s), 1.0, URN_GEN_LORENTZ);
-    urn_gen_set_amplitude(g, 18.0);
-    urn_gen_set_noise(g, 0.8, 0.02);
-    urn_gen_set_filter(g, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
-    for (int r = 0; r < READERS; r++) {
-        double w_side = 0.06 + 0.08 * r;
-        urn_gen_set_reader(g, r, s->delay[r], 0.0, r == 1 ? 0.04 : w_side, 1.0 - 0.05 * r,
-                           r == 1 ? w_side : 0.04);
+    readers_t *rd = (readers_t *)ctx;
+    int64_t b = urn_gen_beat(rn->gen);
+    if (rd && traffic && b >= 0 && b < MAX_BEATS) {
+        for (int r = 0; r < READERS; r++) {
+            rd->offset[r][b] = (int32_t)urn_model_probe(rn->model, URN_PROBE_OFFSET | (r << 8));
+            rd->gain[r][b] = ((urn_model_t *)rn->model)->s.fe[r].ga >> 8;
+        }
     }
-    return g;
 }
 
 /* Programs the zone as the accuracy test does. With a solution given, the
  * presets come from it, and freeze holds the loops of the CTRL mask. */
-static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, int freeze, run_t *run,
-                     void **gen_out, int *sector_out)
+static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, int freeze, urn_run_t *rn,
+                     readers_t *rd)
 {
-    urn_run_t rn;
-    int sector;
-
-    memset(run, 0, sizeof(*run));
-    urn_run_init(&rn, READERS, make_channel(s), run);
-    rn.on_cycle = record_loops;
-    rn.on_beat = take_beat;
-    urn_run_reset(&rn);
+    urn_run_channel_t ch;
+    urn_run_channel(&ch, s->nominal * (1.0 + s->offset), s->delay);
+    if (rd) {
+        memset(rd, 0, sizeof(*rd));
+    }
+    urn_run_init(rn, READERS, urn_run_gen(READERS, s->seed, &ch), rd);
+    rn->record = URN_RUN_REC_STREAM | URN_RUN_REC_LOOPS;
+    rn->on_cycle = record_readers;
 
     urn_run_zone_t z = {
         .preamble_len = 160, .sync_tol = 2, .sync_window = 48, .data_len = DATA_BITS,
@@ -179,29 +109,27 @@ static int run_model(const setting_t *s, const urn_gen_solution_t *fixed, int fr
     };
     memcpy(z.delay, s->delay, sizeof(z.delay));
     if (fixed) {
-        ((urn_gen_t *)rn.gen)->solution = *fixed;
+        ((urn_gen_t *)rn->gen)->solution = *fixed;
         z.solved = 1;
     }
-    urn_run_program(&rn, &z);
-
     urn_run_plan_t plan = {
         .sectors = 1, .lead_bits = 16, .preamble_len = 160, .data_len = DATA_BITS,
         .tail_beats = 400, .beat_limit = MAX_BEATS - 1, .drain = 2000
     };
-    urn_run_sectors(&rn, &plan, &sector);
-    urn_model_free(rn.model);
-    *gen_out = rn.gen;
-    *sector_out = sector;
-    return run->sync_found && run->closed && run->data_samples == DATA_BITS;
+    urn_run_go(rn, &z, &plan);
+    const urn_run_sec_t *sc = &rn->sec[0];
+    return sc->sync_found && sc->closed && sc->data_samples == DATA_BITS;
 }
 
 /* Output MSE over the second half of the data against the target of the
  * run's preset, after a least-squares gain at the best lag, relative to a main
  * tap of 1, as the accuracy test scores it. */
-static double output_mse(void *g, int sector, const run_t *run, const urn_gen_solution_t *sol)
+static double output_mse(const urn_run_t *run, const urn_gen_solution_t *sol)
 {
-    int64_t bit0 = urn_gen_sector_bit(g, sector, URN_GEN_SEC_DATA) + DATA_BITS / 2;
-    const int8_t *o = run->out + run->data_first + DATA_BITS / 2;
+    void *g = run->gen;
+    const urn_run_sec_t *sc = &run->sec[0];
+    int64_t bit0 = urn_gen_sector_bit(g, run->gs[0], URN_GEN_SEC_DATA) + DATA_BITS / 2;
+    const int8_t *o = run->stream + sc->first_sample + sc->data_first + DATA_BITS / 2;
     double power = 0.0, best = 1.0e30;
     for (int j = 0; j < sol->target_len; j++) {
         power += sol->target[j] * sol->target[j];
@@ -452,8 +380,10 @@ typedef struct {
     int    matched;        /* every scored bit had exactly one instant */
 } loop_error_t;
 
-static loop_error_t loop_errors(const run_t *run, urn_gen_t *g, int sector, perturb_t *p)
+static loop_error_t loop_errors(const urn_run_t *run, const readers_t *rd, perturb_t *p)
 {
+    urn_gen_t *g = run->gen;
+    int sector = run->gs[0];
     loop_error_t le;
     memset(&le, 0, sizeof(le));
     int rise = urn_gen_sector_beat(g, sector, URN_GEN_SEC_RISE);
@@ -516,7 +446,7 @@ static loop_error_t loop_errors(const run_t *run, urn_gen_t *g, int sector, pert
                 le.matched = 0;
                 continue;
             }
-            double e = (double)run->offset[r][b] / 4096.0 - g->delay[r];
+            double e = (double)rd->offset[r][b] / 4096.0 - g->delay[r];
             p->reader[r][j] = -e;
             if (j >= MARGIN && j < p->len - MARGIN) {
                 s2 += e * e;
@@ -550,32 +480,33 @@ typedef struct {
 static result_t measure(const setting_t *s)
 {
     result_t res;
-    run_t *adaptive = (run_t *)malloc(sizeof(run_t));
-    run_t *frozen = (run_t *)malloc(sizeof(run_t));
-    run_t *held = (run_t *)malloc(sizeof(run_t));
-    void *g, *g_frozen, *g_held;
-    int sector, sector_frozen, sector_held;
+    urn_run_t *adaptive = (urn_run_t *)malloc(sizeof(urn_run_t));
+    urn_run_t *frozen = (urn_run_t *)malloc(sizeof(urn_run_t));
+    urn_run_t *held = (urn_run_t *)malloc(sizeof(urn_run_t));
+    readers_t *rd = (readers_t *)malloc(sizeof(readers_t));
     memset(&res, 0, sizeof(res));
 
     /* accuracy test's run, scored against its preset's target, then the MMSE
      * on its scored bits */
-    int ok = run_model(s, NULL, 0, adaptive, &g, &sector);
+    int ok = run_model(s, NULL, 0, adaptive, rd);
+    void *g = adaptive->gen;
+    int sector = adaptive->gs[0];
     urn_gen_solution_t preset = ((urn_gen_t *)g)->solution;
     res.mmse = urn_gen_solve_sector(g, sector, TAPS, TARGET_LEN);
     urn_gen_solution_t sol = ((urn_gen_t *)g)->solution;
     int64_t data = urn_gen_sector_bit(g, sector, URN_GEN_SEC_DATA);
     int64_t first = data + DATA_BITS / 2;
     int nbits = DATA_BITS / 2;
-    res.output = ok ? output_mse(g, sector, adaptive, &preset) : 1.0;
+    res.output = ok ? output_mse(adaptive, &preset) : 1.0;
 
     /* the same channel with the solver's taps as frozen presets */
-    ok &= run_model(s, &sol, FREEZE_COEF_TARGET, frozen, &g_frozen, &sector_frozen);
-    res.frozen = ok ? output_mse(g_frozen, sector_frozen, frozen, &sol) : 1.0;
+    ok &= run_model(s, &sol, FREEZE_COEF_TARGET, frozen, NULL);
+    res.frozen = ok ? output_mse(frozen, &sol) : 1.0;
     res.share[LMS] = (res.output - res.frozen) / res.mmse;
 
     /* and with the front end's DC and gain held at their load values */
-    ok &= run_model(s, &sol, FREEZE_COEF_TARGET | FREEZE_DC_GAIN, held, &g_held, &sector_held);
-    res.held = ok ? output_mse(g_held, sector_held, held, &sol) : 1.0;
+    ok &= run_model(s, &sol, FREEZE_COEF_TARGET | FREEZE_DC_GAIN, held, NULL);
+    res.held = ok ? output_mse(held, &sol) : 1.0;
     res.share[LOOPS] = (res.frozen - res.held) / res.mmse;
 
     /* word lengths of the combiner and the output */
@@ -604,7 +535,7 @@ static result_t measure(const setting_t *s)
         }
         for (int64_t m = 0; m < len; m++) {
             int64_t b = m / LANES + 2;
-            int64_t gain = b < MAX_BEATS && adaptive->gain[r][b] > 0 ? adaptive->gain[r][b] : 1024;
+            int64_t gain = b < MAX_BEATS && rd->gain[r][b] > 0 ? rd->gain[r][b] : 1024;
             int64_t product = 4 * (int64_t)gg->adc[r][m] * gain;
             record[m] = (double)shift_right(product + 512, 10) * 256.0 / (double)gain;
         }
@@ -612,7 +543,7 @@ static result_t measure(const setting_t *s)
         for (int i = 0; i < span; i++) {
             double m = urn_gen_reader_instant(g, r, first - MARGIN + i);
             int64_t b = (int64_t)m / LANES + 2;
-            int64_t gain = b < MAX_BEATS && adaptive->gain[r][b] > 0 ? adaptive->gain[r][b] : 1024;
+            int64_t gain = b < MAX_BEATS && rd->gain[r][b] > 0 ? rd->gain[r][b] : 1024;
             double step = 64.0 / (double)gain;
             rounded[r][i] = step * floor(sinc_record(record, len, m) / step + 0.5);
             if (i >= MARGIN && i < MARGIN + nbits) {
@@ -636,7 +567,7 @@ static result_t measure(const setting_t *s)
     /* NCO instants and reader offsets of the adaptive run, one at a time */
     perturb_t p;
     perturb_init(&p, gg, first, nbits);
-    res.loops = loop_errors(adaptive, gg, sector, &p);
+    res.loops = loop_errors(adaptive, rd, &p);
     ok &= res.loops.matched;
     p.use_common = 1;
     double jittered = urn_gen_solve_custom(g, first, nbits, TAPS, TARGET_LEN, perturbed_sample, &p);
@@ -649,12 +580,13 @@ static result_t measure(const setting_t *s)
     perturb_free(&p);
 
     res.ok = ok;
-    urn_gen_free(g);
-    urn_gen_free(g_frozen);
-    urn_gen_free(g_held);
+    urn_run_free(adaptive);
+    urn_run_free(frozen);
+    urn_run_free(held);
     free(adaptive);
     free(frozen);
     free(held);
+    free(rd);
     return res;
 }
 
