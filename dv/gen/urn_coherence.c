@@ -367,18 +367,16 @@ static void take_beat(void *ctx, urn_run_t *run, int64_t tdata, int tkeep, int t
 
 static void *make_channel(const run_cfg_t *c, int seed)
 {
-    void *g = urn_gen_create(c->readers, seed);
-    urn_gen_set_channel(g, c->ratio * (1.0 + c->rate_offset), 1.0, URN_GEN_LORENTZ);
-    urn_gen_set_amplitude(g, 18.0);
-    urn_gen_set_noise(g, c->sigma, 0.02);
-    urn_gen_set_filter(g, URN_GEN_CTF_ORDER, URN_GEN_CTF_CUTOFF, URN_GEN_CTF_CAP);
+    urn_run_channel_t ch;
+    urn_run_channel(&ch, c->ratio * (1.0 + c->rate_offset), c->delay);
+    ch.sigma = c->sigma;
     for (int r = 0; r < c->readers; r++) {
-        double side = 0.06 + 0.08 * r;
-        double w = c->centre[r];
         /* the anchor run keeps its side tracks at full weight */
-        double s = c->channel == CH_ANCHOR ? 1.0 : w;
-        urn_gen_set_reader(g, r, c->delay[r], 0.0, s * (r == 1 ? 0.04 : side), w,
-                           s * (r == 1 ? side : 0.04));
+        ch.centre[r] = c->centre[r];
+        ch.side[r] = c->channel == CH_ANCHOR ? 1.0 : c->centre[r];
+    }
+    void *g = urn_run_gen(c->readers, seed, &ch);
+    for (int r = 0; r < c->readers; r++) {
         if (c->sir[r] != NO_SIR) {
             urn_gen_set_reader_sir(g, r, c->sir[r]);
         }
@@ -515,23 +513,19 @@ static int run(run_cfg_t *c)
     r.zone_in = 1;
     r.on_cycle = watch_acq;
     r.on_beat = take_beat;
-    urn_run_reset(&r);
 
+    /* the format alone, each batch programs a zone of its own */
     urn_run_zone_t fmt = {
-        .preamble_len = PREAMBLE_LEN, .sync_tol = 2, .sync_window = 64, .data_len = c->data_len
+        .preamble_len = PREAMBLE_LEN, .sync_tol = 2, .sync_window = 64, .data_len = c->data_len,
+        .format_only = 1
     };
-    urn_run_format(&fmt);
-    urn_prog_int_enable(URN_RUN_INT_ALL);
-    urn_prog_ctrl(1, 0, 8);
-    urn_run_commit(&r, 0);
-
     urn_run_plan_t plan = {
         .sectors = c->sectors, .batch = c->batch, .lead_bits = LEAD_BITS,
         .preamble_len = PREAMBLE_LEN, .data_len = c->data_len, .first_gap = 200, .gap = 300,
         .check_beats = 2, .tail_beats = 100, .drain = 2000, .next_gen = next_channel,
         .batch_start = start_batch, .sector = sector_done, .batch_end = end_batch
     };
-    urn_run_sectors(&r, &plan, NULL);
+    urn_run_go(&r, &fmt, &plan);
     urn_run_free(&r);
     printf("SIR solver MMSE %.2f dB (mean over %d zones)\n", 10.0 * log10(sr.mse_sum / sr.solves),
            sr.solves);

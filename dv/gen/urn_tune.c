@@ -16,7 +16,6 @@
 #include "../tb/urn_prog.h"
 
 #define TUNE_READERS_MAX 3
-#define TUNE_MAX_SAMPLES 400000
 #define TUNE_MAX_OVERRIDE 32
 #define TUNE_SEQ_DATA     3
 
@@ -62,18 +61,13 @@ typedef struct {
     int    close_erasure;
     int    samples;
     int    data_samples;
-    int    first_sample;
-    int    data_first;
     double chunk_db[16];
     int    chunks;
     double solver_db;  /* solver on the second half of this sector's data */
 } tune_sector_t;
 
-static int8_t        stream[TUNE_MAX_SAMPLES];
-static int           stream_len;
-static tune_sector_t rec[64];
+static tune_sector_t rec[URN_GEN_MAX_SECTORS];
 static int           rec_count;
-static int           in_data;
 
 /* offset error against the tracking anchor in the data phase, samples */
 static double        ofs_sum[TUNE_READERS_MAX];
@@ -81,45 +75,6 @@ static double        ofs_sq[TUNE_READERS_MAX];
 static double        ofs_worst[TUNE_READERS_MAX];
 static long          ofs_count;
 static int           ofs_near_limit;
-
-/* ============================================================================
- * Output beats
- * ============================================================================
- */
-
-static void take_beat(void *ctx, urn_run_t *run, int64_t tdata, int tkeep, int tuser, int tlast)
-{
-    int n = __builtin_popcount((unsigned)tkeep);
-    (void)ctx;
-    (void)run;
-    if (tuser & 1) {
-        memset(&rec[rec_count], 0, sizeof(rec[0]));
-        rec[rec_count].first_sample = stream_len;
-        rec_count++;
-        in_data = 0;
-    }
-    if (rec_count == 0) {
-        return;
-    }
-    tune_sector_t *r = &rec[rec_count - 1];
-    r->samples += n;
-    if (tuser & 2) {
-        r->sync_found = 1;
-        r->data_first = stream_len;
-        in_data = 1;
-    }
-    if (in_data) {
-        r->data_samples += n;
-    }
-    if (tlast) {
-        r->closed = 1;
-        r->close_erasure = (tuser >> 2) & 1;
-        in_data = 0;
-    }
-    for (int lane = 0; lane < n && stream_len < TUNE_MAX_SAMPLES; lane++) {
-        stream[stream_len++] = (int8_t)((tdata >> (8 * lane)) & 0xff);
-    }
-}
 
 /* ============================================================================
  * Data samples against the solver's target on the true bits
@@ -159,15 +114,17 @@ static double fit(void *g, const int8_t *o, int n, int64_t bit0, double *gain_ou
     return best < 1.0e29 ? 10.0 * log10(best * tp + 1.0e-12) : 999.0;
 }
 
-static void data_mse(void *g, int s, int gen_sector, int target_len)
+static void data_mse(const urn_run_t *rn, int s, int target_len)
 {
     tune_sector_t *r = &rec[s];
-    int64_t bit0 = urn_gen_sector_bit(g, gen_sector, URN_GEN_SEC_DATA);
+    void *g = rn->gen;
+    const int8_t *o = rn->stream + rn->sec[s].first_sample + rn->sec[s].data_first;
+    int64_t bit0 = urn_gen_sector_bit(g, rn->gs[s], URN_GEN_SEC_DATA);
     double gn;
-    r->solver_db = 10.0 * log10(urn_gen_solve_sector(g, gen_sector, 16, target_len));
+    r->solver_db = 10.0 * log10(urn_gen_solve_sector(g, rn->gs[s], 16, target_len));
     r->chunks = 0;
     for (int c = 0; c < 16 && (c + 1) * 256 <= r->data_samples; c++) {
-        r->chunk_db[c] = fit(g, stream + r->data_first + 256 * c, 256, bit0 + 256 * c, &gn);
+        r->chunk_db[c] = fit(g, o + 256 * c, 256, bit0 + 256 * c, &gn);
         r->chunks++;
     }
 }
@@ -176,19 +133,6 @@ static void data_mse(void *g, int s, int gen_sector, int target_len)
  * One run: bring-up as the testbench does it, then the sectors
  * ============================================================================
  */
-
-static void make_channel(void *g, const tune_cfg_t *c)
-{
-    double ratio = c->ratio * (1.0 + c->offset);
-    urn_gen_set_channel(g, ratio, c->pw50, c->shape);
-    urn_gen_set_amplitude(g, c->amp);
-    urn_gen_set_noise(g, c->sigma, c->jitter);
-    for (int r = 0; r < c->readers; r++) {
-        double w_side = 0.06 + 0.08 * r;
-        urn_gen_set_reader(g, r, c->delay[r], c->drift[r], c->side * (r == 1 ? 0.04 : w_side),
-                           1.0 - 0.05 * r, c->side * (r == 1 ? w_side : 0.04));
-    }
-}
 
 /* offset error against the tracking anchor in the data phase, and the trace */
 static void watch_offsets(void *ctx, urn_run_t *run, int traffic)
@@ -269,24 +213,30 @@ static int add_sector(void *ctx, urn_run_t *run, int index, int count)
 
 static int run(const tune_cfg_t *c, double *solver_db)
 {
+    urn_run_channel_t ch;
     urn_run_t rn;
-    int gen_sec[64];
     int found = 0;
 
-    stream_len = 0;
-    rec_count = 0;
-    in_data = 0;
     memset(ofs_sum, 0, sizeof(ofs_sum));
     memset(ofs_sq, 0, sizeof(ofs_sq));
     memset(ofs_worst, 0, sizeof(ofs_worst));
     ofs_count = 0;
     ofs_near_limit = 0;
-    urn_run_init(&rn, c->readers, urn_gen_create(c->readers, c->seed), (void *)c);
-    rn.on_beat = take_beat;
+    urn_run_channel(&ch, c->ratio * (1.0 + c->offset), c->delay);
+    ch.pw50 = c->pw50;
+    ch.shape = c->shape;
+    ch.amp = c->amp;
+    ch.sigma = c->sigma;
+    ch.jitter = c->jitter;
+    ch.filter = 0;
+    for (int r = 0; r < c->readers; r++) {
+        ch.drift[r] = c->drift[r];
+        ch.side[r] = c->side;
+    }
+    urn_run_init(&rn, c->readers, urn_run_gen(c->readers, c->seed, &ch), (void *)c);
+    rn.record = URN_RUN_REC_STREAM;
     rn.on_cycle = watch_offsets;
-    urn_run_reset(&rn);
 
-    make_channel(rn.gen, c);
     urn_run_zone_t z = {
         .preamble_len = c->preamble_len, .sync_tol = c->sync_tol, .sync_window = c->sync_window,
         .data_len = c->data_len, .ratio = c->ratio, .target_len = c->target_len,
@@ -295,18 +245,24 @@ static int run(const tune_cfg_t *c, double *solver_db)
     for (int r = 0; r < c->readers; r++) {
         z.delay[r] = c->delay[r];
     }
-    *solver_db = 10.0 * log10(urn_run_program(&rn, &z));
-
     urn_run_plan_t plan = {
         .sectors = c->sectors, .tail_beats = 400, .drain = 2000, .add_sector = add_sector
     };
-    urn_run_sectors(&rn, &plan, gen_sec);
+    urn_run_go(&rn, &z, &plan);
+    *solver_db = 10.0 * log10(rn.mse);
 
-    void *g = rn.gen;
+    rec_count = rn.nsec;
     for (int s = 0; s < rec_count && s < c->sectors; s++) {
         tune_sector_t *r = &rec[s];
+        const urn_run_sec_t *sc = &rn.sec[s];
+        memset(r, 0, sizeof(*r));
+        r->sync_found = sc->sync_found;
+        r->closed = sc->closed;
+        r->close_erasure = sc->erasure;
+        r->samples = sc->samples;
+        r->data_samples = sc->data_samples;
         if (r->sync_found) {
-            data_mse(g, s, gen_sec[s], c->target_len);
+            data_mse(&rn, s, c->target_len);
         }
         if (r->sync_found && r->closed && !r->close_erasure && r->data_samples == c->data_len) {
             found++;
