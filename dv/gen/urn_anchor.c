@@ -98,17 +98,13 @@ static void take_beat(void *ctx, urn_run_t *run, int64_t tdata, int tkeep, int t
 
 static void *make_channel(const run_cfg_t *c, int seed)
 {
-    void *g = urn_gen_create(c->readers, seed);
-    urn_gen_set_channel(g, c->ratio, 1.0, URN_GEN_LORENTZ);
-    urn_gen_set_amplitude(g, 18.0);
-    urn_gen_set_noise(g, 0.8, 0.02);
+    urn_run_channel_t ch;
+    urn_run_channel(&ch, c->ratio, c->delay);
+    ch.filter = 0;
     for (int r = 0; r < c->readers; r++) {
-        double centre = r == c->strongest ? 1.0 : pow(10.0, -ANCHOR_GAP_DB / 20.0);
-        double side = 0.06 + 0.08 * r;
-        urn_gen_set_reader(g, r, c->delay[r], 0.0, r == 1 ? 0.04 : side, centre,
-                           r == 1 ? side : 0.04);
+        ch.centre[r] = r == c->strongest ? 1.0 : pow(10.0, -ANCHOR_GAP_DB / 20.0);
     }
-    return g;
+    return urn_run_gen(c->readers, seed, &ch);
 }
 
 /* ============================================================================
@@ -196,19 +192,15 @@ static int run(const run_cfg_t *c)
 
     memset(&res, 0, sizeof(res));
     res.first_bad = -1;
-    urn_run_reset(&r);
 
     /* format, zone and presets as the top-level test programs them */
     urn_run_zone_t z = {
         .preamble_len = 160, .sync_tol = 2, .sync_window = 64, .data_len = c->data_len,
-        .zone = 1, .preset = 1, .ratio = c->ratio
+        .zone = 1, .preset = 1, .ratio = c->ratio, .clear_sticky = 1
     };
     for (int k = 0; k < c->readers; k++) {
         z.delay[k] = c->delay[k] + c->delay_error[k];
     }
-    urn_run_program(&r, &z);
-    urn_model_apb_write(r.model, urn_prog_addr(URN_PROG_REG_STICKY), -1, 0xf);
-    urn_run_cycle(&r, 0);
 
     /* Sectors in batches on fresh generators of the same channel, so the
      * stored bits and samples stay small. The gate is low between batches. */
@@ -217,7 +209,7 @@ static int run(const run_cfg_t *c)
         .data_len = c->data_len, .first_gap = 200, .gap = 300, .check_bits = 160,
         .tail_beats = 100, .drain = 2000, .next_gen = next_channel, .sector = check_sector
     };
-    urn_run_sectors(&r, &plan, NULL);
+    urn_run_go(&r, &z, &plan);
     urn_run_free(&r);
     /* A sector without sync is counted and printed, not judged, because the
      * sync search is not what this run measures. */

@@ -23,6 +23,8 @@
 #include "urn_run.h"
 #include "../tb/urn_prog.h"
 
+#define FE_GAIN     4.0
+#define INT_ALL     0x00ffffff
 #define NCO_CYCLES  (LAT_IN + LAT_FE + LAT_SKEW - 1)
 #define SLIP_BLOCK  256
 #define TARGET_TAPS 5
@@ -200,7 +202,7 @@ uint32_t urn_run_read(urn_run_t *run, int addr)
     return (uint32_t)data;
 }
 
-void urn_run_reset(urn_run_t *run)
+static void reset(urn_run_t *run)
 {
     urn_prog_clear();
     for (int i = 0; i < 6; i++) {
@@ -266,7 +268,7 @@ void urn_run_delays(int seed, int readers, double max, double *delay)
  * ============================================================================
  */
 
-void urn_run_format(const urn_run_zone_t *z)
+static void write_format(const urn_run_zone_t *z)
 {
     urn_prog_sector_fmt(z->preamble_len, URN_RUN_SYNC_PATTERN, URN_RUN_SYNC_LEN, z->sync_tol,
                         z->sync_window, z->data_len);
@@ -287,8 +289,8 @@ double urn_run_zone(urn_run_t *run, const urn_run_zone_t *z)
     }
     double level = z->mean_abs > 0.0 ? z->mean_abs : urn_gen_solve_mean_abs(run->gen);
     urn_prog_zone_field(z->zone, URN_PROG_ZF_GAIN_TARGET, 0,
-                        (int)floor(URN_RUN_FE_GAIN * level + 0.5));
-    urn_prog_preset_from_solver(run->gen, z->preset, z->zone, URN_RUN_FE_GAIN);
+                        (int)floor(FE_GAIN * level + 0.5));
+    urn_prog_preset_from_solver(run->gen, z->preset, z->zone, FE_GAIN);
     if (z->fields) {
         z->fields(run->ctx, z->zone);
     }
@@ -297,27 +299,27 @@ double urn_run_zone(urn_run_t *run, const urn_run_zone_t *z)
     return mse;
 }
 
-void urn_run_commit(urn_run_t *run, int settle)
+static void commit(urn_run_t *run, int settle)
 {
     urn_prog_commit();
     urn_run_flush(run, 0);
     urn_run_idle(run, settle);
 }
 
-double urn_run_program(urn_run_t *run, const urn_run_zone_t *z)
+static double program(urn_run_t *run, const urn_run_zone_t *z)
 {
     double mse = 0.0;
-    urn_run_format(z);
+    write_format(z);
     if (!z->format_only) {
         mse = urn_run_zone(run, z);
     }
-    urn_prog_int_enable(URN_RUN_INT_ALL);
+    urn_prog_int_enable(INT_ALL);
     if (z->rewrite) {
         z->rewrite(run->ctx, z->zone);
         urn_prog_zone_write(z->zone);
     }
     urn_prog_ctrl(1, z->freeze, 8);
-    urn_run_commit(run, z->format_only ? 0 : URN_RUN_SETTLE);
+    commit(run, z->format_only ? 0 : URN_RUN_SETTLE);
     if (z->clear_sticky) {
         urn_model_apb_write(run->model, urn_prog_addr(URN_PROG_REG_STICKY), -1, 0xf);
         urn_run_cycle(run, 0);
@@ -374,7 +376,7 @@ static int place_sector(urn_run_t *run, const urn_run_plan_t *p, int i)
     return sector;
 }
 
-void urn_run_sectors(urn_run_t *run, const urn_run_plan_t *p, int *gen_sectors)
+static void run_sectors(urn_run_t *run, const urn_run_plan_t *p)
 {
     int batch = p->batch > 0 ? p->batch : p->sectors;
     int done = 0;
@@ -404,9 +406,6 @@ void urn_run_sectors(urn_run_t *run, const urn_run_plan_t *p, int *gen_sectors)
                (p->beat_limit == 0 || urn_gen_beat(run->gen) < p->beat_limit)) {
             urn_run_cycle(run, 1);
         }
-        if (gen_sectors) {
-            memcpy(gen_sectors, run->gs, sizeof(int) * (size_t)n);
-        }
         done += n;
         batch_index++;
         if (p->batch_end) {
@@ -421,11 +420,11 @@ void urn_run_sectors(urn_run_t *run, const urn_run_plan_t *p, int *gen_sectors)
 void urn_run_go(urn_run_t *run, const urn_run_zone_t *z, const urn_run_plan_t *p)
 {
     int batch = p->batch > 0 ? p->batch : p->sectors;
-    urn_run_reset(run);
+    reset(run);
     if (z) {
-        run->mse = urn_run_program(run, z);
+        run->mse = program(run, z);
     }
-    urn_run_sectors(run, p, NULL);
+    run_sectors(run, p);
     int last = p->sectors > 0 ? (p->sectors - 1) % batch + 1 : 0;
     for (int s = 0; p->measure && s < last; s++) {
         p->measure(run->ctx, run, s);

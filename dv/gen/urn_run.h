@@ -18,8 +18,6 @@ extern "C" {
 
 #define URN_RUN_SYNC_PATTERN 0x000b4c73
 #define URN_RUN_SYNC_LEN     20
-#define URN_RUN_FE_GAIN      4.0
-#define URN_RUN_INT_ALL      0x00ffffff
 #define URN_RUN_SETTLE       24
 
 /* records kept by the runner */
@@ -96,9 +94,6 @@ void     urn_run_idle(urn_run_t *run, int cycles);
 void     urn_run_flush(urn_run_t *run, int traffic);
 uint32_t urn_run_read(urn_run_t *run, int addr);
 
-/* programming queue cleared, six reset cycles and four idle ones */
-void     urn_run_reset(urn_run_t *run);
-
 /* ============================================================================
  * Channel
  * ============================================================================
@@ -149,12 +144,9 @@ typedef struct {
     void (*rewrite)(void *ctx, int zone); /* fields written again after the presets */
 } urn_run_zone_t;
 
-void   urn_run_format(const urn_run_zone_t *z);
+/* zone defaults, delays, gain target and presets, written; returns the
+ * solver's MSE unless the generator holds the solution already */
 double urn_run_zone(urn_run_t *run, const urn_run_zone_t *z);
-void   urn_run_commit(urn_run_t *run, int settle);
-
-/* format, zone, interrupts, CTRL and commit; returns the solver's MSE */
-double urn_run_program(urn_run_t *run, const urn_run_zone_t *z);
 
 /* ============================================================================
  * Sectors
@@ -197,10 +189,9 @@ typedef struct {
     void    (*measure)(void *ctx, urn_run_t *run, int sector);
 } urn_run_plan_t;
 
-/* generator sector numbers of the last batch go to gen_sectors when given */
-void urn_run_sectors(urn_run_t *run, const urn_run_plan_t *p, int *gen_sectors);
-
-/* reset, programming when z is given, then the sectors and their measurement */
+/* Programming queue cleared, six reset cycles and four idle ones, then the
+ * format, zone, interrupts, CTRL and commit of z when it is given, the
+ * sectors and their measurement. The solver's MSE goes to run->mse. */
 void urn_run_go(urn_run_t *run, const urn_run_zone_t *z, const urn_run_plan_t *p);
 
 /* ============================================================================
@@ -213,7 +204,7 @@ void urn_run_go(urn_run_t *run, const urn_run_zone_t *z, const urn_run_plan_t *p
 int    urn_run_instants(const urn_run_t *run, int sos, int fall, double *pos, int *beat_of,
                         int cap);
 
-/* phase of instants from to to against the bit grid, in bits */
+/* phase of instants [from, to) against the bit grid, in bits */
 double urn_run_lock_point(const urn_run_t *run, const double *pos, int from, int to);
 
 /* the no-loss count of the top-level tests, 1 when exact */
