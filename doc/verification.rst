@@ -773,6 +773,19 @@ it loses miss sync, as the lonereturn sectors with the longer delays did. The
 figures were measured before the detector decided erased lanes that are not
 empty (section 9.5), and the run was not made again.
 
+The programs that run the reference model alone (``make test-gen-lock``,
+``gen-sir``, ``gen-coherence``, ``gen-walk``, ``gen-tune``,
+``test-gen-accuracy``, ``test-gen-anchor`` and ``test-gen-budget``) are built
+on one sector runner, ``dv/gen/urn_run.c``. It sets up the generator's
+channel, resets the model and programs the zone as the testbench does, places
+the sectors, runs the model and records the output samples of every sector
+and the NCO state of every beat. The slip checks of ``make test-gen-lock`` and
+``make gen-sir`` (the no-loss count and the data blocks against the written
+bits) belong to it. Each program holds only its cases, its measurement of a
+sector and its report. A program with several zones hands them to the number
+of processes that its ``jobs=`` argument sets, one zone per process, and the
+results of a zone do not depend on the process that ran it.
+
 14.9 Status
 ===========
 
