@@ -288,6 +288,15 @@ static void end_batch(void *ctx, urn_run_t *run, int done)
     }
 }
 
+/* the zone entry names the strongest reader first, as its calibration would */
+static void rank_strongest(void *ctx, int zone)
+{
+    const run_cfg_t *c = ctx;
+    for (int r = 0; r < c->readers; r++) {
+        urn_prog_zone_field(zone, URN_PROG_ZF_READER_RANK, r, r == c->strongest ? 0 : 1);
+    }
+}
+
 static int run(const run_cfg_t *c)
 {
     urn_run_t r;
@@ -301,7 +310,8 @@ static int run(const run_cfg_t *c)
     /* format, zone and presets as the top-level test programs them */
     urn_run_zone_t z = {
         .preamble_len = 160, .sync_tol = 2, .sync_window = 64, .data_len = c->data_len,
-        .zone = 1, .preset = 1, .ratio = c->ratio, .clear_sticky = 1
+        .zone = 1, .preset = 1, .ratio = c->ratio, .clear_sticky = 1,
+        .fields = rank_strongest
     };
     for (int k = 0; k < c->readers; k++) {
         z.delay[k] = c->delay[k] + c->delay_error[k];
