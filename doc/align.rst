@@ -897,8 +897,9 @@ clean one, so without qualification it can become the preset anchor, and it
 weights the frequency sum as much as a clean reader while its sub-window
 phasors turn at random. The qualification of section 6.6.1 keeps such a
 reader out of the sum and away from the anchor from the second sector of a
-zone on. On the first sector the zone entry's order places it last, but it
-still counts as qualified and enters the sum unless the coherence test of
+zone on. On the first sector the zone entry's order places it last. With
+rank 3 it is left out of the sum and keeps its zone delay, and with a lower
+rank it counts as qualified and enters the sum unless the coherence test of
 section 6.5 drops it.
 
 The model runs the cases of the ``mixed`` test (``make gen-sir``). With the

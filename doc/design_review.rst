@@ -295,9 +295,12 @@ fails.
      - Readers are ranked by the energy of the bit response correlated with
        the deep decisions against the mean-square sample, carried across the
        zone's sectors, with the zone entry's ``reader_rank`` on a zone's first
-       sector (sections 6.6.1 and 6.10.9).
+       sector, where a reader of rank 3 is left out of the frequency sum
+       and the corrections (sections 6.6.1 and 6.10.9).
      - ``test-unit-track`` (a noisy reader ranked below the others, the
-       figures cleared by a preset load), ``test-top-anchor``,
+       figures cleared by a preset load), ``test-unit-timing`` (a reader of
+       rank 3 behind the others, kept at its zone delay and out of the
+       frequency sum), ``test-top-anchor``,
        ``test-top-align`` and ``test-top-mixed`` (an adjacent-track preamble
        on the last reader), ``gen-sir`` (its adjacent-track case)
    * - C4

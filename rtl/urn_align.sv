@@ -62,6 +62,7 @@ module urn_align
   localparam int unsigned EVENTS    = 12;      // L to L + 11
   localparam int unsigned TA_FIRST  = LAT_FE;
   localparam rate_t       WIDE_RATE = 24'hCA3D71;  // 79%
+  localparam logic [1:0]  RANK_OUT  = 2'd3;    // left out of the first-sector order
 
   localparam logic [BETA_W-1:0] WinWide   = (3 * SUB_WIDE) << RATE_W;
   localparam logic [BETA_W-1:0] WinNarrow = (3 * SUB_NARROW) << RATE_W;
@@ -191,8 +192,8 @@ module urn_align
   // ===========================================================================
 
   // The tracker's figures stand for the zone only after a sector of it has
-  // been measured. Until then the zone entry's order is used and every
-  // enabled reader counts as qualified.
+  // been measured. Until then the zone entry's order is used, and every
+  // reader but one of rank 3 counts as qualified.
   logic                                   use_rank_q;
   logic    [NUM_READERS-1:0]              fig_qual_q;
   logic    [NUM_READERS-1:0]              fig_back_q;
@@ -228,8 +229,8 @@ module urn_align
       before_q    <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        qualified_q[r] <= use_rank_q || fig_qual_q[r];
-        back_q[r]      <= use_rank_q || fig_back_q[r];
+        qualified_q[r] <= use_rank_q ? rank_q[r] != RANK_OUT : fig_qual_q[r];
+        back_q[r]      <= use_rank_q ? rank_q[r] != RANK_OUT : fig_back_q[r];
         for (int unsigned o = 0; o < NUM_READERS; o++) begin
           logic ahead;
           if (use_rank_q) begin

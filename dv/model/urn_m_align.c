@@ -28,6 +28,7 @@
 #define PHASOR_SHIFT    6
 #define COHERENCE_SHIFT 2
 #define COHERENCE_NUM   3
+#define RANK_OUT        3
 
 /* reference quarter wave, round(63 cos(2 pi (k + 0.5) / 256)) for k = 0 to 63 */
 static const int32_t cos_tab[64] = {
@@ -199,8 +200,8 @@ static void reader_order(const urn_model_t *m, const urn_align_t *a, uint8_t *qu
     int r, o;
 
     for (r = 0; r < m->readers; r++) {
-        qualified[r] = a->use_rank || a->fig_qual[r];
-        back[r] = a->use_rank || a->fig_back[r];
+        qualified[r] = a->use_rank ? a->rank[r] != RANK_OUT : a->fig_qual[r];
+        back[r] = a->use_rank ? a->rank[r] != RANK_OUT : a->fig_back[r];
     }
     for (r = 0; r < m->readers; r++) {
         for (o = 0; o < m->readers; o++) {

@@ -130,6 +130,8 @@ module tb_timing;
   logic          [READERS-1:0]              q_known;
   logic          [READERS-1:0][READERS-1:0] q_better;
   logic                                     q_preset;
+  logic          [READERS-1:0][1:0]         q_rank;
+  logic          [READERS-1:0]              q_mask;
   logic                                     al_held;
   int                                       last_pick;
 
@@ -739,6 +741,7 @@ module tb_timing;
     logic   keep[READERS];
     logic   held_case;
     logic   held_seen;
+    logic   stand_in;
     period_t held_expect;
 
     rate_true   = PointRate[pt] * (1.0 + PointOffset[pt]);
@@ -779,16 +782,24 @@ module tb_timing;
     cfg.zone.corr_thr    = 12'(Threshold);
     cfg.zone.zero_phase  = 12'($rtoi(zero_phase * 1024.0 + 0.5));
     cfg.load_preset      = q_preset;
-    mask = '1;
+    cfg.zone.reader_rank[READERS-1:0] = q_rank;
+    mask = q_mask;
     step = '0;
 
-    // with figures known and no preset load, unqualified readers keep their
-    // offsets, and with none qualified the period is held
-    held_case = !q_preset && q_known != '0 && q_qual == '0;
+    // unqualified and masked readers keep their offsets, and with no
+    // qualified reader present the period is held; while the zone entry's
+    // order stands in, a reader of rank 3 is not qualified
+    stand_in  = q_preset || q_known == '0;
+    held_case = 1'b1;
     held_seen = 1'b0;
     for (int r = 0; r < READERS; r++) begin
-      if (!q_preset && q_known != '0 && !q_qual[r]) begin
+      logic qualified;
+      qualified = stand_in ? q_rank[r] != 2'd3 : q_qual[r];
+      if (!qualified || !q_mask[r]) begin
         keep[r] = 1'b1;
+      end
+      if (qualified && q_mask[r]) begin
+        held_case = 1'b0;
       end
     end
 
@@ -807,7 +818,7 @@ module tb_timing;
                 || (kind == 1 && r == special && c >= ta_beat + int'(LAT_FE));
       end
       if (c == 0) begin
-        held_expect = period_a;
+        held_expect = q_preset ? cfg.zone.period : period_a;
       end
       @(posedge clk);
       #0.1;
@@ -1022,11 +1033,29 @@ module tb_timing;
     acq_one(2, 0, run++);
     qual_expect("no reader qualified, period held", 0, 0);
 
+    // rank 3 in the zone entry's order while no figure is known
     q_preset = 1'b1;
     q_known  = '0;
     q_qual   = '0;
     q_back   = '0;
     q_better = '0;
+    q_rank   = {2'd0, 2'd0, 2'd3};
+    acq_one(2, 0, run++);
+    qual_expect("preset load, reader 0 of rank 3", 1, 1);
+
+    q_preset = 1'b0;
+    q_rank   = {2'd0, 2'd3, 2'd0};
+    acq_one(2, 0, run++);
+    qual_expect("no figure known, home of rank 3", 2, 2);
+
+    q_preset = 1'b1;
+    q_rank   = {2'd0, 2'd0, 2'd3};
+    q_mask   = 3'b001;
+    acq_one(2, 0, run++);
+    qual_expect("preset load, reader 0 of rank 3 alone, period held", 0, 0);
+
+    q_rank   = '0;
+    q_mask   = '1;
   endtask
 
   // ===========================================================================
@@ -1105,6 +1134,8 @@ module tb_timing;
     q_known  = '0;
     q_better = '0;
     q_preset = 1'b1;
+    q_rank   = '0;
+    q_mask   = '1;
     idle_inputs();
     cfg.zone.period = period_code(2.0);
     tm_reset();
