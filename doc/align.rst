@@ -932,6 +932,51 @@ still lost there is the first of its zone, every one had a clean anchor, and
 their period errors were 0.05% to 0.30% from a sum of one member on
 urn_tdmr2 and two on urn_tdmr3, the limit of section 6.9.3.
 
+A reader at 5 dB keeps a figure above the threshold of 24/32 and passes the
+coherence test. While it stayed in the frequency sum, ``make gen-sir``
+(``SIR_SECTORS=300``) lost 7 of its 900 sectors on urn_tdmr3 and 17 on
+urn_tdmr2, against none with every reader clean. Every lost sector took its
+zero phase from clean reader 0, and its offset corrections lay within 0.12
+bit of the true delays. All but two sectors of urn_tdmr2, which found no
+sync, slipped. Their period errors were 0.16% to 0.23% on urn_tdmr3 and 0.16%
+to 0.29% on urn_tdmr2, where the same sum without reader 1 gives at most
+0.13%, so the losses come from the period estimate. The table gives the RMS
+period error over the sectors kept at 97% + 1% in that run, with the sum
+formed in three ways from the same correlations.
+
+=============================================  ==========  ==========
+Frequency sum                                  urn_tdmr3   urn_tdmr2
+=============================================  ==========  ==========
+Reader 1 at 5 dB a full member                 0.071%      0.075%
+Reader 1 at 5 dB at a quarter of its products  0.051%      0.045%
+Reader 1 at 5 dB left out                      0.050%      0.038%
+Every reader clean, for comparison             0.038%      0.034%
+=============================================  ==========  ==========
+
+Leaving the reader out does best on both builds, also in the lost sectors,
+so a reader whose figure lies below 7/8 of another reader's is not qualified
+(section 6.10.9). The table gives the sectors lost of 900 per case before and
+after that comparison (``make gen-sir``, ``SIR_SECTORS=300 SIR_LONE=200``),
+and of 200 for the lone reader whose others are in TA to the mark.
+
+=============================  ==============  ==============  ==============  ==============
+Case                           urn_tdmr3,      urn_tdmr3,      urn_tdmr2,      urn_tdmr2,
+                               before          after           before          after
+=============================  ==============  ==============  ==============  ==============
+Reader 1 at 0 dB               1               1               1               1
+Reader 1 at 5 dB               7               0               17              0
+Adjacent-track preamble        0               0               0               0
+Every reader clean             0               0               0               0
+Lone reader, 97% + 1%          not run         0               not run         0
+=============================  ==============  ==============  ==============  ==============
+
+With every reader clean, every sector start of the run gave the same members,
+anchor, estimates, offsets and figures before and after. Only the hand-back
+flag differs, clear for reader 2 of urn_tdmr3 at 97% + 1% at 148 of 288
+sector starts with its figure known, and it acts only on a home that is away. The one sector still lost
+with a reader at 0 dB is the first of its zone, where the program's zone entry
+ranks every reader equal and no figure is known.
+
 6.10 Offset tracking
 ====================
 
@@ -983,8 +1028,8 @@ anchor_load_i     in    logic                         Load pulse of the acquisit
 anchor_i          in    logic [READER_W]              Acquisition anchor p, valid with ``anchor_load_i``
 step_o            out   ofs_t [reader]                Offset step, s19 in units of 2^-12 sample
 anchor_o          out   logic [READER_W]              Tracking anchor a
-qual_o            out   logic [reader]                Quality at or above the qualification threshold
-qual_back_o       out   logic [reader]                Quality at or above the hand-back threshold
+qual_o            out   logic [reader]                Quality at the qualification level
+qual_back_o       out   logic [reader]                Quality at the hand-back level
 qual_known_o      out   logic [reader]                Quality measured since the last preset load
 qual_better_o     out   logic [reader][reader]        [r][o]: quality of r strictly above that of o
 ================  ====  ============================  ==================================================
@@ -1197,10 +1242,12 @@ D + 21         Steps on ``step_o``, abs(P_r - Pold_r) registered, Q_r, W_r
                and the known flags updated
 D + 22         New offsets on ``ofs_o``, abs(P_r - Pold_r) - N_r registered,
                products of the comparisons formed
-D + 23         N_r updated, comparisons formed
-D + 24         Conditions of x_r registered, quality outputs of the block on
-               their ports
-D + 25         h_r of the next block registered
+D + 23         N_r updated, thresholds compared, 7/8 and 15/16 of the
+               cross products formed
+D + 24         Conditions of x_r registered, figures compared with the other
+               readers' figures
+D + 25         h_r of the next block registered, quality outputs of the block
+               on their ports
 =============  ================================================================
 
 The noise measure and the shift are formed once per block, so each of their
@@ -1321,18 +1368,26 @@ they are zero. Any other ``sos`` beat leaves them, so they are carried across
 the sectors of a zone.
 
 The outputs on cycle c are formed from Q_r, W_r and k_r as they stand on cycle
-c - 2, by multiplication alone:
+c - 3, by multiplication alone. With A[r][o] = Q_r W_o (u37) for every pair of
+readers,
 
 * ``qual_known_o[r]`` is k_r,
-* ``qual_o[r]`` is set when k_r is set and 32 Q_r >= 24 W_r,
-* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 30 W_r,
+* ``qual_o[r]`` is set when k_r is set, 32 Q_r >= 24 W_r, and
+  A[r][o] >= A[o][r] - (A[o][r] >> 3) for every other reader o with k_o set,
+* ``qual_back_o[r]`` is set when k_r is set, 32 Q_r >= 30 W_r, and
+  A[r][o] >= A[o][r] - (A[o][r] >> 4) for every other reader o with k_o set,
 * ``qual_better_o[r][o]`` is set when k_r and k_o are set and
-  Q_r W_o > Q_o W_r, so it is clear on a tie.
+  A[r][o] > A[o][r], so it is clear on a tie.
 
-The thresholds come from the reference model on the readback generator's
-channel, with 100 sectors in zones of 20 and 2,000 data bits each. The table
-gives the range of Q_r / W_r at sector starts with a figure known, by the
-reader's signal-to-interference.
+A reader is therefore not qualified when its figure lies below 7/8 of the
+figure of another reader with k set, and not at the hand-back level below
+15/16 of it. The comparisons with the other readers take one stage more than
+the thresholds, and all outputs wait for them.
+
+The absolute thresholds come from the reference model on the readback
+generator's channel, with 100 sectors in zones of 20 and 2,000 data bits each.
+The table gives the range of Q_r / W_r at sector starts with a figure known,
+by the reader's signal-to-interference.
 
 ==========================  =============  =============  =============  =============
 Channel                     No interferer  10 dB          5 dB           0 dB
@@ -1342,14 +1397,40 @@ Channel                     No interferer  10 dB          5 dB           0 dB
 40%, SIR none / 5 / 0 dB    1.05 to 1.19                  0.82 to 0.94   0.59 to 0.72
 ==========================  =============  =============  =============  =============
 
-The qualification threshold of 24/32 (0.75) lies above every 0 dB figure and
-drops a 5 dB reader only at the low end of its spread. The hand-back
-threshold of 30/32 (0.94) lies below every figure without an interferer at
-70% and 40%, so a recovered reader is handed the zone back. A reader near 6 dB
-has a figure of about 0.78 to 0.88 that moves by up to about 0.06 from one
-sector to the next (``make test-top-anchorfade-urn_tdmr2``), and with a
-hand-back level of 26/32 or 28/32 such a reader took the zone back within a few
-sectors of losing it.
+The qualification threshold of 24/32 (0.75) lies above every 0 dB figure. The
+figures of all readers move together with the errors of the deep decisions
+and fall with the rate, so no absolute threshold separates a reader at 5 dB
+from every clean one. At 97% + 1% with every reader clean, reader 2 of the
+channel of ``make gen-sir`` (side tracks of 0.22 and 0.04 of the pulse peak)
+ranges from 0.894 to 1.021 and lies below the hand-back level at 30 of 288
+sector starts, while reader 1 at 5 dB reaches 0.880 in the same program. The
+ratio of a reader's figure to the largest figure of the same sector start is
+far steadier. The table gives its range over the sector starts with every
+figure known in the cases of ``make gen-sir`` (``SIR_SECTORS=300``), read
+from the model's figures. The clean row takes every reader without an
+interferer of its own, so it includes the reader with the adjacent-track
+preamble.
+
+=========================  =========  ==============  ==============  ==============
+Reader                     Build      40%             70%             97% + 1%
+=========================  =========  ==============  ==============  ==============
+Clean, least ratio         urn_tdmr3  0.936           0.936           0.904
+Clean, least ratio         urn_tdmr2  0.967           0.970           0.934
+Reader 1 at 5 dB           urn_tdmr3  0.750 to 0.836  0.743 to 0.795  0.759 to 0.801
+Reader 1 at 5 dB           urn_tdmr2  0.749 to 0.841  0.742 to 0.787  0.754 to 0.798
+Reader 1 at 0 dB           urn_tdmr3  0.509 to 0.615  0.487 to 0.566  0.481 to 0.568
+=========================  =========  ==============  ==============  ==============
+
+The limit of 7/8 (0.875) lies 0.029 below the least clean ratio and 0.034
+above the largest ratio of a reader at 5 dB, so such a reader leaves the
+frequency sum and the corrections, and an anchor at 5 dB is handed over
+(section 6.6). In the same runs a figure moved by 0.022 to 0.024 on average
+from one sector start to the next, and the ratio by 0.002 to 0.005, because
+decision errors lower every reader's figure alike. The hand-back limit of
+15/16 keeps a home that has just fallen below 7/8 of the others from taking
+the zone back a few sectors later. A clean reader that is not at the
+hand-back level is handed nothing, because with every reader clean no home
+is ever away.
 
 6.10.10 Synthesis and verification
 ----------------------------------
@@ -1383,15 +1464,16 @@ The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
 this section on every cycle, and closes the loop in the testbench on a channel
 with a Lorentzian transition response and on one with an erf transition
-response. With seed 1 it passes on 109,051 cycles with 3,143 step cycles. On
+response. With seed 1 it passes on 109,094 cycles with 3,136 step cycles. On
 both channels readers with delay errors of +0.3 and -0.25 sample move by -803
 and +930 offset LSBs (erf) and by -988 and +1,011 (Lorentzian) in their first
 400 beats, which
 confirms the negative sign of section 6.10.5, and the delay errors settle
 within 0.0041 sample mean and 0.0062 sample RMS in every run of the test. A
-reader with six times the noise of the others takes the noise shift in 122
+reader with six times the noise of the others takes the noise shift in 146
 blocks, the other readers in none, and settles within 0.011 sample mean and
 0.015 sample RMS. That reader is ranked below the other two by
-``qual_better_o`` and stays qualified. A preset load clears every figure, and
+``qual_better_o`` and, with its figure below 7/8 of theirs, is not qualified.
+A preset load clears every figure, and
 200 beats later every reader is measured and qualified again. An ``sos`` beat
 on cycle D + 1, D + 10 or D + 20 cancels the block's step.

@@ -986,8 +986,10 @@ module urn_align_track
   end
 
   // thresholds and cross products, then the comparisons
-  localparam int unsigned CROSS_Q_W = EN_W + WN_W;
-  localparam int unsigned THR_W     = EN_W + 5;
+  localparam int unsigned CROSS_Q_W  = EN_W + WN_W;
+  localparam int unsigned THR_W      = EN_W + 5;
+  localparam int unsigned NEAR_SHIFT = 3;   // within 7/8 of every other figure
+  localparam int unsigned BACK_SHIFT = 4;   // within 15/16 for the hand-back
 
   typedef logic [CROSS_Q_W-1:0] cross_q_t;
   typedef logic [THR_W-1:0]     thr_t;
@@ -1000,34 +1002,89 @@ module urn_align_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_prod_q  <= '0;
-      low_q        <= '0;
-      back_q       <= '0;
-      figure1_q    <= '0;
-      known1_q     <= '0;
-      qual_o       <= '0;
-      qual_back_o  <= '0;
-      qual_known_o <= '0;
-      qual_better_o <= '0;
+      rank_prod_q <= '0;
+      low_q       <= '0;
+      back_q      <= '0;
+      figure1_q   <= '0;
+      known1_q    <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned o = 0; o < NUM_READERS; o++) begin
           rank_prod_q[r][o] <= (r == o) ? '0 : cross_q_t'(figure_q[r]) * cross_q_t'(weight_q[o]);
         end
-        low_q[r]    <= thr_t'(weight_q[r]) * thr_t'(QUAL_THR);
-        back_q[r]   <= thr_t'(weight_q[r]) * thr_t'(BACK_THR);
+        low_q[r]     <= thr_t'(weight_q[r]) * thr_t'(QUAL_THR);
+        back_q[r]    <= thr_t'(weight_q[r]) * thr_t'(BACK_THR);
         figure1_q[r] <= figure_q[r];
-        known1_q[r] <= known_q[r];
+        known1_q[r]  <= known_q[r];
       end
+    end
+  end
+
+  // absolute thresholds, order, and the cross products less an eighth and a
+  // sixteenth for the comparison with the other readers
+  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] rank_prod1_q;  // Q_r W_o
+  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] near_ref_q;    // 7/8 Q_r W_o
+  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] back_ref_q;    // 15/16 Q_r W_o
+  logic     [NUM_READERS-1:0]                  above_low_q;
+  logic     [NUM_READERS-1:0]                  above_back_q;
+  logic     [NUM_READERS-1:0]                  known2_q;
+  logic     [NUM_READERS-1:0][NUM_READERS-1:0] better_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_prod1_q <= '0;
+      near_ref_q   <= '0;
+      back_ref_q   <= '0;
+      above_low_q  <= '0;
+      above_back_q <= '0;
+      known2_q     <= '0;
+      better_q     <= '0;
+    end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        qual_o[r]       <= known1_q[r] && {figure1_q[r], 5'b0} >= low_q[r];
-        qual_back_o[r]  <= known1_q[r] && {figure1_q[r], 5'b0} >= back_q[r];
-        qual_known_o[r] <= known1_q[r];
         for (int unsigned o = 0; o < NUM_READERS; o++) begin
-          qual_better_o[r][o] <= known1_q[r] && known1_q[o]
-                                 && rank_prod_q[r][o] > rank_prod_q[o][r];
+          rank_prod1_q[r][o] <= rank_prod_q[r][o];
+          near_ref_q[r][o]   <= rank_prod_q[r][o] - (rank_prod_q[r][o] >> NEAR_SHIFT);
+          back_ref_q[r][o]   <= rank_prod_q[r][o] - (rank_prod_q[r][o] >> BACK_SHIFT);
+          better_q[r][o]     <= known1_q[r] && known1_q[o]
+                                && rank_prod_q[r][o] > rank_prod_q[o][r];
         end
+        above_low_q[r]  <= known1_q[r] && {figure1_q[r], 5'b0} >= low_q[r];
+        above_back_q[r] <= known1_q[r] && {figure1_q[r], 5'b0} >= back_q[r];
+        known2_q[r]     <= known1_q[r];
       end
+    end
+  end
+
+  // A reader far below another known one is neither qualified nor at the
+  // hand-back level, whatever its own figure, because the decisions that both
+  // figures rest on move them together.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qual_o        <= '0;
+      qual_back_o   <= '0;
+      qual_known_o  <= '0;
+      qual_better_o <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        logic near;
+        logic near_back;
+        near      = 1'b1;
+        near_back = 1'b1;
+        for (int unsigned o = 0; o < NUM_READERS; o++) begin
+          if (o != r && known2_q[o]) begin
+            if (rank_prod1_q[r][o] < near_ref_q[o][r]) begin
+              near = 1'b0;
+            end
+            if (rank_prod1_q[r][o] < back_ref_q[o][r]) begin
+              near_back = 1'b0;
+            end
+          end
+        end
+        qual_o[r]      <= above_low_q[r] && near;
+        qual_back_o[r] <= above_back_q[r] && near_back;
+      end
+      qual_known_o  <= known2_q;
+      qual_better_o <= better_q;
     end
   end
 

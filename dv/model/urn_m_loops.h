@@ -138,9 +138,9 @@ typedef struct {
     int64_t  figure[MAX_READERS];              /* Q_r */
     int64_t  weight[MAX_READERS];              /* W_r */
     uint8_t  known[MAX_READERS];
-    int64_t  figure_dly[2][MAX_READERS];       /* as on the comparison stages */
-    int64_t  weight_dly[2][MAX_READERS];
-    uint8_t  known_dly[2][MAX_READERS];
+    int64_t  figure_dly[3][MAX_READERS];       /* as on the comparison stages */
+    int64_t  weight_dly[3][MAX_READERS];
+    uint8_t  known_dly[3][MAX_READERS];
 } urn_track_t;
 
 /* qualification outputs of the tracking unit */

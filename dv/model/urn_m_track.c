@@ -20,6 +20,8 @@
 #define AVERAGE_SHIFT   3
 #define QUAL_THR        24
 #define BACK_THR        30
+#define NEAR_SHIFT      3
+#define BACK_SHIFT      4
 
 void urn_m_track_reset(urn_track_t *t)
 {
@@ -67,19 +69,31 @@ static void block_quality(urn_model_t *m, urn_track_qual_t *q, const int64_t acc
     }
 }
 
+/* figures as they stood three cycles before; a reader below 7/8 (15/16 for
+ * the hand-back) of another known figure is neither qualified nor back */
 void urn_m_track_rank(const urn_track_t *t, int readers, urn_track_rank_t *out)
 {
+    const int d = 2;
     int r, o;
 
     memset(out, 0, sizeof(*out));
     for (r = 0; r < readers; r++) {
-        int64_t fig = t->figure_dly[1][r], w = t->weight_dly[1][r];
-        out->known[r] = t->known_dly[1][r];
-        out->qual[r] = out->known[r] && 32 * fig >= QUAL_THR * w;
-        out->back[r] = out->known[r] && 32 * fig >= BACK_THR * w;
-        for (o = 0; o < readers; o++)
-            out->better[r][o] = out->known[r] && t->known_dly[1][o] &&
-                                fig * t->weight_dly[1][o] > t->figure_dly[1][o] * w;
+        int64_t fig = t->figure_dly[d][r], w = t->weight_dly[d][r];
+        int near = 1, near_back = 1;
+        out->known[r] = t->known_dly[d][r];
+        for (o = 0; o < readers; o++) {
+            int64_t own, other;
+            out->better[r][o] = out->known[r] && t->known_dly[d][o] &&
+                                fig * t->weight_dly[d][o] > t->figure_dly[d][o] * w;
+            if (o == r || !t->known_dly[d][o])
+                continue;
+            own = fig * t->weight_dly[d][o];
+            other = t->figure_dly[d][o] * w;
+            near &= own >= other - (other >> NEAR_SHIFT);
+            near_back &= own >= other - (other >> BACK_SHIFT);
+        }
+        out->qual[r] = out->known[r] && 32 * fig >= QUAL_THR * w && near;
+        out->back[r] = out->known[r] && 32 * fig >= BACK_THR * w && near_back;
     }
 }
 
@@ -249,6 +263,9 @@ void urn_m_track_cycle(urn_model_t *m)
     }
 
     /* ---- own-track quality, cleared by a preset load ---- */
+    memcpy(nt->figure_dly[2], pt->figure_dly[1], sizeof(nt->figure_dly[2]));
+    memcpy(nt->weight_dly[2], pt->weight_dly[1], sizeof(nt->weight_dly[2]));
+    memcpy(nt->known_dly[2], pt->known_dly[1], sizeof(nt->known_dly[2]));
     memcpy(nt->figure_dly[1], pt->figure_dly[0], sizeof(nt->figure_dly[1]));
     memcpy(nt->weight_dly[1], pt->weight_dly[0], sizeof(nt->weight_dly[1]));
     memcpy(nt->known_dly[1], pt->known_dly[0], sizeof(nt->known_dly[1]));

@@ -55,9 +55,9 @@ typedef struct {
   int64_t figure[READERS];          /* Q_r */
   int64_t weight[READERS];          /* W_r */
   int     known[READERS];
-  int64_t fig_d[2][READERS];
-  int64_t wt_d[2][READERS];
-  int     known_d[2][READERS];
+  int64_t fig_d[3][READERS];
+  int64_t wt_d[3][READERS];
+  int     known_d[3][READERS];
 } track_t;
 
 static track_t trk[INSTANCES];
@@ -73,15 +73,22 @@ void trk_rank(int inst, int qual[READERS], int back[READERS], int known[READERS]
               int better[READERS * READERS]) {
   track_t *t = &trk[inst];
   for (int r = 0; r < READERS; r++) {
-    int64_t f = t->fig_d[1][r], w = t->wt_d[1][r];
-    int     on = r < t->readers && t->known_d[1][r];
+    int64_t f = t->fig_d[2][r], w = t->wt_d[2][r];
+    int     on = r < t->readers && t->known_d[2][r];
+    int     near = 1, near_back = 1;
     known[r] = on;
-    qual[r] = on && 32 * f >= QUAL_THR * w;
-    back[r] = on && 32 * f >= BACK_THR * w;
     for (int o = 0; o < READERS; o++) {
-      better[r * READERS + o] = on && o < t->readers && t->known_d[1][o] &&
-                                f * t->wt_d[1][o] > t->fig_d[1][o] * w;
+      int other_on = o < t->readers && t->known_d[2][o];
+      better[r * READERS + o] = on && other_on && f * t->wt_d[2][o] > t->fig_d[2][o] * w;
+      if (o != r && other_on) {
+        /* 7/8 and 15/16 of the other reader's figure, both truncated */
+        int64_t mine = f * t->wt_d[2][o], theirs = t->fig_d[2][o] * w;
+        if (mine < theirs - theirs / 8) near = 0;
+        if (mine < theirs - theirs / 16) near_back = 0;
+      }
     }
+    qual[r] = on && 32 * f >= QUAL_THR * w && near;
+    back[r] = on && 32 * f >= BACK_THR * w && near_back;
   }
 }
 
@@ -289,6 +296,9 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   }
 
   /* own-track quality, averaged over blocks and cleared by a preset load */
+  memcpy(nx.fig_d[2], t->fig_d[1], sizeof(nx.fig_d[2]));
+  memcpy(nx.wt_d[2], t->wt_d[1], sizeof(nx.wt_d[2]));
+  memcpy(nx.known_d[2], t->known_d[1], sizeof(nx.known_d[2]));
   memcpy(nx.fig_d[1], t->fig_d[0], sizeof(nx.fig_d[1]));
   memcpy(nx.wt_d[1], t->wt_d[0], sizeof(nx.wt_d[1]));
   memcpy(nx.known_d[1], t->known_d[0], sizeof(nx.known_d[1]));
