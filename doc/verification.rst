@@ -741,37 +741,33 @@ rate, ``SIR_LONE`` (1,000) those of the fifth run, and ``SIR_JOBS`` (2) the
 processes. The count of sectors that set PERIOD_HELD is printed as well. The
 log is ``gen/urn_sir.log`` under the build folder.
 
-A run of 200 sectors per case and rate on the present model (``make gen-sir
-SIR_SECTORS=200 SIR_LONE=200``) gave the figures below, as sectors lost with
-those without sync in parentheses. It fails, because every case with an
-impaired reader loses sectors where the clean case loses none. The model sets
-PERIOD_HELD in no sector. The full count of 10,000 per case was not run, and
-this run's speed puts it at about two hours per build on two processes. The
-figures of section 6.9.4 came from the earlier form of the program, which ran
-one channel of the mixed test at a time.
+A run of 300 sectors per case and rate on the present model (``make gen-sir
+SIR_SECTORS=300 SIR_LONE=200``) gave the figures below, as sectors lost with
+those without sync in parentheses. It fails on one case, because one sector
+with a reader at 0 dB is lost on each build where the clean case loses none.
+That sector is the first of its zone, where the program's zone entry ranks
+every reader equal. The model sets PERIOD_HELD in no sector. The full count of
+10,000 per case was not run, and this run's speed on a shared machine puts it
+at two to four hours per build on two processes. Section 6.9.4 gives the same run before the figures
+were compared with each other.
 
 ====================  ========  ================  ================
 Case                  Rate      urn_tdmr3         urn_tdmr2
 ====================  ========  ================  ================
-Reader 1 at 0 dB      40%       6 (6)             13 (8)
-Reader 1 at 0 dB      70%       32 (30)           34 (26)
-Reader 1 at 0 dB      97% + 1%  35 (16)           55 (27)
-Reader 1 at 5 dB      40%       1 (1)             1 (1)
-Reader 1 at 5 dB      70%       4 (2)             5 (4)
-Reader 1 at 5 dB      97% + 1%  4 (1)             15 (5)
+Reader 1 at 0 dB      40%       0                 0
+Reader 1 at 0 dB      70%       0                 0
+Reader 1 at 0 dB      97% + 1%  1 (0)             1 (1)
+Reader 1 at 5 dB      40%       0                 0
+Reader 1 at 5 dB      70%       0                 0
+Reader 1 at 5 dB      97% + 1%  0                 0
 Adjacent preamble     40%       0                 0
-Adjacent preamble     70%       1 (1)             0
-Adjacent preamble     97% + 1%  0                 1 (0)
+Adjacent preamble     70%       0                 0
+Adjacent preamble     97% + 1%  0                 0
 Every reader clean    40%       0                 0
 Every reader clean    70%       0                 0
 Every reader clean    97% + 1%  0                 0
-Reader 0 alone        97% + 1%  32 (32)           8 (8)
+Reader 0 alone        97% + 1%  0                 0
 ====================  ========  ================  ================
-
-The lone-reader run draws reader delays of up to 48 samples, and the sectors
-it loses miss sync, as the lonereturn sectors with the longer delays did. The
-figures were measured before the detector decided erased lanes that are not
-empty (section 9.5), and the run was not made again.
 
 14.9 Status
 ===========
@@ -785,10 +781,9 @@ gives the failing runs.
 ==========  ==========================================  ==========================================
 Test        urn_tdmr3                                   urn_tdmr2
 ==========  ==========================================  ==========================================
-anchorfade  Fails: handover to reader 2 in sector 388   Fails: handover to reader 0 in sector 344
-            (4.4 dB) and none back, 6 of 500 sectors    (6.2 dB) and none back, 6 of 500 sectors
-            lost from sector 327 (6.9 dB) on, 4         lost from sector 333 (6.7 dB) on, 2
-            without sync                                without sync
+anchorfade  Fails: handover to reader 2 in sector 289   Fails: handover to reader 0 in sector 288
+            (8.4 dB) and none back, 1 of 500 sectors    (8.5 dB) and none back, 1 of 500 sectors
+            lost, sector 467 (1.3 dB) without sync      lost, sector 486 (0.5 dB) without sync
 mixed       Fails: sector 4 slips, pairs within         Fails: sectors 2, 3 and 4 slip, pairs
             0.026 bit                                   within 0.025 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
@@ -797,12 +792,13 @@ dstep       Fails: first reading of the 97% case        Passes
             0.0728 bit against 1/16
 ==========  ==========================================  ==========================================
 
-In anchorfade the fading reader keeps a figure of about 0.8 to 0.9 from 7 dB
-down to 5 dB, so it stays qualified, and on urn_tdmr3 it stays the anchor,
-while the first sectors are lost. Mixed and align run every case on the first
-sector of a zone, where no figure is known and the zone entry's order
-qualifies every reader, so the qualification cannot keep out the reader with
-the adjacent-track preamble there. The figures measured by the passing runs
+In anchorfade the fading reader is handed over when its figure falls below
+7/8 of the others'. The sector still lost lies near 1 dB, where that reader
+is out of the period sum and the corrections, and its samples before the mark
+fit the written bits as its neighbours' do. Mixed and align run every case
+on the first sector of a zone, where no figure is known and the zone entry's
+order qualifies every reader, so the qualification cannot keep out the
+reader with the adjacent-track preamble there. The figures measured by the passing runs
 are listed below, each with the target that measured it.
 
 =====================================  ===============  ===============  ==========================================
