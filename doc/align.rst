@@ -1335,6 +1335,11 @@ sample is therefore a figure of its own-track quality. The figure is carried
 across the sectors of a zone and ranks the readers for the acquisition of
 the next sector (section 6.6.1).
 
+The figures are formed in ``urn_align_qual``, which the tracking unit
+instantiates. It takes the registered samples and lane flags of every beat,
+the clean flags and E_r, which the tracking unit forms beside the slope
+products, and it drives the quality outputs.
+
 At the close of a block, with the closing beat on ``deep_i`` on cycle D, the
 unit forms for every reader r the values of the table. The block's
 contributing lanes are those of section 6.10.4, and m is their count over the

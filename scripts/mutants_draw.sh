@@ -75,7 +75,7 @@ unit_test() {
   case "$(basename "$1")" in
     urn_skew*|urn_interp*)   echo test-unit-interp ;;
     urn_pdet*)               echo test-unit-pdet ;;
-    urn_align_track*)        echo test-unit-track ;;
+    urn_align_track*|urn_align_qual*) echo test-unit-track ;;
     urn_timing*|urn_align*)  echo test-unit-timing ;;
     urn_fe*)                 echo test-unit-fe ;;
     urn_comb*)               echo test-unit-comb ;;

@@ -7,5 +7,6 @@ ${URN_ROOT}/rtl/urn_interp_bank.sv
 ${URN_ROOT}/rtl/urn_skew.sv
 ${URN_ROOT}/rtl/urn_interp_lane.sv
 ${URN_ROOT}/rtl/urn_interp.sv
+${URN_ROOT}/rtl/urn_align_qual.sv
 ${URN_ROOT}/rtl/urn_align_track.sv
 ${URN_ROOT}/dv/unit/track/tb_track.sv
