@@ -1447,11 +1447,11 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               46,169
-Registers           7,126
-Slack at 1,739 ps   +33 ps
-Slack for speed     596 ps, estimated without loads
-Worst path          Product into the U'_r accumulator
+Cells               49,922
+Registers           8,275
+Slack at 1,739 ps   +5 ps
+Slack for speed     592 ps, estimated without loads
+Worst path          Product M_r of the lane count and the block power
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
@@ -1463,7 +1463,10 @@ spread over the cycles of section 6.10.7. That change alone, on the unit
 without the own-track quality, gave 32,236 cells, 5,653 registers and +29 ps
 at 1,739 ps, where the noise measure had missed the clock by 145 ps in the
 synthesis of the whole design. The unit with both changes gave 47,618 cells,
-7,594 registers and +22 ps at 1,739 ps.
+7,594 registers and +22 ps at 1,739 ps, and the comparison of each figure
+with the others' (section 6.10.9) added about 2,300 cells and 700 registers.
+The unit gave the same cells, registers and slack before and after the
+quality measure moved into ``urn_align_qual``.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
