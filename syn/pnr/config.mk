@@ -17,11 +17,17 @@ RTL_HOME      := $(abspath $(PNR_HOME)/../../rtl)
 # Sources and constraints
 # -----------------------------------------------------------------------------
 
+# Every unit reads the sources of the build file lists, in their order and
+# without the tops, so a module added to a list reaches the layout with it.
+BUILD_LISTS   := $(RTL_HOME)/urn_tdmr3.f $(RTL_HOME)/urn_tdmr2.f
 RTL_TOPS      := $(RTL_HOME)/urn_tdmr_core.sv $(RTL_HOME)/urn_tdmr3.sv $(RTL_HOME)/urn_tdmr2.sv
-RTL_PACKAGES  := $(RTL_HOME)/urn_tdmr_pkg.sv $(RTL_HOME)/urn_farrow_coef_pkg.sv
+RTL_SOURCES   := $(shell awk '/^\$$\{URN_ROOT\}\/.*\.sv$$/ && !seen[$$0]++ { sub(/^\$$\{URN_ROOT\}/, "$(abspath $(RTL_HOME)/..)"); print }' $(BUILD_LISTS))
 
-export VERILOG_FILES        = $(RTL_PACKAGES) \
-                              $(filter-out $(RTL_PACKAGES) $(RTL_TOPS),$(sort $(wildcard $(RTL_HOME)/urn_*.sv)))
+ifneq ($(shell grep -l '^-f' $(BUILD_LISTS)),)
+  $(error a build file list includes another list, which the layout does not read)
+endif
+
+export VERILOG_FILES        = $(filter-out $(RTL_TOPS),$(RTL_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(RTL_HOME)
 export SDC_FILE             = $(PNR_HOME)/urn_unit.sdc
 
