@@ -51,7 +51,8 @@ PRESERVE_PATHS=1 "${flow[@]}" vars > "$syn/vars.log" 2>&1
   gatesyn --orfs > "$syn/synth.log" 2>&1
 ) || { tail -20 "$syn/synth.log"; exit 1; }
 grep -E 'FLOW-04[0-9]|ERROR' "$syn/synth.log" || true
-echo "$unit: synthesis $(( $(date +%s) - start )) s"
+synthesis=$(( $(date +%s) - start ))
+echo "$unit: synthesis $synthesis s"
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -67,4 +68,6 @@ esac
 "${flow[@]}" SYNTH_NETLIST_FILES="$syn/1_2_yosys.v" "$target" > "$work/flow.log" 2>&1 \
   || { tail -30 "$work/flow.log"; exit 1; }
 echo "$stage" > "$work/stage"
-echo "$unit: layout to $stage $(( $(date +%s) - start )) s"
+total=$(( $(date +%s) - start ))
+printf 'synthesis %d\nlayout %d\n' "$synthesis" "$(( total - synthesis ))" > "$work/time"
+echo "$unit: layout to $stage $total s"

@@ -32,6 +32,7 @@ SYN_STAGES   ?= $(URN_ROOT)/tools/syn_stages.sh
 
 # whole builds synthesized and timed at the slow corner
 SYN_TOP      ?= $(URN_ROOT)/tools/syn_top.sh
+SYN_TOP_DEPS := $(URN_ROOT)/tools/syn_top.sh $(URN_ROOT)/tools/syn_top.tcl
 
 # every tool the targets call, checked before a run
 TOOLS_NEEDED := poppy gatesyn verilator verilator_coverage slang sby yosys gcc python3 shuf openssl
