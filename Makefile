@@ -129,10 +129,6 @@ PERIOD ?= 1739
 syn-stages:
 	$(SYN_STAGES) $(UNIT) $(BUILD)/syn-stages/$(UNIT)-$(PERIOD) $(PERIOD)
 
-# both builds whole, with cells, timing and failing paths by unit
-synth:
-	$(SYN_TOP) $(BUILD)/synth $(BUILDS)
-
 # =============================================================================
 # Mutants: each row of the table applied to a copy and run against its test
 # =============================================================================
@@ -181,14 +177,24 @@ coverage:
 # Layout of each unit, routed netlists against the RTL, gate-level runs
 # =============================================================================
 
-# units with slack first, then the large ones
-PNR_UNITS := urn_inreg urn_seq urn_fe urn_obuf urn_mon urn_timing urn_zone urn_skew \
-             urn_regs urn_interp urn_align_track urn_pdet urn_comb urn_adapt urn_align
+# Units by size, the largest first, so that a parallel run ends soonest. Each
+# job also gives the router PNR_CORES threads.
+PNR_UNITS := urn_adapt urn_comb urn_pdet urn_align urn_interp urn_skew urn_regs \
+             urn_align_track urn_timing urn_mon urn_fe urn_obuf urn_seq urn_zone urn_inreg
+PNR_JOBS  ?= 2
+EQ_JOBS   ?= 2
 
-.PHONY: pnr pnr-report eq gls $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eq-,$(PNR_UNITS))
+.PHONY: pnr pnr-units pnr-report eq eq-units gls \
+        $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eq-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+# Every unit is run even after one fails, and the table is printed either way.
+pnr:
+	@fail=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -Otarget pnr-units || fail=1; \
+	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) || fail=1; \
+	exit $$fail
+
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-report:
 	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
@@ -196,10 +202,36 @@ pnr-report:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(PNR_UNIT) $* $(BUILD)/pnr
 
-eq: $(addprefix eq-,$(PNR_UNITS))
+eq:
+	@fail=0; \
+	$(MAKE) --no-print-directory -k -j$(EQ_JOBS) -Otarget eq-units || fail=1; \
+	python3 $(URN_ROOT)/scripts/pnr_report.py --eq $(BUILD)/pnr $(PNR_UNITS) || fail=1; \
+	exit $$fail
+
+eq-units: $(addprefix eq-,$(PNR_UNITS))
 
 $(addprefix eq-,$(PNR_UNITS)): eq-%:
 	$(EQ_UNIT) $* $(BUILD)/pnr
+
+# =============================================================================
+# Netlists of the whole builds, made again when a source of the build's file
+# list, the constraints or the synthesis script is newer
+# =============================================================================
+
+SYN_NETLISTS := $(foreach b,$(BUILDS),$(BUILD)/synth/$(b)/$(b).syn.v)
+
+.PHONY: synth
+
+# both builds whole, with cells, timing and failing paths by unit
+synth: $(SYN_NETLISTS)
+
+build_sources = $(subst $${URN_ROOT},$(URN_ROOT),$(filter $${URN_ROOT}/%.sv,$(file < $(URN_ROOT)/rtl/$(1).f)))
+
+.SECONDEXPANSION:
+$(SYN_NETLISTS): $(BUILD)/synth/%.syn.v: $$(call build_sources,$$(notdir $$*)) $(URN_ROOT)/rtl/$$(notdir $$*).f \
+                 $(URN_ROOT)/syn/urn_tdmr.sdc $(SYN_TOP_DEPS)
+	rm -f $@
+	$(SYN_TOP) $(BUILD)/synth $(notdir $*) || { rm -f $@; exit 1; }
 
 # the synthesized netlist of each build from X, in the smoke test
 gls: gls-urn_tdmr3 gls-urn_tdmr2
@@ -207,9 +239,8 @@ gls: gls-urn_tdmr3 gls-urn_tdmr2
 GLS_DEFINES_urn_tdmr2 := +define+URN_TDMR2
 
 gls-%: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
-gls-%:
-	test -f $(BUILD)/synth/$*/$*.syn.v || $(SYN_TOP) $(BUILD)/synth $*
+gls-%: $(BUILD)/synth/$$*/$$*.syn.v
 	@mkdir -p $(BUILD)/gls/$*
-	cd $(BUILD)/gls/$* && $(call gls_run,tb_top,$(GLS_DEFINES_$*) $(BUILD)/synth/$*/$*.syn.v,$(URN_ROOT)/dv/gls/urn_gls_tb.f,$(TOP_C_SOURCES),$(BUILD)/gls/$*/sim.log)
+	cd $(BUILD)/gls/$* && $(call gls_run,tb_top,$(GLS_DEFINES_$*) $<,$(URN_ROOT)/dv/gls/urn_gls_tb.f,$(TOP_C_SOURCES),$(BUILD)/gls/$*/sim.log)
 	@grep -E '^(PASS|FAIL)' $(BUILD)/gls/$*/sim.log
 	@test $$(grep -cE '^PASS' $(BUILD)/gls/$*/sim.log) -eq 2
