@@ -16,6 +16,7 @@ budget=${EQ_BUDGET_S:-1200}
 test -f "$results/6_final.v" || { echo "$unit: no routed netlist"; exit 1; }
 rm -rf "$eq"
 mkdir -p "$eq"
+start=$(date +%s)
 
 # reference from the same variables as the synthesis
 (
@@ -58,5 +59,6 @@ case $rc in
   2) echo "$unit: no answer within ${budget} s" ;;
   *) echo "$unit: check refused or failed (exit $rc)"; tail -10 "$eq/run.log" ;;
 esac
+echo "$(( $(date +%s) - start ))" > "$eq/time"
 echo "$rc" > "$eq/rc"
 exit $rc

@@ -3,7 +3,7 @@
 # syn_top.sh
 # Synthesize and time whole builds at the slow corner
 # =============================================================================
-# usage: tools/syn_top.sh OUTDIR TOP...
+# usage: [SYN_THREADS=N] tools/syn_top.sh OUTDIR TOP...
 set -euo pipefail
 
 out=$1
@@ -17,7 +17,7 @@ for top in "$@"; do
   mkdir -p "$dir"
   echo "== $top"
 
-  gatesyn "$root/tools/syn_top.tcl" "$top" "$dir" "$(nproc)" \
+  gatesyn "$root/tools/syn_top.tcl" "$top" "$dir" "${SYN_THREADS:-$(nproc)}" \
     > "$dir/$top.syn.log" 2>&1 || { tail -20 "$dir/$top.syn.log"; exit 1; }
 
   grep -E 'FLOW-04[026]|Error' "$dir/$top.syn.log" || true
