@@ -18,6 +18,9 @@ UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
 AREA_LINE     = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 USAGE_LINE    = re.compile(r"^  (\S.*?) +(\d+) +([\d.]+)$")
 PARAM_LINE    = re.compile(r'^export VERILOG_TOP_PARAMS="(.*)"$')
+TIME_LINE     = re.compile(r"^(synthesis|layout) (\d+)$")
+
+EQ_RESULTS = {0: "yes", 1: "NO", 2: "no answer"}
 
 DRC_FIELDS = ("violation type:", "srcs:", "comment:", "bbox =", "type:")
 
@@ -101,11 +104,37 @@ def read_size(path):
     return "whole"
 
 
+def read_times(path):
+    times = {}
+    for line in read_lines(path):
+        if match := TIME_LINE.match(line):
+            times[match[1]] = int(match[2])
+        elif line.strip():
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    if set(times) != {"synthesis", "layout"}:
+        raise ReportError(f"{path}: no synthesis or layout time")
+    return times["synthesis"] + times["layout"]
+
+
+def read_equivalence(folder):
+    lines = read_lines(folder / "rc")
+    seconds = read_lines(folder / "time")
+    try:
+        rc, seconds = int(lines[0]), int(seconds[0])
+    except (IndexError, ValueError):
+        raise ReportError(f"{folder}: cannot parse the exit code or time") from None
+    return EQ_RESULTS.get(rc, f"failed ({rc})"), seconds
+
+
+def minutes(seconds):
+    return f"{seconds // 60}:{seconds % 60:02d}"
+
+
 # -----------------------------------------------------------------------------
 # One unit
 # -----------------------------------------------------------------------------
 
-def read_unit(folder):
+def read_unit(folder, with_eq):
     unit = folder.name
     reports = folder / "reports/asap7" / unit / "base"
     logs = folder / "logs/asap7" / unit / "base"
@@ -114,17 +143,25 @@ def read_unit(folder):
     cells, macros, (area, utilization) = read_final_log(logs / "6_report.log")
     slacks, unrouted = read_corners(reports / "6_corners.rpt")
     drc = read_drc(reports / "5_route_drc.rpt")
-    met = (unrouted == 0 and drc == 0
+    seconds = read_times(folder / "time")
+    met = (stage == "finish" and unrouted == 0 and drc == 0
            and all(min(slacks[c]) >= 0 for c in CORNERS))
-    return [unit, size, stage, cells, macros, f"{area:.0f}", f"{utilization:.0f}%",
-            *(f"{value:.1f}" for c in CORNERS for value in slacks[c]),
-            drc, unrouted, "met" if met else "MISSED"]
+    row = [unit, size, stage, cells, macros, f"{area:.0f}", f"{utilization:.0f}%",
+           *(f"{value:.1f}" for c in CORNERS for value in slacks[c]),
+           drc, unrouted, minutes(seconds)]
+    if with_eq:
+        equivalent, eq_seconds = read_equivalence(folder / "eq")
+        row += [equivalent, minutes(eq_seconds)]
+        met = met and equivalent == "yes"
+    return row + ["met" if met else "MISSED"]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=Path, help="folder holding one folder per unit")
     parser.add_argument("units", nargs="*", help="units to read, all by default")
+    parser.add_argument("--eq", action="store_true",
+                        help="add the result of each routed netlist's equivalence check")
     args = parser.parse_args()
 
     folders = ([args.build / u for u in args.units] if args.units
@@ -135,11 +172,12 @@ def main():
 
     header = ["unit", "size", "stage", "cells", "macros", "area um2", "util",
               *(f"{c} {check}" for c in CORNERS for check in ("setup", "hold")),
-              "DRC", "unrouted", "result"]
+              "DRC", "unrouted", "time",
+              *(["equivalent", "eq time"] if args.eq else []), "result"]
     rows = []
     try:
         for folder in folders:
-            rows.append([str(v) for v in read_unit(folder)])
+            rows.append([str(v) for v in read_unit(folder, args.eq)])
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
