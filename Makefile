@@ -213,6 +213,11 @@ eq-units: $(addprefix eq-,$(PNR_UNITS))
 $(addprefix eq-,$(PNR_UNITS)): eq-%:
 	$(EQ_UNIT) $* $(BUILD)/pnr
 
+# Within make signoff, each unit's check follows its own layout.
+ifeq ($(EQ_AFTER_PNR),1)
+$(addprefix eq-,$(PNR_UNITS)): eq-%: pnr-%
+endif
+
 # =============================================================================
 # Netlists of the whole builds, made again when a source of the build's file
 # list, the constraints or the synthesis script is newer
@@ -244,3 +249,27 @@ gls-%: $(BUILD)/synth/$$*/$$*.syn.v
 	cd $(BUILD)/gls/$* && $(call gls_run,tb_top,$(GLS_DEFINES_$*) $<,$(URN_ROOT)/dv/gls/urn_gls_tb.f,$(TOP_C_SOURCES),$(BUILD)/gls/$*/sim.log)
 	@grep -E '^(PASS|FAIL)' $(BUILD)/gls/$*/sim.log
 	@test $$(grep -cE '^PASS' $(BUILD)/gls/$*/sim.log) -eq 2
+
+# =============================================================================
+# Layout, equivalence, both netlists and the gate-level runs in one parallel
+# run of SIGNOFF_JOBS jobs, with the builds' synthesis started first because
+# the gate-level runs wait for it
+# =============================================================================
+
+SIGNOFF_JOBS ?= 2
+
+.PHONY: signoff
+
+signoff:
+	@fail=0; \
+	$(MAKE) --no-print-directory -k -j$(SIGNOFF_JOBS) -Otarget EQ_AFTER_PNR=1 synth eq-units gls || fail=1; \
+	python3 $(URN_ROOT)/scripts/pnr_report.py --eq $(BUILD)/pnr $(PNR_UNITS) || fail=1; \
+	for b in $(BUILDS); do \
+	  if test "$$(cat $(BUILD)/gls/$$b/sim.log 2> /dev/null | grep -cE '^PASS')" -eq 2 \
+	     && test $(BUILD)/gls/$$b/sim.log -nt $(BUILD)/synth/$$b/$$b.syn.v; then \
+	    echo "gls $$b: pass"; \
+	  else \
+	    echo "gls $$b: FAIL"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
