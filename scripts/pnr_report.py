@@ -4,7 +4,8 @@
 # Table of layout results by unit
 # =============================================================================
 """Read the reports of each unit's layout under a build folder and print one
-table. Exits 1 on a missing report or section, or a line it cannot parse."""
+table. Units whose reports are missing, lack a section or hold a line it cannot
+parse are named after the table, and the exit code is then 1."""
 
 import argparse
 import re
@@ -175,18 +176,20 @@ def main():
               "DRC", "unrouted", "time",
               *(["equivalent", "eq time"] if args.eq else []), "result"]
     rows = []
-    try:
-        for folder in folders:
+    errors = []
+    for folder in folders:
+        try:
             rows.append([str(v) for v in read_unit(folder, args.eq)])
-    except ReportError as error:
-        print(f"error: {error}", file=sys.stderr)
-        return 1
+        except ReportError as error:
+            errors.append(f"error: {error}")
 
     widths = [max(len(r[i]) for r in [header, *rows]) for i in range(len(header))]
     for row in [header, *rows]:
         print("  ".join(v.rjust(w) if i > 2 and i < len(row) - 1 else v.ljust(w)
                         for i, (v, w) in enumerate(zip(row, widths))).rstrip())
-    return 0 if all(r[-1] == "met" for r in rows) else 1
+    for error in errors:
+        print(error, file=sys.stderr)
+    return 0 if not errors and all(r[-1] == "met" for r in rows) else 1
 
 
 if __name__ == "__main__":
