@@ -184,17 +184,28 @@ PNR_UNITS := urn_adapt urn_comb urn_pdet urn_align urn_interp urn_skew urn_regs 
 PNR_JOBS  ?= 2
 EQ_JOBS   ?= 2
 
-.PHONY: pnr pnr-units pnr-report eq eq-units gls \
+# modules of the core that are not laid out alone
+PNR_SKIP  := urn_rst_sync
+
+.PHONY: pnr pnr-check pnr-units pnr-report eq eq-units gls \
         $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eq-,$(PNR_UNITS))
 
 # Every unit is run even after one fails, and the table is printed either way.
 pnr:
 	@fail=0; \
-	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -Otarget pnr-units || fail=1; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -Otarget pnr-check pnr-units || fail=1; \
 	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) || fail=1; \
 	exit $$fail
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+
+# A unit that the core gains must be added to PNR_UNITS, or it is never laid out.
+pnr-check:
+	@found=$$(sed -nE 's/^\s*(urn_[a-z0-9_]+)\s+(#|u_).*/\1/p' $(URN_ROOT)/rtl/urn_tdmr_core.sv | sort -u); \
+	test -n "$$found" || { echo "no unit instances found in urn_tdmr_core.sv"; exit 1; }; \
+	missing=$$(echo "$$found" | grep -vxF $(addprefix -e ,$(PNR_UNITS) $(PNR_SKIP))); \
+	test -z "$$missing" || { echo "units of the core missing from PNR_UNITS:" $$missing; exit 1; }; \
+	echo "$$(echo "$$found" | wc -l) modules of the core, each laid out or in PNR_SKIP"
 
 pnr-report:
 	python3 $(URN_ROOT)/scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
@@ -262,7 +273,7 @@ SIGNOFF_JOBS ?= 2
 
 signoff:
 	@fail=0; \
-	$(MAKE) --no-print-directory -k -j$(SIGNOFF_JOBS) -Otarget EQ_AFTER_PNR=1 synth eq-units gls || fail=1; \
+	$(MAKE) --no-print-directory -k -j$(SIGNOFF_JOBS) -Otarget EQ_AFTER_PNR=1 pnr-check synth eq-units gls || fail=1; \
 	python3 $(URN_ROOT)/scripts/pnr_report.py --eq $(BUILD)/pnr $(PNR_UNITS) || fail=1; \
 	for b in $(BUILDS); do \
 	  if test "$$(cat $(BUILD)/gls/$$b/sim.log 2> /dev/null | grep -cE '^PASS')" -eq 2 \
