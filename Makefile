@@ -177,10 +177,10 @@ coverage:
 # Layout of each unit, routed netlists against the RTL, gate-level runs
 # =============================================================================
 
-# Units by size, the largest first, so that a parallel run ends soonest. Each
-# job also gives the router PNR_CORES threads.
-PNR_UNITS := urn_adapt urn_comb urn_pdet urn_align urn_interp urn_skew urn_regs \
-             urn_align_track urn_timing urn_mon urn_fe urn_obuf urn_seq urn_zone urn_inreg
+# Units by layout time, the longest first, so that a parallel run ends soonest.
+# Each job also gives the router PNR_CORES threads.
+PNR_UNITS := urn_adapt urn_comb urn_pdet urn_align urn_interp urn_skew urn_align_track \
+             urn_regs urn_mon urn_obuf urn_timing urn_zone urn_seq urn_fe urn_inreg
 PNR_JOBS  ?= 2
 EQ_JOBS   ?= 2
 
