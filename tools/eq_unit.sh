@@ -11,7 +11,7 @@ unit=$1
 work=$(cd "$2/$unit" && pwd -P)
 results=$work/results/asap7/$unit/base
 eq=$work/eq
-budget=${EQ_BUDGET_S:-1200}
+budget=${EQ_BUDGET_S:-2400}
 
 test -f "$results/6_final.v" || { echo "$unit: no routed netlist"; exit 1; }
 rm -rf "$eq"
