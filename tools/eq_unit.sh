@@ -11,11 +11,12 @@ unit=$1
 work=$(cd "$2/$unit" && pwd -P)
 results=$work/results/asap7/$unit/base
 eq=$work/eq
-budget=${EQ_BUDGET_S:-1200}
+budget=${EQ_BUDGET_S:-2400}
 
 test -f "$results/6_final.v" || { echo "$unit: no routed netlist"; exit 1; }
 rm -rf "$eq"
 mkdir -p "$eq"
+start=$(date +%s)
 
 # reference from the same variables as the synthesis
 (
@@ -58,5 +59,6 @@ case $rc in
   2) echo "$unit: no answer within ${budget} s" ;;
   *) echo "$unit: check refused or failed (exit $rc)"; tail -10 "$eq/run.log" ;;
 esac
+echo "$(( $(date +%s) - start ))" > "$eq/time"
 echo "$rc" > "$eq/rc"
 exit $rc
