@@ -24,6 +24,12 @@ package urn_tests_trk_pkg;
   localparam real BitLimit       = 1.0 / 16.0;
   localparam real NoSir          = -99.0;
 
+  // zone entry rank that leaves a reader out of the first sector
+  localparam int  RankOut        = 3;
+
+  // model probe of the zone's anchor, home in bits 3:2
+  localparam int  ProbeAnchor    = 18;
+
   // ===========================================================================
   // Base: every reader pair against the generator's delays
   // ===========================================================================
@@ -162,6 +168,30 @@ package urn_tests_trk_pkg;
       return sir_db == NoSir ? "default" : $sformatf("%.0f dB", sir_db);
     endfunction
 
+    function bit straddles(int r, real sir_db);
+      return sir_db == 0.0 || r == num_readers - 1;
+    endfunction
+
+    // The acquisition anchor is the model's home after the load. A reader
+    // counts as clean when the generator gives it 10 dB or more of
+    // signal-to-interference and no adjacent preamble, which the coherence
+    // test passes in every sector.
+    task check_rank_out(int c, real sirs[3]);
+      int home = int'((urn_model_probe(env.model, ProbeAnchor) >> 2) & 3);
+      int clean_ranked = -1;
+      for (int r = num_readers - 1; r >= 0; r--) begin
+        if (reader_rank[r] != RankOut && !straddles(r, sirs[r])) begin
+          clean_ranked = r;
+        end
+      end
+      notes.push_back($sformatf("case %0d: acquisition anchor reader %0d, rank %0d", c, home,
+                                reader_rank[home]));
+      if (reader_rank[home] == RankOut && clean_ranked >= 0) begin
+        log.error($sformatf("case %0d: the model's anchor is reader %0d of rank 3, reader %0d is clean",
+                            c, home, clean_ranked));
+      end
+    endtask
+
     virtual task run();
       // one change at a time from the channel of make_channel, then all at once
       real rates[Cases] = '{0.70, 0.97, 0.70, 0.40, 0.70};
@@ -206,9 +236,10 @@ package urn_tests_trk_pkg;
         for (int r = 0; r < MaxReaders; r++) begin
           delay[r]       = sets[c][r];
           delay_error[r] = r == 0 ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
-          // the reader at 0 dB is known to straddle the next track and comes
-          // last, and an attenuated reader after the others
-          reader_rank[r] = plain ? 0 : (sirs[c][r] == 0.0) ? 2 : (r == 0 && atten[c] > 0.0) ? 1 : 0;
+          // the zone's calibration finds the reader at 0 dB and the one with
+          // the adjacent preamble straddling the next track
+          reader_rank[r] = plain ? 0 :
+                           straddles(r, sirs[c][r]) ? RankOut : (r == 0 && atten[c] > 0.0) ? 1 : 0;
         end
         make_channel(301 + zone);
         for (int r = 0; r < num_readers && !plain; r++) begin
@@ -228,6 +259,8 @@ package urn_tests_trk_pkg;
         s = add_sector(data_len, OutDone);
         wait_data(s, found);
         if (found) begin
+          check_rank_out(c, sirs[c]);
+
           // the acquisition's own residual, reported and not judged here
           measure_pairs($sformatf("case %0d, sync", c), worst, 1'b0);
           for (int b = 1; b <= Readings; b++) begin
