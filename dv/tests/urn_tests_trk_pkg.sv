@@ -443,13 +443,197 @@ package urn_tests_trk_pkg;
   endclass
 
   // ===========================================================================
+  // rankout: a reader at 0 dB ranked 3 in the zone entry, then back on its
+  // own track in later sectors of the same zone
+  // ===========================================================================
+
+  class urn_test_rankout extends urn_trk_test;
+    localparam int  Out        = 0;
+    localparam int  Zones      = 4;
+    localparam int  Sectors    = 10;
+    localparam int  Interfered = 4;
+    localparam int  Transition = Interfered + 1;
+    localparam int  StartWait  = 12;
+    localparam real Move       = 0.2;
+    localparam int  MovedLsb   = int'(Move * OfsFrac / 2.0);
+
+    int  kept_first;
+    int  corrected_late;
+    real home_delay;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 4096;
+    endfunction
+
+    // The sector count steps on the start cycle. Twelve cycles later the
+    // offsets of cycle 0 are on ofs_o and the load of cycle L + 11 has not
+    // come yet, so a change of the offset by the move to DATA is the load's.
+    task offset_at_load(int s, output longint ofs_start, output longint ofs_loaded,
+                        output bit found);
+      longint count = urn_model_probe(env.model, PROBE_SECTORS);
+      int     limit = sector_end_beat(s);
+      ofs_start  = 0;
+      ofs_loaded = 0;
+      found      = 1'b0;
+      while (urn_model_probe(env.model, PROBE_SECTORS) == count && env.head.beat < limit) begin
+        @(env.tick);
+      end
+      if (env.head.beat >= limit) begin
+        return;
+      end
+      wait_cycles(StartWait);
+      ofs_start = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, Out));
+      wait_data(s, found);
+      ofs_loaded = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, Out));
+    endtask
+
+    // Reader Out's delay in the generator moves by Move samples on every
+    // other sector, so a load that corrects its offset moves it by about as
+    // much. Its PW50 is not set again, because that marks the channel's
+    // filter for a rebuild.
+    function void place_out(int i, real sir_db);
+      real w_side = 0.06 + 0.08 * Out;
+      delay[Out] = home_delay + (i % 2 ? Move : 0.0);
+      urn_gen_set_reader(env.gen, Out, delay[Out], 0.0, Out == 1 ? 0.04 : w_side, 1.0,
+                         Out == 1 ? w_side : 0.04);
+      if (sir_db != NoSir) begin
+        urn_gen_set_reader_sir(env.gen, Out, sir_db);
+      end
+    endfunction
+
+    // Rank 3 keeps the zone delay on the first sector. The 0 dB figure stays
+    // below 24/32 through the first clean sector, whose load still uses it,
+    // and the reader qualifies again after one more.
+    function void judge_load(int zone, int i, string where, longint ofs_start,
+                             longint ofs_loaded);
+      longint zone_delay = longint'(urn_prog_zone_value(zone, ZF_DELAY, Out)) << 6;
+      longint moved = ofs_loaded - ofs_start;
+      bit     corrected = moved >= MovedLsb || moved <= -MovedLsb;
+      if (i == 0 && ofs_start != zone_delay) begin
+        log.error($sformatf("%s: OFFSET%0d %0d, zone delay %0d", where, Out, ofs_start,
+                            zone_delay));
+      end
+      if (i < Transition && moved != 0) begin
+        log.error($sformatf("%s: reader %0d not qualified, its offset moved at the load from %0d to %0d",
+                            where, Out, ofs_start, ofs_loaded));
+      end
+      if (i > Transition && !corrected) begin
+        log.error($sformatf("%s: reader %0d clean on its own track and moved %.2f sample, its offset moved %0d at the load",
+                            where, Out, Move, moved));
+      end
+      if (i == Transition) begin
+        notes.push_back($sformatf("%s: offset moved %0d at the load, not judged", where, moved));
+      end
+      kept_first     += i == 0 && moved == 0;
+      corrected_late += i > Transition && corrected;
+    endfunction
+
+    task run_zone(int z, int expect_anchor);
+      int          s[$];
+      int          zone = 1 + z;
+      logic [31:0] v;
+
+      // reader Out straddles the next track at 0 dB and picks up its preamble
+      home_delay = delay[Out];
+      make_channel(382 + z);
+      shape_reader(Out, pw50, 1.0, 0.0);
+      urn_gen_set_side_preamble(env.gen, Out, SidePreamble);
+      program_zone(zone, zone % 4);
+      enter_zone(zone);
+
+      s.push_back(add_sector(data_len, OutDone));
+      for (int i = 1; i < Sectors; i++) begin
+        s.push_back(add_sector_after(40, data_len, OutDone));
+      end
+
+      for (int i = 0; i < Sectors; i++) begin
+        longint ofs_start, ofs_loaded;
+        bit     found;
+        int     home;
+        string  where = $sformatf("zone %0d, sector %0d", zone, i);
+
+        // the interferer leaves in the gap ahead of the first clean sector
+        wait_beat(urn_gen_sector_beat(env.gen, s[i], SEC_RISE) - 20);
+        if (i > 0) begin
+          place_out(i, i < Interfered ? 0.0 : NoSir);
+        end
+        if (i == Interfered) begin
+          urn_gen_set_side_preamble(env.gen, Out, 0.0);
+        end
+
+        offset_at_load(s[i], ofs_start, ofs_loaded, found);
+        if (!found) begin
+          log.error($sformatf("%s: the sector never reached the data", where));
+          continue;
+        end
+        home = int'((urn_model_probe(env.model, ProbeAnchor) >> 2) & 3);
+        notes.push_back($sformatf("%s: model anchor %0d, OFFSET%0d %0d before the load and %0d after",
+                                  where, home, Out, ofs_start, ofs_loaded));
+        judge_load(zone, i, where, ofs_start, ofs_loaded);
+
+        // the anchor, from the model and from STATUS
+        if (i == 0 && home != expect_anchor) begin
+          log.error($sformatf("%s: model anchor %0d, expected reader %0d", where, home,
+                              expect_anchor));
+        end
+        if (i < Interfered && home == Out) begin
+          log.error($sformatf("%s: model anchor is reader %0d at 0 dB", where, Out));
+        end
+        wait_beat(bit_beat(s[i], SEC_END, -160));
+        if (i == 0) begin
+          check_anchor(where, expect_anchor);
+        end else if (i < Interfered) begin
+          rd("STATUS", 0, v);
+          if (int'(v[AnchorLsb+:2]) == Out) begin
+            log.error($sformatf("%s: STATUS.ANCHOR is reader %0d at 0 dB", where, Out));
+          end
+        end
+      end
+      wait_beat(sector_end_beat(s[$]) + 200);
+    endtask
+
+    virtual task run();
+      real sets[Zones][3] = '{
+          '{4.0, 19.7, 36.2},
+          '{11.5, 2.3, 27.9},
+          '{7.1, 40.6, 15.4},
+          '{22.8, 9.3, 46.0}
+      };
+
+      // first reader of rank 0 to 2 in the zone entry's order, clean here
+      int expect_anchor = Out == 0 ? 1 : 0;
+      ratio_nominal = 0.70;
+      offset        = 0.0;
+      bring_up(381, 0);
+      for (int z = 0; z < Zones; z++) begin
+        for (int r = 0; r < MaxReaders; r++) begin
+          delay[r]       = sets[z][r];
+          delay_error[r] = r == expect_anchor ? 0.0 : 0.4 * (($urandom_range(200) / 100.0) - 1.0);
+          // calibration finds reader Out straddling the next track in this zone
+          reader_rank[r] = r == Out ? RankOut : 0;
+        end
+        run_zone(z, expect_anchor);
+      end
+      drain();
+      notes.push_back($sformatf(
+                      "%0d zones of %0d sectors, reader %0d ranked 3 at 0 dB with the adjacent preamble in sectors 0 to %0d, on its own track from %0d, moved %.2f sample on odd sectors",
+                      Zones, Sectors, Out, Interfered - 1, Interfered, Move));
+      notes.push_back($sformatf(
+                      "reader %0d kept its offset on %0d of %0d first sectors, corrected on %0d of %0d sectors after the transition",
+                      Out, kept_first, Zones, corrected_late, Zones * (Sectors - Transition - 1)));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_trk_test_create(string name, urn_env env);
-    urn_test_mixed  t_mixed;
-    urn_test_dstep  t_dstep;
-    urn_test_anchor t_anchor;
+    urn_test_mixed   t_mixed;
+    urn_test_dstep   t_dstep;
+    urn_test_anchor  t_anchor;
+    urn_test_rankout t_rankout;
     case (name)
       "mixed": begin
         t_mixed = new(env);
@@ -462,6 +646,10 @@ package urn_tests_trk_pkg;
       "anchor": begin
         t_anchor = new(env);
         return t_anchor;
+      end
+      "rankout": begin
+        t_rankout = new(env);
+        return t_rankout;
       end
       default: return null;
     endcase
