@@ -192,6 +192,35 @@ package urn_tests_trk_pkg;
       end
     endtask
 
+    // The NCO period of the acquisition load against the generator's, in
+    // percent. The loop runs blind for 14 cycles after the apply beat, so
+    // the first period after cycle 20 that holds for 12 cycles is the load.
+    task load_period(int s, output real error_pct);
+      longint count = urn_model_probe(env.model, PROBE_SECTORS);
+      int     limit = sector_end_beat(s);
+      longint period;
+      int     still = 0;
+      bit     changed = 1'b0;
+      error_pct = 0.0;
+      while (urn_model_probe(env.model, PROBE_SECTORS) == count && env.head.beat < limit) begin
+        @(env.tick);
+      end
+      wait_cycles(20);
+      period = urn_model_probe(env.model, PROBE_PERIOD);
+      while (!(changed && still >= 12) && env.head.beat < limit &&
+             urn_model_probe(env.model, PROBE_SEQ_STATE) != SEQ_DATA) begin
+        @(env.tick);
+        if (urn_model_probe(env.model, PROBE_PERIOD) != period) begin
+          period  = urn_model_probe(env.model, PROBE_PERIOD);
+          changed = 1'b1;
+          still   = 0;
+        end else begin
+          still++;
+        end
+      end
+      error_pct = 100.0 * (real'(period) / 4194304.0 * ratio() - 1.0);
+    endtask
+
     virtual task run();
       // one change at a time from the channel of make_channel, then all at once
       real rates[Cases] = '{0.70, 0.97, 0.70, 0.40, 0.70};
@@ -227,6 +256,7 @@ package urn_tests_trk_pkg;
         int    zone = 1 + c;
         bit    found;
         real   worst;
+        real   period_error;
         string where;
         if (only >= 0 && c != only) begin
           continue;
@@ -257,6 +287,9 @@ package urn_tests_trk_pkg;
         program_zone(zone, zone % 4);
         enter_zone(zone);
         s = add_sector(data_len, OutDone);
+        load_period(s, period_error);
+        notes.push_back($sformatf("case %0d: loaded period %+.3f%% from the generator's", c,
+                                  period_error));
         wait_data(s, found);
         if (found) begin
           check_rank_out(c, sirs[c]);
