@@ -413,8 +413,9 @@ mixed       Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader p
             PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
             to 10 dB and one reader 5 dB down, one change at a    bit-exact
             time and then all at once, the last reader with an
-            adjacent-track preamble of 0.3 in every case, the
-            0 dB reader last in the zone entry's reader order
+            adjacent-track preamble of 0.3 in every case, that
+            reader and the 0 dB reader ranked 3 in the zone
+            entry, the model's anchor checked against them
 dstep       One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
             one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
             reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
@@ -466,10 +467,19 @@ lonereturn  Four zones at 97% + 1% with delays of up to 47.6      Every sector w
             clean and every other reader in TA from preamble bit  that takes in the first sync bit's
             10 (28 LSB, decay of 2 beats)                         beat, TA_COUNTr, PERIOD_HELD and
                                                                   NO_SYNC clear, bit-exact
+rankout     Four zones at 70% of ten 4,096-bit sectors, reader 0  The model's anchor and               49 s
+            at 0 dB with an adjacent-track preamble of 0.3 and    STATUS.ANCHOR reader 1 in sector 0
+            ranked 3 in sectors 0 to 3 and on its own track from  and never reader 0 at 0 dB, OFFSET0
+            sector 4, its delay moved by 0.2 sample on every      kept at the loads of sectors 0 to 4
+            other sector                                          and moved by 0.1 sample or more at
+                                                                  those of sectors 6 to 9, every
+                                                                  sector with sync, no-loss count and
+                                                                  written bits, bit-exact
 ==========  ====================================================  ===================================  =======
 
-The last ten tests and mixed were timed with two or three runs at once on a
-loaded machine, compilation included.
+The last ten tests before rankout and mixed were timed with two or three runs
+at once on a loaded machine, compilation included. Rankout was timed on
+urn_tdmr3 beside a two-process run of ``make test-gen-lock``.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -776,8 +786,8 @@ empty (section 9.5), and the run was not made again.
 14.9 Status
 ===========
 
-The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 76 runs, 69 pass, and the seven that fail are listed with
+The tests of section 14.5 other than rankout were run on both builds with
+seed 1 (``make test-top``). Of the 76 runs, 69 pass, and the seven that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
@@ -789,8 +799,9 @@ anchorfade  Fails: handover to reader 2 in sector 388   Fails: handover to reade
             (4.4 dB) and none back, 6 of 500 sectors    (6.2 dB) and none back, 6 of 500 sectors
             lost from sector 327 (6.9 dB) on, 4         lost from sector 333 (6.7 dB) on, 2
             without sync                                without sync
-mixed       Fails: sector 4 slips, pairs within         Fails: sectors 2, 3 and 4 slip, pairs
-            0.026 bit                                   within 0.025 bit
+mixed       Fails: sectors 2 and 4 slip with loaded     Fails: sector 2 slips with a loaded
+            periods 0.18% off, pairs within 0.026 bit   period 0.16% off and sector 3 from a
+                                                        wrong zero phase, pairs within 0.025 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 dstep       Fails: first reading of the 97% case        Passes
@@ -800,10 +811,28 @@ dstep       Fails: first reading of the 97% case        Passes
 In anchorfade the fading reader keeps a figure of about 0.8 to 0.9 from 7 dB
 down to 5 dB, so it stays qualified, and on urn_tdmr3 it stays the anchor,
 while the first sectors are lost. Mixed and align run every case on the first
-sector of a zone, where no figure is known and the zone entry's order
-qualifies every reader, so the qualification cannot keep out the reader with
-the adjacent-track preamble there. The figures measured by the passing runs
-are listed below, each with the target that measured it.
+sector of a zone, where no figure is known and the zone entry's order stands
+in. Align ranks every reader equal, so the order qualifies the reader with the
+adjacent-track preamble. Mixed gives rank 3 to that reader and to the reader
+at 0 dB, as the zone's calibration would (section 6.6.1), and the model's
+anchor is then never a reader of rank 3 while another reader is clean. The
+cases left with one or two readers in the frequency sum load periods 0.16% to
+0.19% off the generator's and slip, which is the lock margin of section 6.9.1.
+On urn_tdmr2 the 40% case has both readers at rank 3, and it takes the zero
+phase from the reader with the adjacent-track preamble, because the 0 dB
+reader is not clean.
+
+After the merge of rank 3 (section 6.6.1) only mixed and rankout were run
+again, on both builds with seed 1 (``make test-top-mixed``, ``make
+test-top-rankout``). Rankout passes on both builds. Its reader of rank 3
+kept its offset at the load of each of the four first sectors and of every
+sector while its own-track figure was that of 0 dB, and its offset moved at
+every one of the 16 loads from the second sector on its own track. Whether a
+reader is in the frequency sum can be read from neither the register map nor
+the model's probes, so rankout infers it from the offset correction, which a
+load makes only for a clean and qualified reader. The other tests were not
+run again. The figures measured by the passing runs are listed below, each
+with the target that measured it.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
