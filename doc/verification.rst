@@ -751,15 +751,18 @@ rate, ``SIR_LONE`` (1,000) those of the fifth run, and ``SIR_JOBS`` (2) the
 processes. The count of sectors that set PERIOD_HELD is printed as well. The
 log is ``gen/urn_sir.log`` under the build folder.
 
-A run of 300 sectors per case and rate on the present model (``make gen-sir
-SIR_SECTORS=300 SIR_LONE=200``) gave the figures below, as sectors lost with
-those without sync in parentheses. It fails on one case, because one sector
-with a reader at 0 dB is lost on each build where the clean case loses none.
-That sector is the first of its zone, where the program's zone entry ranks
-every reader equal. The model sets PERIOD_HELD in no sector. The full count of
-10,000 per case was not run, and this run's speed on a shared machine puts it
-at two to four hours per build on two processes. Section 6.9.4 gives the same run before the figures
-were compared with each other.
+A run of 500 sectors per case and rate and 200 lone sectors on the present
+model (``make gen-sir SIR_SECTORS=500 SIR_LONE=200 SIR_JOBS=2``) gave the
+figures below, as sectors lost with those without sync in parentheses. It
+fails on one case, because one sector with reader 1 at 0 dB at 97% + 1% is
+lost on each build where the clean case loses none. It slipped on urn_tdmr3
+and found no sync on urn_tdmr2. On both builds it is the first sector of the
+zone of seed 140003, where the program's zone entry ranks every reader equal,
+so rank 3 does not act there. The model set PERIOD_HELD in no sector. The four
+cases took 527 s of wall time on urn_tdmr3 and 500 s on urn_tdmr2 with two
+processes on a shared machine, which puts the full count of 10,000 per case
+at about three hours per build, and it was not run. Section 6.9.4 gives the
+same run before the figures were compared with each other.
 
 ====================  ========  ================  ================
 Case                  Rate      urn_tdmr3         urn_tdmr2
