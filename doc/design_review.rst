@@ -9,10 +9,14 @@ more cases (S1 to S6). A later revision of the acquisition, the capture buffer
 and the accuracy reference was reviewed once more in the same way (A1 to A5),
 and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
-own-track quality (C1 to C4). The table keeps each finding with its severity, the fix
-or the reason for none, and the test or run that covers it. The results of
-those tests are in the README, whose known-issues list names every one that
-fails.
+own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
+failing mixed and align tests rather than from a review. The table keeps each
+finding with its severity, the fix or the reason for none, and the test or
+run that covers it. For the C rows the last column says which of those were
+run on the sources with rank 3 and at what size, all with seed 1.
+``test-unit-timing`` was run before the 7/8 comparison of the figures, the
+other runs after it. The results of the tests are
+in the README, whose known-issues list names every one that fails.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -271,8 +275,13 @@ fails.
        first clean reader in the quality order, and with no qualified member
        the period is the one timing recovery tracked, flagged by PERIOD_HELD
        (sections 6.6, 6.6.1 and 6.10.9).
-     - ``gen-sir``, ``test-top-mixed`` (fails on the first sector of a zone,
-       see the known issues), ``test-unit-track``, ``test-unit-timing``
+     - Run: ``test-top-mixed`` on both builds with the reader at 0 dB and the
+       reader with the adjacent-track preamble ranked 3 (fails, see the
+       known issues and C5), ``make gen-sir SIR_SECTORS=500 SIR_LONE=200``
+       on both builds (one sector of 500 lost with reader 1 at 0 dB at
+       97% + 1% on each build, the first of its zone, none at 5 dB, with the
+       adjacent preamble or clean), ``test-unit-timing`` (passes). Not run
+       again: ``test-unit-track``.
    * - C2
      - The anchor was fixed for a zone on one sector's test. When the 0 dB
        reader wins the first sector's test, or a clean anchor drifts onto the
@@ -283,10 +292,14 @@ fails.
        fails the quality test as on TA, handed back at the higher hand-back
        threshold, and no correction measured against an anchor that is not
        clean and coherent is applied (section 6.6).
-     - ``test-top-anchorfade`` (the anchor's interference from 20 dB to
-       0 dB over 500 sectors of one zone), ``test-unit-timing`` (hand-over
-       below the threshold, hand-back only at the hand-back level, held
-       period), ``test-top-standin``, ``test-top-ta``, ``test-top-anchor``
+     - Run: ``test-top-rankout`` on both builds (four zones of ten 4,096-bit
+       sectors, the anchor reader 1 on every first sector and never the
+       reader at 0 dB, passes), ``test-unit-timing`` (hand-over below the
+       threshold, hand-back only at the hand-back level, held period,
+       passes). Not run again: ``test-top-anchorfade`` (the anchor's
+       interference from 20 dB to 0 dB over 500 sectors of one zone, fails,
+       see the known issues), ``test-top-standin``, ``test-top-ta``,
+       ``test-top-anchor``.
    * - C3
      - An adjacent track whose preamble lies in the same slot gives a side
        reader a steady phasor of the right frequency and a wrong phase, which
@@ -297,12 +310,16 @@ fails.
        zone's sectors, with the zone entry's ``reader_rank`` on a zone's first
        sector, where a reader of rank 3 is left out of the frequency sum
        and the corrections (sections 6.6.1 and 6.10.9).
-     - ``test-unit-track`` (a noisy reader ranked below the others, the
-       figures cleared by a preset load), ``test-unit-timing`` (a reader of
-       rank 3 behind the others, kept at its zone delay and out of the
-       frequency sum), ``test-top-anchor``,
-       ``test-top-align`` and ``test-top-mixed`` (an adjacent-track preamble
-       on the last reader), ``gen-sir`` (its adjacent-track case)
+     - Run: ``test-top-mixed`` on both builds (an adjacent-track preamble on
+       the last reader, ranked 3, fails as in C1), ``test-top-rankout`` on
+       both builds (the reader at 0 dB also carries an adjacent-track
+       preamble, passes), ``test-unit-timing`` (a reader of rank 3 behind the
+       others, kept at its zone delay and out of the frequency sum, passes),
+       ``gen-sir`` in the run of C1 (its adjacent-preamble case). Not run
+       again: ``test-unit-track`` (a noisy reader ranked below the others,
+       the figures cleared by a preset load), ``test-top-anchor``,
+       ``test-top-align`` (every reader ranked equal, fails, see the known
+       issues).
    * - C4
      - A third interpolator stage makes the timing loop 15 cycles. The fast
        decisions are the best state's block path without traceback, so they
@@ -314,5 +331,30 @@ fails.
        detector runs, and each survivor's decision-signed sum is built in
        carry-save beside the best-state compare and selected with the best
        state (sections 5.7, 9 and 13.1).
-     - ``test-unit-timing`` (loop latency of 14 cycles), ``test-unit-pdet``
-       (Mueller-Muller outputs against the written bits), ``test-gen-lock``
+     - Run: ``test-unit-timing`` (loop latency of 14 cycles, passes),
+       ``make test-gen-lock LOCK_ARGS='sectors=10000 lone=1000'`` on the model
+       before the 7/8 comparison of the figures (not finished when this row
+       was written). Not run again: ``test-unit-pdet``
+       (Mueller-Muller outputs against the written bits).
+   * - C5
+     - On a zone's first sector no quality figure is known, so the zone
+       entry's order qualified every reader. A reader straddling the
+       adjacent track, at 0 dB or with the adjacent preamble, entered the
+       frequency sum and the offset corrections, and the ``mixed`` and
+       ``align`` sectors slipped or lost their alignment.
+     - Serious
+     - A reader of rank 3 is neither qualified nor at the hand-back level
+       while the zone entry's order stands in. It is behind every reader of a
+       lower rank, keeps its zone delay, stays out of the frequency sum and
+       is the anchor only when no other reader is clean. From the second
+       sector on its own-track figure decides (section 6.6.1). The sum then
+       has fewer members on the first sector. In ``mixed`` the cases left
+       with one or two readers load periods 0.16% to 0.19% off and slip,
+       which is the lock margin of section 6.9.1, so the fix does not close
+       that test.
+     - Run: ``test-top-rankout`` on both builds (passes, the offset of the
+       reader of rank 3 kept at four first-sector loads and moved at all 16
+       loads once its figure qualified it), ``test-top-mixed`` on both
+       builds (fails, see the known issues), ``test-unit-timing`` (three
+       cases of rank 3, passes). ``test-top-align`` ranks every reader equal
+       and does not cover the fix.
