@@ -309,17 +309,20 @@ in the README, whose known-issues list names every one that fails.
        the deep decisions against the mean-square sample, carried across the
        zone's sectors, with the zone entry's ``reader_rank`` on a zone's first
        sector, where a reader of rank 3 is left out of the frequency sum
-       and the corrections (sections 6.6.1 and 6.10.9).
+       and the corrections. A reader whose figure lies below 7/8 of another
+       reader's is not qualified, which keeps a reader at 5 dB out of the
+       sum (sections 6.6.1, 6.9.4 and 6.10.9).
      - Run: ``test-top-mixed`` on both builds (an adjacent-track preamble on
        the last reader, ranked 3, fails as in C1), ``test-top-rankout`` on
        both builds (the reader at 0 dB also carries an adjacent-track
        preamble, passes), ``test-unit-timing`` (a reader of rank 3 behind the
        others, kept at its zone delay and out of the frequency sum, passes),
-       ``gen-sir`` in the run of C1 (its adjacent-preamble case). Not run
-       again: ``test-unit-track`` (a noisy reader ranked below the others,
-       the figures cleared by a preset load), ``test-top-anchor``,
-       ``test-top-align`` (every reader ranked equal, fails, see the known
-       issues).
+       ``gen-sir`` in the run of C1 (its adjacent-preamble and 5 dB cases).
+       Not run again: ``test-unit-track`` (a noisy reader ranked below the
+       others, the figures cleared by a preset load, every quality output
+       against a model on every cycle), ``test-top-anchor``,
+       ``test-top-anchorfade``, ``test-top-align`` (every reader ranked
+       equal, fails, see the known issues).
    * - C4
      - A third interpolator stage makes the timing loop 15 cycles. The fast
        decisions are the best state's block path without traceback, so they
