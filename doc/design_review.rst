@@ -14,9 +14,10 @@ failing mixed and align tests rather than from a review. The table keeps each
 finding with its severity, the fix or the reason for none, and the test or
 run that covers it. For the C rows the last column says which of those were
 run on the sources with rank 3 and at what size, all with seed 1.
-``test-unit-timing`` was run before the 7/8 comparison of the figures, the
-other runs after it. The results of the tests are
-in the README, whose known-issues list names every one that fails.
+``test-unit-timing`` and the 10,000-sector run of ``test-gen-lock`` were made
+before the 7/8 comparison of the figures, the other runs after it. The
+results of the tests are in the README, whose known-issues list names every
+one that fails.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -335,10 +336,16 @@ in the README, whose known-issues list names every one that fails.
        carry-save beside the best-state compare and selected with the best
        state (sections 5.7, 9 and 13.1).
      - Run: ``test-unit-timing`` (loop latency of 14 cycles, passes),
-       ``make test-gen-lock LOCK_ARGS='sectors=10000 lone=1000'`` on the model
-       before the 7/8 comparison of the figures (not finished when this row
-       was written). Not run again: ``test-unit-pdet``
-       (Mueller-Muller outputs against the written bits).
+       ``make test-gen-lock LOCK_ARGS='sectors=2000 lone=0 kinds=1'`` on the
+       present model (2,000 sectors per rate with every reader clean on
+       urn_tdmr3, none slipped, the mean plus five standard deviations at
+       most 0.402 bit at the first correction and 0.330 bit in the
+       transient within the rate range and 0.427 and 0.346 bit at 98%, the
+       figures of section 6.9.1 to the last digit),
+       ``LOCK_ARGS='sectors=10000 lone=1000'`` on the model before the 7/8
+       comparison of the figures (not finished when this row was written).
+       Not run again: ``test-unit-pdet`` (Mueller-Muller outputs against the
+       written bits).
    * - C5
      - On a zone's first sector no quality figure is known, so the zone
        entry's order qualified every reader. A reader straddling the
