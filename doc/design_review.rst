@@ -343,7 +343,13 @@ one that fails.
        transient within the rate range and 0.427 and 0.346 bit at 98%, the
        figures of section 6.9.1 to the last digit),
        ``LOCK_ARGS='sectors=10000 lone=1000'`` on the model before the 7/8
-       comparison of the figures (not finished when this row was written).
+       comparison of the figures (fails: with every reader clean one sector
+       of 10,000 at 70% found no sync and one at 96% slipped, both with a
+       period error of 0.09% to 0.12%, while the mean plus five standard
+       deviations stayed within 0.399 bit at the first correction and 0.333
+       bit in the transient at every rate of the range, 0.414 and 0.342 bit
+       at 98%, where 3 sectors slipped. With one clean reader reader 2 of
+       urn_tdmr3 enabled alone failed in 48 of 500 sectors of the range).
        Not run again: ``test-unit-pdet`` (Mueller-Muller outputs against the
        written bits).
    * - C5
