@@ -745,6 +745,32 @@ Rate      Sectors  Slipped  First, mean  sigma  m + 5 s  Largest, mean  sigma  m
 98%       2,000    0        +0.015       0.082  0.427    0.100          0.049  0.346
 ========  =======  =======  ===========  =====  =======  =============  =====  =======
 
+The run at the full size of 10,000 sectors per rate with every reader clean
+and 1,000 per rate with one clean reader (``make test-gen-lock``,
+``LOCK_ARGS='sectors=10000 lone=1000'``) was made on the sources before the
+comparison of the quality figures against each other (section 6.10.9), which
+the clean runs at 2,000 sectors per rate match to the last digit. It fails
+the margin. The table gives the clean part, errors in bits.
+
+========  =======================  =================  =====================
+Rate      Slipped or without sync  First, m + 5 s     Largest, m + 5 s
+========  =======================  =================  =====================
+40% - 1%  0 of 10,000              0.171              0.136
+40% + 1%  0 of 10,000              0.169              0.137
+70%       1 of 10,000, no sync     0.274              0.215
+96%       1 of 10,000, slipped     0.385              0.307
+97% - 1%  0 of 10,000              0.384              0.310
+97% + 1%  0 of 10,000              0.399              0.333
+98%       3 of 10,000, slipped     0.414              0.342
+========  =======================  =================  =====================
+
+The loaded period errors of the sectors lost at 70% and 96% were -0.116% and
+-0.088%. Of the sectors with one clean reader, over the six rates of the
+range, reader 0 of urn_tdmr3 never failed, reader 1 failed 3 of 500 and
+reader 2 48 of 500 when enabled alone, and reader 2 failed 9 of 500 with the
+others in TA. On urn_tdmr2 reader 1 failed 2 of 750 alone and 2 of 732 with
+the other in TA, and reader 0 never failed.
+
 Runs with one clean reader cover two cases. With one reader enabled, the zone
 enables one reader and the others carry noise alone. With the others in TA
 over the window, every other reader has an asperity of 28 LSB from preamble
