@@ -41,6 +41,9 @@ PNR_UNIT     ?= $(URN_ROOT)/tools/pnr_unit.sh
 EQ_UNIT      ?= $(URN_ROOT)/tools/eq_unit.sh
 TOOLS_NEEDED += laypnr eqcheck
 
+# one unit of the sources proved equal to the same unit of another tree
+EQ_RTL       ?= $(URN_ROOT)/tools/eq_rtl.sh
+
 FLOW_HOME    ?= /opt/orfs/flow
 
 # gate-level run from X: gls_run TOP, NETLIST_AND_DEFINES, FILELISTS, C_SOURCES, LOG
