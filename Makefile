@@ -129,6 +129,18 @@ PERIOD ?= 1739
 syn-stages:
 	$(SYN_STAGES) $(UNIT) $(BUILD)/syn-stages/$(UNIT)-$(PERIOD) $(PERIOD)
 
+# One unit of the sources proved equal to the same unit at another commit:
+# make eq-rtl UNIT=urn_adapt EQ_REF=main
+EQ_REF ?= HEAD
+
+.PHONY: eq-rtl
+
+eq-rtl:
+	rm -rf $(BUILD)/eq-rtl/$(UNIT)-ref
+	mkdir -p $(BUILD)/eq-rtl/$(UNIT)-ref
+	git -C $(URN_ROOT) archive $(EQ_REF) rtl | tar x -C $(BUILD)/eq-rtl/$(UNIT)-ref
+	$(EQ_RTL) $(UNIT) $(BUILD)/eq-rtl/$(UNIT)-ref $(URN_ROOT) $(BUILD)/eq-rtl/$(UNIT)
+
 # both builds whole, with cells, timing and failing paths by unit
 synth:
 	$(SYN_TOP) $(BUILD)/synth $(BUILDS)
