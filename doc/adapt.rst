@@ -394,8 +394,11 @@ missed the shortened clock by 30 ps. Every tap has its own register of the coeff
 which a single register drove into 48 shifters. The discard of the target and
 count updates is decided a cycle ahead from the marker delay line. The clamp
 flags leave a cycle after the clamp because the sixteen-input OR behind the
-accumulator add missed by 2 ps. The gradient products and lane sums are in
-``urn_adapt_grad``. The offset tracker takes the delayed FIR input samples
+accumulator add missed by 2 ps. The delay lines, the error, the target sums
+and stages 4 and 5 are in ``urn_adapt_step``, which holds the gradient
+products and lane sums in ``urn_adapt_grad``. The sector fields, the branch
+centroid, the accumulators of stage 6 and the live copies stay in
+``urn_adapt``. The offset tracker takes the delayed FIR input samples
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
 update, which had 160,515 cells and 17,833 registers.

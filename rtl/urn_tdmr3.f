@@ -27,6 +27,7 @@ ${URN_ROOT}/rtl/urn_pdet_acs.sv
 ${URN_ROOT}/rtl/urn_pdet_ted.sv
 ${URN_ROOT}/rtl/urn_pdet.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
+${URN_ROOT}/rtl/urn_adapt_step.sv
 ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/rtl/urn_seq.sv
 ${URN_ROOT}/rtl/urn_obuf_pack.sv

@@ -4,5 +4,6 @@
 ${URN_ROOT}/rtl/urn_tdmr_pkg.sv
 ${URN_ROOT}/rtl/urn_comb.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
+${URN_ROOT}/rtl/urn_adapt_step.sv
 ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/dv/unit/adapt/tb_adapt.sv
