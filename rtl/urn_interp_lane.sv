@@ -118,49 +118,9 @@ module urn_interp_lane
     word_t carry;
   } pair_t;
 
-  // 3:2 levels, modulo 2^PROD_W, until no more than keep_i words are left
-  function automatic words_t compress(input words_t words_i, input int unsigned count_i,
-                                      input int unsigned keep_i);
-    words_t      word;
-    words_t      next;
-    int unsigned count;
-    int unsigned groups;
-    word  = words_i;
-    count = count_i;
-    for (int unsigned level = 0; level < 8; level++) begin
-      if (count > keep_i) begin
-        groups = count / 3;
-        next   = '0;
-        for (int unsigned g = 0; g < groups; g++) begin
-          next[2*g]   = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
-          next[2*g+1] = ((word[3*g] & word[3*g+1]) | (word[3*g] & word[3*g+2])
-                      | (word[3*g+1] & word[3*g+2])) << 1;
-        end
-        for (int unsigned rest = 0; rest < count - 3 * groups; rest++) begin
-          next[2*groups+rest] = word[3*groups+rest];
-        end
-        count = 2 * groups + count - 3 * groups;
-        word  = next;
-      end
-    end
-    return word;
-  endfunction
-
-  function automatic pair_t reduce(input words_t words_i, input int unsigned count_i);
-    // the words above the pair are left zero
-    // verilator lint_off UNUSEDSIGNAL
-    words_t word;
-    // verilator lint_on UNUSEDSIGNAL
-    pair_t  result;
-    word         = compress(words_i, count_i, 2);
-    result.sum   = word[0];
-    result.carry = word[1];
-    return result;
-  endfunction
-
   // v x 4096 + v' x m + 2048 as rows of m, the sign row complemented
-  function automatic pair_t linear(input farrow_v_t base_i, input farrow_v_t slope_i,
-                                   input m_t m_i);
+  function automatic words_t linear(input farrow_v_t base_i, input farrow_v_t slope_i,
+                                    input m_t m_i);
     words_t word;
     word_t  slope;
     slope = word_t'(slope_i);
@@ -170,22 +130,49 @@ module urn_interp_lane
     word[ROWS_M-1] = m_i[MU_W-1] ? ~(slope << (MU_W - 1)) : '0;
     word[ROWS_M]   = word_t'(base_i) << MU_W;
     word[ROWS_M+1] = word_t'(ROUND_MU) | word_t'(m_i[MU_W-1]);
-    return reduce(word, AB_WORDS);
+    return word;
   endfunction
 
   // ===========================================================================
   // Stage 2: a = v0 + v1 m, b = v2 + v3 m in carry-save form, m2 = m m
   // ===========================================================================
 
+  words_t               a_rows;
+  words_t               b_rows;
+  word_t  [        1:0] a_pair;
+  word_t  [        1:0] b_pair;
   pair_t                a_d;
   pair_t                b_d;
   prod_t                m2_full;
 
   always_comb begin
-    a_d     = linear(v_q[0], v_q[1], m_a_q);
-    b_d     = linear(v_q[2], v_q[3], m_b_q);
+    a_rows  = linear(v_q[0], v_q[1], m_a_q);
+    b_rows  = linear(v_q[2], v_q[3], m_b_q);
     m2_full = prod_t'(m_sq_q) * prod_t'(m_sq_q) + prod_t'(ROUND_MU);
   end
+
+  urn_csa_tree #(
+    .WIDTH(PROD_W),
+    .WORDS(AB_WORDS),
+    .KEEP (2)
+  ) u_tree_a (
+    .words_i(a_rows),
+    .words_o(a_pair)
+  );
+
+  urn_csa_tree #(
+    .WIDTH(PROD_W),
+    .WORDS(AB_WORDS),
+    .KEEP (2)
+  ) u_tree_b (
+    .words_i(b_rows),
+    .words_o(b_pair)
+  );
+
+  assign a_d.sum   = a_pair[0];
+  assign a_d.carry = a_pair[1];
+  assign b_d.sum   = b_pair[0];
+  assign b_d.carry = b_pair[1];
 
   pair_t                a_q;
   pair_t                b_q;
@@ -214,10 +201,8 @@ module urn_interp_lane
   prod_t                   b_full;
   farrow_v_t               a_round;
   farrow_v_t               b_round;
-  words_t                  y_rows;
-  // verilator lint_off UNUSEDSIGNAL
-  words_t                  y_part;
-  // verilator lint_on UNUSEDSIGNAL
+  word_t     [ROWS_M2-1:0] y_rows;
+  word_t     [Y_WORDS-1:0] y_part;
 
   always_comb begin
     a_full  = prod_t'(a_q.sum + a_q.carry);
@@ -226,12 +211,19 @@ module urn_interp_lane
     b_round = farrow_v_t'(b_full >>> MU_W);
 
     // m2 is unsigned, so every row is a plain multiple of b
-    y_rows = '0;
     for (int unsigned i = 0; i < ROWS_M2; i++) begin
       y_rows[i] = m2_q[i] ? word_t'(b_round) << i : '0;
     end
-    y_part = compress(y_rows, ROWS_M2, Y_WORDS);
   end
+
+  urn_csa_tree #(
+    .WIDTH(PROD_W),
+    .WORDS(ROWS_M2),
+    .KEEP (Y_WORDS)
+  ) u_tree_y (
+    .words_i(y_rows),
+    .words_o(y_part)
+  );
 
   farrow_v_t                a3_q;
   word_t     [Y_WORDS-1:0]  y_part_q;
@@ -244,7 +236,7 @@ module urn_interp_lane
       valid3_q <= 1'b0;
     end else begin
       a3_q     <= a_round;
-      y_part_q <= y_part[Y_WORDS-1:0];
+      y_part_q <= y_part;
       valid3_q <= valid2_q;
     end
   end
@@ -253,23 +245,31 @@ module urn_interp_lane
   // Stage 4: y = a + m2 b, rounded to two fraction bits and saturated
   // ===========================================================================
 
-  pair_t y_pair;
-  y_t    y_full;
-  y_t    y_round;
-  logic  y_fits;
+  word_t [Y_WORDS+1:0] y_words;
+  word_t [        1:0] y_pair;
+  y_t                  y_full;
+  y_t                  y_round;
+  logic                y_fits;
+
+  always_comb begin
+    y_words[Y_WORDS-1:0] = y_part_q;
+    y_words[Y_WORDS]     = word_t'(a3_q) << MU_W;
+    y_words[Y_WORDS+1]   = word_t'(Y_ROUND);
+  end
+
+  urn_csa_tree #(
+    .WIDTH(PROD_W),
+    .WORDS(Y_WORDS + 2),
+    .KEEP (2)
+  ) u_tree_out (
+    .words_i(y_words),
+    .words_o(y_pair)
+  );
 
   // the rounded value fits the output when its bits above the output's sign
   // all equal that sign, which needs no compare
   always_comb begin
-    words_t word;
-    word = '0;
-    for (int unsigned i = 0; i < Y_WORDS; i++) begin
-      word[i] = y_part_q[i];
-    end
-    word[Y_WORDS]   = word_t'(a3_q) << MU_W;
-    word[Y_WORDS+1] = word_t'(Y_ROUND);
-    y_pair  = reduce(word, Y_WORDS + 2);
-    y_full  = y_t'(y_pair.sum + y_pair.carry);
+    y_full  = y_t'(y_pair[0] + y_pair[1]);
     y_round = y_full >>> Y_SHIFT;
     y_fits  = (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '0) || (y_full[Y_W-1:Y_SHIFT+INTERP_W-1] == '1);
   end

@@ -16,6 +16,7 @@ ${URN_ROOT}/rtl/urn_align.sv
 ${URN_ROOT}/rtl/urn_align_track.sv
 ${URN_ROOT}/rtl/urn_timing.sv
 ${URN_ROOT}/rtl/urn_interp_bank.sv
+${URN_ROOT}/rtl/urn_csa_tree.sv
 ${URN_ROOT}/rtl/urn_interp_lane.sv
 ${URN_ROOT}/rtl/urn_interp.sv
 ${URN_ROOT}/rtl/urn_comb.sv

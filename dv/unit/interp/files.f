@@ -5,6 +5,7 @@ ${URN_ROOT}/rtl/urn_tdmr_pkg.sv
 ${URN_ROOT}/rtl/urn_farrow_coef_pkg.sv
 ${URN_ROOT}/rtl/urn_interp_bank.sv
 ${URN_ROOT}/rtl/urn_skew.sv
+${URN_ROOT}/rtl/urn_csa_tree.sv
 ${URN_ROOT}/rtl/urn_interp_lane.sv
 ${URN_ROOT}/rtl/urn_interp.sv
 ${URN_ROOT}/dv/unit/interp/tb_interp.sv
