@@ -38,42 +38,12 @@ module urn_pdet_ted
   // Helpers
   // ===========================================================================
 
-  // 3:2 levels modulo 2^TED_W down to a sum and a carry word
-  function automatic pair_t reduce(input words_t words_i);
-    words_t      word;
-    words_t      next;
-    int unsigned count;
-    int unsigned groups;
-    pair_t       result;
-    word  = words_i;
-    count = Words;
-    for (int unsigned level = 0; level < 6; level++) begin
-      if (count > 2) begin
-        groups = count / 3;
-        next   = '0;
-        for (int unsigned g = 0; g < groups; g++) begin
-          next[2*g]   = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
-          next[2*g+1] = ((word[3*g] & word[3*g+1]) | (word[3*g] & word[3*g+2])
-                      | (word[3*g+1] & word[3*g+2])) << 1;
-        end
-        for (int unsigned rest = 0; rest < count - 3 * groups; rest++) begin
-          next[2*groups+rest] = word[3*groups+rest];
-        end
-        count = 2 * groups + count - 3 * groups;
-        word  = next;
-      end
-    end
-    result.sum   = word[0];
-    result.carry = word[1];
-    return result;
-  endfunction
-
   // y r' - y' r from the tap products and the decision bits of both windows.
   // A complemented product takes its +1 in the last word.
-  function automatic pair_t signed_sum(input prod_t [Taps-1:0] lead_i,
-                                       input logic [WindowW-1:0] lead_window_i,
-                                       input prod_t [Taps-1:0] lag_i,
-                                       input logic [WindowW-1:0] lag_window_i);
+  function automatic words_t signed_sum(input prod_t [Taps-1:0] lead_i,
+                                        input logic [WindowW-1:0] lead_window_i,
+                                        input prod_t [Taps-1:0] lag_i,
+                                        input logic [WindowW-1:0] lag_window_i);
     words_t      word;
     int unsigned ones;
     ones = 0;
@@ -84,7 +54,7 @@ module urn_pdet_ted
       ones += 32'(lag_window_i[j]);
     end
     word[Words-1] = word_t'(ones);
-    return reduce(word);
+    return word;
   endfunction
 
   // ===========================================================================
@@ -125,14 +95,15 @@ module urn_pdet_ted
   // Stage 5: sum of every survivor, selected with the best state
   // ===========================================================================
 
-  logic [WindowW-1:0] last_window_q;
-  logic [WindowW-1:0] last_window_d;
-  ted_t [LANES-1:0]   ted_d;
+  logic   [WindowW-1:0]                 last_window_q;
+  logic   [WindowW-1:0]                 last_window_d;
+  words_t [ States-1:0][LANES-1:0]      words;
+  word_t  [ States-1:0][LANES-1:0][1:0] reduced;
+  pair_t  [ States-1:0][LANES-1:0]      part;
+  ted_t   [  LANES-1:0]                 ted_d;
 
+  // words of every survivor and lane
   always_comb begin
-    pair_t [States-1:0][LANES-1:0] part;
-    pair_t                         chosen;
-
     for (int unsigned s = 0; s < States; s++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         logic [WindowW-1:0] window;
@@ -142,15 +113,36 @@ module urn_pdet_ted
           window[j] = path_i[s][k+4-j];
         end
         if (k == 0) begin
-          part[s][k] = signed_sum(first_product_q, last_window_q, last_product_q, window);
+          words[s][k] = signed_sum(first_product_q, last_window_q, last_product_q, window);
         end else begin
           for (int unsigned j = 0; j < WindowW; j++) begin
             prior[j] = path_i[s][k+3-j];
           end
-          part[s][k] = signed_sum(product_q[k], prior, product_q[k-1], window);
+          words[s][k] = signed_sum(product_q[k], prior, product_q[k-1], window);
         end
       end
     end
+  end
+
+  // each reduced to a sum and a carry word modulo 2^TED_W
+  for (genvar s = 0; s < States; s++) begin : g_state
+    for (genvar k = 0; k < LANES; k++) begin : g_lane
+      urn_csa_tree #(
+        .WIDTH(TED_W),
+        .WORDS(Words),
+        .KEEP (2)
+      ) u_tree (
+        .words_i(words[s][k]),
+        .words_o(reduced[s][k])
+      );
+
+      assign part[s][k].sum   = reduced[s][k][0];
+      assign part[s][k].carry = reduced[s][k][1];
+    end
+  end
+
+  always_comb begin
+    pair_t chosen;
 
     for (int unsigned k = 0; k < LANES; k++) begin
       chosen   = part[best_i][k];
