@@ -59,6 +59,31 @@ gatesyn ref --top "$unit" "${macro_libs[@]}" "${boxes[@]}" -I"$golden/rtl" \
   -I"$candidate/rtl" $(sources "$candidate")
 cp "$work/candidate/$unit.syn.v" "$work/candidate/net.v"
 
+# Where a unit was split into modules, the candidate's names inside the
+# instances of EQ_FLATTEN lose the instance prefix, so that its registers
+# pair by name with the golden's. A name that would meet one already in the
+# file keeps its prefix. Names only guide the search.
+for inst in ${EQ_FLATTEN:-}; do
+  python3 - "$inst" "$work/candidate/net.v" "$work/candidate/stages"/*.v <<'EOF'
+import re
+import sys
+
+prefix = "\\" + sys.argv[1] + "."
+for path in sys.argv[2:]:
+    text = open(path).read()
+    plain = set(re.findall(r"(?<![\\\w$.\[])([A-Za-z_][\w$]*)", text))
+    escaped = set(re.findall(r"\\(\S+)", text))
+    taken = plain | escaped
+
+    def strip(match):
+        rest = match.group(1)
+        return "\\" + rest if rest not in taken else match.group(0)
+
+    text = re.sub(re.escape(prefix) + r"(\S+)", strip, text)
+    open(path, "w").write(text)
+EOF
+done
+
 # -----------------------------------------------------------------------------
 # Proof
 # -----------------------------------------------------------------------------
