@@ -17,6 +17,7 @@ ${URN_ROOT}/rtl/urn_align_qual.sv
 ${URN_ROOT}/rtl/urn_align_track.sv
 ${URN_ROOT}/rtl/urn_timing.sv
 ${URN_ROOT}/rtl/urn_interp_bank.sv
+${URN_ROOT}/rtl/urn_csa_tree.sv
 ${URN_ROOT}/rtl/urn_interp_lane.sv
 ${URN_ROOT}/rtl/urn_interp.sv
 ${URN_ROOT}/rtl/urn_comb.sv
@@ -28,6 +29,7 @@ ${URN_ROOT}/rtl/urn_pdet_acs.sv
 ${URN_ROOT}/rtl/urn_pdet_ted.sv
 ${URN_ROOT}/rtl/urn_pdet.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
+${URN_ROOT}/rtl/urn_adapt_step.sv
 ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/rtl/urn_seq.sv
 ${URN_ROOT}/rtl/urn_obuf_pack.sv
