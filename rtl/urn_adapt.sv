@@ -38,38 +38,38 @@ module urn_adapt
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned TSUM_W     = ERR_W + 3;
-  localparam int unsigned TSTEP_W    = TSUM_W + 8;
-  localparam int unsigned MOMENT_W   = 20;
-  localparam int unsigned CORR_W     = MOMENT_W + 4;
-  localparam int unsigned STEP_W     = COEF_ACC_W + 2;
+  localparam int unsigned TSUM_W = ERR_W + 3;
+  localparam int unsigned TSTEP_W = TSUM_W + 8;
+  localparam int unsigned MOMENT_W = 20;
+  localparam int unsigned CORR_W = MOMENT_W + 4;
+  localparam int unsigned STEP_W = COEF_ACC_W + 2;
   localparam int unsigned ACC_FRAC_W = COEF_ACC_W - COEF_W;
   localparam int unsigned TAP_FRAC_W = TAP_ACC_W - TAP_W;
-  localparam int unsigned AHEAD      = LAT_INTERP - 1;
-  localparam int unsigned BITS_W     = 16;
-  localparam int unsigned SHIFT_W    = 5;
-  localparam int unsigned LCOUNT_W   = $clog2(LANES + 1);
-  localparam int unsigned LEAK_W     = TAP_ACC_W + 2;
-  localparam int unsigned SPLIT      = 13;
+  localparam int unsigned AHEAD = LAT_INTERP - 1;
+  localparam int unsigned BITS_W = 16;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned LCOUNT_W = $clog2(LANES + 1);
+  localparam int unsigned LEAK_W = TAP_ACC_W + 2;
+  localparam int unsigned SPLIT = 13;
 
-  typedef logic signed [TSTEP_W-1:0]    tstep_t;
+  typedef logic signed [TSTEP_W-1:0] tstep_t;
   typedef logic signed [COEF_ACC_W-1:0] coef_acc_t;
-  typedef logic signed [TAP_ACC_W-1:0]  tap_acc_t;
-  typedef logic signed [MOMENT_W-1:0]   moment_t;
-  typedef logic signed [CORR_W-1:0]     corr_t;
-  typedef logic signed [STEP_W-1:0]     step_t;
-  typedef logic signed [STEP_W:0]       coef_sum_t;
-  typedef logic signed [TSTEP_W:0]      tap_sum_t;
-  typedef logic        [FIR_TAPS-1:0]   tap_mask_t;
-  typedef logic        [BITS_W-1:0]     bits_t;
-  typedef logic        [SHIFT_W-1:0]    shift_t;
-  typedef logic        [LCOUNT_W-1:0]   lcount_t;
-  typedef logic signed [LEAK_W-1:0]     leak_t;
+  typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
+  typedef logic signed [MOMENT_W-1:0] moment_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [STEP_W:0] coef_sum_t;
+  typedef logic signed [TSTEP_W:0] tap_sum_t;
+  typedef logic [FIR_TAPS-1:0] tap_mask_t;
+  typedef logic [BITS_W-1:0] bits_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [LCOUNT_W-1:0] lcount_t;
+  typedef logic signed [LEAK_W-1:0] leak_t;
 
   localparam coef_sum_t CoefAccMax = coef_sum_t'((1 << (COEF_ACC_W - 1)) - 1);
   localparam coef_sum_t CoefAccMin = coef_sum_t'(-(1 << (COEF_ACC_W - 1)));
-  localparam tap_sum_t  TapAccMax  = tap_sum_t'((1 << (TAP_ACC_W - 1)) - 1);
-  localparam tap_sum_t  TapAccMin  = tap_sum_t'(-(1 << (TAP_ACC_W - 1)));
+  localparam tap_sum_t TapAccMax = tap_sum_t'((1 << (TAP_ACC_W - 1)) - 1);
+  localparam tap_sum_t TapAccMin = tap_sum_t'(-(1 << (TAP_ACC_W - 1)));
 
   // ===========================================================================
   // Split adder
@@ -80,9 +80,9 @@ module urn_adapt
   // selects it with the borrow of the lower part. The two upper differences
   // are written in different forms so that they are not shared.
   function automatic coef_sum_t sub_split(input logic [STEP_W:0] a, input logic [STEP_W:0] b);
-    logic [SPLIT:0]             low;
-    logic [STEP_W+1-SPLIT-1:0]  high;
-    logic [STEP_W+1-SPLIT-1:0]  high_borrow;
+    logic [           SPLIT:0] low;
+    logic [STEP_W+1-SPLIT-1:0] high;
+    logic [STEP_W+1-SPLIT-1:0] high_borrow;
     low         = {1'b0, a[SPLIT-1:0]} - {1'b0, b[SPLIT-1:0]};
     high        = a[STEP_W:SPLIT] - b[STEP_W:SPLIT];
     high_borrow = a[STEP_W:SPLIT] + ~b[STEP_W:SPLIT];
@@ -143,7 +143,7 @@ module urn_adapt
   shift_t                      coef_mu_trk_d;
   shift_t                      target_mu_trk_d;
   bits_t                       mu_switch_d;
-  leak_t [TARGET_TAPS-1:1]     leak_offset_q;
+  leak_t     [TARGET_TAPS-1:1] leak_offset_q;
 
   assign coef_mu_d       = sector_start ? shift_t'(cfg_i.zone.coef_mu) : coef_mu_q;
   assign target_mu_d     = sector_start ? shift_t'(cfg_i.zone.target_mu) : target_mu_q;
@@ -179,8 +179,8 @@ module urn_adapt
         freeze_target_q <= cfg_i.glb.freeze.target;
         // the leak's rounding half less the zone's tap, as accumulator values
         for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
-          leak_offset_q[j] <= leak_t'(1 << (TARGET_LEAK - 1))
-                            - leak_t'($signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)}));
+          leak_offset_q[j] <= leak_t'(1 << (TARGET_LEAK - 1)) -
+            leak_t'($signed({cfg_i.zone.target[j], TAP_FRAC_W'(0)}));
         end
       end
     end
@@ -193,20 +193,20 @@ module urn_adapt
   // Every tap has its own copy of the coefficient shift, chosen from the
   // adapted-bit count of stage 6. One shared register drove 48 shifters and
   // was the longest path of the unit.
-  (* keep *) shift_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shift_q;
-  shift_t                                            target_shift_q;
+  (* keep *)shift_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shift_q;
+  shift_t                                 target_shift_q;
 
   // store values toward the steps, and the steps back
-  corr_t             [NUM_READERS-1:0][FIR_TAPS-1:0] corr_q;
-  tap_acc_t          [TARGET_TAPS-1:0]               tap_acc_q;
-  tap_t              [TARGET_TAPS-1:0]               target_d;
-  step_t             [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step;
-  tstep_t            [TARGET_TAPS-1:0]               tap_step;
-  logic              [NUM_READERS-1:0]               branch_en_s5;
-  lcount_t                                           lanes_s5;
-  logic                                              gen_s5;
-  logic                                              upd_ok_ahead;
-  logic              [TARGET_TAPS-1:0]               tap_upd;
+  corr_t    [NUM_READERS-1:0][FIR_TAPS-1:0] corr_q;
+  tap_acc_t [TARGET_TAPS-1:0]               tap_acc_q;
+  tap_t     [TARGET_TAPS-1:0]               target_d;
+  step_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step;
+  tstep_t   [TARGET_TAPS-1:0]               tap_step;
+  logic     [NUM_READERS-1:0]               branch_en_s5;
+  lcount_t                                  lanes_s5;
+  logic                                     gen_s5;
+  logic                                     upd_ok_ahead;
+  logic     [TARGET_TAPS-1:0]               tap_upd;
 
   urn_adapt_step #(
     .NUM_READERS(NUM_READERS),
@@ -272,12 +272,12 @@ module urn_adapt
   // The moment is summed over two cycles, in groups of four taps. The
   // reference is taken from the same sum two cycles after a preset load,
   // when it covers the preset, rather than from the preset port.
-  moment_t [NUM_READERS-1:0]               moment_ref_q;
-  moment_t [NUM_READERS-1:0][  GROUPS-1:0] moment_part_q;
-  moment_t [NUM_READERS-1:0]               moment_sum;
-  moment_t [NUM_READERS-1:0]               moment_q;
-  corr_t   [NUM_READERS-1:0]               moment_diff_q;
-  logic    [            1:0]               ref_take_q;
+  moment_t [NUM_READERS-1:0]             moment_ref_q;
+  moment_t [NUM_READERS-1:0][GROUPS-1:0] moment_part_q;
+  moment_t [NUM_READERS-1:0]             moment_sum;
+  moment_t [NUM_READERS-1:0]             moment_q;
+  corr_t   [NUM_READERS-1:0]             moment_diff_q;
+  logic    [            1:0]             ref_take_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -355,7 +355,7 @@ module urn_adapt
       coef_shift_q   <= '0;
       target_shift_q <= '0;
     end else begin
-      bits_q         <= bits_d;
+      bits_q <= bits_d;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
           coef_shift_q[r][t] <= tracking_d ? coef_mu_trk_d : coef_mu_d;
@@ -439,9 +439,9 @@ module urn_adapt
   // goes into the copies directly on the same edge as into the accumulators,
   // so the sos beat is still filtered with the preset. The keep attribute
   // stops synthesis from merging the copies.
-  (* keep *) coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_q;
-  (* keep *) tap_t  [TARGET_TAPS-1:0]               target_live_q;
-  coef_t            [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_d;
+  (* keep *)coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_q;
+  (* keep *)tap_t  [TARGET_TAPS-1:0]               target_live_q;
+  coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_live_d;
 
   // the target length changes with the sector fields
   always_comb begin
@@ -524,22 +524,22 @@ module urn_adapt
 
   // live values as the accumulators of the cycle before give them, copies of
   // the shift that differ, and the LSBs of the centroid correction
-  logic                                    load_past_q;
-  coef_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_past_q;
-  tap_t     [TARGET_TAPS-1:0]              target_past_q;
-  coef_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_master;
-  tap_t     [TARGET_TAPS-1:0]              target_master;
-  logic                                    shift_split;
-  logic     [NUM_READERS-1:0][FIR_TAPS-1:0] corr_lsb;
+  logic                                  load_past_q;
+  coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_past_q;
+  tap_t  [TARGET_TAPS-1:0]               target_past_q;
+  coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_master;
+  tap_t  [TARGET_TAPS-1:0]               target_master;
+  logic                                  shift_split;
+  logic  [NUM_READERS-1:0][FIR_TAPS-1:0] corr_lsb;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_past_q    <= 1'b0;
-      coef_past_q    <= '0;
-      target_past_q  <= '0;
+      load_past_q   <= 1'b0;
+      coef_past_q   <= '0;
+      target_past_q <= '0;
     end else begin
-      load_past_q    <= load;
-      coef_past_q    <= coef;
+      load_past_q <= load;
+      coef_past_q <= coef;
       for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
         target_past_q[j] <= tap_acc_q[j][TAP_ACC_W-1-:TAP_W];
       end

@@ -23,20 +23,20 @@ module urn_adapt_grad
   // ===========================================================================
 
   localparam int unsigned HIST_LEN = FIR_TAPS - 1;
-  localparam int unsigned PAIRS    = LANES / 2;
-  localparam int unsigned HALVES   = 2;
+  localparam int unsigned PAIRS = LANES / 2;
+  localparam int unsigned HALVES = 2;
   localparam int unsigned ERR_COPY = 2;
   localparam int unsigned COPY_TAPS = FIR_TAPS / ERR_COPY;
-  localparam int unsigned LO_W     = INTERP_W / 2;
-  localparam int unsigned HI_W     = INTERP_W - LO_W;
-  localparam int unsigned PART_W   = ERR_W + HI_W + 1;
-  localparam int unsigned HALF_W   = GRAD_W - 1;
+  localparam int unsigned LO_W = INTERP_W / 2;
+  localparam int unsigned HI_W = INTERP_W - LO_W;
+  localparam int unsigned PART_W = ERR_W + HI_W + 1;
+  localparam int unsigned HALF_W = GRAD_W - 1;
 
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
-  typedef logic signed [  HI_W-1:0] sample_hi_t;
-  typedef logic signed [  LO_W:0]   sample_lo_t;
+  typedef logic signed [HI_W-1:0] sample_hi_t;
+  typedef logic signed [LO_W:0] sample_lo_t;
 
   // ===========================================================================
   // Stage E: operands of every multiplier pair
@@ -47,8 +47,8 @@ module urn_adapt_grad
   // register fans out to eight products and the recoders behind them, which
   // was the longest path of the unit before the buffers. The keep attribute
   // stops synthesis from merging the equal copies back into one register.
-  (* keep *) interp_sample_t [NUM_READERS-1:0][FIR_TAPS-1:0][PAIRS-1:0][1:0] xop_q;
-  (* keep *) err_sample_t    [NUM_READERS-1:0][ ERR_COPY-1:0][LANES-1:0]    err_q;
+  (* keep *)interp_sample_t [NUM_READERS-1:0][FIR_TAPS-1:0][PAIRS-1:0][1:0] xop_q;
+  (* keep *)err_sample_t    [NUM_READERS-1:0][ERR_COPY-1:0][LANES-1:0]      err_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin

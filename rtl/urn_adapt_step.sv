@@ -16,70 +16,70 @@ module urn_adapt_step
   parameter int unsigned TSTEP_W     = ERR_W + 11,
   parameter int unsigned LCOUNT_W    = $clog2(LANES + 1)
 ) (
-  input  logic                                                        clk_i,
-  input  logic                                                        rst_ni,
-  input  logic           [NUM_READERS-1:0]                            mask_i,
-  input  urn_baud_ctl_t                                               interp_ctl_i,
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0]                 interp_i,
-  input  urn_comb_beat_t                                              comb_i,
-  input  urn_deep_dec_t                                               deep_i,
-  input  urn_seq_state_e                                              seq_state_i,
-  input  logic                                                        gen_i,
-  input  logic                                                        gen_next_i,
-  input  logic                                                        start_ahead_i,
-  input  logic                                                        freeze_coef_i,
-  input  logic                                                        freeze_target_i,
-  input  logic           [2:0]                                        target_len_i,
-  input  tap_t           [TARGET_TAPS-1:0]                            target_next_i,
-  input  logic           [NUM_READERS-1:0][FIR_TAPS-1:0][SHIFT_W-1:0] coef_shift_i,
-  input  logic           [SHIFT_W-1:0]                                target_shift_i,
-  input  logic signed    [NUM_READERS-1:0][FIR_TAPS-1:0][CORR_W-1:0]  corr_i,
-  input  logic signed    [TARGET_TAPS-1:0][TAP_ACC_W-1:0]             tap_acc_i,
-  input  logic signed    [TARGET_TAPS-1:1][LEAK_W-1:0]                leak_offset_i,
-  output urn_err_beat_t                                               err_o,
-  output interp_sample_t [NUM_READERS-1:0][LANES-1:0]                 x_deep_o,
-  output logic signed    [NUM_READERS-1:0][FIR_TAPS-1:0][STEP_W-1:0]  coef_step_o,
-  output logic signed    [TARGET_TAPS-1:0][TSTEP_W-1:0]               tap_step_o,
-  output logic           [NUM_READERS-1:0]                            branch_en_o,
-  output logic           [LCOUNT_W-1:0]                               lanes_o,
-  output logic                                                        gen_o,
-  output logic                                                        upd_ok_o,
-  output logic           [TARGET_TAPS-1:0]                            tap_upd_o
+  input  logic                                                         clk_i,
+  input  logic                                                         rst_ni,
+  input  logic           [NUM_READERS-1:0]                             mask_i,
+  input  urn_baud_ctl_t                                                interp_ctl_i,
+  input  interp_sample_t [NUM_READERS-1:0][    LANES-1:0]              interp_i,
+  input  urn_comb_beat_t                                               comb_i,
+  input  urn_deep_dec_t                                                deep_i,
+  input  urn_seq_state_e                                               seq_state_i,
+  input  logic                                                         gen_i,
+  input  logic                                                         gen_next_i,
+  input  logic                                                         start_ahead_i,
+  input  logic                                                         freeze_coef_i,
+  input  logic                                                         freeze_target_i,
+  input  logic           [            2:0]                             target_len_i,
+  input  tap_t           [TARGET_TAPS-1:0]                             target_next_i,
+  input  logic           [NUM_READERS-1:0][ FIR_TAPS-1:0][SHIFT_W-1:0] coef_shift_i,
+  input  logic           [    SHIFT_W-1:0]                             target_shift_i,
+  input  logic signed    [NUM_READERS-1:0][ FIR_TAPS-1:0][ CORR_W-1:0] corr_i,
+  input  logic signed    [TARGET_TAPS-1:0][TAP_ACC_W-1:0]              tap_acc_i,
+  input  logic signed    [TARGET_TAPS-1:1][   LEAK_W-1:0]              leak_offset_i,
+  output urn_err_beat_t                                                err_o,
+  output interp_sample_t [NUM_READERS-1:0][    LANES-1:0]              x_deep_o,
+  output logic signed    [NUM_READERS-1:0][ FIR_TAPS-1:0][ STEP_W-1:0] coef_step_o,
+  output logic signed    [TARGET_TAPS-1:0][  TSTEP_W-1:0]              tap_step_o,
+  output logic           [NUM_READERS-1:0]                             branch_en_o,
+  output logic           [   LCOUNT_W-1:0]                             lanes_o,
+  output logic                                                         gen_o,
+  output logic                                                         upd_ok_o,
+  output logic           [TARGET_TAPS-1:0]                             tap_upd_o
 );
 
   // ===========================================================================
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned HIST_LEN  = FIR_TAPS - 1;
-  localparam int unsigned SEQ_LEN   = HIST_LEN + LANES;
-  localparam int unsigned DEC_HIST  = TARGET_TAPS - 1;
-  localparam int unsigned DEC_LEN   = DEC_HIST + LANES;
-  localparam int unsigned PAIRS     = LANES / 2;
-  localparam int unsigned GRAD_W    = ERR_W + INTERP_W + 3;
-  localparam int unsigned TSUM_W    = ERR_W + 3;
-  localparam int unsigned REF_W     = ERR_W;
-  localparam int unsigned DELAY_X   = LAT_COMB + LAT_PDET_DEEP;
-  localparam int unsigned DELAY_C   = LAT_PDET_DEEP;
+  localparam int unsigned HIST_LEN = FIR_TAPS - 1;
+  localparam int unsigned SEQ_LEN = HIST_LEN + LANES;
+  localparam int unsigned DEC_HIST = TARGET_TAPS - 1;
+  localparam int unsigned DEC_LEN = DEC_HIST + LANES;
+  localparam int unsigned PAIRS = LANES / 2;
+  localparam int unsigned GRAD_W = ERR_W + INTERP_W + 3;
+  localparam int unsigned TSUM_W = ERR_W + 3;
+  localparam int unsigned REF_W = ERR_W;
+  localparam int unsigned DELAY_X = LAT_COMB + LAT_PDET_DEEP;
+  localparam int unsigned DELAY_C = LAT_PDET_DEEP;
   localparam int unsigned RAWSTEP_W = GRAD_W + 1;
-  localparam int unsigned SPLIT     = 13;
+  localparam int unsigned SPLIT = 13;
 
-  typedef logic signed [GRAD_W-1:0]    grad_t;
-  typedef logic signed [TSUM_W-1:0]    tsum_t;
-  typedef logic signed [TSTEP_W-1:0]   tstep_t;
-  typedef logic signed [REF_W+1:0]     ediff_t;
+  typedef logic signed [GRAD_W-1:0] grad_t;
+  typedef logic signed [TSUM_W-1:0] tsum_t;
+  typedef logic signed [TSTEP_W-1:0] tstep_t;
+  typedef logic signed [REF_W+1:0] ediff_t;
   typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
-  typedef logic signed [CORR_W-1:0]    corr_t;
-  typedef logic signed [STEP_W-1:0]    step_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [RAWSTEP_W-1:0] rawstep_t;
-  typedef logic        [SHIFT_W-1:0]   shift_t;
-  typedef logic        [LCOUNT_W-1:0]  lcount_t;
-  typedef logic signed [LEAK_W-1:0]    leak_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [LCOUNT_W-1:0] lcount_t;
+  typedef logic signed [LEAK_W-1:0] leak_t;
 
   localparam rawstep_t StepMax = rawstep_t'((1 << (STEP_W - 1)) - 1);
   localparam rawstep_t StepMin = rawstep_t'(-(1 << (STEP_W - 1)));
-  localparam ediff_t   ErrMax  = ediff_t'((1 << (ERR_W - 1)) - 1);
-  localparam ediff_t   ErrMin  = ediff_t'(-(1 << (ERR_W - 1)));
+  localparam ediff_t ErrMax = ediff_t'((1 << (ERR_W - 1)) - 1);
+  localparam ediff_t ErrMin = ediff_t'(-(1 << (ERR_W - 1)));
 
   // ===========================================================================
   // Split adder
@@ -91,7 +91,7 @@ module urn_adapt_step
   // written in different forms so that they are not shared.
   function automatic rawstep_t add_split(input logic [RAWSTEP_W-1:0] a,
                                          input logic [RAWSTEP_W-1:0] b);
-    logic [SPLIT:0]             low;
+    logic [            SPLIT:0] low;
     logic [RAWSTEP_W-SPLIT-1:0] high;
     logic [RAWSTEP_W-SPLIT-1:0] high_carry;
     low        = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]};
@@ -329,20 +329,20 @@ module urn_adapt_step
   );
 
   // target products are sums and differences of the error, in lane pairs
-  tsum_t [TARGET_TAPS-1:1][PAIRS-1:0] tpair_d;
-  tsum_t [TARGET_TAPS-1:1][PAIRS-1:0] tpair_q;
-  tsum_t [TARGET_TAPS-1:1]            tsum_d;
-  tsum_t [TARGET_TAPS-1:1]            tsum_s2_q;
-  tsum_t [TARGET_TAPS-1:1]            tsum_s3_q;
-  logic  [NUM_READERS-1:0]            branch_en_s1_q;
-  logic  [NUM_READERS-1:0]            branch_en_s2_q;
-  logic  [NUM_READERS-1:0]            branch_en_s3_q;
-  lcount_t                            lanes_s1_q;
-  lcount_t                            lanes_s2_q;
-  lcount_t                            lanes_s3_q;
-  logic                               gen_s1_q;
-  logic                               gen_s2_q;
-  logic                               gen_s3_q;
+  tsum_t   [TARGET_TAPS-1:1][PAIRS-1:0] tpair_d;
+  tsum_t   [TARGET_TAPS-1:1][PAIRS-1:0] tpair_q;
+  tsum_t   [TARGET_TAPS-1:1]            tsum_d;
+  tsum_t   [TARGET_TAPS-1:1]            tsum_s2_q;
+  tsum_t   [TARGET_TAPS-1:1]            tsum_s3_q;
+  logic    [NUM_READERS-1:0]            branch_en_s1_q;
+  logic    [NUM_READERS-1:0]            branch_en_s2_q;
+  logic    [NUM_READERS-1:0]            branch_en_s3_q;
+  lcount_t                              lanes_s1_q;
+  lcount_t                              lanes_s2_q;
+  lcount_t                              lanes_s3_q;
+  logic                                 gen_s1_q;
+  logic                                 gen_s2_q;
+  logic                                 gen_s3_q;
 
   always_comb begin
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
@@ -421,13 +421,13 @@ module urn_adapt_step
     round_bit = (shift != '0) && value[shift-shift_t'(1)];
   endfunction
 
-  grad_t  [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shifted_q;
-  logic   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_round_q;
-  tstep_t [TARGET_TAPS-1:1]               tap_shifted_q;
-  logic   [TARGET_TAPS-1:1]               tap_round_q;
-  logic   [NUM_READERS-1:0]               branch_en_s4_q;
-  lcount_t                                lanes_s4_q;
-  logic                                   gen_s4_q;
+  grad_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shifted_q;
+  logic    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_round_q;
+  tstep_t  [TARGET_TAPS-1:1]               tap_shifted_q;
+  logic    [TARGET_TAPS-1:1]               tap_round_q;
+  logic    [NUM_READERS-1:0]               branch_en_s4_q;
+  lcount_t                                 lanes_s4_q;
+  logic                                    gen_s4_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -458,18 +458,18 @@ module urn_adapt_step
   // Stage 5: rounding, centroid correction, step limit and target leak
   // ===========================================================================
 
-  step_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
-  tstep_t   [TARGET_TAPS-1:0]               tap_step_q;
-  logic     [NUM_READERS-1:0]               branch_en_s5_q;
-  lcount_t                                  lanes_s5_q;
-  logic                                     gen_s5_q;
+  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t  [TARGET_TAPS-1:0]               tap_step_q;
+  logic    [NUM_READERS-1:0]               branch_en_s5_q;
+  lcount_t                                 lanes_s5_q;
+  logic                                    gen_s5_q;
 
   // Whether stage 6 writes the count and the target is decided a cycle
   // ahead. The next cycle's sector start is already in the marker delay line,
   // so the discard of section 8.3 stays off those paths.
-  logic                                     upd_ok_d;
-  logic                                     upd_ok_q;
-  logic     [TARGET_TAPS-1:0]               tap_upd_q;
+  logic                   upd_ok_d;
+  logic                   upd_ok_q;
+  logic [TARGET_TAPS-1:0] tap_upd_q;
 
   assign upd_ok_d = (gen_s4_q == (start_ahead_i ? !gen_next_i : gen_next_i));
 
@@ -478,9 +478,13 @@ module urn_adapt_step
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         rawstep_t raw;
         // the correction is even, so the rounding bit fills its LSB
-        raw = add_split($unsigned(rawstep_t'(coef_shifted_q[r][t])),
-                        $unsigned(rawstep_t'(corr_t'({corr[r][t][CORR_W-1:1],
-                                                      coef_round_q[r][t]}))));
+        raw = add_split(
+          $unsigned(
+            rawstep_t'(coef_shifted_q[r][t])
+          ),
+          $unsigned(
+            rawstep_t'(corr_t'({corr[r][t][CORR_W-1:1], coef_round_q[r][t]})))
+        );
         // A step beyond 26 bits always clamps, so limiting it here changes no
         // result and keeps the accumulator add short.
         if (raw > StepMax) begin
@@ -496,7 +500,7 @@ module urn_adapt_step
     tap_step_q[0] <= '0;
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
       leak_t leak;
-      leak          = (leak_t'(tap_acc[j]) + leak_offset[j]) >>> TARGET_LEAK;
+      leak = (leak_t'(tap_acc[j]) + leak_offset[j]) >>> TARGET_LEAK;
       tap_step_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j])
                      - ((lanes_s4_q != '0) ? tstep_t'(leak) : tstep_t'(0));
     end
@@ -515,7 +519,7 @@ module urn_adapt_step
       gen_s5_q       <= gen_s4_q;
       upd_ok_q       <= upd_ok_d;
       // the main tap never adapts
-      tap_upd_q[0] <= 1'b0;
+      tap_upd_q[0]   <= 1'b0;
       for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
         tap_upd_q[j] <= upd_ok_d && !freeze_target_i && (3'(j) < target_len_i);
       end

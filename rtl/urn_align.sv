@@ -10,72 +10,72 @@ module urn_align
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
   // overload flags and most of the configuration are unused
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_adc_beat_t [NUM_READERS-1:0]             adc_i,
-  input  urn_mark_t                                   mark_i,
-  input  urn_sector_cfg_t                             cfg_i,
+  input  urn_adc_beat_t   [NUM_READERS-1:0]                  adc_i,
+  input  urn_mark_t                                          mark_i,
+  input  urn_sector_cfg_t                                    cfg_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic          [NUM_READERS-1:0]             ta_i,
-  input  logic          [NUM_READERS-1:0]             mask_i,
-  input  ofs_t          [NUM_READERS-1:0]             step_i,
-  input  logic          [NUM_READERS-1:0]             qual_i,
-  input  logic          [NUM_READERS-1:0]             qual_back_i,
-  input  logic          [NUM_READERS-1:0]             qual_known_i,
-  input  logic          [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_i,
-  input  period_t                                     period_i,
-  output ofs_t          [NUM_READERS-1:0]             ofs_o,
-  output logic                                        acq_load_o,
-  output phase_t                                      acq_phase_o,
-  output period_t                                     acq_period_o,
-  output logic                                        anchor_load_o,
-  output logic          [READER_W-1:0]                anchor_o,
-  output logic          [READER_W-1:0]                home_o,
-  output logic                                        period_held_o,
-  output logic                                        ofs_limit_o
+  input  logic            [NUM_READERS-1:0]                  ta_i,
+  input  logic            [NUM_READERS-1:0]                  mask_i,
+  input  ofs_t            [NUM_READERS-1:0]                  step_i,
+  input  logic            [NUM_READERS-1:0]                  qual_i,
+  input  logic            [NUM_READERS-1:0]                  qual_back_i,
+  input  logic            [NUM_READERS-1:0]                  qual_known_i,
+  input  logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_i,
+  input  period_t                                            period_i,
+  output ofs_t            [NUM_READERS-1:0]                  ofs_o,
+  output logic                                               acq_load_o,
+  output phase_t                                             acq_phase_o,
+  output period_t                                            acq_period_o,
+  output logic                                               anchor_load_o,
+  output logic            [   READER_W-1:0]                  anchor_o,
+  output logic            [   READER_W-1:0]                  home_o,
+  output logic                                               period_held_o,
+  output logic                                               ofs_limit_o
 );
 
   // ===========================================================================
   // Schedule and word lengths
   // ===========================================================================
 
-  localparam int unsigned REF_W     = 7;
-  localparam int unsigned WEIGHT_W  = 4;
-  localparam int unsigned SUB_W     = 23;
-  localparam int unsigned WHOLE_W   = 25;
-  localparam int unsigned CONJ_W    = 28;
-  localparam int unsigned SUM_W     = 31;
-  localparam int unsigned NORM_W    = 16;
-  localparam int unsigned SHIFT_W   = 4;
-  localparam int unsigned MAG_W     = WHOLE_W + 2;
-  localparam int unsigned BETA_W    = 32;      // bit position, 2^-24 bit
-  localparam int unsigned BEAT_W    = 6;
-  localparam int unsigned SUBS      = 3;       // sub-windows
-  localparam int unsigned SLOTS     = 4;       // preamble periods held at once
+  localparam int unsigned REF_W = 7;
+  localparam int unsigned WEIGHT_W = 4;
+  localparam int unsigned SUB_W = 23;
+  localparam int unsigned WHOLE_W = 25;
+  localparam int unsigned CONJ_W = 28;
+  localparam int unsigned SUM_W = 31;
+  localparam int unsigned NORM_W = 16;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned MAG_W = WHOLE_W + 2;
+  localparam int unsigned BETA_W = 32;  // bit position, 2^-24 bit
+  localparam int unsigned BEAT_W = 6;
+  localparam int unsigned SUBS = 3;  // sub-windows
+  localparam int unsigned SLOTS = 4;  // preamble periods held at once
   localparam int unsigned PERIOD_LSB = RATE_W + 2;  // preamble period of 4 bits
-  localparam int unsigned SUB_WIDE  = 32;      // sub-window length in bits from 79%
-  localparam int unsigned SUB_NARROW = 35;     // and below
-  localparam int unsigned D_MAX     = 52;
-  localparam int unsigned OFS_LOAD  = LAT_FE - 1;
-  localparam int unsigned EVENTS    = 12;      // L to L + 11
-  localparam int unsigned TA_FIRST  = LAT_FE;
-  localparam rate_t       WIDE_RATE = 24'hCA3D71;  // 79%
-  localparam logic [1:0]  RANK_OUT  = 2'd3;    // left out of the first-sector order
+  localparam int unsigned SUB_WIDE = 32;  // sub-window length in bits from 79%
+  localparam int unsigned SUB_NARROW = 35;  // and below
+  localparam int unsigned D_MAX = 52;
+  localparam int unsigned OFS_LOAD = LAT_FE - 1;
+  localparam int unsigned EVENTS = 12;  // L to L + 11
+  localparam int unsigned TA_FIRST = LAT_FE;
+  localparam rate_t WIDE_RATE = 24'hCA3D71;  // 79%
+  localparam logic [1:0] RANK_OUT = 2'd3;  // left out of the first-sector order
 
-  localparam logic [BETA_W-1:0] WinWide   = (3 * SUB_WIDE) << RATE_W;
+  localparam logic [BETA_W-1:0] WinWide = (3 * SUB_WIDE) << RATE_W;
   localparam logic [BETA_W-1:0] WinNarrow = (3 * SUB_NARROW) << RATE_W;
-  localparam logic [BETA_W-1:0] Idle   = {1'b1, {(BETA_W - 1) {1'b0}}};
+  localparam logic [BETA_W-1:0] Idle = {1'b1, {(BETA_W - 1) {1'b0}}};
 
   typedef logic signed [REF_W-1:0] ref_t;
-  typedef logic [WEIGHT_W-1:0]     weight_t;
-  typedef logic [BETA_W-1:0]       beta_t;
-  typedef logic [5:0]              shift_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic [BETA_W-1:0] beta_t;
+  typedef logic [5:0] shift_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [CONJ_W-1:0] conj_t;
-  typedef logic [SHIFT_W-1:0]      norm_shift_t;
+  typedef logic [SHIFT_W-1:0] norm_shift_t;
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
@@ -126,11 +126,10 @@ module urn_align
 
   // weight at 64 (m + f) / S of a sub-window, m whole bits and f in 64ths;
   // floor(x / 35) is (x 1873) >> 16 for every x below 2240
-  function automatic weight_t taper_weight(input logic [5:0] m,
-                                           input logic [5:0] f,
-                                           input logic       wide);
+  function automatic weight_t taper_weight(input logic [5:0] m, input logic [5:0] f,
+                                           input logic wide);
     logic [11:0] x;
-    logic [5:0]  j;
+    logic [ 5:0] j;
     x = {m, f};
     j = wide ? 6'(x >> 5) : 6'((23'(x) * 23'd1873) >> 16);
     return HalfTaper[j[5] ? ~j[4:0] : j[4:0]];
@@ -140,16 +139,16 @@ module urn_align
   // Configuration and offsets formed at sector start
   // ===========================================================================
 
-  rate_t                            rate_q;
-  logic                             wide_q;
-  period_t                          period_q;
-  logic    [11:0]                   thr_q;
-  logic signed [11:0]               zero_q;
-  logic                             preset_q;
-  ofs_t    [NUM_READERS-1:0]        ofs_q;
-  ofs_t    [NUM_READERS-1:0]        ofs_new_q;
-  shift_t  [NUM_READERS-1:0]        shift_q;
-  frac_t   [NUM_READERS-1:0]        comp_q;
+  rate_t                         rate_q;
+  logic                          wide_q;
+  period_t                       period_q;
+  logic        [           11:0] thr_q;
+  logic signed [           11:0] zero_q;
+  logic                          preset_q;
+  ofs_t        [NUM_READERS-1:0] ofs_q;
+  ofs_t        [NUM_READERS-1:0] ofs_new_q;
+  shift_t      [NUM_READERS-1:0] shift_q;
+  frac_t       [NUM_READERS-1:0] comp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,14 +169,14 @@ module urn_align
       zero_q   <= cfg_i.zone.zero_phase;
       preset_q <= cfg_i.load_preset;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        ofs_t                  offset;
-        logic                  under;
-        logic                  over;
-        offset  = cfg_i.load_preset ? ofs_t'({cfg_i.zone.delay[r], 6'b0}) : ofs_q[r];
+        ofs_t offset;
+        logic under;
+        logic over;
+        offset = cfg_i.load_preset ? ofs_t'({cfg_i.zone.delay[r], 6'b0}) : ofs_q[r];
         // in range, D x 4096 - d is the negated fraction, so the clamps are
         // decided beside it from the offset alone
-        under   = offset < -ofs_t'(4095);
-        over    = offset > OfsMax;
+        under  = offset < -ofs_t'(4095);
+        over   = offset > OfsMax;
         if (under) begin
           shift_q[r] <= '0;
           comp_q[r]  <= '1;
@@ -200,14 +199,14 @@ module urn_align
   // The tracker's figures stand for the zone only after a sector of it has
   // been measured. Until then the zone entry's order is used, and every
   // reader but one of rank 3 counts as qualified.
-  logic                                   use_rank_q;
-  logic    [NUM_READERS-1:0]              fig_qual_q;
-  logic    [NUM_READERS-1:0]              fig_back_q;
+  logic                                       use_rank_q;
+  logic    [NUM_READERS-1:0]                  fig_qual_q;
+  logic    [NUM_READERS-1:0]                  fig_back_q;
   logic    [NUM_READERS-1:0][NUM_READERS-1:0] fig_better_q;
-  logic    [NUM_READERS-1:0][1:0]         rank_q;
-  period_t                                held_period_q;
-  logic    [NUM_READERS-1:0]              qualified_q;
-  logic    [NUM_READERS-1:0]              back_q;
+  logic    [NUM_READERS-1:0][            1:0] rank_q;
+  period_t                                    held_period_q;
+  logic    [NUM_READERS-1:0]                  qualified_q;
+  logic    [NUM_READERS-1:0]                  back_q;
   logic    [NUM_READERS-1:0][NUM_READERS-1:0] before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,15 +255,15 @@ module urn_align
   // Bit positions of the beat on adc_i
   // ===========================================================================
 
-  beta_t                    base_q;       // 8 b R of the beat on adc_i
-  beta_t [LANES-1:0]        lane_rate_q;  // l R
-  beta_t [LANES-1:0]        beta;
-  beta_t                    base_next;
-  logic  [BEAT_W-1:0]       beat_q;
-  logic  [BEAT_W-1:0]       last_q;
-  logic                     window_beat;
-  logic                     last_beat;
-  beta_t                    win_end;
+  beta_t              base_q;  // 8 b R of the beat on adc_i
+  beta_t [ LANES-1:0] lane_rate_q;  // l R
+  beta_t [ LANES-1:0] beta;
+  beta_t              base_next;
+  logic  [BEAT_W-1:0] beat_q;
+  logic  [BEAT_W-1:0] last_q;
+  logic               window_beat;
+  logic               last_beat;
+  beta_t              win_end;
 
   assign win_end = wide_q ? WinWide : WinNarrow;
 
@@ -280,15 +279,15 @@ module urn_align
     logic  window_run;
     logic  window_sos;
     for (int unsigned l = 0; l < LANES; l++) begin
-      beta[l] = mark_i.sos ? lane_term(3'(l), cfg_i.zone.rate[RATE_W-1:12])
-                           : base_q + lane_rate_q[l];
+      beta[l] = mark_i.sos ? lane_term(3'(l), cfg_i.zone.rate[RATE_W-1:12]) :
+        base_q + lane_rate_q[l];
     end
-    base_run    = base_q + (beta_t'(rate_q) << 3);
-    base_sos    = beta_t'(cfg_i.zone.rate) << 3;
+    base_run = base_q + (beta_t'(rate_q) << 3);
+    base_sos = beta_t'(cfg_i.zone.rate) << 3;
     win_end_sos = (cfg_i.zone.rate >= WIDE_RATE) ? WinWide : WinNarrow;
-    window_run  = base_q + lane_rate_q[0] < win_end;
-    window_sos  = lane_term(3'(0), cfg_i.zone.rate[RATE_W-1:12]) < win_end_sos;
-    base_next   = mark_i.sos ? base_sos : base_run;
+    window_run = base_q + lane_rate_q[0] < win_end;
+    window_sos = lane_term(3'(0), cfg_i.zone.rate[RATE_W-1:12]) < win_end_sos;
+    base_next = mark_i.sos ? base_sos : base_run;
     window_beat = mark_i.sos ? window_sos : window_run;
     last_beat   = mark_i.sos ? window_sos && base_sos >= win_end_sos
                              : window_run && base_run >= win_end;
@@ -325,17 +324,17 @@ module urn_align
   // Reference values and taper weights
   // ===========================================================================
 
-  urn_adc_beat_t [NUM_READERS-1:0]  adc_q;
-  beta_t   [LANES-1:0]              beta_q;
-  ref_t    [LANES-1:0]              ref_re;
-  ref_t    [LANES-1:0]              ref_im;
-  weight_t [LANES-1:0][SUBS-1:0]    weight_q;
-  weight_t [LANES-1:0]              whole_weight_q;
-  weight_t [LANES-1:0][SLOTS-1:0]   period_weight_q;
-  logic    [SLOTS-1:0]              fresh_q;
-  logic    [SLOTS-1:0]              closed_q;
-  logic                             prev_odd_q;
-  logic                             prev_in_q;
+  urn_adc_beat_t [NUM_READERS-1:0]            adc_q;
+  beta_t         [      LANES-1:0]            beta_q;
+  ref_t          [      LANES-1:0]            ref_re;
+  ref_t          [      LANES-1:0]            ref_im;
+  weight_t       [      LANES-1:0][ SUBS-1:0] weight_q;
+  weight_t       [      LANES-1:0]            whole_weight_q;
+  weight_t       [      LANES-1:0][SLOTS-1:0] period_weight_q;
+  logic          [      SLOTS-1:0]            fresh_q;
+  logic          [      SLOTS-1:0]            closed_q;
+  logic                                       prev_odd_q;
+  logic                                       prev_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,12 +367,12 @@ module urn_align
       period_weight_q <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
-        logic [6:0] whole;
-        logic [6:0] sub_bits;
-        logic [1:0] sub;
-        logic [5:0] offset_bits;
-        logic       in_window;
-        weight_t    weight;
+        logic    [6:0] whole;
+        logic    [6:0] sub_bits;
+        logic    [1:0] sub;
+        logic    [5:0] offset_bits;
+        logic          in_window;
+        weight_t       weight;
         whole    = beta_q[l][RATE_W+6:RATE_W];
         sub_bits = wide_q ? 7'(SUB_WIDE) : 7'(SUB_NARROW);
         if (whole >= 7'(2 * sub_bits)) begin
@@ -425,8 +424,7 @@ module urn_align
         logic [1:0] slot;
         logic       starts;
         slot   = beta_q[l][PERIOD_LSB+1:PERIOD_LSB];
-        starts = (l == 0) ? !prev_in_q || prev_odd_q != odd[0]
-                          : odd[l-1] != odd[l];
+        starts = (l == 0) ? !prev_in_q || prev_odd_q != odd[0] : odd[l-1] != odd[l];
         if (in_span[l] && starts) begin
           fresh_q[slot] <= 1'b1;
         end
@@ -462,8 +460,8 @@ module urn_align
   // Reader flags
   // ===========================================================================
 
-  logic [2:0]             cyc_q;        // cycles since sector start, to 7
-  logic                   open_q;       // TA counts toward membership
+  logic [            2:0] cyc_q;  // cycles since sector start, to 7
+  logic                   open_q;  // TA counts toward membership
   logic [NUM_READERS-1:0] invalid_q;
   logic [NUM_READERS-1:0] ta_seen_q;
   logic [NUM_READERS-1:0] late_ta_q;
@@ -533,63 +531,63 @@ module urn_align
   // Correlators and reader CORDICs
   // ===========================================================================
 
-  norm_t       [NUM_READERS-1:0]                 whole_re;
-  norm_t       [NUM_READERS-1:0]                 whole_im;
-  norm_shift_t [NUM_READERS-1:0]                 whole_shift;
-  norm_t       [NUM_READERS-1:0]                 last_re;
-  norm_t       [NUM_READERS-1:0]                 last_im;
-  norm_shift_t [NUM_READERS-1:0]                 last_shift;
-  logic        [NUM_READERS-1:0][15:0]           psi_last;
-  conj_t       [NUM_READERS-1:0][7:0]            conj;
-  logic        [NUM_READERS-1:0][15:0]           psi;
-  logic        [NUM_READERS-1:0][MAG_W-1:0]      mag;
+  norm_t       [NUM_READERS-1:0]            whole_re;
+  norm_t       [NUM_READERS-1:0]            whole_im;
+  norm_shift_t [NUM_READERS-1:0]            whole_shift;
+  norm_t       [NUM_READERS-1:0]            last_re;
+  norm_t       [NUM_READERS-1:0]            last_im;
+  norm_shift_t [NUM_READERS-1:0]            last_shift;
+  logic        [NUM_READERS-1:0][     15:0] psi_last;
+  conj_t       [NUM_READERS-1:0][      7:0] conj;
+  logic        [NUM_READERS-1:0][     15:0] psi;
+  logic        [NUM_READERS-1:0][MAG_W-1:0] mag;
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_reader
     urn_align_corr #(
-      .REF_W    (REF_W),
-      .WEIGHT_W (WEIGHT_W),
-      .SUB_W    (SUB_W),
-      .WHOLE_W  (WHOLE_W),
-      .CONJ_W   (CONJ_W),
-      .NORM_W   (NORM_W),
-      .SHIFT_W  (SHIFT_W),
-      .SUBS     (SUBS),
-      .SLOTS    (SLOTS)
+      .REF_W   (REF_W),
+      .WEIGHT_W(WEIGHT_W),
+      .SUB_W   (SUB_W),
+      .WHOLE_W (WHOLE_W),
+      .CONJ_W  (CONJ_W),
+      .NORM_W  (NORM_W),
+      .SHIFT_W (SHIFT_W),
+      .SUBS    (SUBS),
+      .SLOTS   (SLOTS)
     ) u_corr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (mark_i.sos),
-      .sample_i        (adc_q[r].sample),
-      .ref_re_i        (ref_re),
-      .ref_im_i        (ref_im),
-      .weight_i        (weight_q),
-      .whole_weight_i  (whole_weight_q),
-      .period_weight_i (period_weight_q),
-      .fresh_i         (fresh_q),
-      .closed_i        (closed_q),
-      .take_i          (event_now[3]),
-      .whole_re_o      (whole_re[r]),
-      .whole_im_o      (whole_im[r]),
-      .whole_shift_o   (whole_shift[r]),
-      .last_re_o       (last_re[r]),
-      .last_im_o       (last_im[r]),
-      .last_shift_o    (last_shift[r]),
-      .conj_o          (conj[r]),
-      .coherent_o      (coherent[r])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (mark_i.sos),
+      .sample_i       (adc_q[r].sample),
+      .ref_re_i       (ref_re),
+      .ref_im_i       (ref_im),
+      .weight_i       (weight_q),
+      .whole_weight_i (whole_weight_q),
+      .period_weight_i(period_weight_q),
+      .fresh_i        (fresh_q),
+      .closed_i       (closed_q),
+      .take_i         (event_now[3]),
+      .whole_re_o     (whole_re[r]),
+      .whole_im_o     (whole_im[r]),
+      .whole_shift_o  (whole_shift[r]),
+      .last_re_o      (last_re[r]),
+      .last_im_o      (last_im[r]),
+      .last_shift_o   (last_shift[r]),
+      .conj_o         (conj[r]),
+      .coherent_o     (coherent[r])
     );
 
     urn_align_cordic #(
-      .IN_W    (NORM_W),
-      .SHIFT_W (SHIFT_W),
-      .MAG_W   (MAG_W)
+      .IN_W   (NORM_W),
+      .SHIFT_W(SHIFT_W),
+      .MAG_W  (MAG_W)
     ) u_cordic (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .re_i    (whole_re[r]),
-      .im_i    (whole_im[r]),
-      .shift_i (whole_shift[r]),
-      .phase_o (psi[r]),
-      .mag_o   (mag[r])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (whole_re[r]),
+      .im_i   (whole_im[r]),
+      .shift_i(whole_shift[r]),
+      .phase_o(psi[r]),
+      .mag_o  (mag[r])
     );
 
     // the zero phase is taken nearer the apply beat
@@ -598,16 +596,16 @@ module urn_align
     // verilator lint_on UNUSEDSIGNAL
 
     urn_align_cordic #(
-      .IN_W    (NORM_W),
-      .SHIFT_W (SHIFT_W)
+      .IN_W   (NORM_W),
+      .SHIFT_W(SHIFT_W)
     ) u_last_cordic (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .re_i    (last_re[r]),
-      .im_i    (last_im[r]),
-      .shift_i (last_shift[r]),
-      .phase_o (psi_last[r]),
-      .mag_o   (last_mag)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (last_re[r]),
+      .im_i   (last_im[r]),
+      .shift_i(last_shift[r]),
+      .phase_o(psi_last[r]),
+      .mag_o  (last_mag)
     );
   end
 
@@ -627,11 +625,11 @@ module urn_align
       norm_re_q <= '0;
       norm_im_q <= '0;
     end else begin
-      sum_t             sum_re;
-      sum_t             sum_im;
-      logic [SUM_W-1:0] folded;
-      int unsigned      length;
-      int unsigned      shift;
+      sum_t                    sum_re;
+      sum_t                    sum_im;
+      logic        [SUM_W-1:0] folded;
+      int unsigned             length;
+      int unsigned             shift;
       sum_re = '0;
       sum_im = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -651,81 +649,81 @@ module urn_align
           length = b + 1;
         end
       end
-      shift     = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
+      shift = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
       norm_re_q <= norm_t'(sum_re >>> shift);
       norm_im_q <= norm_t'(sum_im >>> shift);
     end
   end
 
-  logic [15:0]        advance;
+  logic [      15:0] advance;
   // the magnitude of the frequency sum is not used
   // verilator lint_off UNUSEDSIGNAL
-  logic [NORM_W+1:0]  advance_mag;
+  logic [NORM_W+1:0] advance_mag;
   // verilator lint_on UNUSEDSIGNAL
 
   // four iterations in the first stage and three in the others
   urn_align_cordic #(
-    .IN_W    (NORM_W),
-    .SHIFT_W (1),
-    .STAGES  (3)
+    .IN_W   (NORM_W),
+    .SHIFT_W(1),
+    .STAGES (3)
   ) u_freq_cordic (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .re_i    (norm_re_q),
-    .im_i    (norm_im_q),
-    .shift_i (1'b0),
-    .phase_o (advance),
-    .mag_o   (advance_mag)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (norm_re_q),
+    .im_i   (norm_im_q),
+    .shift_i(1'b0),
+    .phase_o(advance),
+    .mag_o  (advance_mag)
   );
 
   // ===========================================================================
   // Estimates
   // ===========================================================================
 
-  logic                   est_load;
-  phase_t                 est_phase;
-  period_t                est_period;
-  logic [NUM_READERS-1:0] est_move;
-  ofs_t [NUM_READERS-1:0] est_ofs;
+  logic                      est_load;
+  phase_t                    est_phase;
+  period_t                   est_period;
+  logic    [NUM_READERS-1:0] est_move;
+  ofs_t    [NUM_READERS-1:0] est_ofs;
 
   urn_align_est #(
-    .NUM_READERS (NUM_READERS),
-    .MAG_W       (MAG_W),
-    .BEAT_W      (BEAT_W)
+    .NUM_READERS(NUM_READERS),
+    .MAG_W      (MAG_W),
+    .BEAT_W     (BEAT_W)
   ) u_est (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .rate_i    (rate_q),
-    .wide_i    (wide_q),
-    .period_i  (period_q),
-    .thr_i     (thr_q),
-    .zero_i    (zero_q),
-    .preset_i  (preset_q),
-    .ofs_i     (ofs_new_q),
-    .shift_i   (shift_q),
-    .comp_i    (comp_q),
-    .last_i    (last_q),
-    .load_cycle_i  (event_now[10]),
-    .write_cycle_i (event_now[11]),
-    .psi_i     (psi),
-    .psi_last_i (psi_last),
-    .mag_i     (mag),
-    .member_i  (member_q),
-    .late_ta_i (late_ta_q),
-    .coherent_i (coherent),
-    .qualified_i (qualified_q),
-    .back_i    (back_q),
-    .before_i  (before_q),
-    .held_i    (held_q),
-    .held_period_i (held_period_q),
-    .advance_i (advance),
-    .load_o    (est_load),
-    .phase_o   (est_phase),
-    .period_o  (est_period),
-    .move_o    (est_move),
-    .ofs_o     (est_ofs),
-    .anchor_o  (anchor_o),
-    .home_o    (home_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rate_i       (rate_q),
+    .wide_i       (wide_q),
+    .period_i     (period_q),
+    .thr_i        (thr_q),
+    .zero_i       (zero_q),
+    .preset_i     (preset_q),
+    .ofs_i        (ofs_new_q),
+    .shift_i      (shift_q),
+    .comp_i       (comp_q),
+    .last_i       (last_q),
+    .load_cycle_i (event_now[10]),
+    .write_cycle_i(event_now[11]),
+    .psi_i        (psi),
+    .psi_last_i   (psi_last),
+    .mag_i        (mag),
+    .member_i     (member_q),
+    .late_ta_i    (late_ta_q),
+    .coherent_i   (coherent),
+    .qualified_i  (qualified_q),
+    .back_i       (back_q),
+    .before_i     (before_q),
+    .held_i       (held_q),
+    .held_period_i(held_period_q),
+    .advance_i    (advance),
+    .load_o       (est_load),
+    .phase_o      (est_phase),
+    .period_o     (est_period),
+    .move_o       (est_move),
+    .ofs_o        (est_ofs),
+    .anchor_o     (anchor_o),
+    .home_o       (home_o)
   );
 
   assign anchor_load_o = est_load;
@@ -745,7 +743,7 @@ module urn_align
   // Offset registers
   // ===========================================================================
 
-  logic [OFS_LOAD-1:0]    sos_q;
+  logic [   OFS_LOAD-1:0] sos_q;
   logic                   track_q;
   ofs_t [NUM_READERS-1:0] stepped;
 
@@ -842,8 +840,15 @@ module urn_align
   always_comb begin
     ofs_limit_o = 1'b0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      if (mask_i[r] && ($signed(ofs_q[r]) < $signed(ofs_t'(OFS_LIMIT_LOW))
-                        || $signed(ofs_q[r]) > $signed(ofs_t'(OFS_LIMIT_HIGH)))) begin
+      if (mask_i[r] && ($signed(
+          ofs_q[r]
+        ) < $signed(
+          ofs_t'(OFS_LIMIT_LOW)
+        ) || $signed(
+          ofs_q[r]
+        ) > $signed(
+          ofs_t'(OFS_LIMIT_HIGH)
+        ))) begin
         ofs_limit_o = 1'b1;
       end
     end
@@ -861,8 +866,8 @@ module urn_align
   `URN_ASSERT_KNOWN(ofs_limit_known, ofs_limit_o)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_ofs_assert
-    `URN_ASSERT(offset_range, $signed(ofs_o[r]) >= $signed(OfsMin)
-                && $signed(ofs_o[r]) <= $signed(OfsMax))
+    `URN_ASSERT(offset_range, $signed(ofs_o[r]) >= $signed(OfsMin) && $signed(ofs_o[r]) <= $signed(
+                OfsMax))
   end
 
 endmodule

@@ -11,28 +11,27 @@ module urn_align_cordic
   parameter int unsigned IN_W    = 16,
   parameter int unsigned SHIFT_W = 4,
   parameter int unsigned MAG_W   = IN_W + 2,
-  parameter int unsigned STAGES  = 5    // fewer puts the extra iterations in the first stages
+  parameter int unsigned STAGES  = 5          // fewer puts the extra iterations in the first stages
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
-  input  logic signed [IN_W-1:0]    re_i,
-  input  logic signed [IN_W-1:0]    im_i,
-  input  logic        [SHIFT_W-1:0] shift_i,   // normalization shift, restored on the magnitude
-  output logic        [15:0]        phase_o,
-  output logic        [MAG_W-1:0]   mag_o
+  input  logic signed [   IN_W-1:0] re_i,
+  input  logic signed [   IN_W-1:0] im_i,
+  input  logic        [SHIFT_W-1:0] shift_i,  // normalization shift, restored on the magnitude
+  output logic        [       15:0] phase_o,
+  output logic        [  MAG_W-1:0] mag_o
 );
 
   localparam int unsigned ITERS = 10;
-  localparam int unsigned XY_W  = IN_W + 2;
+  localparam int unsigned XY_W = IN_W + 2;
 
   typedef logic signed [XY_W-1:0] xy_t;
-  typedef logic [15:0]            angle_t;
-  typedef logic [SHIFT_W-1:0]     shift_t;
+  typedef logic [15:0] angle_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
 
   // atan(2^-k) in units of 2^-16 cycle
   localparam angle_t [ITERS-1:0] Atan = {
-    16'd20, 16'd41, 16'd81, 16'd163, 16'd326,
-    16'd651, 16'd1297, 16'd2555, 16'd4836, 16'd8192
+    16'd20, 16'd41, 16'd81, 16'd163, 16'd326, 16'd651, 16'd1297, 16'd2555, 16'd4836, 16'd8192
   };
 
   // ===========================================================================
@@ -68,14 +67,14 @@ module urn_align_cordic
     return each * s + ((s < extra) ? s : extra);
   endfunction
 
-  xy_t    [STAGES:0] x_q;
+  xy_t    [  STAGES:0] x_q;
   // the residual y of the last stage is not needed
   // verilator lint_off UNUSEDSIGNAL
-  xy_t    [STAGES:0] y_q;
+  xy_t    [  STAGES:0] y_q;
   // verilator lint_on UNUSEDSIGNAL
-  angle_t [STAGES:0] z_q;
+  angle_t [  STAGES:0] z_q;
   shift_t [STAGES-1:0] shift_q;
-  logic   [MAG_W-1:0]  mag_q;
+  logic   [ MAG_W-1:0] mag_q;
 
   assign x_q[0]     = x_in;
   assign y_q[0]     = y_in;

@@ -18,59 +18,59 @@ module urn_align_corr
   parameter int unsigned SUBS     = 3,
   parameter int unsigned SLOTS    = 4
 ) (
-  input  logic                                             clk_i,
-  input  logic                                             rst_ni,
-  input  logic                                             clear_i,    // sector start
-  input  adc_sample_t [LANES-1:0]                          sample_i,   // beat b in cycle b + 1
-  input  logic signed [LANES-1:0][REF_W-1:0]               ref_re_i,   // beat b in cycle b + 1
-  input  logic signed [LANES-1:0][REF_W-1:0]               ref_im_i,
-  input  logic        [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0]  weight_i,   // beat b in cycle b + 2
-  input  logic        [LANES-1:0][WEIGHT_W-1:0]            whole_weight_i,
-  input  logic        [LANES-1:0][SLOTS-1:0][WEIGHT_W-1:0] period_weight_i,
-  input  logic        [SLOTS-1:0]                          fresh_i,    // a period starts in the slot
-  input  logic        [SLOTS-1:0]                          closed_i,   // the slot's period ends
-  input  logic                                             take_i,     // cycle L + 3
-  output logic signed [NORM_W-1:0]                         whole_re_o,
-  output logic signed [NORM_W-1:0]                         whole_im_o,
-  output logic        [SHIFT_W-1:0]                        whole_shift_o,
-  output logic signed [NORM_W-1:0]                         last_re_o,  // last sub-window
-  output logic signed [NORM_W-1:0]                         last_im_o,
-  output logic        [SHIFT_W-1:0]                        last_shift_o,
-  output logic signed [7:0][CONJ_W-1:0]                    conj_o,
-  output logic                                             coherent_o
+  input logic clk_i,
+  input logic rst_ni,
+  input logic clear_i,  // sector start
+  input adc_sample_t [LANES-1:0] sample_i,  // beat b in cycle b + 1
+  input logic signed [LANES-1:0][REF_W-1:0] ref_re_i,  // beat b in cycle b + 1
+  input logic signed [LANES-1:0][REF_W-1:0] ref_im_i,
+  input logic [LANES-1:0][SUBS-1:0][WEIGHT_W-1:0] weight_i,  // beat b in cycle b + 2
+  input logic [LANES-1:0][WEIGHT_W-1:0] whole_weight_i,
+  input logic [LANES-1:0][SLOTS-1:0][WEIGHT_W-1:0] period_weight_i,
+  input logic [SLOTS-1:0] fresh_i,  // a period starts in the slot
+  input logic [SLOTS-1:0] closed_i,  // the slot's period ends
+  input logic take_i,  // cycle L + 3
+  output logic signed [NORM_W-1:0] whole_re_o,
+  output logic signed [NORM_W-1:0] whole_im_o,
+  output logic [SHIFT_W-1:0] whole_shift_o,
+  output logic signed [NORM_W-1:0] last_re_o,  // last sub-window
+  output logic signed [NORM_W-1:0] last_im_o,
+  output logic [SHIFT_W-1:0] last_shift_o,
+  output logic signed [7:0][CONJ_W-1:0] conj_o,
+  output logic coherent_o
 );
 
-  localparam int unsigned PROD_W       = ADC_W + REF_W - 1;
-  localparam int unsigned TAPER_W      = PROD_W + WEIGHT_W;
-  localparam int unsigned SHIFT        = 9;
-  localparam int unsigned SHORT_W      = SUB_W - SHIFT;
-  localparam int unsigned FLOOR        = 4;     // 2^(NORM_W - 2 + FLOOR) bounds one beat
-  localparam int unsigned PICKS        = WHOLE_W - NORM_W + 3 - FLOOR;
-  localparam int unsigned SLOT_W       = 20;    // eleven samples, rates down to 39%
+  localparam int unsigned PROD_W = ADC_W + REF_W - 1;
+  localparam int unsigned TAPER_W = PROD_W + WEIGHT_W;
+  localparam int unsigned SHIFT = 9;
+  localparam int unsigned SHORT_W = SUB_W - SHIFT;
+  localparam int unsigned FLOOR = 4;  // 2^(NORM_W - 2 + FLOOR) bounds one beat
+  localparam int unsigned PICKS = WHOLE_W - NORM_W + 3 - FLOOR;
+  localparam int unsigned SLOT_W = 20;  // eleven samples, rates down to 39%
   localparam int unsigned PHASOR_SHIFT = 6;
-  localparam int unsigned PHASOR_W     = SLOT_W - PHASOR_SHIFT;
-  localparam int unsigned DOT_W        = 2 * PHASOR_W;
-  localparam int unsigned TEST_W       = DOT_W + 9;
-  localparam int unsigned UNITS        = 2;
+  localparam int unsigned PHASOR_W = SLOT_W - PHASOR_SHIFT;
+  localparam int unsigned DOT_W = 2 * PHASOR_W;
+  localparam int unsigned TEST_W = DOT_W + 9;
+  localparam int unsigned UNITS = 2;
 
   // a reader passes when 4 Re(sum s[m] s*[m-1]) >= 3 sum |s[m]|^2
   localparam int unsigned COHERENCE_SHIFT = 2;
-  localparam int unsigned COHERENCE_NUM   = 3;
+  localparam int unsigned COHERENCE_NUM = 3;
 
   localparam logic [PICKS-1:0] PickFirst = 1;
 
-  typedef logic signed [PROD_W-1:0]   prod_t;
-  typedef logic signed [TAPER_W-1:0]  taper_t;
-  typedef logic signed [SUB_W-1:0]    sub_t;
-  typedef logic signed [WHOLE_W-1:0]  whole_t;
-  typedef logic signed [SHORT_W-1:0]  short_t;
-  typedef logic signed [CONJ_W-1:0]   conj_t;
-  typedef logic signed [NORM_W-1:0]   norm_t;
-  typedef logic        [SHIFT_W-1:0]  shift_t;
-  typedef logic signed [SLOT_W-1:0]   slot_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [TAPER_W-1:0] taper_t;
+  typedef logic signed [SUB_W-1:0] sub_t;
+  typedef logic signed [WHOLE_W-1:0] whole_t;
+  typedef logic signed [SHORT_W-1:0] short_t;
+  typedef logic signed [CONJ_W-1:0] conj_t;
+  typedef logic signed [NORM_W-1:0] norm_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic signed [SLOT_W-1:0] slot_t;
   typedef logic signed [PHASOR_W-1:0] phasor_t;
-  typedef logic signed [DOT_W-1:0]    dot_t;
-  typedef logic signed [TEST_W-1:0]   test_t;
+  typedef logic signed [DOT_W-1:0] dot_t;
+  typedef logic signed [TEST_W-1:0] test_t;
 
   // normalization shift of a sum: its folded bit length above NORM_W - 2,
   // and never below FLOOR
@@ -108,14 +108,14 @@ module urn_align_corr
   // Tapered sub-window sums
   // ===========================================================================
 
-  sub_t [SUBS-1:0] acc_re_q;
-  sub_t [SUBS-1:0] acc_im_q;
-  sub_t [SUBS-1:0] acc_re_d;
-  sub_t [SUBS-1:0] acc_im_d;
-  whole_t          whole_re_q;
-  whole_t          whole_im_q;
-  whole_t          whole_re_d;
-  whole_t          whole_im_d;
+  sub_t   [SUBS-1:0] acc_re_q;
+  sub_t   [SUBS-1:0] acc_im_q;
+  sub_t   [SUBS-1:0] acc_re_d;
+  sub_t   [SUBS-1:0] acc_im_d;
+  whole_t            whole_re_q;
+  whole_t            whole_im_q;
+  whole_t            whole_re_d;
+  whole_t            whole_im_d;
 
   // A weight is zero outside its lane's sub-window, so each accumulator takes
   // one plain sum of products, which synthesis builds as a single adder tree.
@@ -165,23 +165,23 @@ module urn_align_corr
   // Block normalization for the CORDICs
   // ===========================================================================
 
-  shift_t             whole_shift_q;
-  shift_t             last_shift_q;
-  logic [PICKS-1:0]   whole_pick_re_q;
-  logic [PICKS-1:0]   whole_pick_im_q;
-  logic [PICKS-1:0]   last_pick_re_q;
-  logic [PICKS-1:0]   last_pick_im_q;
-  logic [WHOLE_W-1:0] whole_folded;
-  logic [SUB_W-1:0]   last_folded;
-  shift_t             whole_shift_d;
-  shift_t             last_shift_d;
+  shift_t               whole_shift_q;
+  shift_t               last_shift_q;
+  logic   [  PICKS-1:0] whole_pick_re_q;
+  logic   [  PICKS-1:0] whole_pick_im_q;
+  logic   [  PICKS-1:0] last_pick_re_q;
+  logic   [  PICKS-1:0] last_pick_im_q;
+  logic   [WHOLE_W-1:0] whole_folded;
+  logic   [  SUB_W-1:0] last_folded;
+  shift_t               whole_shift_d;
+  shift_t               last_shift_d;
 
   assign whole_folded  = (unsigned'(whole_re_q) ^ {WHOLE_W{whole_re_q[WHOLE_W-1]}})
                          | (unsigned'(whole_im_q) ^ {WHOLE_W{whole_im_q[WHOLE_W-1]}});
   assign last_folded   = (unsigned'(acc_re_q[SUBS-1]) ^ {SUB_W{acc_re_q[SUBS-1][SUB_W-1]}})
                          | (unsigned'(acc_im_q[SUBS-1]) ^ {SUB_W{acc_im_q[SUBS-1][SUB_W-1]}});
   assign whole_shift_d = norm_shift(whole_folded);
-  assign last_shift_d  = norm_shift(WHOLE_W'(last_folded));
+  assign last_shift_d = norm_shift(WHOLE_W'(last_folded));
 
   // The shift follows the sums one beat late, so on the cycle after the last
   // window beat it is that of the sums before that beat. One guard bit and the
@@ -218,8 +218,8 @@ module urn_align_corr
     for (int unsigned k = 0; k < PICKS; k++) begin
       whole_re |= {NORM_W{whole_pick_re_q[k]}} & unsigned'(norm_t'(whole_re_q >>> (FLOOR + k)));
       whole_im |= {NORM_W{whole_pick_im_q[k]}} & unsigned'(norm_t'(whole_im_q >>> (FLOOR + k)));
-      last_re  |= {NORM_W{last_pick_re_q[k]}} & unsigned'(norm_t'(acc_re_q[SUBS-1] >>> (FLOOR + k)));
-      last_im  |= {NORM_W{last_pick_im_q[k]}} & unsigned'(norm_t'(acc_im_q[SUBS-1] >>> (FLOOR + k)));
+      last_re |= {NORM_W{last_pick_re_q[k]}} & unsigned'(norm_t'(acc_re_q[SUBS-1] >>> (FLOOR + k)));
+      last_im |= {NORM_W{last_pick_im_q[k]}} & unsigned'(norm_t'(acc_im_q[SUBS-1] >>> (FLOOR + k)));
     end
     whole_re_o = signed'(whole_re);
     whole_im_o = signed'(whole_im);
@@ -236,7 +236,7 @@ module urn_align_corr
 
   short_t [SUBS-1:0] short_re;
   short_t [SUBS-1:0] short_im;
-  conj_t  [7:0]      conj_q;
+  conj_t  [     7:0] conj_q;
 
   for (genvar k = 0; k < SUBS; k++) begin : g_short
     assign short_re[k] = short_t'(acc_re_q[k] >>> SHIFT);
@@ -332,7 +332,7 @@ module urn_align_corr
       for (int unsigned u = 0; u < UNITS; u++) begin
         int unsigned now;
         int unsigned earlier;
-        now    = closed_q[u] ? u : u + 2;
+        now     = closed_q[u] ? u : u + 2;
         earlier = (now + SLOTS - 1) % SLOTS;
         if (closed_q[u] || closed_q[u+2]) begin
           dot_q[u]    <= dot_t'(phasor_re[now]) * dot_t'(phasor_re[earlier])
@@ -381,12 +381,16 @@ module urn_align_corr
   `URN_STATIC_ASSERT(short_fits, SHORT_W * 2 <= CONJ_W)
   `URN_STATIC_ASSERT(shift_fits, WHOLE_W - NORM_W + 2 < 2 ** SHIFT_W)
   `URN_ASSERT_KNOWN(whole_known, whole_re_q)
-  `URN_ASSERT(whole_re_fits, whole_t'(norm_t'(whole_re_q >>> whole_shift_q)) == (whole_re_q >>> whole_shift_q))
-  `URN_ASSERT(whole_im_fits, whole_t'(norm_t'(whole_im_q >>> whole_shift_q)) == (whole_im_q >>> whole_shift_q))
-  `URN_ASSERT(last_re_fits, sub_t'(norm_t'(acc_re_q[SUBS-1] >>> last_shift_q))
-                            == (acc_re_q[SUBS-1] >>> last_shift_q))
-  `URN_ASSERT(last_im_fits, sub_t'(norm_t'(acc_im_q[SUBS-1] >>> last_shift_q))
-                            == (acc_im_q[SUBS-1] >>> last_shift_q))
+  `URN_ASSERT(whole_re_fits,
+              whole_t'(norm_t'(whole_re_q >>> whole_shift_q)) == (whole_re_q >>> whole_shift_q))
+  `URN_ASSERT(whole_im_fits,
+              whole_t'(norm_t'(whole_im_q >>> whole_shift_q)) == (whole_im_q >>> whole_shift_q))
+  `URN_ASSERT(
+    last_re_fits,
+    sub_t'(norm_t'(acc_re_q[SUBS-1] >>> last_shift_q)) == (acc_re_q[SUBS-1] >>> last_shift_q))
+  `URN_ASSERT(
+    last_im_fits,
+    sub_t'(norm_t'(acc_im_q[SUBS-1] >>> last_shift_q)) == (acc_im_q[SUBS-1] >>> last_shift_q))
   `URN_ASSERT(one_period_per_unit, !(closed_q[0] && closed_q[2]) && !(closed_q[1] && closed_q[3]))
 
 endmodule

@@ -12,52 +12,52 @@ module urn_align_est
   parameter int unsigned MAG_W       = 26,
   parameter int unsigned BEAT_W      = 6
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // sector constants, stable from cycle 1
-  input  rate_t                                   rate_i,
-  input  logic                                    wide_i,    // sub-windows of 32 bits
-  input  period_t                                 period_i,
-  input  logic        [11:0]                      thr_i,
-  input  logic signed [11:0]                      zero_i,
-  input  logic                                    preset_i,  // load_preset of the sector
-  input  ofs_t        [NUM_READERS-1:0]           ofs_i,     // offsets formed on cycle 0
-  input  logic        [NUM_READERS-1:0][5:0]      shift_i,   // D
-  input  frac_t       [NUM_READERS-1:0]           comp_i,    // c
-  input  logic        [BEAT_W-1:0]                last_i,    // L, stable from cycle L + 1
-  input  logic                                    load_cycle_i,  // L + 10
-  input  logic                                    write_cycle_i, // L + 11
+  input rate_t rate_i,
+  input logic wide_i,  // sub-windows of 32 bits
+  input period_t period_i,
+  input logic [11:0] thr_i,
+  input logic signed [11:0] zero_i,
+  input logic preset_i,  // load_preset of the sector
+  input ofs_t [NUM_READERS-1:0] ofs_i,  // offsets formed on cycle 0
+  input logic [NUM_READERS-1:0][5:0] shift_i,  // D
+  input frac_t [NUM_READERS-1:0] comp_i,  // c
+  input logic [BEAT_W-1:0] last_i,  // L, stable from cycle L + 1
+  input logic load_cycle_i,  // L + 10
+  input logic write_cycle_i,  // L + 11
   // reader CORDICs, valid on cycle L + 8
-  input  logic        [NUM_READERS-1:0][15:0]     psi_i,
-  input  logic        [NUM_READERS-1:0][15:0]     psi_last_i,
-  input  logic        [NUM_READERS-1:0][MAG_W-1:0] mag_i,
-  input  logic        [NUM_READERS-1:0]           member_i,  // taken on cycle L + 4
-  input  logic        [NUM_READERS-1:0]           late_ta_i, // TA on cycles L + 4, L + 5
-  input  logic        [NUM_READERS-1:0]           coherent_i,
+  input logic [NUM_READERS-1:0][15:0] psi_i,
+  input logic [NUM_READERS-1:0][15:0] psi_last_i,
+  input logic [NUM_READERS-1:0][MAG_W-1:0] mag_i,
+  input logic [NUM_READERS-1:0] member_i,  // taken on cycle L + 4
+  input logic [NUM_READERS-1:0] late_ta_i,  // TA on cycles L + 4, L + 5
+  input logic [NUM_READERS-1:0] coherent_i,
   // reader order and qualification, stable from cycle 2
-  input  logic        [NUM_READERS-1:0]           qualified_i,
-  input  logic        [NUM_READERS-1:0]           back_i,    // at the hand-back level
-  input  logic        [NUM_READERS-1:0][NUM_READERS-1:0] before_i,  // [r][o]: r ahead of o
-  input  logic                                    held_i,    // no member in the sum, from L + 5
-  input  period_t                                 held_period_i,
+  input logic [NUM_READERS-1:0] qualified_i,
+  input logic [NUM_READERS-1:0] back_i,  // at the hand-back level
+  input logic [NUM_READERS-1:0][NUM_READERS-1:0] before_i,  // [r][o]: r ahead of o
+  input logic held_i,  // no member in the sum, from L + 5
+  input period_t held_period_i,
   // frequency CORDIC, valid on cycle L + 8
-  input  logic        [15:0]                      advance_i,
-  output logic                                    load_o,
-  output phase_t                                  phase_o,
-  output period_t                                 period_o,
-  output logic        [NUM_READERS-1:0]           move_o,    // with ofs_o, on cycle L + 11
-  output ofs_t        [NUM_READERS-1:0]           ofs_o,
-  output logic        [READER_W-1:0]              anchor_o,  // p, on cycle L + 11
-  output logic        [READER_W-1:0]              home_o
+  input logic [15:0] advance_i,
+  output logic load_o,
+  output phase_t phase_o,
+  output period_t period_o,
+  output logic [NUM_READERS-1:0] move_o,  // with ofs_o, on cycle L + 11
+  output ofs_t [NUM_READERS-1:0] ofs_o,
+  output logic [READER_W-1:0] anchor_o,  // p, on cycle L + 11
+  output logic [READER_W-1:0] home_o
 );
 
-  localparam int unsigned SCALE_NARROW  = 29959;   // 2^18 / 8.75, and 2^15 for 8
-  localparam int unsigned CENTRE_WIDE   = 20480;   // bit 80 in 2^-8 bit
-  localparam int unsigned CENTRE_NARROW = 22400;   // bit 87.5
-  localparam int unsigned APPLY         = 7;       // apply beat after the last window beat
-  localparam int unsigned D_MAX         = 52;
+  localparam int unsigned SCALE_NARROW = 29959;  // 2^18 / 8.75, and 2^15 for 8
+  localparam int unsigned CENTRE_WIDE = 20480;  // bit 80 in 2^-8 bit
+  localparam int unsigned CENTRE_NARROW = 22400;  // bit 87.5
+  localparam int unsigned APPLY = 7;  // apply beat after the last window beat
+  localparam int unsigned D_MAX = 52;
 
-  typedef logic [15:0]        angle_t;
+  typedef logic [15:0] angle_t;
   typedef logic signed [15:0] sangle_t;
   typedef logic signed [17:0] lever_t;
   typedef logic signed [17:0] corr_t;
@@ -66,8 +66,7 @@ module urn_align_est
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
 
   // x round(2^18 / C) with C of 8 or 8.75 preamble cycles
-  function automatic logic signed [47:0] per_cycles(input logic signed [47:0] x,
-                                                    input logic               wide);
+  function automatic logic signed [47:0] per_cycles(input logic signed [47:0] x, input logic wide);
     return wide ? (x <<< 15) : x * signed'(48'(SCALE_NARROW));
   endfunction
 
@@ -75,17 +74,17 @@ module urn_align_est
   // Sector constants
   // ===========================================================================
 
-  logic [NUM_READERS-1:0][19:0]           delay_phase_q;  // G
-  angle_t [NUM_READERS-1:0]               g_q;
-  logic [NUM_READERS-1:0][17:0]           g6_q;
-  logic [23:0]                            p6_q;
-  angle_t                                 zr_q;
-  logic [NUM_READERS-1:0][35:0]           comp_rate_q;    // c R
-  logic [NUM_READERS-1:0][33:0]           apply_rate_q;   // N R
-  angle_t [NUM_READERS-1:0]               h_q;
-  lever_t [NUM_READERS-1:0]               lever_q;
-  sangle_t [NUM_READERS-1:0]              lever6_q;
-  lever_t                                 centre_q;
+  logic    [NUM_READERS-1:0][19:0] delay_phase_q;  // G
+  angle_t  [NUM_READERS-1:0]       g_q;
+  logic    [NUM_READERS-1:0][17:0] g6_q;
+  logic    [           23:0]       p6_q;
+  angle_t                          zr_q;
+  logic    [NUM_READERS-1:0][35:0] comp_rate_q;  // c R
+  logic    [NUM_READERS-1:0][33:0] apply_rate_q;  // N R
+  angle_t  [NUM_READERS-1:0]       h_q;
+  lever_t  [NUM_READERS-1:0]       lever_q;
+  sangle_t [NUM_READERS-1:0]       lever6_q;
+  lever_t                          centre_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,21 +103,20 @@ module urn_align_est
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         logic [9:0] apply_sample;
         delay_phase_q[r] <= 20'((36'(shift_i[r]) * 36'(rate_i)) >> 10);
-        g_q[r]           <= angle_t'(-delay_phase_q[r]);
-        g6_q[r]          <= 18'(unsigned'(per_cycles(signed'(48'(delay_phase_q[r])), wide_i) >>> 18));
-        comp_rate_q[r]   <= 36'(comp_i[r]) * 36'(rate_i);
+        g_q[r] <= angle_t'(-delay_phase_q[r]);
+        g6_q[r] <= 18'(unsigned'(per_cycles(signed'(48'(delay_phase_q[r])), wide_i) >>> 18));
+        comp_rate_q[r] <= 36'(comp_i[r]) * 36'(rate_i);
 
         // raw sample of the apply beat's first position, less D
-        apply_sample     = 10'(8 * (32'(last_i) + APPLY) - SKEW_BASE) - 10'(shift_i[r]);
-        apply_rate_q[r]  <= 34'(apply_sample) * 34'(rate_i);
-        h_q[r]           <= angle_t'((apply_rate_q[r] >> 8) + 34'(comp_rate_q[r] >> 20));
-        lever_q[r]       <= lever_t'((apply_rate_q[r] >> 16) + 34'(comp_rate_q[r] >> 28))
-                            - centre_q;
-        lever6_q[r]      <= 16'(per_cycles(48'(lever_q[r]), wide_i) >>> 18);
+        apply_sample = 10'(8 * (32'(last_i) + APPLY) - SKEW_BASE) - 10'(shift_i[r]);
+        apply_rate_q[r] <= 34'(apply_sample) * 34'(rate_i);
+        h_q[r]          <= angle_t'((apply_rate_q[r] >> 8) + 34'(comp_rate_q[r] >> 20));
+        lever_q[r]      <= lever_t'((apply_rate_q[r] >> 16) + 34'(comp_rate_q[r] >> 28)) - centre_q;
+        lever6_q[r]     <= 16'(per_cycles(48'(lever_q[r]), wide_i) >>> 18);
       end
       p6_q     <= 24'(unsigned'(per_cycles(signed'(48'(period_i)), wide_i) >>> 18));
       centre_q <= wide_i ? lever_t'(CENTRE_WIDE) : lever_t'(CENTRE_NARROW);
-      zr_q <= angle_t'((37'(zero_i) * signed'(37'(rate_i))) >>> 18);
+      zr_q     <= angle_t'((37'(zero_i) * signed'(37'(rate_i))) >>> 18);
     end
   end
 
@@ -126,9 +124,9 @@ module urn_align_est
   // Strength and phases (L + 8)
   // ===========================================================================
 
-  angle_t [NUM_READERS-1:0]               adj_q;
-  angle_t [NUM_READERS-1:0]               base_q;
-  logic   [NUM_READERS-1:0][17:0]         strength_q;
+  angle_t [NUM_READERS-1:0]       adj_q;
+  angle_t [NUM_READERS-1:0]       base_q;
+  logic   [NUM_READERS-1:0][17:0] strength_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,23 +148,23 @@ module urn_align_est
 
   typedef logic [READER_W-1:0] reader_t;
 
-  logic [NUM_READERS-1:0] clean_q;
-  logic [NUM_READERS-1:0] pick_q;
-  logic                   any_q;
-  logic                   home_ok_q;
-  logic                   home_present_q;
-  reader_t                anchor_q;
-  logic                   preset_q;
-  reader_t                home_q;
-  logic                   away_q;    // home handed over, back only at the higher level
-  logic [NUM_READERS-1:0] clean_d;
-  logic [NUM_READERS-1:0] first;
-  logic [NUM_READERS-1:0] after_home;
-  logic [NUM_READERS-1:0] from_home;
-  logic [NUM_READERS-1:0] pick_d;
-  logic                   home_ok;
-  logic                   home_present;
-  reader_t                anchor_d;
+  logic    [NUM_READERS-1:0] clean_q;
+  logic    [NUM_READERS-1:0] pick_q;
+  logic                      any_q;
+  logic                      home_ok_q;
+  logic                      home_present_q;
+  reader_t                   anchor_q;
+  logic                      preset_q;
+  reader_t                   home_q;
+  logic                      away_q;  // home handed over, back only at the higher level
+  logic    [NUM_READERS-1:0] clean_d;
+  logic    [NUM_READERS-1:0] first;
+  logic    [NUM_READERS-1:0] after_home;
+  logic    [NUM_READERS-1:0] from_home;
+  logic    [NUM_READERS-1:0] pick_d;
+  logic                      home_ok;
+  logic                      home_present;
+  reader_t                   anchor_d;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -256,27 +254,27 @@ module urn_align_est
   // Products of the advance (L + 8)
   // ===========================================================================
 
-  sangle_t                                advance;
-  logic signed [21:0]                     p1_q;
-  logic signed [15:0]                     e6_q;
-  angle_t [NUM_READERS-1:0]               kd_q;
-  logic   [NUM_READERS-1:0][31:0]         cross_q;   // X, low 32 bits
+  sangle_t                             advance;
+  logic signed [           21:0]       p1_q;
+  logic signed [           15:0]       e6_q;
+  angle_t      [NUM_READERS-1:0]       kd_q;
+  logic        [NUM_READERS-1:0][31:0] cross_q;  // X, low 32 bits
 
   // a sum without members gives no frequency, and the period is held
   assign advance = held_i ? sangle_t'(0) : sangle_t'(advance_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_q       <= '0;
-      e6_q       <= '0;
-      kd_q       <= '0;
-      cross_q    <= '0;
+      p1_q    <= '0;
+      e6_q    <= '0;
+      kd_q    <= '0;
+      cross_q <= '0;
     end else begin
       p1_q <= 22'((42'(signed'({1'b0, p6_q})) * 42'(advance)) >>> 16);
       e6_q <= 16'(per_cycles(48'(advance), wide_i) >>> 18);
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        kd_q[r]       <= angle_t'((32'(lever6_q[r]) * 32'(advance)) >>> 8);
-        cross_q[r]    <= 32'(unsigned'(36'(signed'({1'b0, g6_q[r]})) * 36'(advance)));
+        kd_q[r]    <= angle_t'((32'(lever6_q[r]) * 32'(advance)) >>> 8);
+        cross_q[r] <= 32'(unsigned'(36'(signed'({1'b0, g6_q[r]})) * 36'(advance)));
       end
     end
   end
@@ -285,10 +283,10 @@ module urn_align_est
   // Baud fraction, relative phases, period (L + 9)
   // ===========================================================================
 
-  angle_t                                 frac_q;
-  sangle_t [NUM_READERS-1:0]              rel_q;
-  period_t                                t_lin_q;
-  logic signed [21:0]                     p2_q;
+  angle_t                        frac_q;
+  sangle_t     [NUM_READERS-1:0] rel_q;
+  period_t                       t_lin_q;
+  logic signed [           21:0] p2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,10 +295,10 @@ module urn_align_est
       t_lin_q <= '0;
       p2_q    <= '0;
     end else begin
-      angle_t      base_pick;
-      angle_t      kd_pick;
-      angle_t      adj_pick;
-      logic [31:0] cross_pick;
+      angle_t        base_pick;
+      angle_t        kd_pick;
+      angle_t        adj_pick;
+      logic   [31:0] cross_pick;
       base_pick  = '0;
       kd_pick    = '0;
       adj_pick   = '0;
@@ -318,7 +316,7 @@ module urn_align_est
       // is formed apart to keep a 32-bit subtraction off this stage
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         logic borrow;
-        borrow   = cross_q[r][15:0] < cross_pick[15:0];
+        borrow = cross_q[r][15:0] < cross_pick[15:0];
         rel_q[r] <= sangle_t'(adj_q[r] - adj_pick - cross_q[r][31:16] + cross_pick[31:16]
                               + 16'(borrow));
       end
@@ -331,26 +329,26 @@ module urn_align_est
   // Phase, period and offset corrections (L + 10)
   // ===========================================================================
 
-  logic                                   load_q;
-  phase_t                                 phase_q;
-  period_t                                period_q;
-  corr_t  [NUM_READERS-1:0]               corr_q;
-  ofs_t   [NUM_READERS-1:0]               ofs_q;
-  ofs_t   [NUM_READERS-1:0]               base_ofs_q;
-  logic   [NUM_READERS-1:0]               move_q;
+  logic                      load_q;
+  phase_t                    phase_q;
+  period_t                   period_q;
+  corr_t   [NUM_READERS-1:0] corr_q;
+  ofs_t    [NUM_READERS-1:0] ofs_q;
+  ofs_t    [NUM_READERS-1:0] base_ofs_q;
+  logic    [NUM_READERS-1:0] move_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_q   <= 1'b0;
-      phase_q  <= '0;
-      period_q <= '0;
+      load_q     <= 1'b0;
+      phase_q    <= '0;
+      period_q   <= '0;
       corr_q     <= '0;
       base_ofs_q <= '0;
       move_q     <= '0;
     end else begin
       logic signed [25:0] period_sum;
       ofs_t               ofs_pick;
-      logic [5:0]         shift_pick;
+      logic        [ 5:0] shift_pick;
       ofs_pick   = '0;
       shift_pick = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -359,8 +357,8 @@ module urn_align_est
           shift_pick = shift_i[r];
         end
       end
-      load_q     <= load_cycle_i && any_q;
-      phase_q    <= phase_t'((32'(t_lin_q[PERIOD_W-1:8]) * 32'(frac_q)) >> 8);
+      load_q  <= load_cycle_i && any_q;
+      phase_q <= phase_t'((32'(t_lin_q[PERIOD_W-1:8]) * 32'(frac_q)) >> 8);
       period_sum = signed'({2'b00, t_lin_q}) + 26'(p2_q);
       if (period_sum < 0) begin
         period_q <= '0;
@@ -375,7 +373,7 @@ module urn_align_est
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         base_ofs_q[r] <= ofs_pick + ofs_t'((signed'(ofs_t'(shift_i[r]))
                                             - signed'(ofs_t'(shift_pick))) <<< OFS_FRAC_W);
-        move_q[r]     <= any_q && clean_q[r] && qualified_i[r] && !pick_q[r];
+        move_q[r] <= any_q && clean_q[r] && qualified_i[r] && !pick_q[r];
       end
     end
   end
@@ -399,7 +397,7 @@ module urn_align_est
   // home is in TA, masked or below the quality threshold must not keep the
   // zone, or home is never handed back. While home is away on its quality
   // the stand-in of the last load is reported in its place.
-  reader_t anchor_late_q;   // L + 11
+  reader_t anchor_late_q;  // L + 11
   reader_t standin_q;
   logic    preset_late_q;
   logic    home_ok_late_q;

@@ -11,21 +11,21 @@ module urn_align_qual
   parameter int unsigned NUM_READERS = 3,
   parameter int unsigned ENERGY_W    = 35
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_i,
-  input  logic           [LANES-1:0]                  lane_on_i,
-  input  logic                                        close_i,
-  input  logic                                        sos_beat_i,
-  input  logic           [NUM_READERS-1:0]            clean_i,
-  input  logic                                        close2_i,
-  input  logic           [NUM_READERS-1:0][ENERGY_W-1:0] energy_i,
-  input  logic                                        live_i,
-  input  logic                                        sos_i,
-  input  logic                                        load_preset_i,
-  output logic           [NUM_READERS-1:0]            qual_o,
-  output logic           [NUM_READERS-1:0]            qual_back_o,
-  output logic           [NUM_READERS-1:0]            qual_known_o,
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  interp_sample_t [NUM_READERS-1:0][      LANES-1:0] x_i,
+  input  logic           [      LANES-1:0]                  lane_on_i,
+  input  logic                                              close_i,
+  input  logic                                              sos_beat_i,
+  input  logic           [NUM_READERS-1:0]                  clean_i,
+  input  logic                                              close2_i,
+  input  logic           [NUM_READERS-1:0][   ENERGY_W-1:0] energy_i,
+  input  logic                                              live_i,
+  input  logic                                              sos_i,
+  input  logic                                              load_preset_i,
+  output logic           [NUM_READERS-1:0]                  qual_o,
+  output logic           [NUM_READERS-1:0]                  qual_back_o,
+  output logic           [NUM_READERS-1:0]                  qual_known_o,
   output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o
 );
 
@@ -33,32 +33,32 @@ module urn_align_qual
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned SQUARE_W   = 2 * INTERP_W - 1;       // x^2, u19
-  localparam int unsigned QUAD_W     = SQUARE_W + 2;           // four lanes
-  localparam int unsigned POWER_W    = 26;                     // X_r
-  localparam int unsigned LANE_CNT_W = 8;                      // contributing lanes of a block
-  localparam int unsigned MS_W       = POWER_W + LANE_CNT_W;   // M_r
-  localparam int unsigned WN_W       = 17;                     // W_r
-  localparam int unsigned EN_W       = 20;                     // Q_r
-  localparam int unsigned EN_SHIFT   = 8;
-  localparam int unsigned AVG_SHIFT  = 3;
-  localparam int unsigned QUAL_THR   = 24;                     // 32nds of the figure
-  localparam int unsigned BACK_THR   = 30;
+  localparam int unsigned SQUARE_W = 2 * INTERP_W - 1;  // x^2, u19
+  localparam int unsigned QUAD_W = SQUARE_W + 2;  // four lanes
+  localparam int unsigned POWER_W = 26;  // X_r
+  localparam int unsigned LANE_CNT_W = 8;  // contributing lanes of a block
+  localparam int unsigned MS_W = POWER_W + LANE_CNT_W;  // M_r
+  localparam int unsigned WN_W = 17;  // W_r
+  localparam int unsigned EN_W = 20;  // Q_r
+  localparam int unsigned EN_SHIFT = 8;
+  localparam int unsigned AVG_SHIFT = 3;
+  localparam int unsigned QUAL_THR = 24;  // 32nds of the figure
+  localparam int unsigned BACK_THR = 30;
 
   // ===========================================================================
   // Sample power of the contributing lanes (D + 1 to D + 4)
   // ===========================================================================
 
-  typedef logic [SQUARE_W-1:0]   square_t;
-  typedef logic [QUAD_W-1:0]     quad_t;
-  typedef logic [POWER_W-1:0]    power_t;
+  typedef logic [SQUARE_W-1:0] square_t;
+  typedef logic [QUAD_W-1:0] quad_t;
+  typedef logic [POWER_W-1:0] power_t;
   typedef logic [LANE_CNT_W-1:0] lanes_t;
-  typedef logic [MS_W-1:0]       ms_t;
-  typedef logic [WN_W-1:0]       wn_t;
-  typedef logic [EN_W-1:0]       en_t;
+  typedef logic [MS_W-1:0] ms_t;
+  typedef logic [WN_W-1:0] wn_t;
+  typedef logic [EN_W-1:0] en_t;
 
   square_t [NUM_READERS-1:0][LANES-1:0] square_q;
-  logic    [3:0]                        beat_lanes_q;
+  logic    [            3:0]            beat_lanes_q;
   logic                                 close_sq_q;
   logic                                 sos_sq_q;
   logic    [NUM_READERS-1:0]            measure1_q;
@@ -81,7 +81,7 @@ module urn_align_qual
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned k = 0; k < LANES; k++) begin
           logic signed [SQUARE_W:0] sample;
-          sample         = (SQUARE_W + 1)'(x_i[r][k]);
+          sample = (SQUARE_W + 1)'(x_i[r][k]);
           square_q[r][k] <= lane_on_i[k] ? square_t'(sample * sample) : '0;
         end
       end
@@ -94,15 +94,15 @@ module urn_align_qual
   end
 
   quad_t  [NUM_READERS-1:0][1:0] quad_q;
-  logic   [3:0]                  quad_lanes_q;
+  logic   [            3:0]      quad_lanes_q;
   logic                          close_quad_q;
   logic                          sos_quad_q;
   power_t [NUM_READERS-1:0]      power_acc_q;
   lanes_t                        lane_acc_q;
-  power_t [NUM_READERS-1:0]      power_q;     // X_r of the closed block
+  power_t [NUM_READERS-1:0]      power_q;  // X_r of the closed block
   lanes_t                        lanes_q;
-  ms_t    [NUM_READERS-1:0]      ms_q;        // M_r
-  logic   [NUM_READERS-1:0][4:0] norm_q;      // s_r
+  ms_t    [NUM_READERS-1:0]      ms_q;  // M_r
+  logic   [NUM_READERS-1:0][4:0] norm_q;  // s_r
   wn_t    [NUM_READERS-1:0]      wn_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,8 +182,8 @@ module urn_align_qual
   logic                   quality_live_q;
   en_t  [NUM_READERS-1:0] en_q;
   wn_t  [NUM_READERS-1:0] wn_q;
-  en_t  [NUM_READERS-1:0] figure_q;      // Q_r
-  wn_t  [NUM_READERS-1:0] weight_q;      // W_r
+  en_t  [NUM_READERS-1:0] figure_q;  // Q_r
+  wn_t  [NUM_READERS-1:0] weight_q;  // W_r
   logic [NUM_READERS-1:0] known_q;
   logic                   preset_clear;
 
@@ -208,7 +208,7 @@ module urn_align_qual
       quality_live_q <= live_i;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         logic [ENERGY_W+EN_SHIFT-1:0] scaled;
-        scaled  = {energy_i[r], EN_SHIFT'(0)} >> norm_q[r];
+        scaled = {energy_i[r], EN_SHIFT'(0)} >> norm_q[r];
         en_q[r] <= (scaled >> EN_W) != '0 ? '1 : en_t'(scaled);
         wn_q[r] <= block_measure_q[r] ? wn_block_q[r] : '0;
       end
@@ -245,15 +245,15 @@ module urn_align_qual
   end
 
   // thresholds and cross products, then the comparisons
-  localparam int unsigned CROSS_Q_W  = EN_W + WN_W;
-  localparam int unsigned THR_W      = EN_W + 5;
-  localparam int unsigned NEAR_SHIFT = 3;   // within 7/8 of every other figure
-  localparam int unsigned BACK_SHIFT = 4;   // within 15/16 for the hand-back
+  localparam int unsigned CROSS_Q_W = EN_W + WN_W;
+  localparam int unsigned THR_W = EN_W + 5;
+  localparam int unsigned NEAR_SHIFT = 3;  // within 7/8 of every other figure
+  localparam int unsigned BACK_SHIFT = 4;  // within 15/16 for the hand-back
 
   typedef logic [CROSS_Q_W-1:0] cross_q_t;
-  typedef logic [THR_W-1:0]     thr_t;
+  typedef logic [THR_W-1:0] thr_t;
 
-  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] rank_prod_q;   // Q_r W_o
+  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] rank_prod_q;  // Q_r W_o
   thr_t     [NUM_READERS-1:0]                  low_q;
   thr_t     [NUM_READERS-1:0]                  back_q;
   en_t      [NUM_READERS-1:0]                  figure1_q;
@@ -282,8 +282,8 @@ module urn_align_qual
   // absolute thresholds, order, and the cross products less an eighth and a
   // sixteenth for the comparison with the other readers
   cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] rank_prod1_q;  // Q_r W_o
-  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] near_ref_q;    // 7/8 Q_r W_o
-  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] back_ref_q;    // 15/16 Q_r W_o
+  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] near_ref_q;  // 7/8 Q_r W_o
+  cross_q_t [NUM_READERS-1:0][NUM_READERS-1:0] back_ref_q;  // 15/16 Q_r W_o
   logic     [NUM_READERS-1:0]                  above_low_q;
   logic     [NUM_READERS-1:0]                  above_back_q;
   logic     [NUM_READERS-1:0]                  known2_q;
@@ -304,8 +304,7 @@ module urn_align_qual
           rank_prod1_q[r][o] <= rank_prod_q[r][o];
           near_ref_q[r][o]   <= rank_prod_q[r][o] - (rank_prod_q[r][o] >> NEAR_SHIFT);
           back_ref_q[r][o]   <= rank_prod_q[r][o] - (rank_prod_q[r][o] >> BACK_SHIFT);
-          better_q[r][o]     <= known1_q[r] && known1_q[o]
-                                && rank_prod_q[r][o] > rank_prod_q[o][r];
+          better_q[r][o]     <= known1_q[r] && known1_q[o] && rank_prod_q[r][o] > rank_prod_q[o][r];
         end
         above_low_q[r]  <= known1_q[r] && {figure1_q[r], 5'b0} >= low_q[r];
         above_back_q[r] <= known1_q[r] && {figure1_q[r], 5'b0} >= back_q[r];

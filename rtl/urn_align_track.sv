@@ -10,73 +10,73 @@ module urn_align_track
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
   // only the offset step size, the alignment freeze bit and the preset flag are used
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_sector_cfg_t                             cfg_i,
+  input  urn_sector_cfg_t                                    cfg_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic          [NUM_READERS-1:0]             mask_i,
-  input  logic          [NUM_READERS-1:0]             ta_i,
-  input  logic                                        fe_sos_i,
-  input  urn_seq_state_e                              seq_state_i,
+  input  logic            [NUM_READERS-1:0]                  mask_i,
+  input  logic            [NUM_READERS-1:0]                  ta_i,
+  input  logic                                               fe_sos_i,
+  input  urn_seq_state_e                                     seq_state_i,
   // the end-of-sector markers are not used
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_deep_dec_t                               deep_i,
+  input  urn_deep_dec_t                                      deep_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_deep_i,
-  input  logic                                        anchor_load_i,
-  input  logic          [READER_W-1:0]                anchor_i,
-  output ofs_t          [NUM_READERS-1:0]             step_o,
-  output logic          [READER_W-1:0]                anchor_o,
-  output logic          [NUM_READERS-1:0]             qual_o,
-  output logic          [NUM_READERS-1:0]             qual_back_o,
-  output logic          [NUM_READERS-1:0]             qual_known_o,
-  output logic          [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o
+  input  interp_sample_t  [NUM_READERS-1:0][      LANES-1:0] x_deep_i,
+  input  logic                                               anchor_load_i,
+  input  logic            [   READER_W-1:0]                  anchor_i,
+  output ofs_t            [NUM_READERS-1:0]                  step_o,
+  output logic            [   READER_W-1:0]                  anchor_o,
+  output logic            [NUM_READERS-1:0]                  qual_o,
+  output logic            [NUM_READERS-1:0]                  qual_back_o,
+  output logic            [NUM_READERS-1:0]                  qual_known_o,
+  output logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o
 );
 
   // ===========================================================================
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned SEQ_LEN   = TRACK_HIST + LANES;
-  localparam int unsigned BEAT_W    = 14;   // p_r(i)
-  localparam int unsigned CORR_W    = 20;   // R_r(i)
-  localparam int unsigned SNAP_W    = CORR_W - TRACK_CORR_SHIFT;   // R'_r(i), s16
-  localparam int unsigned SLOPE_W   = SNAP_W + 1;                  // g(i), s17
-  localparam int unsigned LOW_W     = 9;
-  localparam int unsigned BYTE_W    = 8;
+  localparam int unsigned SEQ_LEN = TRACK_HIST + LANES;
+  localparam int unsigned BEAT_W = 14;  // p_r(i)
+  localparam int unsigned CORR_W = 20;  // R_r(i)
+  localparam int unsigned SNAP_W = CORR_W - TRACK_CORR_SHIFT;  // R'_r(i), s16
+  localparam int unsigned SLOPE_W = SNAP_W + 1;  // g(i), s17
+  localparam int unsigned LOW_W = 9;
+  localparam int unsigned BYTE_W = 8;
   localparam int unsigned QUARTER_W = 20;
-  localparam int unsigned PRODUCT_W = 2 * SLOPE_W;    // g_r(i) x g(i), s34
-  localparam int unsigned CROSS_W   = 37;   // P_r
-  localparam int unsigned TOTAL_W   = CROSS_W + 1;   // t_r, s38
-  localparam int unsigned CURVE_W   = 38;   // U'_r
-  localparam int unsigned NOISE_W   = 38;   // N_r
-  localparam int unsigned LIMIT_W   = NOISE_W + 8;   // noise and curvature compared
+  localparam int unsigned PRODUCT_W = 2 * SLOPE_W;  // g_r(i) x g(i), s34
+  localparam int unsigned CROSS_W = 37;  // P_r
+  localparam int unsigned TOTAL_W = CROSS_W + 1;  // t_r, s38
+  localparam int unsigned CURVE_W = 38;  // U'_r
+  localparam int unsigned NOISE_W = 38;  // N_r
+  localparam int unsigned LIMIT_W = NOISE_W + 8;  // noise and curvature compared
   localparam int unsigned EXTRA_MAX = 15;
-  localparam int unsigned RES_W     = 15;
-  localparam int unsigned SHIFT_W   = 4;
-  localparam int unsigned SLOPE_N   = TRACK_LAGS - 2;   // lags 1 to 14
-  localparam int unsigned ISSUE_W   = $clog2(SLOPE_N + 1);
-  localparam int unsigned ENERGY_W  = 35;   // E_r
-  localparam ofs_t        STEP_MAX  = ofs_t'(255);
-  localparam ofs_t        STEP_MIN  = ofs_t'(-256);
+  localparam int unsigned RES_W = 15;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned SLOPE_N = TRACK_LAGS - 2;  // lags 1 to 14
+  localparam int unsigned ISSUE_W = $clog2(SLOPE_N + 1);
+  localparam int unsigned ENERGY_W = 35;  // E_r
+  localparam ofs_t STEP_MAX = ofs_t'(255);
+  localparam ofs_t STEP_MIN = ofs_t'(-256);
 
-  typedef logic signed [BEAT_W-1:0]    beat_t;
-  typedef logic signed [CORR_W-1:0]    corr_t;
-  typedef logic signed [SNAP_W-1:0]    snap_t;
-  typedef logic signed [SLOPE_W-1:0]   slope_t;
+  typedef logic signed [BEAT_W-1:0] beat_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic signed [SNAP_W-1:0] snap_t;
+  typedef logic signed [SLOPE_W-1:0] slope_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [CROSS_W-1:0]   cross_t;
-  typedef logic signed [CURVE_W-1:0]   curve_t;
-  typedef logic        [NOISE_W-1:0]   noise_t;
-  typedef logic signed [LIMIT_W-1:0]   limit_t;
-  typedef logic signed [TOTAL_W-1:0]   total_t;
-  typedef logic        [RES_W-1:0]     res_t;
-  typedef logic        [SHIFT_W-1:0]   shift_t;
-  typedef logic        [READER_W-1:0]  reader_t;
-  typedef logic        [TRACK_BLOCK_W-1:0] count_t;
-  typedef logic        [ISSUE_W-1:0]   issue_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [CURVE_W-1:0] curve_t;
+  typedef logic [NOISE_W-1:0] noise_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
+  typedef logic [RES_W-1:0] res_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [READER_W-1:0] reader_t;
+  typedef logic [TRACK_BLOCK_W-1:0] count_t;
+  typedef logic [ISSUE_W-1:0] issue_t;
 
   // ===========================================================================
   // Clean readers and the tracking anchor
@@ -144,14 +144,14 @@ module urn_align_track
   // Input registers (D)
   // ===========================================================================
 
-  logic                   sos_in;
-  logic                   freeze;
-  shift_t                 shift;
-  logic                   freeze_q;
-  shift_t                 shift_q;
-  logic                   data_in;
-  logic [NUM_READERS-1:0] enable;
-  logic [LANES-1:0]       lane_in;
+  logic                     sos_in;
+  logic                     freeze;
+  shift_t                   shift;
+  logic                     freeze_q;
+  shift_t                   shift_q;
+  logic                     data_in;
+  logic   [NUM_READERS-1:0] enable;
+  logic   [      LANES-1:0] lane_in;
 
   assign sos_in  = deep_i.ctl.mark.sos;
   assign data_in = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos_in;
@@ -170,8 +170,8 @@ module urn_align_track
   end
 
   interp_sample_t [NUM_READERS-1:0][LANES-1:0] x_q;
-  logic           [LANES-1:0]                  lane_on_q;
-  logic           [LANES-1:0]                  bits_q;
+  logic           [      LANES-1:0]            lane_on_q;
+  logic           [      LANES-1:0]            bits_q;
   cnt_t                                        count_n_q;
   logic                                        data_q;
   logic                                        sos1_q;
@@ -228,7 +228,7 @@ module urn_align_track
 
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
-  interp_sample_t [NUM_READERS-1:0][SEQ_LEN-1:0]    seq;
+  interp_sample_t [NUM_READERS-1:0][   SEQ_LEN-1:0] seq;
   beat_t                                            negated;
   beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] row_sum_d;
   beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] row_carry_d;
@@ -264,10 +264,10 @@ module urn_align_track
     // carry-save tree
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        beat_t [LANES:0]  term;
-        beat_t [5:0]      level1;
-        beat_t [3:0]      level2;
-        beat_t [1:0]      level3;
+        beat_t [LANES:0] term;
+        beat_t [    5:0] level1;
+        beat_t [    3:0] level2;
+        beat_t [    1:0] level3;
         for (int unsigned k = 0; k < LANES; k++) begin
           beat_t sample;
           sample = beat_t'(seq[r][TRACK_HIST+k-lag]);
@@ -425,7 +425,7 @@ module urn_align_track
   // ===========================================================================
 
   snap_t  [NUM_READERS-1:0] operand_q;
-  slope_t [NUM_READERS-1:0] own_slope_q;   // g_r(i)
+  slope_t [NUM_READERS-1:0] own_slope_q;  // g_r(i)
   slope_t                   slope_q;
   logic                     operand_valid_q;
   logic                     operand_first_q;
@@ -466,7 +466,7 @@ module urn_align_track
   // Both factors are cut at a byte boundary and g(i) also at bit 9, so each
   // multiply is four narrow products here and their sum in the next stage.
   typedef logic signed [QUARTER_W-1:0] quarter_t;
-  typedef quarter_t [3:0]              quarters_t;   // ll, lh, hl, hh
+  typedef quarter_t [3:0] quarters_t;  // ll, lh, hl, hh
 
   quarters_t [NUM_READERS-1:0] cross_part_q;
   quarters_t [NUM_READERS-1:0] curve_part_q;
@@ -476,10 +476,10 @@ module urn_align_track
 
   function automatic quarters_t quarters(input slope_t a, input slope_t g);
     quarters_t q;
-    quarter_t a_lo;
-    quarter_t a_hi;
-    quarter_t g_lo;
-    quarter_t g_hi;
+    quarter_t  a_lo;
+    quarter_t  a_hi;
+    quarter_t  g_lo;
+    quarter_t  g_hi;
     a_lo = quarter_t'($signed({1'b0, a[BYTE_W-1:0]}));
     a_hi = quarter_t'($signed(a[SLOPE_W-1:BYTE_W]));
     g_lo = quarter_t'($signed({1'b0, g[LOW_W-1:0]}));
@@ -546,8 +546,8 @@ module urn_align_track
   // Slope sums (D + 6 to D + 19)
   // ===========================================================================
 
-  cross_t [NUM_READERS-1:0] cross_q;   // P_r
-  curve_t [NUM_READERS-1:0] curve_q;   // U'_r
+  cross_t [NUM_READERS-1:0] cross_q;  // P_r
+  curve_t [NUM_READERS-1:0] curve_q;  // U'_r
   logic                     cross_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -594,7 +594,7 @@ module urn_align_track
   res_t   [NUM_READERS-1:0] res_q;
   res_t   [NUM_READERS-1:0] res_d;
   ofs_t   [NUM_READERS-1:0] step_d;
-  shift_t [NUM_READERS-1:0] reader_shift_q;   // h_r
+  shift_t [NUM_READERS-1:0] reader_shift_q;  // h_r
 
   // the loop sign is negative: t = Res - P
   always_comb begin
@@ -636,13 +636,13 @@ module urn_align_track
   // Noise shift (D + 20 to D + 23, and every cycle for the next block)
   // ===========================================================================
 
-  noise_t [NUM_READERS-1:0]            noise_q;          // N_r
-  curve_t [NUM_READERS-1:0]            stored_q;         // U_r
-  cross_t [NUM_READERS-1:0]            prev_q;           // Pold_r
-  logic   [NUM_READERS-1:0]            seen_q;           // v_r
-  noise_t [NUM_READERS-1:0]            change_q;         // P_r - Pold_r
-  noise_t [NUM_READERS-1:0]            size_q;           // abs(P_r - Pold_r)
-  logic   [NUM_READERS-1:0][NOISE_W:0] gap_q;            // abs(P_r - Pold_r) - N_r
+  noise_t [NUM_READERS-1:0]            noise_q;  // N_r
+  curve_t [NUM_READERS-1:0]            stored_q;  // U_r
+  cross_t [NUM_READERS-1:0]            prev_q;  // Pold_r
+  logic   [NUM_READERS-1:0]            seen_q;  // v_r
+  noise_t [NUM_READERS-1:0]            change_q;  // P_r - Pold_r
+  noise_t [NUM_READERS-1:0]            size_q;  // abs(P_r - Pold_r)
+  logic   [NUM_READERS-1:0][NOISE_W:0] gap_q;  // abs(P_r - Pold_r) - N_r
   logic   [NUM_READERS-1:0]            change_valid_q;
   logic   [NUM_READERS-1:0]            size_valid_q;
   logic   [NUM_READERS-1:0]            gap_valid_q;
@@ -690,7 +690,7 @@ module urn_align_track
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         logic signed [NOISE_W-1:0] change;
-        change    = $signed(change_q[r]);
+        change = $signed(change_q[r]);
         size_q[r] <= $unsigned(change[NOISE_W-1] ? -change : change);
         gap_q[r]  <= $unsigned($signed({1'b0, size_q[r]}) - $signed({1'b0, noise_q[r]}));
       end
@@ -729,11 +729,11 @@ module urn_align_track
       reader_shift_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        limit_t     noise;
-        limit_t     curve;
-        logic [4:0] sum;
-        noise       = limit_t'($signed({1'b0, noise_q[r]}));
-        curve       = limit_t'(stored_q[r]);
+        limit_t       noise;
+        limit_t       curve;
+        logic   [4:0] sum;
+        noise = limit_t'($signed({1'b0, noise_q[r]}));
+        curve = limit_t'(stored_q[r]);
         curve5_q[r] <= curve * 5;
         curve3_q[r] <= curve * 3;
         extra_q[r]  <= '0;
@@ -757,7 +757,7 @@ module urn_align_track
 
   quarters_t [NUM_READERS-1:0] energy_part_q;
   product_t  [NUM_READERS-1:0] energy_prod_q;
-  energy_t   [NUM_READERS-1:0] energy_q;       // E_r
+  energy_t   [NUM_READERS-1:0] energy_q;  // E_r
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -785,25 +785,25 @@ module urn_align_track
   assign block_done = cross_done_q && block_live;
 
   urn_align_qual #(
-    .NUM_READERS (NUM_READERS),
-    .ENERGY_W    (ENERGY_W)
+    .NUM_READERS(NUM_READERS),
+    .ENERGY_W   (ENERGY_W)
   ) u_qual (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .x_i           (x_q),
-    .lane_on_i     (lane_on_q),
-    .close_i       (close),
-    .sos_beat_i    (sos1_q),
-    .clean_i       (clean),
-    .close2_i      (close2_q),
-    .energy_i      (energy_q),
-    .live_i        (block_done),
-    .sos_i         (sos_in),
-    .load_preset_i (cfg_i.load_preset),
-    .qual_o        (qual_o),
-    .qual_back_o   (qual_back_o),
-    .qual_known_o  (qual_known_o),
-    .qual_better_o (qual_better_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .x_i          (x_q),
+    .lane_on_i    (lane_on_q),
+    .close_i      (close),
+    .sos_beat_i   (sos1_q),
+    .clean_i      (clean),
+    .close2_i     (close2_q),
+    .energy_i     (energy_q),
+    .live_i       (block_done),
+    .sos_i        (sos_in),
+    .load_preset_i(cfg_i.load_preset),
+    .qual_o       (qual_o),
+    .qual_back_o  (qual_back_o),
+    .qual_known_o (qual_known_o),
+    .qual_better_o(qual_better_o)
   );
   // ===========================================================================
   // Assertions
@@ -819,16 +819,17 @@ module urn_align_track
   `URN_ASSERT(lane_count_range, deep_i.ctl.n <= cnt_t'(LANES))
   `URN_ASSERT(count_range, count_q < count_t'(TRACK_BLOCK))
   `URN_ASSERT(close_not_sos, !(close && sos1_q))
-  `URN_ASSERT_IMPLY(close_while_idle, close2_q, issue_q == '0 && !operand_valid_q
-                    && !part_valid_q && !prod_valid_q && !cross_done_q)
+  `URN_ASSERT_IMPLY(
+    close_while_idle, close2_q,
+    issue_q == '0 && !operand_valid_q && !part_valid_q && !prod_valid_q && !cross_done_q)
   `URN_ASSERT_IMPLY(step_only_at_end, !cross_done_q, step_d == '0)
   `URN_ASSERT_IMPLY(handover_to_clean, !anchor_load_i && !anchor_clean && (clean != '0),
                     anchor_d != anchor_q)
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_anchor_assert
     `URN_ASSERT_IMPLY(anchor_held, anchor1_q == reader_t'(r), !enable1_q[r])
-    `URN_ASSERT_IMPLY(handover_clean, anchor_d == reader_t'(r) && anchor_d != anchor_q
-                      && !anchor_load_i, clean[r])
+    `URN_ASSERT_IMPLY(handover_clean,
+                      anchor_d == reader_t'(r) && anchor_d != anchor_q && !anchor_load_i, clean[r])
   end
   `URN_ASSERT_IMPLY(step_after_done, step_o != '0, $past(cross_done_q))
   `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(prod_valid_q && prod_last_q))

@@ -10,7 +10,7 @@
 // URN_NO_ASSERT. Each macro disables itself while the module's reset is low.
 
 `ifdef SYNTHESIS
-  `define URN_NO_ASSERT
+`define URN_NO_ASSERT
 `endif
 
 `ifndef URN_NO_ASSERT

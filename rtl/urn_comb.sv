@@ -30,14 +30,14 @@ module urn_comb
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned HIST_LEN    = FIR_TAPS - 1;
-  localparam int unsigned SEQ_LEN     = HIST_LEN + LANES;
+  localparam int unsigned HIST_LEN = FIR_TAPS - 1;
+  localparam int unsigned SEQ_LEN = HIST_LEN + LANES;
   localparam int unsigned COEF_FRAC_W = 9;
-  localparam int unsigned DIGITS      = INTERP_W / 2;
-  localparam int unsigned ROW_W       = COEF_W + 1;
-  localparam int unsigned PROD_W      = COEF_W + INTERP_W;
-  localparam int unsigned SUM_W       = PROD_W + 4;
-  localparam int unsigned TOTAL_W     = SUM_W + 2;
+  localparam int unsigned DIGITS = INTERP_W / 2;
+  localparam int unsigned ROW_W = COEF_W + 1;
+  localparam int unsigned PROD_W = COEF_W + INTERP_W;
+  localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned TOTAL_W = SUM_W + 2;
 
   typedef logic [PROD_W-1:0] part_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
@@ -70,8 +70,8 @@ module urn_comb
   localparam int unsigned ProdBias = (1 << (ROW_W - 1)) * (((1 << (2 * DIGITS)) - 1) / 3);
   localparam total_t TreeBias = total_t'(FIR_TAPS * ProdBias);
 
-  localparam total_t CombMax  = total_t'((1 << (COMB_W - 1)) - 1);
-  localparam total_t CombMin  = total_t'(-(1 << (COMB_W - 1)));
+  localparam total_t CombMax = total_t'((1 << (COMB_W - 1)) - 1);
+  localparam total_t CombMin = total_t'(-(1 << (COMB_W - 1)));
   localparam total_t RoundBit = total_t'(1 << (COEF_FRAC_W - 1));
 
   // ===========================================================================
@@ -117,11 +117,11 @@ module urn_comb
   // adds half its range, and the +1 of every negative row in a word of its
   // own. The six words are reduced by 3:2 compressors to two.
   function automatic product_t product(input coef_t coef, input digits_t digit);
-    part_t [DIGITS:0] word;
+    part_t [ DIGITS:0] word;
     logic  [ROW_W-1:0] multiple;
     logic  [ROW_W-1:0] row;
-    part_t            low;
-    part_t            high;
+    part_t             low;
+    part_t             high;
 
     word[DIGITS] = '0;
     for (int unsigned i = 0; i < DIGITS; i++) begin
@@ -131,10 +131,10 @@ module urn_comb
       end else if (digit[i].two) begin
         multiple = $unsigned(ROW_W'(coef)) << 1;
       end
-      row                   = digit[i].neg ? ~multiple : multiple;
-      row[ROW_W-1]          = ~row[ROW_W-1];
-      word[i]               = part_t'(row) << (2 * i);
-      word[DIGITS][2*i]     = digit[i].neg;
+      row               = digit[i].neg ? ~multiple : multiple;
+      row[ROW_W-1]      = ~row[ROW_W-1];
+      word[i]           = part_t'(row) << (2 * i);
+      word[DIGITS][2*i] = digit[i].neg;
     end
 
     // 6 to 4 to 3 to 2 words
@@ -232,12 +232,12 @@ module urn_comb
 
   // Each product is registered as two words from the Booth rows of its sample,
   // with no carry-propagate add, so that no stage holds a full multiplier.
-  product_t      [NUM_READERS-1:0][LANES-1:0][FIR_TAPS-1:0] prod_q;
-  digits_t       [NUM_READERS-1:0][ SEQ_LEN-1:0]            seq_digits;
-  tap_mask_t     [NUM_READERS-1:0][LANES-1:0]               term_en_d;
-  urn_baud_ctl_t                                            ctl_s1_q;
-  logic          [NUM_READERS-1:0]                          contrib_s1_q;
-  logic                                                     erase_s1_q;
+  product_t      [NUM_READERS-1:0][  LANES-1:0][FIR_TAPS-1:0] prod_q;
+  digits_t       [NUM_READERS-1:0][SEQ_LEN-1:0]               seq_digits;
+  tap_mask_t     [NUM_READERS-1:0][  LANES-1:0]               term_en_d;
+  urn_baud_ctl_t                                              ctl_s1_q;
+  logic          [NUM_READERS-1:0]                            contrib_s1_q;
+  logic                                                       erase_s1_q;
 
   // tap window and empty history of a first beat
   always_comb begin
@@ -291,7 +291,7 @@ module urn_comb
 
   redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_d;
   redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_q;
-  redundant_t    [TREE_LEVELS:0][FIR_TAPS-1:0]   node;
+  redundant_t    [  TREE_LEVELS:0][FIR_TAPS-1:0] node;
   urn_baud_ctl_t                                 ctl_s2_q;
   logic          [NUM_READERS-1:0]               contrib_s2_q;
   logic                                          erase_s2_q;

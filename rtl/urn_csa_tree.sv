@@ -18,8 +18,7 @@ module urn_csa_tree #(
   // Levels
   // ===========================================================================
 
-  function automatic int unsigned levels_needed(input int unsigned words,
-                                                input int unsigned keep);
+  function automatic int unsigned levels_needed(input int unsigned words, input int unsigned keep);
     int unsigned count;
     int unsigned levels;
     count  = words;
@@ -51,7 +50,7 @@ module urn_csa_tree #(
       groups = count / 3;
       next   = '0;
       for (int unsigned g = 0; g < groups; g++) begin
-        next[2*g]   = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
+        next[2*g] = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
         next[2*g+1] = ((word[3*g] & word[3*g+1]) | (word[3*g] & word[3*g+2])
                     | (word[3*g+1] & word[3*g+2])) << 1;
       end

@@ -29,42 +29,42 @@ module urn_fe
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned U_W      = 9;
-  localparam int unsigned USUM_W   = 12;
-  localparam int unsigned DC_W     = 18;
+  localparam int unsigned U_W = 9;
+  localparam int unsigned USUM_W = 12;
+  localparam int unsigned DC_W = 18;
   localparam int unsigned DCSTEP_W = 19;
-  localparam int unsigned GA_W     = 20;
-  localparam int unsigned G_W      = 12;
-  localparam int unsigned GSTEP_W  = 20;
-  localparam int unsigned P_W      = 21;
-  localparam int unsigned SQ_W     = 16;
-  localparam int unsigned M_W      = 24;
-  localparam int unsigned MPART_W  = 17;
+  localparam int unsigned GA_W = 20;
+  localparam int unsigned G_W = 12;
+  localparam int unsigned GSTEP_W = 20;
+  localparam int unsigned P_W = 21;
+  localparam int unsigned SQ_W = 16;
+  localparam int unsigned M_W = 24;
+  localparam int unsigned MPART_W = 17;
   localparam int unsigned SQ_LOW_W = 8;
-  localparam int unsigned LP_W     = 13;
-  localparam int unsigned OVL_W    = 4;
-  localparam int unsigned LEVEL_W  = 9;
-  localparam int unsigned TADUR_W  = 13;
-  localparam int unsigned QUIET_W  = 12;
-  localparam int unsigned BITS_W   = 25;
+  localparam int unsigned LP_W = 13;
+  localparam int unsigned OVL_W = 4;
+  localparam int unsigned LEVEL_W = 9;
+  localparam int unsigned TADUR_W = 13;
+  localparam int unsigned QUIET_W = 12;
+  localparam int unsigned BITS_W = 25;
 
-  typedef logic signed [U_W-1:0]      u_t;
-  typedef logic signed [USUM_W-1:0]   usum_t;
-  typedef logic signed [DC_W-1:0]     dc_t;
+  typedef logic signed [U_W-1:0] u_t;
+  typedef logic signed [USUM_W-1:0] usum_t;
+  typedef logic signed [DC_W-1:0] dc_t;
   typedef logic signed [DCSTEP_W-1:0] dcstep_t;
-  typedef logic        [GA_W-1:0]     ga_t;
-  typedef logic signed [GSTEP_W-1:0]  gstep_t;
-  typedef logic signed [P_W-1:0]      p_t;
-  typedef logic signed [SQ_W-1:0]     sq_t;
-  typedef logic signed [M_W-1:0]      m_t;
-  typedef logic signed [MPART_W-1:0]  mpart_t;
-  typedef logic signed [LP_W-1:0]     lp_t;
-  typedef logic signed [LP_W:0]       lpdiff_t;
-  typedef logic        [OVL_W-1:0]    ovl_t;
-  typedef logic        [LEVEL_W-1:0]  level_t;
-  typedef logic        [TADUR_W-1:0]  tadur_t;
-  typedef logic        [QUIET_W-1:0]  quiet_t;
-  typedef logic        [BITS_W-1:0]   bits_t;
+  typedef logic [GA_W-1:0] ga_t;
+  typedef logic signed [GSTEP_W-1:0] gstep_t;
+  typedef logic signed [P_W-1:0] p_t;
+  typedef logic signed [SQ_W-1:0] sq_t;
+  typedef logic signed [M_W-1:0] m_t;
+  typedef logic signed [MPART_W-1:0] mpart_t;
+  typedef logic signed [LP_W-1:0] lp_t;
+  typedef logic signed [LP_W:0] lpdiff_t;
+  typedef logic [OVL_W-1:0] ovl_t;
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [TADUR_W-1:0] tadur_t;
+  typedef logic [QUIET_W-1:0] quiet_t;
+  typedef logic [BITS_W-1:0] bits_t;
 
   localparam ga_t GainInit = ga_t'(1 << 18);
 
@@ -164,19 +164,19 @@ module urn_fe
   // Stage 2: gain product and beat sums
   // ===========================================================================
 
-  ga_t                 ga_q;
+  ga_t ga_q;
 
   // One copy of G per lane beside its product, kept apart so that synthesis
   // does not merge them back into the gain state.
   (* keep *) logic [LANES-1:0][G_W-1:0] gain_q;
 
-  p_t                 [LANES-1:0] p_d;
-  usum_t                          usum;
-  usum_t                          abs_sum;
-  dcstep_t                        dc_prod;
-  dcstep_t                        dc_step_d;
-  logic                           dc_round_d;
-  logic                           run_s1;
+  p_t      [LANES-1:0] p_d;
+  usum_t               usum;
+  usum_t               abs_sum;
+  dcstep_t             dc_prod;
+  dcstep_t             dc_step_d;
+  logic                dc_round_d;
+  logic                run_s1;
 
   assign run_s1 = active_s1_q && valid_s1_q;
 
@@ -509,13 +509,13 @@ module urn_fe
   gstep_t             gain_prod;
   gstep_t             gain_step_d;
   logic               gain_round_d;
-  logic [3:0]         gain_mu;
+  logic   [      3:0] gain_mu;
 
   always_comb begin
     gain_err = usum_t'(0);
     for (int unsigned i = 0; i < LANES; i++) begin
-      m_low_d[i]  = mpart_t'($signed(asym_q[i]))
-                  * mpart_t'($signed({1'b0, sq_s3_q[i][SQ_LOW_W-1:0]}));
+      m_low_d[i] = mpart_t'($signed(asym_q[i])) *
+        mpart_t'($signed({1'b0, sq_s3_q[i][SQ_LOW_W-1:0]}));
       m_high_d[i] = mpart_t'($signed(asym_q[i])) * mpart_t'($signed(sq_s3_q[i][SQ_W-1:SQ_LOW_W]));
       gain_err    = gain_err + usum_t'({1'b0, gain_target_q})
                     - ((wg_s3_q[i] < 0) ? -usum_t'(wg_s3_q[i]) : usum_t'(wg_s3_q[i]));
@@ -576,7 +576,7 @@ module urn_fe
     for (int unsigned i = 0; i < LANES; i++) begin
       w_full[i] = (m_t'(wg_s4_q[i]) <<< 13) + m_t'(4095)
                 - (m_t'(m_high_s4_q[i]) <<< SQ_LOW_W) - m_t'(m_low_s4_q[i]);
-      w_d[i]    = sat8(12'(w_full[i] >>> 13));
+      w_d[i] = sat8(12'(w_full[i] >>> 13));
     end
   end
 
@@ -584,8 +584,9 @@ module urn_fe
 
   logic signed [GA_W+1:0] ga_sum;
 
-  assign ga_sum = (GA_W + 2)'($signed({1'b0, ga_q})) + (GA_W + 2)'(gain_step_q)
-                  + (GA_W + 2)'(gain_round_q);
+  assign ga_sum = (GA_W + 2)'($signed(
+    {1'b0, ga_q}
+  )) + (GA_W + 2)'(gain_step_q) + (GA_W + 2)'(gain_round_q);
 
   ga_t ga_d;
 

@@ -31,28 +31,27 @@ module urn_inreg
   // Gate history and sector state
   // ===========================================================================
 
-  logic                rd_gate_q;
-  logic                in_sector_q;
-  logic                in_sector_d;
-  logic                pending_q;
-  logic                pending_d;
-  logic [ClearW-1:0]   clear_cnt_q;
-  logic [ClearW-1:0]   clear_cnt_d;
-  urn_mark_t           mark_d;
-  logic                rise;
-  logic                start_ok;
-  logic                start_now;
-  logic                zone_late_d;
-  logic                refuse;
+  logic                   rd_gate_q;
+  logic                   in_sector_q;
+  logic                   in_sector_d;
+  logic                   pending_q;
+  logic                   pending_d;
+  logic      [ClearW-1:0] clear_cnt_q;
+  logic      [ClearW-1:0] clear_cnt_d;
+  urn_mark_t              mark_d;
+  logic                   rise;
+  logic                   start_ok;
+  logic                   start_now;
+  logic                   zone_late_d;
+  logic                   refuse;
 
   // a rise counts only while enabled, so a gate already high at enable waits
-  assign rise     = enable_i && rd_gate_i && !rd_gate_q;
-  assign start_ok = rd_gate_i && !servo_gate_i && enable_i && zone_ready_i
-                    && (clear_cnt_q == '0);
+  assign rise      = enable_i && rd_gate_i && !rd_gate_q;
+  assign start_ok  = rd_gate_i && !servo_gate_i && enable_i && zone_ready_i && (clear_cnt_q == '0);
   assign start_now = (pending_q || rise) && start_ok;
 
   // an entry never committed since reset refuses the start
-  assign refuse   = !in_sector_q && start_now && !zone_valid_i;
+  assign refuse = !in_sector_q && start_now && !zone_valid_i;
 
   always_comb begin
     mark_d       = '0;
@@ -74,7 +73,7 @@ module urn_inreg
     end else begin
       // pending start
       if (rise) begin
-        pending_d   = 1'b1;
+        pending_d = 1'b1;
       end
       if (!rd_gate_i || !enable_i) begin
         pending_d = 1'b0;

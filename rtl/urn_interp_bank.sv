@@ -118,7 +118,7 @@ module urn_interp_bank
           next   = word;
           if (count > 2) begin
             for (int g = 0; g < groups; g++) begin
-              next[2*g]   = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
+              next[2*g] = word[3*g] ^ word[3*g+1] ^ word[3*g+2];
               next[2*g+1] = ((word[3*g] & word[3*g+1]) | (word[3*g] & word[3*g+2])
                           | (word[3*g+1] & word[3*g+2])) <<< 1;
             end

@@ -62,7 +62,7 @@ module urn_interp_lane
     base_hit[0]        = base_hit[0] | (base < BASE_W'(BASE_MIN));
     base_hit[NBASES-1] = base_hit[NBASES-1] | (base > BASE_W'(BASE_MAX));
 
-    v_sel              = '0;
+    v_sel = '0;
     for (int index = 0; index < NBASES; index++) begin
       if (base_hit[index]) begin
         for (int k = 0; k < NSUBFILTERS; k++) begin
@@ -79,9 +79,9 @@ module urn_interp_lane
 
   // One copy of m for each product of stage 2, kept apart so that synthesis
   // does not merge them back into one register that drives all three rows.
-  (* keep *) m_t m_a_q;
-  (* keep *) m_t m_b_q;
-  (* keep *) m_t m_sq_q;
+  (* keep *)m_t m_a_q;
+  (* keep *)m_t m_b_q;
+  (* keep *)m_t m_sq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,13 +137,13 @@ module urn_interp_lane
   // Stage 2: a = v0 + v1 m, b = v2 + v3 m in carry-save form, m2 = m m
   // ===========================================================================
 
-  words_t               a_rows;
-  words_t               b_rows;
-  word_t  [        1:0] a_pair;
-  word_t  [        1:0] b_pair;
-  pair_t                a_d;
-  pair_t                b_d;
-  prod_t                m2_full;
+  words_t       a_rows;
+  words_t       b_rows;
+  word_t  [1:0] a_pair;
+  word_t  [1:0] b_pair;
+  pair_t        a_d;
+  pair_t        b_d;
+  prod_t        m2_full;
 
   always_comb begin
     a_rows  = linear(v_q[0], v_q[1], m_a_q);
@@ -174,10 +174,10 @@ module urn_interp_lane
   assign b_d.sum   = b_pair[0];
   assign b_d.carry = b_pair[1];
 
-  pair_t                a_q;
-  pair_t                b_q;
-  logic      [M2_W-1:0] m2_q;
-  logic                 valid2_q;
+  pair_t            a_q;
+  pair_t            b_q;
+  logic  [M2_W-1:0] m2_q;
+  logic             valid2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,9 +225,9 @@ module urn_interp_lane
     .words_o(y_part)
   );
 
-  farrow_v_t                a3_q;
-  word_t     [Y_WORDS-1:0]  y_part_q;
-  logic                     valid3_q;
+  farrow_v_t               a3_q;
+  word_t     [Y_WORDS-1:0] y_part_q;
+  logic                    valid3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

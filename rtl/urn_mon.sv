@@ -10,43 +10,43 @@ module urn_mon
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  urn_sector_cfg_t                 cfg_i,
-  input  urn_err_beat_t                   err_i,
-  output urn_mon_result_t                 result_o,
+  input  logic            clk_i,
+  input  logic            rst_ni,
+  input  urn_sector_cfg_t cfg_i,
+  input  urn_err_beat_t   err_i,
+  output urn_mon_result_t result_o,
 
   // capture buffer
-  input  urn_adc_beat_t [NUM_READERS-1:0] adc_i,
-  input  logic                            rd_gate_i,
-  input  logic                            servo_gate_i,
-  input  urn_deep_dec_t                   deep_i,
-  input  urn_cap_ctl_t                    cap_ctl_i,
-  output urn_cap_status_t                 cap_status_o,
-  output logic           [CAP_W-1:0]      cap_rdata_o
+  input  urn_adc_beat_t   [NUM_READERS-1:0] adc_i,
+  input  logic                              rd_gate_i,
+  input  logic                              servo_gate_i,
+  input  urn_deep_dec_t                     deep_i,
+  input  urn_cap_ctl_t                      cap_ctl_i,
+  output urn_cap_status_t                   cap_status_o,
+  output logic            [      CAP_W-1:0] cap_rdata_o
 );
 
-  localparam int unsigned SqW      = 2 * ERR_W - 1;       // err^2 fits 25 bits
-  localparam int unsigned SumW     = 40;
-  localparam int unsigned WinW     = 4;
-  localparam int unsigned CountW   = 16;
-  localparam int unsigned PosW     = 6;
-  localparam int unsigned LogW     = PosW + 8;
-  localparam int unsigned MinWin   = 3;
-  localparam logic [11:0] DbScale  = 12'd3083;            // 10 log10(2) in Q.10
-  localparam int unsigned RankW    = 4;
+  localparam int unsigned SqW = 2 * ERR_W - 1;  // err^2 fits 25 bits
+  localparam int unsigned SumW = 40;
+  localparam int unsigned WinW = 4;
+  localparam int unsigned CountW = 16;
+  localparam int unsigned PosW = 6;
+  localparam int unsigned LogW = PosW + 8;
+  localparam int unsigned MinWin = 3;
+  localparam logic [11:0] DbScale = 12'd3083;  // 10 log10(2) in Q.10
+  localparam int unsigned RankW = 4;
   localparam logic [15:0] CountOne = 16'd1;
 
   // ===========================================================================
   // Input stage and window size
   // ===========================================================================
 
-  logic [LANES-1:0]             take_q;
-  err_sample_t [LANES-1:0]      err_q;
-  comb_sample_t [LANES-1:0]     sample_q;
-  logic                         sos_q;
-  logic [WinW-1:0]              win_q;
-  logic [WinW-1:0]              win_new;
+  logic         [LANES-1:0] take_q;
+  err_sample_t  [LANES-1:0] err_q;
+  comb_sample_t [LANES-1:0] sample_q;
+  logic                     sos_q;
+  logic         [ WinW-1:0] win_q;
+  logic         [ WinW-1:0] win_new;
 
   assign win_new = (cfg_i.glb.mon_window < WinW'(MinWin)) ? WinW'(MinWin) : cfg_i.glb.mon_window;
 
@@ -74,21 +74,21 @@ module urn_mon
   // Window count and split of the beat
   // ===========================================================================
 
-  logic [CountW-1:0]        count_q;
-  logic [CountW-1:0]        count_base;
-  logic [CountW-1:0]        count_room;
-  logic [CountW-1:0]        count_sum;
-  logic [RankW-1:0]         rank [LANES];
-  logic [RankW-1:0]         taken;
-  logic                     window_end;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_base;
+  logic [CountW-1:0] count_room;
+  logic [CountW-1:0] count_sum;
+  logic [ RankW-1:0] rank       [LANES];
+  logic [ RankW-1:0] taken;
+  logic              window_end;
 
-  logic [LANES-1:0]         cur_q;
-  logic [LANES-1:0]         next_q;
-  logic [SqW-1:0]           sq_err_q    [LANES];
-  logic [SqW-1:0]           sq_sample_q [LANES];
-  logic                     end_q [4];
-  logic                     sos_pipe_q [4];
-  logic [WinW-1:0]          win_pipe_q [4];
+  logic [LANES-1:0] cur_q;
+  logic [LANES-1:0] next_q;
+  logic [  SqW-1:0] sq_err_q   [LANES];
+  logic [  SqW-1:0] sq_sample_q[LANES];
+  logic             end_q      [    4];
+  logic             sos_pipe_q [    4];
+  logic [ WinW-1:0] win_pipe_q [    4];
 
   // lanes taken below each lane, counted apart
   always_comb begin
@@ -130,9 +130,9 @@ module urn_mon
   // ===========================================================================
 
   // part 0 closes the current window, part 1 opens the next
-  logic [SqW:0]    level1_q [4][LANES/2];
-  logic [SqW+1:0]  level2_q [4][LANES/4];
-  logic [SqW+2:0]  level3_q [4];
+  logic [  SqW:0] level1_q[4] [LANES/2];
+  logic [SqW+1:0] level2_q[4] [LANES/4];
+  logic [SqW+2:0] level3_q[4];
 
   function automatic logic [SqW:0] pick(input logic sel, input logic [SqW-1:0] value);
     return sel ? (SqW + 1)'(value) : '0;
@@ -142,10 +142,12 @@ module urn_mon
     for (int unsigned i = 0; i < LANES / 2; i++) begin
       level1_q[0][i] <= pick(cur_q[2*i], sq_err_q[2*i]) + pick(cur_q[2*i+1], sq_err_q[2*i+1]);
       level1_q[1][i] <= pick(next_q[2*i], sq_err_q[2*i]) + pick(next_q[2*i+1], sq_err_q[2*i+1]);
-      level1_q[2][i] <= pick(cur_q[2*i], sq_sample_q[2*i])
-                        + pick(cur_q[2*i+1], sq_sample_q[2*i+1]);
-      level1_q[3][i] <= pick(next_q[2*i], sq_sample_q[2*i])
-                        + pick(next_q[2*i+1], sq_sample_q[2*i+1]);
+      level1_q[2][i] <= pick(cur_q[2*i], sq_sample_q[2*i]) + pick(cur_q[2*i+1], sq_sample_q[2*i+1]);
+      level1_q[3][i] <= pick(
+        next_q[2*i], sq_sample_q[2*i]
+      ) + pick(
+        next_q[2*i+1], sq_sample_q[2*i+1]
+      );
     end
     for (int unsigned s = 0; s < 4; s++) begin
       for (int unsigned i = 0; i < LANES / 4; i++) begin
@@ -227,17 +229,17 @@ module urn_mon
     return pos;
   endfunction
 
-  logic [31:0]     mse_q [3];
-  logic [31:0]     power_q [3];
-  logic [SumW-1:0] norm_err_q;
-  logic [SumW-1:0] norm_sample_q;
-  logic [PosW-1:0] pos_err_q;
-  logic [PosW-1:0] pos_sample_q;
-  logic            zero_err_q [3];
-  logic            log_valid_q [3];
-  logic [LogW-1:0] log_err_q;
-  logic [LogW-1:0] log_sample_q;
-  logic signed [LogW:0] log_diff_q;
+  logic        [    31:0] mse_q         [3];
+  logic        [    31:0] power_q       [3];
+  logic        [SumW-1:0] norm_err_q;
+  logic        [SumW-1:0] norm_sample_q;
+  logic        [PosW-1:0] pos_err_q;
+  logic        [PosW-1:0] pos_sample_q;
+  logic                   zero_err_q    [3];
+  logic                   log_valid_q   [3];
+  logic        [LogW-1:0] log_err_q;
+  logic        [LogW-1:0] log_sample_q;
+  logic signed [  LogW:0] log_diff_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,13 +267,13 @@ module urn_mon
 
       // eight bits after the leading one
       log_valid_q[1] <= log_valid_q[0];
-      zero_err_q[1]  <= zero_err_q[0];
-      mse_q[1]       <= mse_q[0];
-      power_q[1]     <= power_q[0];
-      log_err_q      <= {pos_err_q,
-                         8'((norm_err_q << (PosW'(SumW - 1) - pos_err_q)) >> (SumW - 9))};
-      log_sample_q   <= {pos_sample_q,
-                         8'((norm_sample_q << (PosW'(SumW - 1) - pos_sample_q)) >> (SumW - 9))};
+      zero_err_q[1] <= zero_err_q[0];
+      mse_q[1] <= mse_q[0];
+      power_q[1] <= power_q[0];
+      log_err_q <= {pos_err_q, 8'((norm_err_q << (PosW'(SumW - 1) - pos_err_q)) >> (SumW - 9))};
+      log_sample_q <= {
+        pos_sample_q, 8'((norm_sample_q << (PosW'(SumW - 1) - pos_sample_q)) >> (SumW - 9))
+      };
 
       // difference
       log_valid_q[2] <= log_valid_q[1];
@@ -308,18 +310,18 @@ module urn_mon
   // ===========================================================================
 
   urn_mon_cap #(
-    .NUM_READERS (NUM_READERS)
+    .NUM_READERS(NUM_READERS)
   ) u_cap (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .adc_i        (adc_i),
-    .rd_gate_i    (rd_gate_i),
-    .servo_gate_i (servo_gate_i),
-    .err_i        (err_i),
-    .deep_i       (deep_i),
-    .ctl_i        (cap_ctl_i),
-    .status_o     (cap_status_o),
-    .rdata_o      (cap_rdata_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .adc_i       (adc_i),
+    .rd_gate_i   (rd_gate_i),
+    .servo_gate_i(servo_gate_i),
+    .err_i       (err_i),
+    .deep_i      (deep_i),
+    .ctl_i       (cap_ctl_i),
+    .status_o    (cap_status_o),
+    .rdata_o     (cap_rdata_o)
   );
 
   // ===========================================================================

@@ -10,30 +10,30 @@ module urn_mon_cap
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  urn_adc_beat_t [NUM_READERS-1:0] adc_i,
-  input  logic                            rd_gate_i,
-  input  logic                            servo_gate_i,
-  input  urn_err_beat_t                   err_i,
-  input  urn_deep_dec_t                   deep_i,
-  input  urn_cap_ctl_t                    ctl_i,
-  output urn_cap_status_t                 status_o,
-  output logic           [CAP_W-1:0]      rdata_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  urn_adc_beat_t   [NUM_READERS-1:0] adc_i,
+  input  logic                              rd_gate_i,
+  input  logic                              servo_gate_i,
+  input  urn_err_beat_t                     err_i,
+  input  urn_deep_dec_t                     deep_i,
+  input  urn_cap_ctl_t                      ctl_i,
+  output urn_cap_status_t                   status_o,
+  output logic            [      CAP_W-1:0] rdata_o
 );
 
   // input record
-  localparam int unsigned ReaderW   = $bits(urn_adc_beat_t);
-  localparam int unsigned GateBase  = MAX_READERS * ReaderW;
+  localparam int unsigned ReaderW = $bits(urn_adc_beat_t);
+  localparam int unsigned GateBase = MAX_READERS * ReaderW;
 
   // output record
-  localparam int unsigned SampleW   = 10;
-  localparam int unsigned ErrW      = 6;
-  localparam int unsigned ErrBase   = LANES * SampleW;
-  localparam int unsigned DecBase   = ErrBase + LANES * ErrW;
+  localparam int unsigned SampleW = 10;
+  localparam int unsigned ErrW = 6;
+  localparam int unsigned ErrBase = LANES * SampleW;
+  localparam int unsigned DecBase = ErrBase + LANES * ErrW;
   localparam int unsigned EraseBase = DecBase + LANES;
-  localparam int unsigned CtlBase   = EraseBase + LANES;
-  localparam int unsigned CtlW      = $bits(urn_baud_ctl_t);
+  localparam int unsigned CtlBase = EraseBase + LANES;
+  localparam int unsigned CtlW = $bits(urn_baud_ctl_t);
 
   localparam err_sample_t ErrMax = err_sample_t'((1 << (ErrW - 1)) - 1);
   localparam err_sample_t ErrMin = -err_sample_t'(1 << (ErrW - 1));
@@ -44,10 +44,10 @@ module urn_mon_cap
   // Records
   // ===========================================================================
 
-  logic                rd_gate_q;
-  logic                servo_gate_q;
-  logic [LANES-1:0]    deep_bits_q;
-  urn_baud_ctl_t       deep_ctl_q;
+  logic                      rd_gate_q;
+  logic                      servo_gate_q;
+  logic          [LANES-1:0] deep_bits_q;
+  urn_baud_ctl_t             deep_ctl_q;
 
   // gates and decisions of the beat at the capture points
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,11 +64,11 @@ module urn_mon_cap
     end
   end
 
-  urn_cap_cfg_t     cfg_q;
-  urn_cap_cfg_t     cfg;
-  logic [CAP_W-1:0] in_rec;
-  logic [CAP_W-1:0] out_rec;
-  logic [CAP_W-1:0] rec_q;
+  urn_cap_cfg_t             cfg_q;
+  urn_cap_cfg_t             cfg;
+  logic         [CAP_W-1:0] in_rec;
+  logic         [CAP_W-1:0] out_rec;
+  logic         [CAP_W-1:0] rec_q;
 
   // an arm takes the new source on its own cycle
   assign cfg = ctl_i.arm ? ctl_i.cfg : cfg_q;
@@ -111,8 +111,8 @@ module urn_mon_cap
     out_rec[CtlBase+:CtlW] = err_i.ctl;
   end
 
-  urn_cap_state_e   state_q;
-  logic             rec_en;
+  urn_cap_state_e state_q;
+  logic           rec_en;
 
   // the record register holds still while nothing can be written
   assign rec_en = ctl_i.arm || (state_q == CAP_ARMED) || (state_q == CAP_RUNNING);
@@ -127,17 +127,17 @@ module urn_mon_cap
   // Capture control
   // ===========================================================================
 
-  urn_cap_state_e        state_d;
-  logic [CAP_ADDR_W-1:0] addr_q;
-  logic [CAP_ADDR_W-1:0] addr_d;
-  logic [CAP_ADDR_W:0]   count_q;
-  logic [CAP_ADDR_W:0]   count_d;
-  logic                  wrapped_q;
-  logic                  wrapped_d;
-  logic                  write;
-  logic                  start_hit;
-  logic                  stop_hit;
-  logic [31:0]           events;
+  urn_cap_state_e                  state_d;
+  logic           [CAP_ADDR_W-1:0] addr_q;
+  logic           [CAP_ADDR_W-1:0] addr_d;
+  logic           [  CAP_ADDR_W:0] count_q;
+  logic           [  CAP_ADDR_W:0] count_d;
+  logic                            wrapped_q;
+  logic                            wrapped_d;
+  logic                            write;
+  logic                            start_hit;
+  logic                            stop_hit;
+  logic           [          31:0] events;
 
   assign events    = 32'(ctl_i.events);
   assign start_hit = !cfg_q.start_en || events[cfg_q.start_sel];
@@ -225,31 +225,32 @@ module urn_mon_cap
   assign ram_addr = write ? addr_q : ctl_i.rd_addr;
 
   urn_ram_1p #(
-    .DEPTH (CAP_DEPTH),
-    .WIDTH (CAP_W)
+    .DEPTH(CAP_DEPTH),
+    .WIDTH(CAP_W)
   ) u_ram (
-    .clk_i   (clk_i),
-    .req_i   (ram_req),
-    .we_i    (write),
-    .addr_i  (ram_addr),
-    .wdata_i (rec_q),
-    .rdata_o (rdata_o)
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (write),
+    .addr_i (ram_addr),
+    .wdata_i(rec_q),
+    .rdata_o(rdata_o)
   );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT(read_when_free, ctl_i.rd |-> !write
-                                && (state_q == CAP_IDLE || state_q == CAP_STOPPED))
+  `URN_ASSERT(read_when_free,
+              ctl_i.rd |-> !write && (state_q == CAP_IDLE || state_q == CAP_STOPPED))
   `URN_ASSERT(count_bound, count_q <= Full)
   `URN_ASSERT(wrapped_full, wrapped_q |-> (count_q == Full) && cfg_q.wrap)
   `URN_ASSERT(oldest_follows_addr, oldest_q == (wrapped_q ? addr_q : '0))
   `URN_ASSERT(addr_follows_count, !wrapped_q |-> addr_q == count_q[CAP_ADDR_W-1:0])
   `URN_ASSERT(idle_empty, state_q == CAP_IDLE |-> count_q == '0)
   `URN_ASSERT(running_not_empty, state_q == CAP_RUNNING |-> count_q != '0)
-  `URN_ASSERT(stop_keeps_start, state_q == CAP_ARMED && ctl_i.stop && !ctl_i.arm && start_hit
-                                |=> state_q == CAP_STOPPED && count_q == 1)
+  `URN_ASSERT(
+    stop_keeps_start,
+    state_q == CAP_ARMED && ctl_i.stop && !ctl_i.arm && start_hit |=> state_q == CAP_STOPPED && count_q == 1)
   `URN_ASSERT(stop_without_wrap, !cfg_q.wrap && state_q == CAP_RUNNING |-> count_q < Full)
   `URN_ASSERT(arm_restarts, ctl_i.arm |=> state_q == CAP_ARMED && count_q == '0)
   `URN_ASSERT(decisions_meet_error, err_i.ctl == deep_ctl_q)

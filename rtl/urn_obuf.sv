@@ -21,19 +21,19 @@ module urn_obuf
 
   `include "urn_assert.svh"
 
-  localparam int unsigned DEPTH    = 128;
-  localparam int unsigned ADDR_W   = $clog2(DEPTH);
-  localparam int unsigned OCC_W    = ADDR_W + 1;
-  localparam int unsigned DATA_W   = LANES * OUT_W;
-  localparam int unsigned SIDE_W   = LANES + 3 + 1;
-  localparam int unsigned SKID     = 2;
-  localparam int unsigned SKID_W   = 2;
-  localparam int unsigned OWED_W   = 16;
-  localparam int unsigned DROP_W   = 4;
+  localparam int unsigned DEPTH = 128;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned OCC_W = ADDR_W + 1;
+  localparam int unsigned DATA_W = LANES * OUT_W;
+  localparam int unsigned SIDE_W = LANES + 3 + 1;
+  localparam int unsigned SKID = 2;
+  localparam int unsigned SKID_W = 2;
+  localparam int unsigned OWED_W = 16;
+  localparam int unsigned DROP_W = 4;
   localparam int unsigned USER_SOS = 0;
   localparam int unsigned USER_ERR = 2;
 
-  typedef logic [OCC_W-1:0]  occ_t;
+  typedef logic [OCC_W-1:0] occ_t;
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [SIDE_W-1:0] side_t;
 
@@ -47,11 +47,11 @@ module urn_obuf
   urn_axis_beat_t beat1;
 
   urn_obuf_pack u_pack (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .out_i   (out_i),
-    .beat0_o (beat0),
-    .beat1_o (beat1)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .out_i  (out_i),
+    .beat0_o(beat0),
+    .beat1_o(beat1)
   );
 
   // ===========================================================================
@@ -72,23 +72,23 @@ module urn_obuf
   logic           [DROP_W-1:0] drop_cnt_q;
   logic                        overflow_d;
 
-  urn_axis_beat_t [       1:0] arrive;
-  urn_axis_beat_t [       1:0] admit;
-  logic           [       1:0] admit_cnt;
-  logic           [       1:0] drop_now;
-  occ_t                        fifo_room;
-  occ_t                        skid_room;
-  occ_t                        fifo_left;
-  occ_t                        skid_left;
-  logic                        fits_close;
-  logic                        fits_open;
-  urn_axis_beat_t              marker;
+  urn_axis_beat_t [1:0] arrive;
+  urn_axis_beat_t [1:0] admit;
+  logic           [1:0] admit_cnt;
+  logic           [1:0] drop_now;
+  occ_t                 fifo_room;
+  occ_t                 skid_room;
+  occ_t                 fifo_left;
+  occ_t                 skid_left;
+  logic                 fits_close;
+  logic                 fits_open;
+  urn_axis_beat_t       marker;
 
   // items in write order: skid, then admitted beats
-  urn_axis_beat_t [    SKID:0] queue;
-  logic           [       2:0] queue_cnt;
-  logic                        write;
-  logic                        read;
+  urn_axis_beat_t [SKID:0] queue;
+  logic           [   2:0] queue_cnt;
+  logic                    write;
+  logic                    read;
 
   always_comb begin
     marker                = '0;
@@ -107,8 +107,8 @@ module urn_obuf
     owed_d     = owed_q;
     overflow_d = 1'b0;
 
-    fifo_room  = occ_t'(DEPTH) - ram_cnt_q - occ_t'(skid_cnt_q);
-    skid_room  = occ_t'(SKID + 1) - occ_t'(skid_cnt_q);
+    fifo_room = occ_t'(DEPTH) - ram_cnt_q - occ_t'(skid_cnt_q);
+    skid_room = occ_t'(SKID + 1) - occ_t'(skid_cnt_q);
 
     // The last FIFO entry is kept for a closing beat. The skid queue drains
     // every cycle, so it needs no reserve, only space for every beat of the cycle.
@@ -116,8 +116,7 @@ module urn_obuf
       fifo_left  = fifo_room - occ_t'(admit_cnt);
       skid_left  = skid_room - occ_t'(admit_cnt);
       fits_close = (fifo_left != '0) && (skid_left != '0);
-      fits_open  = (fifo_left > occ_t'(1))
-                   && (skid_left > occ_t'((i == 0) && arrive[1].valid));
+      fits_open  = (fifo_left > occ_t'(1)) && (skid_left > occ_t'((i == 0) && arrive[1].valid));
 
       if (arrive[i].valid) begin
         if (arrive[i].user[USER_SOS]) begin
@@ -211,16 +210,16 @@ module urn_obuf
   assign ram_cnt_d = ram_cnt_q + occ_t'(write) - occ_t'(read);
 
   urn_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (DATA_W)
+    .DEPTH(DEPTH),
+    .WIDTH(DATA_W)
   ) u_ram (
-    .clk_i   (clk_i),
-    .we_i    (write),
-    .waddr_i (waddr_q),
-    .wdata_i (wdata),
-    .re_i    (read),
-    .raddr_i (raddr_q),
-    .rdata_o (rdata)
+    .clk_i  (clk_i),
+    .we_i   (write),
+    .waddr_i(waddr_q),
+    .wdata_i(wdata),
+    .re_i   (read),
+    .raddr_i(raddr_q),
+    .rdata_o(rdata)
   );
 
   always_ff @(posedge clk_i) begin
@@ -294,24 +293,24 @@ module urn_obuf
   // Assertions
   // ===========================================================================
 
-  `URN_ASSERT_STABLE(a_axis_stable, m_axis_tvalid_o, m_axis_tready_i,
-                     {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tuser_o, m_axis_tlast_o})
+  `URN_ASSERT_STABLE(a_axis_stable, m_axis_tvalid_o, m_axis_tready_i, {
+                     m_axis_tdata_o, m_axis_tkeep_o, m_axis_tuser_o, m_axis_tlast_o})
   `URN_ASSERT_KNOWN(a_axis_valid_known, m_axis_tvalid_o)
-  `URN_ASSERT_IMPLY(a_axis_known, m_axis_tvalid_o,
-                    !$isunknown({m_axis_tdata_o, m_axis_tkeep_o, m_axis_tuser_o, m_axis_tlast_o}))
+  `URN_ASSERT_IMPLY(a_axis_known, m_axis_tvalid_o, !$isunknown({m_axis_tdata_o, m_axis_tkeep_o,
+                                                                m_axis_tuser_o, m_axis_tlast_o}))
   `URN_ASSERT_IMPLY(a_no_write_full, write, ram_cnt_q < occ_t'(DEPTH))
   `URN_ASSERT_IMPLY(a_no_read_empty, read, ram_cnt_q != '0)
   `URN_ASSERT(a_occupancy, ram_cnt_q + occ_t'(skid_cnt_q) <= occ_t'(DEPTH))
   `URN_ASSERT(a_skid_range, skid_cnt_q <= SKID_W'(SKID))
   `URN_ASSERT(a_one_write, queue_cnt <= 3'(SKID + 1))
   `URN_ASSERT(a_admit_room, ram_cnt_q + occ_t'(skid_cnt_q) + occ_t'(admit_cnt) <= occ_t'(DEPTH))
-  `URN_ASSERT_IMPLY(a_reserved_last,
-                    admit_cnt != '0
-                    && ram_cnt_q + occ_t'(skid_cnt_q) + occ_t'(admit_cnt) == occ_t'(DEPTH),
-                    admit[admit_cnt-2'd1].last)
+  `URN_ASSERT_IMPLY(
+    a_reserved_last,
+    admit_cnt != '0 && ram_cnt_q + occ_t'(skid_cnt_q) + occ_t'(admit_cnt) == occ_t'(DEPTH),
+    admit[admit_cnt-2'd1].last)
   `URN_ASSERT_IMPLY(a_owed_dropping, owed_q != '0, dropping_q)
-  `URN_ASSERT_IMPLY(a_close_fits, beat0.valid && beat0.last && !beat0.user[USER_SOS]
-                    && !dropping_q, fifo_room != '0)
+  `URN_ASSERT_IMPLY(a_close_fits, beat0.valid && beat0.last && !beat0.user[USER_SOS] && !dropping_q,
+                    fifo_room != '0)
   `URN_ASSERT_IMPLY(a_marker_alone, owed_q != '0 && admit_cnt != '0,
                     admit_cnt == 2'd1 && admit[0] == marker)
   `URN_ASSERT(a_owed_no_wrap, owed_q != '1)

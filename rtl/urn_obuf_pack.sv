@@ -30,14 +30,14 @@ module urn_obuf_pack
   // Held samples
   // ===========================================================================
 
-  lane_t [ HOLD-1:0] hold_d;
-  lane_t [ HOLD-1:0] hold_q;
-  cnt_t              hold_cnt_d;
-  cnt_t              hold_cnt_q;
-  logic              first_d;
-  logic              first_q;
-  logic              sync_d;
-  logic              sync_q;
+  lane_t [HOLD-1:0] hold_d;
+  lane_t [HOLD-1:0] hold_q;
+  cnt_t             hold_cnt_d;
+  cnt_t             hold_cnt_q;
+  logic             first_d;
+  logic             first_q;
+  logic             sync_d;
+  logic             sync_q;
 
   // ===========================================================================
   // Sample alignment
@@ -124,12 +124,12 @@ module urn_obuf_pack
     two_before  = before_data > span_cnt_t'(LANES);
     one_before  = before_data != '0;
 
-    beat0_d     = '0;
-    beat1_d     = '0;
-    hold_d      = hold_q;
-    hold_cnt_d  = held;
-    first_d     = first;
-    sync_d      = sync_pending;
+    beat0_d    = '0;
+    beat1_d    = '0;
+    hold_d     = hold_q;
+    hold_cnt_d = held;
+    first_d    = first;
+    sync_d     = sync_pending;
 
     if (out_i.data_start) begin
       // samples before the first data bit

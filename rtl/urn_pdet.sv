@@ -100,25 +100,25 @@ module urn_pdet
   // Reference levels
   // ===========================================================================
 
-  logic         [             7:0][PDET_REF_W-1:0] ref3;
-  logic         [            15:0][PDET_REF_W-1:0] ref4;
-  logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref5;
-  logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_hold;
-  logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_start;
-  logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_beat;
-  tap_t         [ TARGET_TAPS-1:0]                 beat_taps;
+  logic [             7:0][PDET_REF_W-1:0] ref3;
+  logic [            15:0][PDET_REF_W-1:0] ref4;
+  logic [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref5;
+  logic [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_hold;
+  logic [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_start;
+  logic [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_beat;
+  tap_t [ TARGET_TAPS-1:0]                 beat_taps;
 
   urn_pdet_ref u_ref (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .target_i   (target_i),
-    .hold_len_i (len_beat),
-    .taps_len_i (len_pipe_q[1]),
-    .ref3_o     (ref3),
-    .ref4_o     (ref4),
-    .ref5_o     (ref5),
-    .ref_hold_o (ref_hold),
-    .taps_o     (beat_taps)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .target_i  (target_i),
+    .hold_len_i(len_beat),
+    .taps_len_i(len_pipe_q[1]),
+    .ref3_o    (ref3),
+    .ref4_o    (ref4),
+    .ref5_o    (ref5),
+    .ref_hold_o(ref_hold),
+    .taps_o    (beat_taps)
   );
 
   // ref_hold already follows len_q, a start selects the configured length
@@ -166,12 +166,12 @@ module urn_pdet
 
   for (genvar h = 0; h < Halves; h++) begin : g_half
     urn_pdet_half u_half (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .bm_i         (bm[4*h+:4]),
-      .steps_i      (half_steps(ctl_q[0].n, h)),
-      .metric_o     (half_metric[h]),
-      .older_o      (half_older[h])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .bm_i    (bm[4*h+:4]),
+      .steps_i (half_steps(ctl_q[0].n, h)),
+      .metric_o(half_metric[h]),
+      .older_o (half_older[h])
     );
   end
 
@@ -207,17 +207,17 @@ module urn_pdet
   logic [LANES-1:0]            deep_bits;
 
   urn_pdet_acs u_acs (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .block_i     (block_metric),
-    .older_i     (block_older),
-    .bits_i      (block_bits),
-    .next_n_i    (ctl_q[1].n),
-    .next_sos_i  (ctl_q[1].mark.sos),
-    .path_o      (path),
-    .best_o      (best_state),
-    .fast_bits_o (fast_bits),
-    .deep_bits_o (deep_bits)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .block_i    (block_metric),
+    .older_i    (block_older),
+    .bits_i     (block_bits),
+    .next_n_i   (ctl_q[1].n),
+    .next_sos_i (ctl_q[1].mark.sos),
+    .path_o     (path),
+    .best_o     (best_state),
+    .fast_bits_o(fast_bits),
+    .deep_bits_o(deep_bits)
   );
 
   // ===========================================================================
@@ -240,15 +240,15 @@ module urn_pdet
   ted_t [LANES-1:0] ted;
 
   urn_pdet_ted u_ted (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .sample_i    (sample_q[2]),
-    .taps_i      (beat_taps),
-    .product_n_i (ctl_q[2].n),
-    .out_n_i     (ctl_q[3].n),
-    .path_i      (path),
-    .best_i      (best_state),
-    .ted_o       (ted)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .sample_i   (sample_q[2]),
+    .taps_i     (beat_taps),
+    .product_n_i(ctl_q[2].n),
+    .out_n_i    (ctl_q[3].n),
+    .path_i     (path),
+    .best_i     (best_state),
+    .ted_o      (ted)
   );
 
   // ===========================================================================

@@ -8,17 +8,17 @@
 module urn_pdet_acs
   import urn_tdmr_pkg::*;
 (
-  input  logic                                              clk_i,
-  input  logic                                              rst_ni,
-  input  logic         [            63:0][PDET_BLOCK_W-1:0] block_i,
-  input  logic         [            63:0][             1:0] older_i,
-  input  logic         [            63:0][       LANES-1:0] bits_i,
-  input  cnt_t                                              next_n_i,
-  input  logic                                              next_sos_i,
-  output logic         [          3:0][       LANES+3:0]   path_o,
-  output logic         [            1:0]                    best_o,
-  output logic         [       LANES-1:0]                   fast_bits_o,
-  output logic         [       LANES-1:0]                   deep_bits_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic [     63:0][PDET_BLOCK_W-1:0] block_i,
+  input  logic [     63:0][             1:0] older_i,
+  input  logic [     63:0][       LANES-1:0] bits_i,
+  input  cnt_t                               next_n_i,
+  input  logic                               next_sos_i,
+  output logic [      3:0][       LANES+3:0] path_o,
+  output logic [      1:0]                   best_o,
+  output logic [LANES-1:0]                   fast_bits_o,
+  output logic [LANES-1:0]                   deep_bits_o
 );
 
   localparam int unsigned States = 4;
@@ -86,7 +86,7 @@ module urn_pdet_acs
   // Best state of the registered metrics
   // ===========================================================================
 
-  logic    [       1:0]            best_state;
+  logic [1:0] best_state;
 
   always_comb begin
     logic [2:0][3:0] later;
@@ -106,8 +106,8 @@ module urn_pdet_acs
   // They are formed from the beat one stage ahead, so each end state has its
   // own register of the sector start and of the states it can be reached from.
   // Kept apart so that synthesis does not merge the copies.
-  (* keep *) logic [States-1:0]             sos_q;
-  logic            [States-1:0][States-1:0] valid_q;
+  (* keep *)logic [States-1:0]             sos_q;
+  logic [States-1:0][States-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,13 +201,7 @@ module urn_pdet_acs
   // context bits first, newest context bit just below lane 0
   always_comb begin
     for (int unsigned s = 0; s < States; s++) begin
-      path_o[s] = {
-        latest_q[s],
-        context_q[s][0],
-        context_q[s][1],
-        context_q[s][2],
-        context_q[s][3]
-      };
+      path_o[s] = {latest_q[s], context_q[s][0], context_q[s][1], context_q[s][2], context_q[s][3]};
     end
   end
 

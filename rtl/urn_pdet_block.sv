@@ -59,12 +59,12 @@ module urn_pdet_block
     diff_t second_sum;
     diff_t second_carry;
     diff_t total;
-    first_sum    = a ^ ~b ^ c;
-    first_carry  = (((a & ~b) | (a & c) | (~b & c)) << 1) | diff_t'(1);
-    second_sum   = first_sum ^ first_carry ^ ~d;
+    first_sum = a ^ ~b ^ c;
+    first_carry = (((a & ~b) | (a & c) | (~b & c)) << 1) | diff_t'(1);
+    second_sum = first_sum ^ first_carry ^ ~d;
     second_carry = (((first_sum & first_carry) | (first_sum & ~d) | (first_carry & ~d)) << 1)
                  | diff_t'(1);
-    total        = second_sum + second_carry;
+    total = second_sum + second_carry;
     return total[PDET_BLOCK_W];
   endfunction
 
@@ -91,16 +91,16 @@ module urn_pdet_block
         // candidates through middle state m
         for (int unsigned m = 0; m < 4; m++) begin
           logic [3:0] middle;
-          middle       = {first_older_i[h][m], m[1:0]};
-          first[m]     = diff_t'(first_metric_i[h][m]);
-          second[m]    = diff_t'(second_metric_i[middle][e]);
-          sum[m]       = PDET_BLOCK_W'(first_metric_i[h][m]) + PDET_BLOCK_W'(second_metric_i[middle][e]);
+          middle = {first_older_i[h][m], m[1:0]};
+          first[m] = diff_t'(first_metric_i[h][m]);
+          second[m] = diff_t'(second_metric_i[middle][e]);
+          sum[m] = PDET_BLOCK_W'(first_metric_i[h][m]) + PDET_BLOCK_W'(second_metric_i[middle][e]);
           end_older[m] = second_older_i[middle][e];
-          bits[m]      = {
+          bits[m] = {
             half_bits(second_steps_i, {second_older_i[middle][e], e[1:0]}),
             half_bits(first_steps_i, {first_older_i[h][m], m[1:0]})
           };
-          valid[m]     = reachable(first_steps_i, h[1:0], m[1:0]) &&
+          valid[m] = reachable(first_steps_i, h[1:0], m[1:0]) &&
             reachable(second_steps_i, m[1:0], e[1:0]);
         end
 

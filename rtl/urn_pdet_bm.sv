@@ -12,7 +12,7 @@ module urn_pdet_bm
   input  logic                                                             rst_ni,
   input  comb_sample_t [       LANES-1:0]                                  sample_i,
   input  logic         [       LANES-1:0]                                  lane_on_i,
-  input  logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0]                  ref_i,
+  input  logic         [PDET_WINDOWS-1:0][  PDET_REF_W-1:0]                ref_i,
   output logic         [       LANES-1:0][PDET_WINDOWS-1:0][PDET_BM_W-1:0] bm_o
 );
 

@@ -71,7 +71,7 @@ module urn_pdet_half
             later[i][j] = full[j] < full[i];
           end
         end
-        full_best  = pdet_winner(later);
+        full_best = pdet_winner(later);
 
         // three steps, newest older bit from the context
         three_zero = path[{h[3:0], 1'b0, e[1:0], 1'b0}];

@@ -8,16 +8,16 @@
 module urn_pdet_ref
   import urn_tdmr_pkg::*;
 (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
-  input  tap_t         [ TARGET_TAPS-1:0]                 target_i,
-  input  logic         [             1:0]                 hold_len_i,
-  input  logic         [             1:0]                 taps_len_i,
-  output logic         [             7:0][PDET_REF_W-1:0] ref3_o,
-  output logic         [            15:0][PDET_REF_W-1:0] ref4_o,
-  output logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref5_o,
-  output logic         [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_hold_o,
-  output tap_t         [ TARGET_TAPS-1:0]                 taps_o
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  tap_t [ TARGET_TAPS-1:0]                 target_i,
+  input  logic [             1:0]                 hold_len_i,
+  input  logic [             1:0]                 taps_len_i,
+  output logic [             7:0][PDET_REF_W-1:0] ref3_o,
+  output logic [            15:0][PDET_REF_W-1:0] ref4_o,
+  output logic [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref5_o,
+  output logic [PDET_WINDOWS-1:0][PDET_REF_W-1:0] ref_hold_o,
+  output tap_t [ TARGET_TAPS-1:0]                 taps_o
 );
 
   // ===========================================================================

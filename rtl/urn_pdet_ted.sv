@@ -8,15 +8,15 @@
 module urn_pdet_ted
   import urn_tdmr_pkg::*;
 (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  comb_sample_t [      LANES-1:0]                 sample_i,
-  input  tap_t         [TARGET_TAPS-1:0]                 taps_i,
-  input  cnt_t                                           product_n_i,
-  input  cnt_t                                           out_n_i,
-  input  logic         [            3:0][LANES+3:0]      path_i,
-  input  logic         [            1:0]                 best_i,
-  output ted_t         [      LANES-1:0]                 ted_o
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  input  comb_sample_t [      LANES-1:0]            sample_i,
+  input  tap_t         [TARGET_TAPS-1:0]            taps_i,
+  input  cnt_t                                      product_n_i,
+  input  cnt_t                                      out_n_i,
+  input  logic         [            3:0][LANES+3:0] path_i,
+  input  logic         [            1:0]            best_i,
+  output ted_t         [      LANES-1:0]            ted_o
 );
 
   localparam int unsigned States = 4;
@@ -40,10 +40,9 @@ module urn_pdet_ted
 
   // y r' - y' r from the tap products and the decision bits of both windows.
   // A complemented product takes its +1 in the last word.
-  function automatic words_t signed_sum(input prod_t [Taps-1:0] lead_i,
-                                        input logic [WindowW-1:0] lead_window_i,
-                                        input prod_t [Taps-1:0] lag_i,
-                                        input logic [WindowW-1:0] lag_window_i);
+  function automatic words_t signed_sum(
+    input prod_t [Taps-1:0] lead_i, input logic [WindowW-1:0] lead_window_i,
+    input prod_t [Taps-1:0] lag_i, input logic [WindowW-1:0] lag_window_i);
     words_t      word;
     int unsigned ones;
     ones = 0;
@@ -61,11 +60,11 @@ module urn_pdet_ted
   // Stage 4: products of samples and taps
   // ===========================================================================
 
-  comb_sample_t                        last_sample_q;
-  tap_t         [Taps-1:0]             last_taps_q;
-  prod_t        [LANES-1:0][Taps-1:0]  product_q;
-  prod_t        [Taps-1:0]             last_product_q;
-  prod_t        [Taps-1:0]             first_product_q;
+  comb_sample_t                       last_sample_q;
+  tap_t         [ Taps-1:0]           last_taps_q;
+  prod_t        [LANES-1:0][Taps-1:0] product_q;
+  prod_t        [ Taps-1:0]           last_product_q;
+  prod_t        [ Taps-1:0]           first_product_q;
 
   // The latest beat with lanes lends lane 0 its predecessor, the sample with
   // this beat's taps and its own taps with this beat's first sample.

@@ -4,16 +4,16 @@
 // =============================================================================
 
 module urn_ram_1p #(
-  parameter int unsigned DEPTH = 512,
-  parameter int unsigned WIDTH = 32,
+  parameter  int unsigned DEPTH  = 512,
+  parameter  int unsigned WIDTH  = 32,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              req_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   // Read data is valid on the cycle after the request and holds until the next read.
@@ -21,12 +21,12 @@ module urn_ram_1p #(
   if (DEPTH == 512 && WIDTH == 32) begin : g_zone
 
     // two fakeram7_256x32 stacked on the top address bit
-    logic [1:0]        bank_ce;
-    logic [31:0]       bank_rd [2];
-    logic              bank_sel_q;
+    logic [ 1:0] bank_ce;
+    logic [31:0] bank_rd    [2];
+    logic        bank_sel_q;
 
     assign bank_ce[0] = req_i && !addr_i[8];
-    assign bank_ce[1] = req_i &&  addr_i[8];
+    assign bank_ce[1] = req_i && addr_i[8];
 
     for (genvar b = 0; b < 2; b++) begin : g_bank
       fakeram7_256x32 u_macro (
@@ -64,7 +64,7 @@ module urn_ram_1p #(
   end else begin : g_flops
 
     // small arrays stay in flops
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
       if (req_i) begin
@@ -76,12 +76,12 @@ module urn_ram_1p #(
       end
     end
 
-    `ifndef SYNTHESIS
+`ifndef SYNTHESIS
     initial begin
       assert (DEPTH * WIDTH <= 4096)
-        else $error("%m: %0d x %0d has no macro mapping", DEPTH, WIDTH);
+      else $error("%m: %0d x %0d has no macro mapping", DEPTH, WIDTH);
     end
-    `endif
+`endif
 
   end
 

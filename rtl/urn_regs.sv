@@ -10,90 +10,90 @@ module urn_regs
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  logic                                          psel_i,
-  input  logic                                          penable_i,
-  input  logic                                          pwrite_i,
-  input  logic           [11:0]                         paddr_i,
-  input  logic           [31:0]                         pwdata_i,
-  input  logic           [3:0]                          pstrb_i,
-  input  logic           [2:0]                          pprot_i,
-  output logic           [31:0]                         prdata_o,
-  output logic                                          pready_o,
-  output logic                                          pslverr_o,
-  input  logic           [ZONE_W-1:0]                   zone_i,
-  input  logic                                          rd_gate_i,
-  input  logic                                          start_i,
-  input  logic                                          sos_i,
-  input  urn_event_t                                    events_i,
-  input  urn_seq_state_e                                seq_state_i,
-  input  urn_mon_result_t                               mon_i,
-  input  coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
-  input  tap_t           [TARGET_TAPS-1:0]              target_i,
-  input  ofs_t           [NUM_READERS-1:0]              ofs_i,
-  input  logic           [READER_W-1:0]                 home_i,
-  input  logic           [READER_W-1:0]                 track_anchor_i,
-  input  urn_cap_status_t                               cap_status_i,
-  input  logic           [CAP_W-1:0]                    cap_rdata_i,
-  output urn_cap_ctl_t                                  cap_ctl_o,
-  output urn_sector_cfg_t                               sector_cfg_o,
-  output logic                                          enable_o,
-  output logic                                          zone_ready_o,
-  output logic                                          zone_valid_o,
-  output logic           [NUM_READERS-1:0]              reader_mask_o,
-  output coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_o,
-  output logic                                          irq_o
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  input  logic                                            psel_i,
+  input  logic                                            penable_i,
+  input  logic                                            pwrite_i,
+  input  logic            [           11:0]               paddr_i,
+  input  logic            [           31:0]               pwdata_i,
+  input  logic            [            3:0]               pstrb_i,
+  input  logic            [            2:0]               pprot_i,
+  output logic            [           31:0]               prdata_o,
+  output logic                                            pready_o,
+  output logic                                            pslverr_o,
+  input  logic            [     ZONE_W-1:0]               zone_i,
+  input  logic                                            rd_gate_i,
+  input  logic                                            start_i,
+  input  logic                                            sos_i,
+  input  urn_event_t                                      events_i,
+  input  urn_seq_state_e                                  seq_state_i,
+  input  urn_mon_result_t                                 mon_i,
+  input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
+  input  tap_t            [TARGET_TAPS-1:0]               target_i,
+  input  ofs_t            [NUM_READERS-1:0]               ofs_i,
+  input  logic            [   READER_W-1:0]               home_i,
+  input  logic            [   READER_W-1:0]               track_anchor_i,
+  input  urn_cap_status_t                                 cap_status_i,
+  input  logic            [      CAP_W-1:0]               cap_rdata_i,
+  output urn_cap_ctl_t                                    cap_ctl_o,
+  output urn_sector_cfg_t                                 sector_cfg_o,
+  output logic                                            enable_o,
+  output logic                                            zone_ready_o,
+  output logic                                            zone_valid_o,
+  output logic            [NUM_READERS-1:0]               reader_mask_o,
+  output coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_o,
+  output logic                                            irq_o
 );
 
   // ===========================================================================
   // Register map, word addresses
   // ===========================================================================
 
-  localparam int unsigned AW       = 10;
-  localparam int unsigned WordW    = $clog2(ZONE_WORDS);
+  localparam int unsigned AW = 10;
+  localparam int unsigned WordW = $clog2(ZONE_WORDS);
 
-  localparam logic [AW-1:0] AddrInfo       = 10'h000;
-  localparam logic [AW-1:0] AddrCtrl       = 10'h001;
-  localparam logic [AW-1:0] AddrCmd        = 10'h002;
-  localparam logic [AW-1:0] AddrStatus     = 10'h003;
-  localparam logic [AW-1:0] AddrSticky     = 10'h004;
-  localparam logic [AW-1:0] AddrIntStatus  = 10'h005;
-  localparam logic [AW-1:0] AddrIntEnable  = 10'h006;
-  localparam logic [AW-1:0] AddrStage      = 10'h007;
-  localparam logic [AW-1:0] AddrSectorFmt  = 10'h008;
-  localparam logic [AW-1:0] AddrSyncPat    = 10'h009;
+  localparam logic [AW-1:0] AddrInfo = 10'h000;
+  localparam logic [AW-1:0] AddrCtrl = 10'h001;
+  localparam logic [AW-1:0] AddrCmd = 10'h002;
+  localparam logic [AW-1:0] AddrStatus = 10'h003;
+  localparam logic [AW-1:0] AddrSticky = 10'h004;
+  localparam logic [AW-1:0] AddrIntStatus = 10'h005;
+  localparam logic [AW-1:0] AddrIntEnable = 10'h006;
+  localparam logic [AW-1:0] AddrStage = 10'h007;
+  localparam logic [AW-1:0] AddrSectorFmt = 10'h008;
+  localparam logic [AW-1:0] AddrSyncPat = 10'h009;
   localparam logic [AW-1:0] AddrSyncWindow = 10'h00A;
-  localparam logic [AW-1:0] AddrDataLen    = 10'h00B;
-  localparam logic [AW-1:0] AddrTaCount0   = 10'h010;
-  localparam logic [AW-1:0] AddrDropCount  = 10'h013;
-  localparam logic [AW-1:0] AddrSatCount   = 10'h014;
-  localparam logic [AW-1:0] AddrMonMse     = 10'h018;
-  localparam logic [AW-1:0] AddrMonPower   = 10'h019;
-  localparam logic [AW-1:0] AddrMonSnr     = 10'h01A;
-  localparam logic [AW-1:0] AddrOffset0    = 10'h01C;
-  localparam logic [AW-1:0] AddrCapCtrl    = 10'h020;
-  localparam logic [AW-1:0] AddrCapStatus  = 10'h021;
-  localparam logic [AW-1:0] AddrCapAddr    = 10'h022;
-  localparam logic [AW-1:0] AddrCapData0   = 10'h023;
+  localparam logic [AW-1:0] AddrDataLen = 10'h00B;
+  localparam logic [AW-1:0] AddrTaCount0 = 10'h010;
+  localparam logic [AW-1:0] AddrDropCount = 10'h013;
+  localparam logic [AW-1:0] AddrSatCount = 10'h014;
+  localparam logic [AW-1:0] AddrMonMse = 10'h018;
+  localparam logic [AW-1:0] AddrMonPower = 10'h019;
+  localparam logic [AW-1:0] AddrMonSnr = 10'h01A;
+  localparam logic [AW-1:0] AddrOffset0 = 10'h01C;
+  localparam logic [AW-1:0] AddrCapCtrl = 10'h020;
+  localparam logic [AW-1:0] AddrCapStatus = 10'h021;
+  localparam logic [AW-1:0] AddrCapAddr = 10'h022;
+  localparam logic [AW-1:0] AddrCapData0 = 10'h023;
   localparam logic [AW-1:0] AddrTargetSnap = 10'h1A0;
 
   // range bases on the upper address bits
-  localparam logic [2:0]    PresetBase     = 3'b010;     // 0x400 to 0x5FF
-  localparam logic [4:0]    SnapBase       = 5'b01100;   // 0x600 to 0x67F
+  localparam logic [2:0] PresetBase = 3'b010;  // 0x400 to 0x5FF
+  localparam logic [4:0] SnapBase = 5'b01100;  // 0x600 to 0x67F
 
-  localparam logic [15:0]   MapVersion     = 16'd1;
+  localparam logic [15:0] MapVersion = 16'd1;
 
   // command bits
-  localparam int unsigned   CmdCommit      = 0;
-  localparam int unsigned   CmdSnapshot    = 1;
-  localparam int unsigned   CmdPresetReq   = 2;
-  localparam int unsigned   CmdClear       = 3;
-  localparam int unsigned   CmdDiscard     = 4;
-  localparam int unsigned   CmdCapArm      = 5;
-  localparam int unsigned   CmdCapStop     = 6;
+  localparam int unsigned CmdCommit = 0;
+  localparam int unsigned CmdSnapshot = 1;
+  localparam int unsigned CmdPresetReq = 2;
+  localparam int unsigned CmdClear = 3;
+  localparam int unsigned CmdDiscard = 4;
+  localparam int unsigned CmdCapArm = 5;
+  localparam int unsigned CmdCapStop = 6;
 
-  localparam int unsigned   CapWords       = 5;
+  localparam int unsigned CapWords = 5;
 
   // ===========================================================================
   // APB state
@@ -108,72 +108,72 @@ module urn_regs
     APB_DROP   = 3'd5
   } apb_state_e;
 
-  apb_state_e      apb_state_q;
-  logic [AW-1:0]   addr_q;
-  logic            write_q;
-  logic [31:0]     wdata_q;
-  logic [3:0]      strb_q;
-  logic            abandon_q;
-  logic            abandon;
-  logic            burst_done_q;
-  logic            pready_q;
-  logic            pslverr_q;
-  logic [31:0]     prdata_q;
+  apb_state_e          apb_state_q;
+  logic       [AW-1:0] addr_q;
+  logic                write_q;
+  logic       [  31:0] wdata_q;
+  logic       [   3:0] strb_q;
+  logic                abandon_q;
+  logic                abandon;
+  logic                burst_done_q;
+  logic                pready_q;
+  logic                pslverr_q;
+  logic       [  31:0] prdata_q;
 
-  logic [AW-1:0]   addr;
-  logic [31:0]     byte_mask;
-  logic            start;
-  logic            decode;
-  logic            done;
-  logic            wr_fire;
+  logic [AW-1:0] addr;
+  logic [  31:0] byte_mask;
+  logic          start;
+  logic          decode;
+  logic          done;
+  logic          wr_fire;
 
   // ===========================================================================
   // Register state
   // ===========================================================================
 
-  urn_glb_cfg_t    shadow_q;
-  urn_glb_cfg_t    glb_q;
-  logic                             commit_copy_q;
-  logic                             preset_pending_q;
-  logic                             first_q;
-  urn_sector_cfg_t                  active_q;
-  urn_sector_cfg_t                  next_cfg;
-  logic            [31:0]           coef_data;
+  urn_glb_cfg_t           shadow_q;
+  urn_glb_cfg_t           glb_q;
+  logic                   commit_copy_q;
+  logic                   preset_pending_q;
+  logic                   first_q;
+  urn_sector_cfg_t        active_q;
+  urn_sector_cfg_t        next_cfg;
+  logic            [31:0] coef_data;
 
   // status and counters
-  logic [EVENT_W-1:0]                 event_bits;
-  logic [EVENT_W-1:0]                 sticky;
-  logic [EVENT_W-1:0]                 int_status;
-  logic [EVENT_W-1:0]                 int_enable;
-  logic [NUM_READERS-1:0]             dead;
-  logic [NUM_READERS-1:0][31:0]       ta_count;
-  logic [31:0]                        drop_count;
-  logic [31:0]                        sat_count;
+  logic [    EVENT_W-1:0]       event_bits;
+  logic [    EVENT_W-1:0]       sticky;
+  logic [    EVENT_W-1:0]       int_status;
+  logic [    EVENT_W-1:0]       int_enable;
+  logic [NUM_READERS-1:0]       dead;
+  logic [NUM_READERS-1:0][31:0] ta_count;
+  logic [           31:0]       drop_count;
+  logic [           31:0]       sat_count;
 
   // zone table
-  logic                  stage_we;
-  logic                  discard;
-  logic                  burst_start;
-  logic                  commit;
-  logic                  zone_rd;
-  logic                  zone_rd_grant;
-  logic                  zone_rd_got_q;
-  logic [31:0]           zone_rd_data;
-  logic                  burst_busy;
-  logic                  burst_last;
-  logic [ZONE_W-1:0]     stage_zone;
-  logic [ZONE_WORDS-1:0] stage_mask;
-  urn_zone_cfg_t         copy;
-  logic [ZONE_W-1:0]     copy_zone;
-  logic                  copy_valid;
+  logic                           stage_we;
+  logic                           discard;
+  logic                           burst_start;
+  logic                           commit;
+  logic                           zone_rd;
+  logic                           zone_rd_grant;
+  logic                           zone_rd_got_q;
+  logic          [          31:0] zone_rd_data;
+  logic                           burst_busy;
+  logic                           burst_last;
+  logic          [    ZONE_W-1:0] stage_zone;
+  logic          [ZONE_WORDS-1:0] stage_mask;
+  urn_zone_cfg_t                  copy;
+  logic          [    ZONE_W-1:0] copy_zone;
+  logic                           copy_valid;
 
   // capture buffer
-  urn_cap_cfg_t          cap_cfg_q;
-  logic [CAP_ADDR_W-1:0] cap_addr_q;
-  logic [EVENT_W-1:0]    cap_events_q;
-  logic                  cap_busy;
-  logic                  cap_arm;
-  logic                  cap_stop;
+  urn_cap_cfg_t                  cap_cfg_q;
+  logic         [CAP_ADDR_W-1:0] cap_addr_q;
+  logic         [   EVENT_W-1:0] cap_events_q;
+  logic                          cap_busy;
+  logic                          cap_arm;
+  logic                          cap_stop;
 
   // ===========================================================================
   // Address decode
@@ -205,14 +205,16 @@ module urn_regs
   always_comb begin
     case (addr)
       AddrCtrl, AddrCmd, AddrSticky, AddrIntStatus, AddrIntEnable, AddrSectorFmt,
-      AddrSyncPat, AddrSyncWindow, AddrDataLen, AddrCapCtrl, AddrCapAddr: addr_writable = 1'b1;
+      AddrSyncPat, AddrSyncWindow, AddrDataLen, AddrCapCtrl, AddrCapAddr:
+      addr_writable = 1'b1;
       default: addr_writable = addr_preset || addr_zone;
     endcase
     case (addr)
       AddrInfo, AddrStatus, AddrStage, AddrTaCount0, AddrTaCount0 + 10'd1,
       AddrTaCount0 + 10'd2, AddrDropCount, AddrSatCount, AddrMonMse, AddrMonPower,
       AddrMonSnr, AddrOffset0, AddrOffset0 + 10'd1, AddrOffset0 + 10'd2,
-      AddrCapStatus: addr_mapped = 1'b1;
+      AddrCapStatus:
+      addr_mapped = 1'b1;
       default: addr_mapped = addr_writable || addr_snap || addr_target_snap || addr_cap_data;
     endcase
   end
@@ -230,8 +232,9 @@ module urn_regs
   logic [31:0] read_data;
 
   assign ctrl_image = {12'd0, shadow_q.mon_window, 2'd0, shadow_q.freeze, 7'd0, shadow_q.enable};
-  assign fmt_image  = {3'd0, shadow_q.sync_tol, 2'd0, shadow_q.sync_len, 4'd0,
-                       shadow_q.preamble_len};
+  assign fmt_image = {
+    3'd0, shadow_q.sync_tol, 2'd0, shadow_q.sync_len, 4'd0, shadow_q.preamble_len
+  };
 
   // read gate as the input registers sampled it
   logic rd_gate_q;
@@ -244,15 +247,46 @@ module urn_regs
     end
   end
 
-  assign status_image = {track_anchor_i, home_i, 3'd0, preset_pending_q, 3'd0, active_q.zone_idx,
-                         3'd0, copy_zone, glb_q.enable, rd_gate_q, copy_valid, zone_ready_o, 1'b0,
-                         seq_state_i};
+  assign status_image = {
+    track_anchor_i,
+    home_i,
+    3'd0,
+    preset_pending_q,
+    3'd0,
+    active_q.zone_idx,
+    3'd0,
+    copy_zone,
+    glb_q.enable,
+    rd_gate_q,
+    copy_valid,
+    zone_ready_o,
+    1'b0,
+    seq_state_i
+  };
 
-  assign cap_ctrl_image   = {8'd0, cap_cfg_q.stop_en, 2'd0, cap_cfg_q.stop_sel, cap_cfg_q.start_en,
-                             2'd0, cap_cfg_q.start_sel, 1'b0, cap_cfg_q.err_shift, 2'd0,
-                             cap_cfg_q.wrap, cap_cfg_q.source};
-  assign cap_status_image = {4'd0, cap_status_i.count, 1'b0, cap_status_i.oldest,
-                             cap_status_i.wrapped, 1'b0, cap_status_i.state};
+  assign cap_ctrl_image = {
+    8'd0,
+    cap_cfg_q.stop_en,
+    2'd0,
+    cap_cfg_q.stop_sel,
+    cap_cfg_q.start_en,
+    2'd0,
+    cap_cfg_q.start_sel,
+    1'b0,
+    cap_cfg_q.err_shift,
+    2'd0,
+    cap_cfg_q.wrap,
+    cap_cfg_q.source
+  };
+  assign cap_status_image = {
+    4'd0,
+    cap_status_i.count,
+    1'b0,
+    cap_status_i.oldest,
+    cap_status_i.wrapped,
+    1'b0,
+    cap_status_i.state
+  };
 
   // word of the record read from the capture RAM, the last one padded
   always_comb begin
@@ -321,8 +355,8 @@ module urn_regs
 
   // A master that lets go in a wait state gets no ready, and its transfer
   // changes nothing unless it is a commit burst already under way.
-  assign abandon   = abandon_q || !psel_i || !penable_i;
-  assign wr_fire   = done && write_q && !pslverr_q && !burst_done_q;
+  assign abandon = abandon_q || !psel_i || !penable_i;
+  assign wr_fire = done && write_q && !pslverr_q && !burst_done_q;
 
   logic start_err;
   logic start_zone_rd;
@@ -342,7 +376,7 @@ module urn_regs
   end
 
   assign start_zone_rd = decode && !write_q && addr_zone;
-  assign start_cap_rd  = decode && !write_q && addr_cap_data && !cap_busy;
+  assign start_cap_rd = decode && !write_q && addr_cap_data && !cap_busy;
   assign start_burst   = decode && write_q && (addr == AddrCmd) && strb_q[0]
                          && wdata_q[CmdCommit] && !wdata_q[CmdDiscard] && (stage_mask != '0);
 
@@ -440,15 +474,15 @@ module urn_regs
   // Write strobes
   // ===========================================================================
 
-  logic [31:0] write_image;
-  logic [31:0] cmd_bits;
-  logic        commit_fire;
-  logic        snap_fire;
-  logic        preset_req_fire;
-  logic        clear_fire;
+  logic [       31:0] write_image;
+  logic [       31:0] cmd_bits;
+  logic               commit_fire;
+  logic               snap_fire;
+  logic               preset_req_fire;
+  logic               clear_fire;
   logic [EVENT_W-1:0] sticky_clear;
   logic [EVENT_W-1:0] int_clear;
-  logic        int_enable_we;
+  logic               int_enable_we;
 
   // The command bits of a commit burst act when the burst ends, whatever the
   // master has done meanwhile, so the table is never left without its commit.
@@ -486,12 +520,12 @@ module urn_regs
   logic [31:0] cap_ctrl_write;
   logic [31:0] cap_addr_write;
 
-  assign ctrl_write    = merge(ctrl_image, wdata_q, byte_mask);
-  assign fmt_write     = merge(fmt_image, wdata_q, byte_mask);
-  assign pattern_write = merge(shadow_q.sync_pattern, wdata_q, byte_mask);
-  assign window_write  = merge(32'(shadow_q.sync_window), wdata_q, byte_mask);
-  assign length_write  = merge(32'(shadow_q.data_len), wdata_q, byte_mask);
-  assign enable_write  = merge(32'(int_enable), wdata_q, byte_mask);
+  assign ctrl_write     = merge(ctrl_image, wdata_q, byte_mask);
+  assign fmt_write      = merge(fmt_image, wdata_q, byte_mask);
+  assign pattern_write  = merge(shadow_q.sync_pattern, wdata_q, byte_mask);
+  assign window_write   = merge(32'(shadow_q.sync_window), wdata_q, byte_mask);
+  assign length_write   = merge(32'(shadow_q.data_len), wdata_q, byte_mask);
+  assign enable_write   = merge(32'(int_enable), wdata_q, byte_mask);
   assign cap_ctrl_write = merge(cap_ctrl_image, wdata_q, byte_mask);
   assign cap_addr_write = merge(32'(cap_addr_q), wdata_q, byte_mask);
   assign preset_write   = merge(read_data, wdata_q, byte_mask);
@@ -515,7 +549,7 @@ module urn_regs
         AddrSyncPat:    shadow_q.sync_pattern <= pattern_write;
         AddrSyncWindow: shadow_q.sync_window <= window_write[11:0];
         AddrDataLen:    shadow_q.data_len <= length_write[19:0];
-        default: ;
+        default:        ;
       endcase
     end
   end
@@ -561,39 +595,39 @@ module urn_regs
   // Zone table
   // ===========================================================================
 
-  assign stage_we    = wr_fire && addr_q[AW-1];
+  assign stage_we = wr_fire && addr_q[AW-1];
   assign burst_start = start_burst;
-  assign commit      = commit_fire;
+  assign commit = commit_fire;
   assign zone_rd     = start_zone_rd
                        || ((apb_state_q == APB_ZREAD) && !addr_q_cap_data && !zone_rd_got_q);
 
   urn_zone #(
-    .NUM_READERS (NUM_READERS)
+    .NUM_READERS(NUM_READERS)
   ) u_zone (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .zone_i           (zone_i),
-    .stage_we_i       (stage_we),
-    .stage_zone_i     (addr_q[AW-2:WordW]),
-    .stage_word_i     (addr_q[WordW-1:0]),
-    .stage_data_i     (wdata_q),
-    .discard_i        (discard),
-    .burst_start_i    (burst_start),
-    .commit_i         (commit),
-    .apb_rd_i         (zone_rd),
-    .apb_rd_zone_i    (addr[AW-2:WordW]),
-    .apb_rd_word_i    (addr[WordW-1:0]),
-    .apb_rd_grant_o   (zone_rd_grant),
-    .apb_rd_data_o    (zone_rd_data),
-    .burst_busy_o     (burst_busy),
-    .burst_last_o     (burst_last),
-    .stage_zone_o     (stage_zone),
-    .stage_mask_o     (stage_mask),
-    .copy_o           (copy),
-    .copy_zone_o      (copy_zone),
-    .copy_valid_o     (copy_valid),
-    .copy_committed_o (zone_valid_o),
-    .zone_ready_o     (zone_ready_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .zone_i          (zone_i),
+    .stage_we_i      (stage_we),
+    .stage_zone_i    (addr_q[AW-2:WordW]),
+    .stage_word_i    (addr_q[WordW-1:0]),
+    .stage_data_i    (wdata_q),
+    .discard_i       (discard),
+    .burst_start_i   (burst_start),
+    .commit_i        (commit),
+    .apb_rd_i        (zone_rd),
+    .apb_rd_zone_i   (addr[AW-2:WordW]),
+    .apb_rd_word_i   (addr[WordW-1:0]),
+    .apb_rd_grant_o  (zone_rd_grant),
+    .apb_rd_data_o   (zone_rd_data),
+    .burst_busy_o    (burst_busy),
+    .burst_last_o    (burst_last),
+    .stage_zone_o    (stage_zone),
+    .stage_mask_o    (stage_mask),
+    .copy_o          (copy),
+    .copy_zone_o     (copy_zone),
+    .copy_valid_o    (copy_valid),
+    .copy_committed_o(zone_valid_o),
+    .zone_ready_o    (zone_ready_o)
   );
 
   // ===========================================================================
@@ -635,33 +669,32 @@ module urn_regs
     end
   end
 
-  assign reader_mask_o = sector_cfg_o.zone.reader_en[NUM_READERS-1:0]
-                         & ~dead;
+  assign reader_mask_o = sector_cfg_o.zone.reader_en[NUM_READERS-1:0] & ~dead;
 
   // ===========================================================================
   // Preset bank and coefficient snapshot
   // ===========================================================================
 
   urn_regs_coef #(
-    .NUM_READERS (NUM_READERS)
+    .NUM_READERS(NUM_READERS)
   ) u_coef (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .wr_i          (preset_we),
-    .wr_word_i     (addr_q[6:0]),
-    .wr_data_i     (preset_write),
-    .commit_i      (commit_copy_q),
-    .snap_i        (snap_fire),
-    .coef_i        (coef_i),
-    .target_i      (target_i),
-    .sos_i         (sos_i),
-    .preset_sel_i  (copy.preset_sel),
-    .rd_preset_i   (addr_preset),
-    .rd_snap_i     (addr_snap),
-    .rd_target_i   (addr_target_snap),
-    .rd_word_i     (addr[6:0]),
-    .rd_data_o     (coef_data),
-    .preset_coef_o (preset_coef_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .wr_i         (preset_we),
+    .wr_word_i    (addr_q[6:0]),
+    .wr_data_i    (preset_write),
+    .commit_i     (commit_copy_q),
+    .snap_i       (snap_fire),
+    .coef_i       (coef_i),
+    .target_i     (target_i),
+    .sos_i        (sos_i),
+    .preset_sel_i (copy.preset_sel),
+    .rd_preset_i  (addr_preset),
+    .rd_snap_i    (addr_snap),
+    .rd_target_i  (addr_target_snap),
+    .rd_word_i    (addr[6:0]),
+    .rd_data_o    (coef_data),
+    .preset_coef_o(preset_coef_o)
   );
 
   // ===========================================================================
@@ -669,26 +702,26 @@ module urn_regs
   // ===========================================================================
 
   urn_regs_event #(
-    .NUM_READERS (NUM_READERS)
+    .NUM_READERS(NUM_READERS)
   ) u_event (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .events_i        (events_i),
-    .mon_valid_i     (mon_i.valid),
-    .sticky_clear_i  (sticky_clear),
-    .int_clear_i     (int_clear),
-    .int_enable_we_i (int_enable_we),
-    .int_enable_i    (enable_write[EVENT_W-1:0]),
-    .count_clear_i   (clear_fire),
-    .events_o        (event_bits),
-    .sticky_o        (sticky),
-    .int_status_o    (int_status),
-    .int_enable_o    (int_enable),
-    .dead_o          (dead),
-    .ta_count_o      (ta_count),
-    .drop_count_o    (drop_count),
-    .sat_count_o     (sat_count),
-    .irq_o           (irq_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .events_i       (events_i),
+    .mon_valid_i    (mon_i.valid),
+    .sticky_clear_i (sticky_clear),
+    .int_clear_i    (int_clear),
+    .int_enable_we_i(int_enable_we),
+    .int_enable_i   (enable_write[EVENT_W-1:0]),
+    .count_clear_i  (clear_fire),
+    .events_o       (event_bits),
+    .sticky_o       (sticky),
+    .int_status_o   (int_status),
+    .int_enable_o   (int_enable),
+    .dead_o         (dead),
+    .ta_count_o     (ta_count),
+    .drop_count_o   (drop_count),
+    .sat_count_o    (sat_count),
+    .irq_o          (irq_o)
   );
 
   // ===========================================================================
@@ -744,7 +777,7 @@ module urn_regs
   `URN_ASSERT(cfg_holds, !sos_i |-> $stable(sector_cfg_o))
   `URN_ASSERT_KNOWN(pready_known, pready_o)
   `URN_COVER(commit_in_start, commit_fire && sos_i)
-  `URN_ASSERT(anchors_in_range, home_i < (READER_W)'(NUM_READERS)
-              && track_anchor_i < (READER_W)'(NUM_READERS))
+  `URN_ASSERT(anchors_in_range,
+              home_i < (READER_W)'(NUM_READERS) && track_anchor_i < (READER_W)'(NUM_READERS))
 
 endmodule

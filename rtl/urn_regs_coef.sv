@@ -10,43 +10,43 @@ module urn_regs_coef
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  logic                                           wr_i,
-  input  logic           [6:0]                           wr_word_i,
-  input  logic           [31:0]                          wr_data_i,
-  input  logic                                           commit_i,
-  input  logic                                           snap_i,
-  input  coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
-  input  tap_t           [TARGET_TAPS-1:0]               target_i,
-  input  logic                                           sos_i,
-  input  logic           [PRESET_W-1:0]                  preset_sel_i,
-  input  logic                                           rd_preset_i,
-  input  logic                                           rd_snap_i,
-  input  logic                                           rd_target_i,
-  input  logic           [6:0]                           rd_word_i,
-  output logic           [31:0]                          rd_data_o,
-  output coef_t          [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_o
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  wr_i,
+  input  logic  [            6:0]               wr_word_i,
+  input  logic  [           31:0]               wr_data_i,
+  input  logic                                  commit_i,
+  input  logic                                  snap_i,
+  input  coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
+  input  tap_t  [TARGET_TAPS-1:0]               target_i,
+  input  logic                                  sos_i,
+  input  logic  [   PRESET_W-1:0]               preset_sel_i,
+  input  logic                                  rd_preset_i,
+  input  logic                                  rd_snap_i,
+  input  logic                                  rd_target_i,
+  input  logic  [            6:0]               rd_word_i,
+  output logic  [           31:0]               rd_data_o,
+  output coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_o
 );
 
-  localparam int unsigned PairW   = $clog2(FIR_TAPS / 2);
+  localparam int unsigned PairW = $clog2(FIR_TAPS / 2);
   localparam int unsigned ReaderW = 2;
-  localparam int unsigned RdrW    = $clog2(NUM_READERS);
+  localparam int unsigned RdrW = $clog2(NUM_READERS);
 
   // ===========================================================================
   // Preset bank, shadow then committed
   // ===========================================================================
 
-  coef_t            preset_shadow_q [PRESETS][NUM_READERS][FIR_TAPS];
-  coef_t            preset_q        [PRESETS][NUM_READERS][FIR_TAPS];
-  coef_t            [NUM_READERS-1:0][FIR_TAPS-1:0] active_preset_q;
+  coef_t                                 preset_shadow_q [PRESETS][NUM_READERS][FIR_TAPS];
+  coef_t                                 preset_q        [PRESETS][NUM_READERS][FIR_TAPS];
+  coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] active_preset_q;
 
-  logic [1:0]       preset_set;
-  logic [RdrW-1:0]  preset_reader;
-  logic [PairW-1:0] preset_pair;
-  logic             preset_we;
-  coef_t            preset_even;
-  coef_t            preset_odd;
+  logic  [      1:0] preset_set;
+  logic  [ RdrW-1:0] preset_reader;
+  logic  [PairW-1:0] preset_pair;
+  logic              preset_we;
+  coef_t             preset_even;
+  coef_t             preset_odd;
 
   assign preset_even   = coef_t'(wr_data_i[11:0]);
   assign preset_odd    = coef_t'(wr_data_i[27:16]);
@@ -115,8 +115,8 @@ module urn_regs_coef
 
   always_comb begin
     logic [ReaderW-1:0] reader;
-    logic [PairW-1:0]   pair;
-    logic [1:0]         set;
+    logic [  PairW-1:0] pair;
+    logic [        1:0] set;
 
     reader    = rd_word_i[4:3];
     pair      = rd_word_i[PairW-1:0];
@@ -125,8 +125,14 @@ module urn_regs_coef
 
     if (rd_preset_i) begin
       if (32'(reader) < NUM_READERS) begin
-        read_data = coef_pair(preset_shadow_q[set][reader[RdrW-1:0]][{pair, 1'b0}],
-                              preset_shadow_q[set][reader[RdrW-1:0]][{pair, 1'b1}]);
+        read_data = coef_pair(
+          preset_shadow_q[set][reader[RdrW-1:0]][{
+            pair, 1'b0
+          }],
+          preset_shadow_q[set][reader[RdrW-1:0]][{
+            pair, 1'b1
+          }]
+        );
       end
     end else if (rd_snap_i) begin
       if (32'(reader) < NUM_READERS) begin

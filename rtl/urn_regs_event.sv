@@ -10,48 +10,48 @@ module urn_regs_event
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
-  input  urn_event_t                             events_i,
-  input  logic                                   mon_valid_i,
-  input  logic           [EVENT_W-1:0]           sticky_clear_i,
-  input  logic           [EVENT_W-1:0]           int_clear_i,
-  input  logic                                   int_enable_we_i,
-  input  logic           [EVENT_W-1:0]           int_enable_i,
-  input  logic                                   count_clear_i,
-  output logic           [EVENT_W-1:0]           events_o,
-  output logic           [EVENT_W-1:0]           sticky_o,
-  output logic           [EVENT_W-1:0]           int_status_o,
-  output logic           [EVENT_W-1:0]           int_enable_o,
-  output logic           [NUM_READERS-1:0]       dead_o,
-  output logic           [NUM_READERS-1:0][31:0] ta_count_o,
-  output logic           [31:0]                  drop_count_o,
-  output logic           [31:0]                  sat_count_o,
-  output logic                                   irq_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  urn_event_t                         events_i,
+  input  logic                               mon_valid_i,
+  input  logic       [    EVENT_W-1:0]       sticky_clear_i,
+  input  logic       [    EVENT_W-1:0]       int_clear_i,
+  input  logic                               int_enable_we_i,
+  input  logic       [    EVENT_W-1:0]       int_enable_i,
+  input  logic                               count_clear_i,
+  output logic       [    EVENT_W-1:0]       events_o,
+  output logic       [    EVENT_W-1:0]       sticky_o,
+  output logic       [    EVENT_W-1:0]       int_status_o,
+  output logic       [    EVENT_W-1:0]       int_enable_o,
+  output logic       [NUM_READERS-1:0]       dead_o,
+  output logic       [NUM_READERS-1:0][31:0] ta_count_o,
+  output logic       [           31:0]       drop_count_o,
+  output logic       [           31:0]       sat_count_o,
+  output logic                               irq_o
 );
 
   // ===========================================================================
   // Bit positions of STICKY and INT_STATUS
   // ===========================================================================
 
-  localparam int unsigned EvStart       = 0;
-  localparam int unsigned EvSync        = 1;
-  localparam int unsigned EvDone        = 2;
-  localparam int unsigned EvMon         = 3;
-  localparam int unsigned EvAbort       = 4;
-  localparam int unsigned EvServo       = 5;
-  localparam int unsigned EvNoSync      = 6;
-  localparam int unsigned EvOverflow    = 7;
-  localparam int unsigned EvZoneLate    = 8;
-  localparam int unsigned EvTargetSat   = 9;
-  localparam int unsigned EvCombSat     = 10;
+  localparam int unsigned EvStart = 0;
+  localparam int unsigned EvSync = 1;
+  localparam int unsigned EvDone = 2;
+  localparam int unsigned EvMon = 3;
+  localparam int unsigned EvAbort = 4;
+  localparam int unsigned EvServo = 5;
+  localparam int unsigned EvNoSync = 6;
+  localparam int unsigned EvOverflow = 7;
+  localparam int unsigned EvZoneLate = 8;
+  localparam int unsigned EvTargetSat = 9;
+  localparam int unsigned EvCombSat = 10;
   localparam int unsigned EvZoneInvalid = 11;
-  localparam int unsigned EvCoefSat     = 12;
-  localparam int unsigned EvPeriodHeld  = 15;
-  localparam int unsigned EvDead        = 16;
-  localparam int unsigned EvTa          = 20;
-  localparam int unsigned EvOfsLimit    = 23;
-  localparam int unsigned EvW           = 24;
+  localparam int unsigned EvCoefSat = 12;
+  localparam int unsigned EvPeriodHeld = 15;
+  localparam int unsigned EvDead = 16;
+  localparam int unsigned EvTa = 20;
+  localparam int unsigned EvOfsLimit = 23;
+  localparam int unsigned EvW = 24;
 
   localparam logic [NUM_READERS-1:0] AllReaders = '1;
   localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
@@ -62,7 +62,7 @@ module urn_regs_event
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned TaCountW = 16;
-  localparam int unsigned CountW   = 32;
+  localparam int unsigned CountW = 32;
 
   // ===========================================================================
   // Event bits
@@ -133,17 +133,15 @@ module urn_regs_event
   // Counters
   // ===========================================================================
 
-  logic [TaCountW-1:0] ta_count_q [NUM_READERS];
-  logic [CountW-1:0]   drop_count_q;
-  logic [CountW-1:0]   sat_count_q;
+  logic [TaCountW-1:0] ta_count_q   [NUM_READERS];
+  logic [  CountW-1:0] drop_count_q;
+  logic [  CountW-1:0] sat_count_q;
 
   // Saturating counters, where an event in the cycle of a clear counts one.
   // The clear comes from the bus late in the cycle, so it only chooses
   // between the counted and the restarted value.
-  function automatic logic [CountW-1:0] count_up(input logic [CountW-1:0] count,
-                                                 input logic              clear,
-                                                 input logic              inc,
-                                                 input logic [CountW-1:0] limit);
+  function automatic logic [CountW-1:0] count_up(input logic [CountW-1:0] count, input logic clear,
+                                                 input logic inc, input logic [CountW-1:0] limit);
     logic [CountW-1:0] kept;
     logic [CountW-1:0] fresh;
     kept  = (inc && (count != limit)) ? count + 1'b1 : count;

@@ -23,18 +23,18 @@ module urn_seq
 
   `include "urn_assert.svh"
 
-  localparam int unsigned HIST_W     = 32;
-  localparam int unsigned DIST_W     = 6;
-  localparam int unsigned BITPOS_W   = 13;
-  localparam int unsigned DATA_W     = 20;
+  localparam int unsigned HIST_W = 32;
+  localparam int unsigned DIST_W = 6;
+  localparam int unsigned BITPOS_W = 13;
+  localparam int unsigned DATA_W = 20;
   localparam int unsigned SAMPLE_DLY = LAT_SEQ - 1;
   localparam int unsigned READER_DLY = LAT_PDET_DEEP;
-  localparam int unsigned MIN_DATA   = 8;
+  localparam int unsigned MIN_DATA = 8;
 
-  typedef logic [HIST_W-1:0]   hist_t;
-  typedef logic [DIST_W-1:0]   dist_t;
+  typedef logic [HIST_W-1:0] hist_t;
+  typedef logic [DIST_W-1:0] dist_t;
   typedef logic [BITPOS_W-1:0] bitpos_t;
-  typedef logic [DATA_W-1:0]   data_cnt_t;
+  typedef logic [DATA_W-1:0] data_cnt_t;
 
   // sector format as the search uses it
   typedef struct packed {
@@ -48,9 +48,9 @@ module urn_seq
 
   // sample lanes on their way to the output
   typedef struct packed {
-    urn_baud_ctl_t             ctl;
-    logic          [LANES-1:0] erase;
-    out_sample_t   [LANES-1:0] sample;
+    urn_baud_ctl_t                   ctl;
+    logic [LANES-1:0]                erase;
+    out_sample_t [LANES-1:0] sample;
   } out_lanes_t;
 
   // ===========================================================================
@@ -78,9 +78,9 @@ module urn_seq
       sync_len = 6'(HIST_W);
     end
 
-    next_cfg_d.pattern     = cfg_i.glb.sync_pattern;
-    next_cfg_d.mask        = hist_t'({HIST_W{1'b1}}) >> (6'(HIST_W) - sync_len);
-    next_cfg_d.tol         = cfg_i.glb.sync_tol;
+    next_cfg_d.pattern = cfg_i.glb.sync_pattern;
+    next_cfg_d.mask = hist_t'({HIST_W{1'b1}}) >> (6'(HIST_W) - sync_len);
+    next_cfg_d.tol = cfg_i.glb.sync_tol;
     next_cfg_d.window_open = bitpos_t'(cfg_i.glb.preamble_len) + bitpos_t'(1'b1);
     next_cfg_d.window_end  = bitpos_t'(cfg_i.glb.preamble_len)
                              + ((cfg_i.glb.sync_window == '0) ? bitpos_t'(1'b1)
@@ -103,8 +103,7 @@ module urn_seq
 
   assign use_pattern     = deep_i.ctl.mark.sos ? next_cfg_q.pattern : sector_cfg_q.pattern;
   assign use_mask        = deep_i.ctl.mark.sos ? next_cfg_q.mask : sector_cfg_q.mask;
-  assign use_window_open = deep_i.ctl.mark.sos ? next_cfg_q.window_open
-                                               : sector_cfg_q.window_open;
+  assign use_window_open = deep_i.ctl.mark.sos ? next_cfg_q.window_open : sector_cfg_q.window_open;
   assign use_window_end  = deep_i.ctl.mark.sos ? next_cfg_q.window_end : sector_cfg_q.window_end;
 
   assign unused_cfg = ^{cfg_i.zone, cfg_i.zone_idx, cfg_i.load_preset, cfg_i.glb.enable,
@@ -209,8 +208,8 @@ module urn_seq
     window_lane_d = LANE_IDX_W'(close_base - bitpos_t'(1));
     acquire_d     = open_base > bitpos_t'(s1_ctl.n);
 
-    open_left_d   = open_left_q;
-    close_left_d  = close_left_q;
+    open_left_d  = open_left_q;
+    close_left_d = close_left_q;
     if (s1_ctl.mark.in_sector) begin
       open_left_d  = (open_base > bitpos_t'(s1_ctl.n)) ? open_base - bitpos_t'(s1_ctl.n) : '0;
       close_left_d = (close_base > bitpos_t'(s1_ctl.n)) ? close_base - bitpos_t'(s1_ctl.n) : '0;
@@ -341,8 +340,8 @@ module urn_seq
   end
 
   always_comb begin
-    searching     = s3_ctl_q.mark.sos || (state_q == SEQ_ACQUIRE) || (state_q == SEQ_SYNC_SEARCH);
-    in_data       = !s3_ctl_q.mark.sos && (state_q == SEQ_DATA);
+    searching = s3_ctl_q.mark.sos || (state_q == SEQ_ACQUIRE) || (state_q == SEQ_SYNC_SEARCH);
+    in_data   = !s3_ctl_q.mark.sos && (state_q == SEQ_DATA);
 
     state_d       = state_q;
     data_left_d   = data_left_q;
@@ -353,10 +352,10 @@ module urn_seq
     servo_d       = 1'b0;
     no_sync_d     = 1'b0;
 
-    out_d         = '0;
-    out_d.sos     = s3_ctl_q.mark.sos;
-    out_d.erase   = s3_lanes.erase;
-    out_d.sample  = s3_lanes.sample;
+    out_d        = '0;
+    out_d.sos    = s3_ctl_q.mark.sos;
+    out_d.erase  = s3_lanes.erase;
+    out_d.sample = s3_lanes.sample;
 
     if (!s3_ctl_q.mark.in_sector) begin
       // read gate or servo gate closed the sector

@@ -78,8 +78,8 @@ module urn_skew
   logic   [LOOK_W-1:0] look;
   slot_t               oldest_age;
   logic   [  SLOT_W:0] oldest_sum;
-  logic   [SLOTS-1:0]  oldest_hot;
-  logic   [SLOTS-1:0]  row_hot    [ROWS];
+  logic   [ SLOTS-1:0] oldest_hot;
+  logic   [ SLOTS-1:0] row_hot    [ROWS];
   frac_t               comp;
 
   always_comb begin
@@ -94,7 +94,7 @@ module urn_skew
       shift = ceil_ofs;
     end
 
-    comp       = frac_t'(-ofs_i[OFS_FRAC_W-1:0]);
+    comp = frac_t'(-ofs_i[OFS_FRAC_W-1:0]);
 
     // row 0 is the beat of age floor(look / 8) + 1, the other rows follow it
     look       = LOOK_W'($unsigned(shift + shift_t'(LOOK_OFFSET)));

@@ -28,16 +28,16 @@ module urn_timing
   // Word lengths and limits
   // ===========================================================================
 
-  localparam int unsigned CANDS     = 2 * LANES;         // candidates j = 0..15
-  localparam int unsigned CAND_W    = PHASE_W + 2;       // Q7.22
-  localparam int unsigned ACC_EXT   = 8;                 // integrator bits below T
-  localparam int unsigned ACC_W     = PERIOD_W + ACC_EXT;  // Q2.30
-  localparam int unsigned DIFF_W    = TED_W;             // a - b
-  localparam int unsigned TERM_W    = 17;                // shifted difference, saturated
+  localparam int unsigned CANDS = 2 * LANES;  // candidates j = 0..15
+  localparam int unsigned CAND_W = PHASE_W + 2;  // Q7.22
+  localparam int unsigned ACC_EXT = 8;  // integrator bits below T
+  localparam int unsigned ACC_W = PERIOD_W + ACC_EXT;  // Q2.30
+  localparam int unsigned DIFF_W = TED_W;  // a - b
+  localparam int unsigned TERM_W = 17;  // shifted difference, saturated
   localparam int unsigned TAG_DEPTH = LAT_INTERP + LAT_COMB + LAT_PDET_FAST + 1;
-  localparam int unsigned GEAR_BITS = 1024;              // bits at raised gain after a load
-  localparam int unsigned GEAR_W    = 11;
-  localparam int unsigned GEAR_WIDE = 6;                 // integral shifts from here drop by two
+  localparam int unsigned GEAR_BITS = 1024;  // bits at raised gain after a load
+  localparam int unsigned GEAR_W = 11;
+  localparam int unsigned GEAR_WIDE = 6;  // integral shifts from here drop by two
 
   typedef logic signed [CAND_W-1:0] cand_t;
   typedef logic [ACC_W-1:0] acc_t;
@@ -48,15 +48,15 @@ module urn_timing
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [GEAR_W-1:0] gear_t;
 
-  localparam period_t     TMin       = period_t'(24'h41_0000);  // 1 + 1/64
-  localparam period_t     TMax       = period_t'(24'hB0_0000);  // 2.75
-  localparam period_t     TReset     = period_t'(24'h80_0000);  // 2.0
-  localparam acc_t        StepMax    = acc_t'(1 << 19);
-  localparam acc_t        AccHoldUp  = {TMax, 8'h00} - StepMax;
-  localparam acc_t        AccHoldDn  = {TMin, 8'h00} + StepMax;
-  localparam cand_t       Eight      = cand_t'(8 << NCO_FRAC_W);
-  localparam acc_t        CandConst  = -acc_t'(8 << NCO_FRAC_W);
-  localparam int unsigned CandReset0 = 32'hFE00_0000;           // -8 in Q7.22, period 2
+  localparam period_t TMin = period_t'(24'h41_0000);  // 1 + 1/64
+  localparam period_t TMax = period_t'(24'hB0_0000);  // 2.75
+  localparam period_t TReset = period_t'(24'h80_0000);  // 2.0
+  localparam acc_t StepMax = acc_t'(1 << 19);
+  localparam acc_t AccHoldUp = {TMax, 8'h00} - StepMax;
+  localparam acc_t AccHoldDn = {TMin, 8'h00} + StepMax;
+  localparam cand_t Eight = cand_t'(8 << NCO_FRAC_W);
+  localparam acc_t CandConst = -acc_t'(8 << NCO_FRAC_W);
+  localparam int unsigned CandReset0 = 32'hFE00_0000;  // -8 in Q7.22, period 2
 
   // ===========================================================================
   // Helpers
@@ -73,8 +73,7 @@ module urn_timing
   endfunction
 
   // one 3:2 compressor row
-  function automatic pair_t csa(input logic [ACC_W-1:0] x,
-                                input logic [ACC_W-1:0] y,
+  function automatic pair_t csa(input logic [ACC_W-1:0] x, input logic [ACC_W-1:0] y,
                                 input logic [ACC_W-1:0] z);
     pair_t row;
     row[0] = x ^ y ^ z;
@@ -88,8 +87,8 @@ module urn_timing
     logic [3:0][ACC_W-1:0] l2;
     {l1[1], l1[0]} = 64'(csa(ops[0], ops[1], ops[2]));
     {l1[3], l1[2]} = 64'(csa(ops[3], ops[4], ops[5]));
-    l1[4] = ops[6];
-    l1[5] = ops[7];
+    l1[4]          = ops[6];
+    l1[5]          = ops[7];
     {l2[1], l2[0]} = 64'(csa(l1[0], l1[1], l1[2]));
     {l2[3], l2[2]} = 64'(csa(l1[3], l1[4], l1[5]));
     return l2;
@@ -102,12 +101,12 @@ module urn_timing
     logic [2:0][ACC_W-1:0] l3;
     {l1[1], l1[0]} = 64'(csa(ops[0], ops[1], ops[2]));
     {l1[3], l1[2]} = 64'(csa(ops[3], ops[4], ops[5]));
-    l1[4] = ops[6];
-    l1[5] = ops[7];
+    l1[4]          = ops[6];
+    l1[5]          = ops[7];
     {l2[1], l2[0]} = 64'(csa(l1[0], l1[1], l1[2]));
     {l2[3], l2[2]} = 64'(csa(l1[3], l1[4], l1[5]));
     {l3[1], l3[0]} = 64'(csa(l2[0], l2[1], l2[2]));
-    l3[2] = l2[3];
+    l3[2]          = l2[3];
     return csa(l3[0], l3[1], l3[2]);
   endfunction
 
@@ -132,36 +131,39 @@ module urn_timing
   // Sector configuration and reload
   // ===========================================================================
 
-  logic [3:0] kp_q;
-  logic [3:0] ki_q;
-  logic [3:0] kp_next;
-  logic [3:0] ki_next;
-  logic [3:0] kp_use;
-  logic [3:0] ki_use;
-  logic [3:0] kp_act_q;
-  logic [3:0] ki_act_q;
-  mask_t      kp_over_q;
-  mask_t      ki_over_q;
-  gear_t      gear_q;
-  gear_t      gear_next;
-  logic       beat_tag;
-  logic       freeze_q;
-  logic       track_q;
-  logic       sos_q;
-  logic       load_q;
-  logic       reload_next;
-  phase_t     load_phase_q;
-  logic       reload;
-  phase_t     reload_phase;
-  period_t    reload_period_next;
+  logic    [3:0] kp_q;
+  logic    [3:0] ki_q;
+  logic    [3:0] kp_next;
+  logic    [3:0] ki_next;
+  logic    [3:0] kp_use;
+  logic    [3:0] ki_use;
+  logic    [3:0] kp_act_q;
+  logic    [3:0] ki_act_q;
+  mask_t         kp_over_q;
+  mask_t         ki_over_q;
+  gear_t         gear_q;
+  gear_t         gear_next;
+  logic          beat_tag;
+  logic          freeze_q;
+  logic          track_q;
+  logic          sos_q;
+  logic          load_q;
+  logic          reload_next;
+  phase_t        load_phase_q;
+  logic          reload;
+  phase_t        reload_phase;
+  period_t       reload_period_next;
 
   // both reload requests are registered first, so no input port reaches the
   // candidate tree; a sector start outranks a load on the same cycle
-  assign reload_next        = mark_i.sos || acq_load_i;
-  assign reload_period_next = mark_i.sos ? clamp_period(cfg_i.zone.period)
-                                         : clamp_period(acq_period_i);
-  assign reload             = sos_q || load_q;
-  assign reload_phase       = sos_q ? phase_t'(0) : load_phase_q;
+  assign reload_next = mark_i.sos || acq_load_i;
+  assign reload_period_next = mark_i.sos ? clamp_period(
+    cfg_i.zone.period
+  ) : clamp_period(
+    acq_period_i
+  );
+  assign reload = sos_q || load_q;
+  assign reload_phase = sos_q ? phase_t'(0) : load_phase_q;
 
   // ===========================================================================
   // Acquisition gear
@@ -193,18 +195,18 @@ module urn_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kp_q          <= '0;
-      ki_q          <= '0;
-      kp_act_q      <= '0;
-      ki_act_q      <= '0;
-      gear_q        <= '0;
-      kp_over_q     <= over_bits('0);
-      ki_over_q     <= over_bits('0);
-      freeze_q      <= 1'b0;
-      track_q       <= 1'b0;
-      sos_q         <= 1'b0;
-      load_q        <= 1'b0;
-      load_phase_q  <= '0;
+      kp_q         <= '0;
+      ki_q         <= '0;
+      kp_act_q     <= '0;
+      ki_act_q     <= '0;
+      gear_q       <= '0;
+      kp_over_q    <= over_bits('0);
+      ki_over_q    <= over_bits('0);
+      freeze_q     <= 1'b0;
+      track_q      <= 1'b0;
+      sos_q        <= 1'b0;
+      load_q       <= 1'b0;
+      load_phase_q <= '0;
     end else begin
       sos_q     <= mark_i.sos;
       load_q    <= acq_load_i;
@@ -300,25 +302,25 @@ module urn_timing
   // Candidates and period
   // ===========================================================================
 
-  term_t [LANES-1:0]           prop_term;
-  term_t [LANES-1:0]           intg_term;
-  logic [LANES-1:0][ACC_W-1:0] p_ops;
-  logic [LANES-1:0][ACC_W-1:0] i_ops;
-  logic [3:0][ACC_W-1:0]  p_part;
-  pair_t                  i_pair;
-  pair_t                  i_pair_q;
-  pair_t                  step_pair;
-  acc_t                   delta;
-  acc_t                   t_acc_d;
-  acc_t                   t_acc_q;
-  period_t                period_now;
-  period_t                period_sel_d;
-  period_t                period_sel_q;
-  cand_t [CANDS-1:0]      cand_sum_d;
-  cand_t [CANDS-1:0]      cand_carry_d;
-  cand_t [CANDS-1:0]      cand_sum_q;
-  cand_t [CANDS-1:0]      cand_carry_q;
-  logic                   hold_step;
+  term_t   [LANES-1:0]            prop_term;
+  term_t   [LANES-1:0]            intg_term;
+  logic    [LANES-1:0][ACC_W-1:0] p_ops;
+  logic    [LANES-1:0][ACC_W-1:0] i_ops;
+  logic    [      3:0][ACC_W-1:0] p_part;
+  pair_t                          i_pair;
+  pair_t                          i_pair_q;
+  pair_t                          step_pair;
+  acc_t                           delta;
+  acc_t                           t_acc_d;
+  acc_t                           t_acc_q;
+  period_t                        period_now;
+  period_t                        period_sel_d;
+  period_t                        period_sel_q;
+  cand_t   [CANDS-1:0]            cand_sum_d;
+  cand_t   [CANDS-1:0]            cand_carry_d;
+  cand_t   [CANDS-1:0]            cand_sum_q;
+  cand_t   [CANDS-1:0]            cand_carry_q;
+  logic                           hold_step;
 
   assign period_now = t_acc_q[ACC_W-1:ACC_EXT];
   assign period_o   = period_now;
@@ -347,25 +349,25 @@ module urn_timing
   // so the port-to-candidate path holds five levels rather than six. It is
   // registered as a sum and a carry word, and the phase stage adds both.
   always_comb begin
-    logic [3:0][ACC_W-1:0] t_ops;
-    pair_t                 row1;
-    pair_t                 row2;
-    pair_t                 row3;
-    pair_t                 row4;
-    pair_t                 row5;
-    pair_t                 row6;
-    pair_t                 row7;
+    logic  [3:0][ACC_W-1:0] t_ops;
+    pair_t                  row1;
+    pair_t                  row2;
+    pair_t                  row3;
+    pair_t                  row4;
+    pair_t                  row5;
+    pair_t                  row6;
+    pair_t                  row7;
     for (int unsigned j = 0; j < CANDS; j++) begin
       for (int unsigned bit_idx = 0; bit_idx < 4; bit_idx++) begin
         t_ops[bit_idx] = j[bit_idx] ? ACC_W'(period_sel_q) << bit_idx : '0;
       end
-      row1      = csa(t_ops[0], t_ops[1], t_ops[2]);
-      row2      = csa(row1[0], row1[1], t_ops[3]);
-      row3      = csa(row2[0], row2[1], CandConst);
-      row4      = csa(row3[0], row3[1], p_part[0]);
-      row5      = csa(p_part[1], p_part[2], p_part[3]);
-      row6      = csa(row4[0], row4[1], row5[0]);
-      row7      = csa(row6[0], row6[1], row5[1]);
+      row1            = csa(t_ops[0], t_ops[1], t_ops[2]);
+      row2            = csa(row1[0], row1[1], t_ops[3]);
+      row3            = csa(row2[0], row2[1], CandConst);
+      row4            = csa(row3[0], row3[1], p_part[0]);
+      row5            = csa(p_part[1], p_part[2], p_part[3]);
+      row6            = csa(row4[0], row4[1], row5[0]);
+      row7            = csa(row6[0], row6[1], row5[1]);
       cand_sum_d[j]   = cand_t'(row7[0]);
       cand_carry_d[j] = cand_t'(row7[1]);
     end
@@ -416,13 +418,13 @@ module urn_timing
   // Phase stage
   // ===========================================================================
 
-  phase_t            phi_q;
-  count_t            n_q;
-  cand_t [CANDS-1:0] sum;
-  cand_t [LANES-1:0] lane_sum;
-  logic  [LANES-1:0] below;
-  count_t            n_next;
-  urn_nco_beat_t     nco_d;
+  phase_t                    phi_q;
+  count_t                    n_q;
+  cand_t         [CANDS-1:0] sum;
+  cand_t         [LANES-1:0] lane_sum;
+  logic          [LANES-1:0] below;
+  count_t                    n_next;
+  urn_nco_beat_t             nco_d;
 
   always_comb begin
     for (int unsigned j = 0; j < CANDS; j++) begin
@@ -484,8 +486,8 @@ module urn_timing
       `URN_ASSERT_IMPLY(positions_rise, below[k], below[k-1])
     end
     `URN_ASSERT_IMPLY(idle_lane_zero, cnt_t'(k) >= nco_o.n, nco_o.pos[k] == '0)
-    `URN_ASSERT_IMPLY(position_range, cnt_t'(k) < nco_o.n,
-                      $signed(nco_o.pos[k]) >= $signed(-pos_t'(2 << POS_FRAC_W)))
+    `URN_ASSERT_IMPLY(position_range, cnt_t'(k) < nco_o.n, $signed(nco_o.pos[k]) >= $signed(
+                      -pos_t'(2 << POS_FRAC_W)))
   end
 
 endmodule

@@ -8,33 +8,33 @@
 module urn_zone
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned  NUM_READERS = 3,
+  parameter  int unsigned NUM_READERS = 3,
   localparam int unsigned WORD_W      = $clog2(ZONE_WORDS)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic [ZONE_W-1:0]     zone_i,
-  input  logic                  stage_we_i,
-  input  logic [ZONE_W-1:0]     stage_zone_i,
-  input  logic [WORD_W-1:0]     stage_word_i,
-  input  logic [31:0]           stage_data_i,
-  input  logic                  discard_i,
-  input  logic                  burst_start_i,
-  input  logic                  commit_i,
-  input  logic                  apb_rd_i,
-  input  logic [ZONE_W-1:0]     apb_rd_zone_i,
-  input  logic [WORD_W-1:0]     apb_rd_word_i,
-  output logic                  apb_rd_grant_o,
-  output logic [31:0]           apb_rd_data_o,
-  output logic                  burst_busy_o,
-  output logic                  burst_last_o,
-  output logic [ZONE_W-1:0]     stage_zone_o,
-  output logic [ZONE_WORDS-1:0] stage_mask_o,
-  output urn_zone_cfg_t         copy_o,
-  output logic [ZONE_W-1:0]     copy_zone_o,
-  output logic                  copy_valid_o,
-  output logic                  copy_committed_o,
-  output logic                  zone_ready_o
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic          [    ZONE_W-1:0] zone_i,
+  input  logic                           stage_we_i,
+  input  logic          [    ZONE_W-1:0] stage_zone_i,
+  input  logic          [    WORD_W-1:0] stage_word_i,
+  input  logic          [          31:0] stage_data_i,
+  input  logic                           discard_i,
+  input  logic                           burst_start_i,
+  input  logic                           commit_i,
+  input  logic                           apb_rd_i,
+  input  logic          [    ZONE_W-1:0] apb_rd_zone_i,
+  input  logic          [    WORD_W-1:0] apb_rd_word_i,
+  output logic                           apb_rd_grant_o,
+  output logic          [          31:0] apb_rd_data_o,
+  output logic                           burst_busy_o,
+  output logic                           burst_last_o,
+  output logic          [    ZONE_W-1:0] stage_zone_o,
+  output logic          [ZONE_WORDS-1:0] stage_mask_o,
+  output urn_zone_cfg_t                  copy_o,
+  output logic          [    ZONE_W-1:0] copy_zone_o,
+  output logic                           copy_valid_o,
+  output logic                           copy_committed_o,
+  output logic                           zone_ready_o
 );
 
   localparam int unsigned AddrW = ZONE_W + WORD_W;
@@ -72,9 +72,9 @@ module urn_zone
   // Staging buffer
   // ===========================================================================
 
-  logic [31:0]           stage_data_q [ZONE_WORDS];
+  logic [          31:0] stage_data_q [ZONE_WORDS];
   logic [ZONE_WORDS-1:0] stage_mask_q;
-  logic [ZONE_W-1:0]     stage_zone_q;
+  logic [    ZONE_W-1:0] stage_zone_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_we_i) begin
@@ -148,7 +148,7 @@ module urn_zone
   // ===========================================================================
 
   logic              fill_busy_q;
-  logic [WORD_W:0]   req_word_q;
+  logic [  WORD_W:0] req_word_q;
   logic              fill_pend_q;
   logic [WORD_W-1:0] fill_word_q;
   logic              copy_valid_q;
@@ -165,7 +165,7 @@ module urn_zone
   // cycle, so the prefetch timing never depends on bus traffic.
   assign fill_rd        = fill_busy_q && !req_word_q[WORD_W] && !burst_q && !restart;
   assign apb_rd_grant_o = apb_rd_i && !fill_rd && !burst_q;
-  assign fill_last = fill_pend_q && (fill_word_q == WORD_W'(ZONE_WORDS - 1));
+  assign fill_last      = fill_pend_q && (fill_word_q == WORD_W'(ZONE_WORDS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,9 +207,9 @@ module urn_zone
 
   logic              ram_req;
   logic              ram_we;
-  logic [AddrW-1:0] ram_addr;
-  logic [31:0]       ram_wdata;
-  logic [31:0]       ram_rdata;
+  logic [ AddrW-1:0] ram_addr;
+  logic [      31:0] ram_wdata;
+  logic [      31:0] ram_rdata;
   logic              apb_pend_q;
   logic [WORD_W-1:0] apb_word_q;
 
@@ -232,15 +232,15 @@ module urn_zone
   end
 
   urn_ram_1p #(
-    .DEPTH (ZONES * ZONE_WORDS),
-    .WIDTH (32)
+    .DEPTH(ZONES * ZONE_WORDS),
+    .WIDTH(32)
   ) u_ram (
-    .clk_i   (clk_i),
-    .req_i   (ram_req),
-    .we_i    (ram_we),
-    .addr_i  (ram_addr),
-    .wdata_i (ram_wdata),
-    .rdata_o (ram_rdata)
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(ram_wdata),
+    .rdata_o(ram_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,8 +268,8 @@ module urn_zone
       copy_o <= '0;
     end else if (fill_pend_q) begin
       case (fill_word_q)
-        4'd0: copy_o.period <= fill_data[23:0];
-        4'd1: copy_o.rate <= fill_data[23:0];
+        4'd0:    copy_o.period <= fill_data[23:0];
+        4'd1:    copy_o.rate <= fill_data[23:0];
         4'd2: begin
           copy_o.delay[0] <= fill_data[11:0];
           copy_o.delay[1] <= fill_data[27:16];
@@ -294,7 +294,7 @@ module urn_zone
           copy_o.target[2] <= tap_t'(fill_data[9:0]);
           copy_o.target[3] <= tap_t'(fill_data[25:16]);
         end
-        4'd7: copy_o.target[4] <= tap_t'(fill_data[9:0]);
+        4'd7:    copy_o.target[4] <= tap_t'(fill_data[9:0]);
         4'd8: begin
           copy_o.coef_mu   <= fill_data[3:0];
           copy_o.target_mu <= fill_data[7:4];
@@ -345,7 +345,8 @@ module urn_zone
   // ===========================================================================
 
   `URN_STATIC_ASSERT(burst_words_a, ZONE_WORDS >= 2)
-  `URN_ASSERT(burst_last_word, burst_last_o == (burst_q && (burst_word_q == WORD_W'(ZONE_WORDS - 1))))
+  `URN_ASSERT(burst_last_word,
+              burst_last_o == (burst_q && (burst_word_q == WORD_W'(ZONE_WORDS - 1))))
   `URN_ASSERT(burst_alone, burst_q |-> !apb_rd_i && !stage_we_i && !burst_start_i)
   `URN_ASSERT(stage_one_zone, stage_we_i && (stage_mask_q != '0) |-> stage_zone_i == stage_zone_q)
   `URN_ASSERT(valid_not_busy, copy_valid_q |-> !fill_busy_q)

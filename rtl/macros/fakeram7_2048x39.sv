@@ -8,15 +8,15 @@
 // start unknown, as the silicon does.
 
 module fakeram7_2048x39 (
-  input  logic             clk,
-  input  logic             ce_in,
-  input  logic             we_in,
-  input  logic [10:0]  addr_in,
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [10:0] addr_in,
   input  logic [38:0] wd_in,
   output logic [38:0] rd_out
 );
 
-  logic [38:0] mem [2048];
+  logic [38:0] mem[2048];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
