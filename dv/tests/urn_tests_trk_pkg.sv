@@ -288,8 +288,8 @@ package urn_tests_trk_pkg;
         enter_zone(zone);
         s = add_sector(data_len, OutDone);
         load_period(s, period_error);
-        notes.push_back($sformatf("case %0d: loaded period %+.3f%% from the generator's", c,
-                                  period_error));
+        notes.push_back($sformatf("case %0d: loaded period %s%.3f%% from the generator's", c,
+                                  period_error >= 0.0 ? "+" : "", period_error));
         wait_data(s, found);
         if (found) begin
           check_rank_out(c, sirs[c]);
