@@ -18,6 +18,9 @@ module urn_csa_tree #(
   // Levels
   // ===========================================================================
 
+  // The level count is evaluated at elaboration only, so its lines are kept
+  // out of line coverage.
+  /* verilator coverage_off */
   function automatic int unsigned levels_needed(input int unsigned words, input int unsigned keep);
     int unsigned count;
     int unsigned levels;
@@ -29,6 +32,7 @@ module urn_csa_tree #(
     end
     return levels;
   endfunction
+  /* verilator coverage_on */
 
   localparam int unsigned LEVELS = levels_needed(WORDS, KEEP);
 
