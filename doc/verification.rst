@@ -652,7 +652,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 76 runs of the tests in section
+and ends with a count of each. It covers the 78 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -798,8 +798,8 @@ results of a zone do not depend on the process that ran it.
 14.9 Status
 ===========
 
-The tests of section 14.5 other than rankout were run on both builds with
-seed 1 (``make test-top``). Of the 76 runs, 69 pass, and the seven that fail are listed with
+The tests of section 14.5 were run on both builds with seed 1 (``make
+test-top``). Of the 78 runs, 71 pass, and the seven that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
