@@ -64,7 +64,17 @@ set_thread_count $threads
 # -----------------------------------------------------------------------------
 
 read_sdc $root/syn/urn_tdmr.sdc
-synthesize
+
+# SYN_EFFORT and SYN_GOAL choose a longer build for speed; the defaults are
+# the tool's medium effort and balanced goal
+set build_options {}
+if {[info exists env(SYN_EFFORT)] && $env(SYN_EFFORT) ne ""} {
+  lappend build_options -effort $env(SYN_EFFORT)
+}
+if {[info exists env(SYN_GOAL)] && $env(SYN_GOAL) ne ""} {
+  lappend build_options -goal $env(SYN_GOAL)
+}
+synthesize {*}$build_options
 
 write_netlist $out/$top.syn.v
 
