@@ -375,6 +375,19 @@ int64_t urn_model_probe(void *h, int what)
         return (int64_t)(s->track.anchor & 3u) | (int64_t)(urn_m_zone_anchor(&s->align) & 3u) << 2;
     case URN_PROBE_IRQ:
         return s->regs.irq;
+    case URN_PROBE_QUAL: {
+        urn_track_rank_t q;
+        int64_t bits = 0;
+        urn_m_track_rank(&s->track, m->readers, &q);
+        for (r = 0; r < m->readers; r++)
+            bits |= (int64_t)(q.qual[r] & 1) << r | (int64_t)(q.back[r] & 1) << (4 + r) |
+                    (int64_t)(q.known[r] & 1) << (8 + r);
+        return bits;
+    }
+    case URN_PROBE_FIGURE:
+        return s->track.figure[r];
+    case URN_PROBE_WEIGHT:
+        return s->track.weight[r];
     default:
         return 0;
     }

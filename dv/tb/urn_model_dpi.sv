@@ -74,6 +74,9 @@ package urn_model_dpi_pkg;
   localparam int PROBE_PENDING      = 15;
   localparam int PROBE_CYCLES       = 16;
   localparam int PROBE_IRQ          = 19;
+  localparam int PROBE_QUAL         = 20;
+  localparam int PROBE_FIGURE       = 21;
+  localparam int PROBE_WEIGHT       = 22;
 
   // reader number of a per-reader probe
   function automatic int probe_reader(int what, int reader);
