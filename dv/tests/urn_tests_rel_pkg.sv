@@ -1023,6 +1023,309 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
+  // deadfig: the zone's strongest reader dies, or is masked by a rewrite of
+  // the zone entry, while the others' own-track figures fall
+  // ===========================================================================
+
+  class urn_test_deadfig extends urn_rel_test;
+    localparam int  Sectors    = 9;
+    localparam int  Leaves     = 2;  // sector in which the best reader leaves
+    localparam int  Falls      = 4;  // first sector with the others' interference raised
+    localparam int  DeathBit   = 1000;
+    localparam real SirOthers  = 20.0;
+    localparam real SirFallen  = 8.0;
+    localparam int  QualThr    = 24;
+    localparam int  NearShift  = 3;
+    localparam int  HeldLead   = 2;
+    localparam int  HeldSearch = 600;
+
+    bit  held_seen[$];
+    bit  nosync_seen[$];
+    int  held_expected;
+    int  held_loaded;
+    int  stale_sectors;
+    real sir_best;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 4096;
+      offset   = 0.003;
+      // +URN_SIR_BEST=dB gives the best reader less interference than the
+      // others for a diagnosis
+      sir_best = SirOthers;
+      void'($value$plusargs("URN_SIR_BEST=%f", sir_best));
+    endfunction
+
+    // Qualification of section 6.10.9 from the model's figures. With skip
+    // set, readers outside the mask are left out of the comparison.
+    function bit qualified(int r, longint fig[MaxReaders], longint w[MaxReaders], int known,
+                           int mask, bit skip);
+      if (((known >> r) & 1) == 0 || 32 * fig[r] < QualThr * w[r]) begin
+        return 1'b0;
+      end
+      for (int o = 0; o < num_readers; o++) begin
+        longint own = fig[r] * w[o];
+        longint other = fig[o] * w[r];
+        if (o == r || ((known >> o) & 1) == 0 || (skip && ((mask >> o) & 1) == 0)) begin
+          continue;
+        end
+        if (own < other - (other >>> NearShift)) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Period loaded by the acquisition, the first change after the zone's
+    // period, and the last cycle from the start on which the loop ran at it
+    function bit loaded_period(int i, longint nominal, output longint loaded, output int lead);
+      int c0, c;
+      loaded = -1;
+      lead   = -1;
+      if (i >= env.sos_cycle.size()) begin
+        return 1'b0;
+      end
+      c0 = env.sos_cycle[i];
+      c  = c0;
+      while (c < c0 + HeldSearch && env.period_at.exists(c) && env.period_at[c] != nominal) begin
+        c++;
+      end
+      while (c < c0 + HeldSearch && env.period_at.exists(c) && env.period_at[c] == nominal) begin
+        c++;
+      end
+      if (c >= c0 + HeldSearch || !env.period_at.exists(c)) begin
+        return 1'b0;
+      end
+      loaded = env.period_at[c];
+      for (int b = c0 - HeldLead; b < c0 + HeldSearch && env.period_at.exists(b); b++) begin
+        if (env.period_at[b] == nominal) begin
+          break;
+        end
+        if (env.period_at[b] == loaded) begin
+          lead = b - c0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    task run_case(string name, int zone, int best, bit by_mask, int seed);
+      int s[Sectors];
+      int all = (1 << num_readers) - 1;
+      int gone_from = by_mask ? Leaves + 1 : Leaves;
+      int first = plan.size();
+      int dead_mask = bit_of(EV_DEAD, best);
+      int event_mask = (1 << PeriodHeldBit) | bit_of(EV_NO_SYNC);
+      longint nominal;
+      logic [31:0] v;
+
+      // the best reader ranked first, the others after it in reader order
+      for (int r = 0; r < num_readers; r++) begin
+        reader_rank[r] = r == best ? 0 : (r < best ? r + 1 : r);
+      end
+      make_channel(seed);
+      for (int r = 0; r < num_readers; r++) begin
+        shape_reader(r, pw50, 1.0, r == best ? sir_best : SirOthers);
+      end
+      program_zone_with(zone, zone, '{ZF_DEAD_BEATS, ZF_DEAD_LEVEL}, '{24, 6});
+      enter_zone(zone);
+      nominal = urn_prog_zone_value(zone, ZF_PERIOD, 0);
+      notes.push_back($sformatf("%s: zone %0d, reader %0d at %.0f dB and ranked first, %s in sector %0d, the others from %.0f dB to %.0f dB in sector %0d",
+                                name, zone, best, sir_best, by_mask ? "masked by the zone entry" : "dead",
+                                Leaves, SirOthers, SirFallen, Falls));
+
+      for (int k = 0; k < Sectors; k++) begin
+        s[k] = k == 0 ? add_sector(data_len, OutAny) : add_sector_after(40, data_len, OutAny);
+      end
+      if (!by_mask) begin
+        urn_gen_set_dead(env.gen, best, bit_beat(s[Leaves], SEC_DATA, DeathBit), GEN_NO_SIGNAL);
+      end
+
+      for (int k = 0; k < Sectors; k++) begin
+        int     i = first + k;
+        int     known, qual_bits, mask, end_mask, want_qual, open_qual, track;
+        bit     any_qual, any_open, held, nosync;
+        longint fig[MaxReaders], w[MaxReaders], tracked, loaded;
+        int     lead;
+        real    ppm;
+        string  figs = "";
+
+        // figures and period as the sector's acquisition will take them
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 4);
+        if (k == Falls) begin
+          for (int r = 0; r < num_readers; r++) begin
+            if (r != best) begin
+              urn_gen_set_reader_sir(env.gen, r, SirFallen);
+            end
+          end
+        end
+        qual_bits = int'(urn_model_probe(env.model, PROBE_QUAL));
+        known     = (qual_bits >> 8) & all;
+        tracked   = urn_model_probe(env.model, PROBE_PERIOD);
+        mask      = k > Leaves ? all & ~(1 << best) : all;
+        end_mask  = k >= gone_from ? all & ~(1 << best) : all;
+        want_qual = 0;
+        open_qual = 0;
+        for (int r = 0; r < num_readers; r++) begin
+          fig[r] = urn_model_probe(env.model, probe_reader(PROBE_FIGURE, r));
+          w[r]   = urn_model_probe(env.model, probe_reader(PROBE_WEIGHT, r));
+        end
+        for (int r = 0; r < num_readers; r++) begin
+          want_qual |= int'(qualified(r, fig, w, known, mask, 1'b0)) << r;
+          open_qual |= int'(qualified(r, fig, w, known, mask, 1'b1)) << r;
+          if (((known >> r) & 1) != 0 && w[r] != 0) begin
+            figs = {figs, $sformatf(" %0d:%.3f", r, real'(fig[r]) / real'(w[r]))};
+          end else begin
+            figs = {figs, $sformatf(" %0d:-", r)};
+          end
+        end
+        if ((qual_bits & all) != want_qual) begin
+          log.error($sformatf("%s sector %0d: qualified readers %0b in the model, %0b by section 6.10.9",
+                              name, k, qual_bits & all, want_qual));
+        end
+
+        // The zone's first sector takes the entry's order, later ones the
+        // figures, and only readers in the mask can be members.
+        any_qual = k == 0 || known == 0 || (want_qual & mask) != 0;
+        any_open = k == 0 || known == 0 || (open_qual & mask) != 0;
+        if (!any_qual) begin
+          held_expected++;
+        end
+        if (!any_qual && any_open) begin
+          stale_sectors++;
+        end
+
+        // the mask follows the rewritten entry from the next sector start
+        if (by_mask && k == Leaves) begin
+          wait_beat(bit_beat(s[k], SEC_DATA, data_len / 2));
+          urn_prog_zone_field(zone, ZF_READER_EN, 0, all & ~(1 << best));
+          urn_prog_zone_write(zone);
+          void'(env.apb.push_prog());
+          while (env.apb.busy()) begin
+            @(env.tick);
+          end
+          check_staged($sformatf("%s sector %0d, entry rewritten", name, k), 16'hffff);
+          urn_prog_commit();
+          apb_flush();
+          check_staged($sformatf("%s sector %0d, after the commit", name, k), 0);
+          while (env.head.beat < sector_end_beat(s[k])) begin
+            @(env.tick);
+            if (urn_model_probe(env.model, PROBE_MASK) != all) begin
+              log.error($sformatf("%s sector %0d: mask %0b before the next sector start", name, k,
+                                  urn_model_probe(env.model, PROBE_MASK)), 1'b1);
+              break;
+            end
+          end
+        end
+        if (by_mask && k == Leaves + 1) begin
+          wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + 60);
+          if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
+            log.error($sformatf("%s sector %0d: mask %0b after the start, the entry gives %0b", name,
+                                k, urn_model_probe(env.model, PROBE_MASK), mask));
+          end
+          if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != known) begin
+            log.error($sformatf("%s sector %0d: figures cleared by the start of the same zone", name,
+                                k));
+          end
+        end
+
+        // The stand-in of a dead or masked home does not show in ANCHOR.
+        // The tracking anchor is the first qualified reader after home, or
+        // failing that the first one in the mask.
+        track = best;
+        if (k >= gone_from) begin
+          int pick = k == Leaves ? end_mask : end_mask & want_qual;
+          track = -1;
+          for (int j = 1; j <= num_readers && track < 0; j++) begin
+            if (((pick >> ((best + j) % num_readers)) & 1) != 0) begin
+              track = (best + j) % num_readers;
+            end
+          end
+          for (int j = 1; j <= num_readers && track < 0; j++) begin
+            if (((end_mask >> ((best + j) % num_readers)) & 1) != 0) begin
+              track = (best + j) % num_readers;
+            end
+          end
+        end
+        wait_beat(bit_beat(s[k], SEC_END, -160));
+        check_anchor($sformatf("%s sector %0d near its end", name, k), best, track);
+
+        // events of the sector, then cleared for the next
+        wait_beat(sector_end_beat(s[k]) + 16);
+        rd("STICKY", 0, v);
+        held   = v[PeriodHeldBit];
+        nosync = (v & bit_of(EV_NO_SYNC)) != 0;
+        held_seen.push_back(held);
+        nosync_seen.push_back(nosync);
+        if (held != !any_qual) begin
+          log.error($sformatf("%s sector %0d: PERIOD_HELD %0b with readers %0b qualified in mask %0b",
+                              name, k, held, want_qual, mask));
+        end
+        // The loop still tracks between sectors, so a held period is looked
+        // for on the cycles from the start to the zone period's reload.
+        if (!loaded_period(i, nominal, loaded, lead)) begin
+          log.error($sformatf("%s sector %0d: no load found after the zone's period", name, k), 1'b1);
+        end else if (!any_qual && tracked == nominal) begin
+          log.error($sformatf("%s sector %0d: the tracked period equals the zone's, so a held period cannot be told apart",
+                              name, k), 1'b1);
+        end else if (!any_qual && lead < 0) begin
+          log.error($sformatf("%s sector %0d: loaded period %06h with no qualified reader, tracked %06h before the start",
+                              name, k, loaded, tracked), 1'b1);
+        end else if (!any_qual) begin
+          held_loaded++;
+        end
+        ppm = (real'(loaded) - real'(tracked)) / real'(tracked) * 1.0e6;
+        if (((v & dead_mask) != 0) != (!by_mask && k >= Leaves)) begin
+          log.error($sformatf("%s sector %0d: STICKY %08h, DEAD[%0d] %s expected", name, k, v,
+                              best, !by_mask && k >= Leaves ? "set" : "clear"));
+        end
+        wr("STICKY", 0, event_mask);
+        notes.push_back($sformatf("%s sector %0d: figures%s, mask %0b, qualified %0b (%0b without the readers outside the mask), PERIOD_HELD %0b, loaded period %.0f ppm off the tracked one, NO_SYNC %0b",
+                                  name, k, figs, mask, want_qual, open_qual, held, ppm, nosync));
+      end
+      wait_beat(sector_end_beat(s[Sectors-1]) + 100);
+    endtask
+
+    virtual task run();
+      int best_b = num_readers - 1;
+      bring_up(491, 0);
+      clear_sticky();
+      run_case("dead", 1, 0, 1'b0, 492);
+
+      // the dead reader back before the next zone
+      wr("STICKY", 0, bit_of(EV_DEAD, 0));
+      run_case("masked", 2, best_b, 1'b1, 493);
+      drain();
+    endtask
+
+    // A sector with sync must complete, and one without must say so.
+    virtual function void finish();
+      int lost = 0;
+      super.finish();
+      for (int i = 0; i < env.sb.sectors.size() && i < nosync_seen.size(); i++) begin
+        urn_sector_rec_t rec = env.sb.sectors[i];
+        if (rec.sync_found && (rec.close_erasure || rec.data_samples != data_len)) begin
+          log.error($sformatf("sector %0d: %0d data samples, close erasure %0b", i,
+                              rec.data_samples, rec.close_erasure));
+        end
+        if (!rec.sync_found) begin
+          lost++;
+          if (!nosync_seen[i]) begin
+            log.error($sformatf("sector %0d: no sync on the stream and NO_SYNC clear", i));
+          end
+        end else if (nosync_seen[i]) begin
+          log.error($sformatf("sector %0d: sync on the stream and NO_SYNC set", i));
+        end
+      end
+      if (nosync_seen.size() != 2 * Sectors) begin
+        log.error($sformatf("%0d sectors judged, expected %0d", nosync_seen.size(), 2 * Sectors),
+                  1'b1);
+      end
+      log.info($sformatf("%0d sectors without sync, %0d with the period held (%0d loaded the tracked period), %0d of them held only because of a figure from outside the mask",
+                         lost, held_expected, held_loaded, stale_sectors));
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -1037,6 +1340,7 @@ package urn_tests_rel_pkg;
     urn_test_caprearm t_caprearm;
     urn_test_anchorfade t_anchorfade;
     urn_test_lonereturn t_lonereturn;
+    urn_test_deadfig  t_deadfig;
     case (name)
       "ofslimit": begin
         t_ofslimit = new(env);
@@ -1077,6 +1381,10 @@ package urn_tests_rel_pkg;
       "lonereturn": begin
         t_lonereturn = new(env);
         return t_lonereturn;
+      end
+      "deadfig": begin
+        t_deadfig = new(env);
+        return t_deadfig;
       end
       default: return null;
     endcase
