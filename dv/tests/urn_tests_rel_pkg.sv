@@ -22,6 +22,12 @@ package urn_tests_rel_pkg;
   localparam int ZoneInvalidBit = 11;
   localparam int PeriodHeldBit  = 15;
 
+  // quality levels of the own-track figures, thresholds in 1/32
+  localparam int QualThr        = 24;
+  localparam int QualShift      = 3;
+  localparam int BackThr        = 30;
+  localparam int BackShift      = 4;
+
   // ===========================================================================
   // Base: sticky bits by position and port-cycle helpers
   // ===========================================================================
@@ -56,6 +62,49 @@ package urn_tests_rel_pkg;
       urn_plan_t p = plan[$];
       p.lock  = 1'b0;
       plan[$] = p;
+    endfunction
+
+    // own-track figures Q_r and weights W_r as the model holds them
+    function int read_figures(output longint fig[MaxReaders], output longint w[MaxReaders]);
+      for (int r = 0; r < MaxReaders; r++) begin
+        fig[r] = r < num_readers ? urn_model_probe(env.model, probe_reader(PROBE_FIGURE, r)) : 0;
+        w[r]   = r < num_readers ? urn_model_probe(env.model, probe_reader(PROBE_WEIGHT, r)) : 0;
+      end
+      return int'(urn_model_probe(env.model, PROBE_QUAL));
+    endfunction
+
+    // Quality level of section 6.10.9 from the figures: 24/32 and 1/8 for
+    // the qualification, 30/32 and 1/16 for the hand-back. Readers outside
+    // compare are left out of the comparison.
+    function int quality_level(longint fig[MaxReaders], longint w[MaxReaders], int known,
+                               int threshold, int shift, int compare = -1);
+      int level = 0;
+      for (int r = 0; r < num_readers; r++) begin
+        bit at = ((known >> r) & 1) != 0 && 32 * fig[r] >= threshold * w[r];
+        for (int o = 0; o < num_readers; o++) begin
+          longint own = fig[r] * w[o];
+          longint other = fig[o] * w[r];
+          if (o != r && ((known >> o) & 1) != 0 && ((compare >> o) & 1) != 0 &&
+              own < other - (other >>> shift)) begin
+            at = 1'b0;
+          end
+        end
+        level |= int'(at) << r;
+      end
+      return level;
+    endfunction
+
+    // figures as ratios for the notes
+    function string figure_text(longint fig[MaxReaders], longint w[MaxReaders], int known);
+      string text = "";
+      for (int r = 0; r < num_readers; r++) begin
+        if (((known >> r) & 1) != 0 && w[r] != 0) begin
+          text = {text, $sformatf(" %0d:%.3f", r, real'(fig[r]) / real'(w[r]))};
+        end else begin
+          text = {text, $sformatf(" %0d:-", r)};
+        end
+      end
+      return text;
     endfunction
 
     task check_staged(string where, int want);
@@ -1034,8 +1083,6 @@ package urn_tests_rel_pkg;
     localparam int  DeathBit   = 1000;
     localparam real SirOthers  = 20.0;
     localparam real SirFallen  = 8.0;
-    localparam int  QualThr    = 24;
-    localparam int  NearShift  = 3;
     localparam int  HeldLead   = 2;
     localparam int  HeldSearch = 600;
 
@@ -1054,26 +1101,6 @@ package urn_tests_rel_pkg;
       // others for a diagnosis
       sir_best = SirOthers;
       void'($value$plusargs("URN_SIR_BEST=%f", sir_best));
-    endfunction
-
-    // Qualification of section 6.10.9 from the model's figures. With skip
-    // set, readers outside the mask are left out of the comparison.
-    function bit qualified(int r, longint fig[MaxReaders], longint w[MaxReaders], int known,
-                           int mask, bit skip);
-      if (((known >> r) & 1) == 0 || 32 * fig[r] < QualThr * w[r]) begin
-        return 1'b0;
-      end
-      for (int o = 0; o < num_readers; o++) begin
-        longint own = fig[r] * w[o];
-        longint other = fig[o] * w[r];
-        if (o == r || ((known >> o) & 1) == 0 || (skip && ((mask >> o) & 1) == 0)) begin
-          continue;
-        end
-        if (own < other - (other >>> NearShift)) begin
-          return 1'b0;
-        end
-      end
-      return 1'b1;
     endfunction
 
     // Period loaded by the acquisition, the first change after the zone's
@@ -1147,7 +1174,7 @@ package urn_tests_rel_pkg;
         longint fig[MaxReaders], w[MaxReaders], tracked, loaded;
         int     lead;
         real    ppm;
-        string  figs = "";
+        string  figs;
 
         // figures and period as the sector's acquisition will take them
         wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 4);
@@ -1158,26 +1185,14 @@ package urn_tests_rel_pkg;
             end
           end
         end
-        qual_bits = int'(urn_model_probe(env.model, PROBE_QUAL));
+        qual_bits = read_figures(fig, w);
         known     = (qual_bits >> 8) & all;
         tracked   = urn_model_probe(env.model, PROBE_PERIOD);
         mask      = k > Leaves ? all & ~(1 << best) : all;
         end_mask  = k >= gone_from ? all & ~(1 << best) : all;
-        want_qual = 0;
-        open_qual = 0;
-        for (int r = 0; r < num_readers; r++) begin
-          fig[r] = urn_model_probe(env.model, probe_reader(PROBE_FIGURE, r));
-          w[r]   = urn_model_probe(env.model, probe_reader(PROBE_WEIGHT, r));
-        end
-        for (int r = 0; r < num_readers; r++) begin
-          want_qual |= int'(qualified(r, fig, w, known, mask, 1'b0)) << r;
-          open_qual |= int'(qualified(r, fig, w, known, mask, 1'b1)) << r;
-          if (((known >> r) & 1) != 0 && w[r] != 0) begin
-            figs = {figs, $sformatf(" %0d:%.3f", r, real'(fig[r]) / real'(w[r]))};
-          end else begin
-            figs = {figs, $sformatf(" %0d:-", r)};
-          end
-        end
+        want_qual = quality_level(fig, w, known, QualThr, QualShift);
+        open_qual = quality_level(fig, w, known, QualThr, QualShift, mask);
+        figs      = figure_text(fig, w, known);
         if ((qual_bits & all) != want_qual) begin
           log.error($sformatf("%s sector %0d: qualified readers %0b in the model, %0b by section 6.10.9",
                               name, k, qual_bits & all, want_qual));
@@ -1326,6 +1341,139 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
+  // handback: the zone's anchor handed over on its falling figure, and handed
+  // back once the figure has recovered to the hand-back level
+  // ===========================================================================
+
+  class urn_test_handback extends urn_rel_test;
+    localparam int  Home       = 1;
+    localparam int  Sectors    = 12;
+    localparam int  Worse      = 2;  // first sector with the anchor's interference raised
+    localparam int  Between    = 5;  // first sector with it between the two levels
+    localparam int  Better     = 8;  // first sector with it lowered again
+    localparam real SirClean   = 20.0;
+    localparam real SirWorse   = 5.0;
+    localparam real SirBetween = 10.0;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 4096;
+      offset   = 0.003;
+    endfunction
+
+    virtual task run();
+      int s[Sectors];
+      int all = (1 << num_readers) - 1;
+      int home = Home;
+      int away = 0;
+      int standin = 0;
+      int away_sectors = 0;
+      int kept_sectors = 0;
+      int returns = 0;
+      bring_up(501, 0);
+      clear_sticky();
+
+      // every reader at one interference level, the anchor ranked first
+      for (int r = 0; r < num_readers; r++) begin
+        reader_rank[r] = r == Home ? 0 : (r < Home ? r + 1 : r);
+      end
+      make_channel(502);
+      for (int r = 0; r < num_readers; r++) begin
+        shape_reader(r, pw50, 1.0, SirClean);
+      end
+      program_zone(1, 1);
+      enter_zone(1);
+      notes.push_back($sformatf("reader %0d ranked first, at %.0f dB in sectors %0d to %0d, %.0f dB in sectors %0d to %0d and %.0f dB otherwise",
+                                Home, SirWorse, Worse, Between - 1, SirBetween, Between, Better - 1,
+                                SirClean));
+      for (int k = 0; k < Sectors; k++) begin
+        s[k] = k == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone);
+      end
+
+      for (int k = 0; k < Sectors; k++) begin
+        longint fig[MaxReaders], w[MaxReaders];
+        int     bits, known, qual, back, p;
+        bit     pass;
+
+        // figures as the sector's acquisition will take them
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 4);
+        if (k == Worse) begin
+          urn_gen_set_reader_sir(env.gen, Home, SirWorse);
+        end
+        if (k == Between) begin
+          urn_gen_set_reader_sir(env.gen, Home, SirBetween);
+        end
+        if (k == Better) begin
+          urn_gen_set_reader_sir(env.gen, Home, SirClean);
+        end
+        bits  = read_figures(fig, w);
+        known = (bits >> 8) & all;
+        qual  = quality_level(fig, w, known, QualThr, QualShift);
+        back  = quality_level(fig, w, known, BackThr, BackShift);
+        if ((bits & all) != qual || ((bits >> 4) & all) != back) begin
+          log.error($sformatf("sector %0d: qual %0b and qual_back %0b in the model, %0b and %0b by section 6.10.9",
+                              k, bits & all, (bits >> 4) & all, qual, back));
+        end
+
+        // Acquisition anchor by section 6.6 with every reader clean. The
+        // entry's order stands in while no figure is known.
+        if (known == 0) begin
+          qual = all;
+          back = all;
+        end
+        if (k == 0) begin
+          p    = Home;
+          home = Home;
+          away = 0;
+        end else begin
+          pass = away ? ((back >> home) & 1) : ((qual >> home) & 1);
+          p    = pass ? home : -1;
+          for (int j = 1; j < num_readers && p < 0; j++) begin
+            if (((qual >> ((home + j) % num_readers)) & 1) != 0) begin
+              p = (home + j) % num_readers;
+            end
+          end
+          if (p < 0) begin
+            p = home;
+          end
+          if (away && pass) begin
+            returns++;
+          end
+          if (away && !pass && ((qual >> home) & 1) != 0) begin
+            kept_sectors++;
+          end
+          away = !pass;
+        end
+        standin = p;
+        away_sectors += away;
+        notes.push_back($sformatf("sector %0d: figures%s, qualified %0b, at the hand-back level %0b, anchor %0d%s",
+                                  k, figure_text(fig, w, known), qual, back, p, away ? ", home away" : ""));
+
+        wait_beat(bit_beat(s[k], SEC_END, -160));
+        check_anchor($sformatf("sector %0d near its end", k), away ? standin : home, p);
+      end
+      run_sectors();
+      drain();
+
+      // the handover and the hand-back must both happen in the zone
+      if (away_sectors == 0) begin
+        log.error($sformatf("reader %0d was never handed over", Home), 1'b1);
+      end
+      if (kept_sectors == 0) begin
+        log.error($sformatf("reader %0d was never qualified below the hand-back level while away",
+                            Home), 1'b1);
+      end
+      if (returns == 0 || away) begin
+        log.error($sformatf("reader %0d was not handed back by the last sector", Home), 1'b1);
+      end
+      expect_bit("STICKY", 0, 1 << PeriodHeldBit, 1'b0, "PERIOD_HELD");
+      expect_sticky(EV_NO_SYNC, 1'b0);
+      notes.push_back($sformatf("%0d sectors with the anchor away, %0d of them with it qualified, %0d hand-backs",
+                                away_sectors, kept_sectors, returns));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -1341,6 +1489,7 @@ package urn_tests_rel_pkg;
     urn_test_anchorfade t_anchorfade;
     urn_test_lonereturn t_lonereturn;
     urn_test_deadfig  t_deadfig;
+    urn_test_handback t_handback;
     case (name)
       "ofslimit": begin
         t_ofslimit = new(env);
@@ -1385,6 +1534,10 @@ package urn_tests_rel_pkg;
       "deadfig": begin
         t_deadfig = new(env);
         return t_deadfig;
+      end
+      "handback": begin
+        t_handback = new(env);
+        return t_handback;
       end
       default: return null;
     endcase
