@@ -281,8 +281,11 @@ one that fails.
        known issues and C5), ``make gen-sir SIR_SECTORS=500 SIR_LONE=200``
        on both builds (one sector of 500 lost with reader 1 at 0 dB at
        97% + 1% on each build, the first of its zone, none at 5 dB, with the
-       adjacent preamble or clean), ``test-unit-timing`` (passes). Not run
-       again: ``test-unit-track``.
+       adjacent preamble or clean), ``test-unit-timing`` (passes),
+       ``test-top-deadfig`` on both builds (no reader qualified at three
+       sector starts after a death on ``urn_tdmr3``, each loading the tracked
+       period with PERIOD_HELD, passes, and fails on ``urn_tdmr2``, see the
+       known issues). Not run again: ``test-unit-track``.
    * - C2
      - The anchor was fixed for a zone on one sector's test. When the 0 dB
        reader wins the first sector's test, or a clean anchor drifts onto the
@@ -297,10 +300,12 @@ one that fails.
        sectors, the anchor reader 1 on every first sector and never the
        reader at 0 dB, passes), ``test-unit-timing`` (hand-over below the
        threshold, hand-back only at the hand-back level, held period,
-       passes). Not run again: ``test-top-anchorfade`` (the anchor's
-       interference from 20 dB to 0 dB over 500 sectors of one zone, fails,
-       see the known issues), ``test-top-standin``, ``test-top-ta``,
-       ``test-top-anchor``.
+       passes), ``test-top-handback`` on both builds (twelve 4,096-bit
+       sectors, the anchor away for six, in three of them qualified but
+       below the hand-back level, and then handed back, passes). Not run
+       again: ``test-top-anchorfade`` (the anchor's interference from 20 dB
+       to 0 dB over 500 sectors of one zone, fails, see the known issues),
+       ``test-top-standin``, ``test-top-ta``, ``test-top-anchor``.
    * - C3
      - An adjacent track whose preamble lies in the same slot gives a side
        reader a steady phasor of the right frequency and a wrong phase, which

@@ -475,11 +475,27 @@ rankout     Four zones at 70% of ten 4,096-bit sectors, reader 0  The model's an
                                                                   those of sectors 6 to 9, every
                                                                   sector with sync, no-loss count and
                                                                   written bits, bit-exact
+deadfig     Two zones of nine 4,096-bit sectors at 70% + 0.3%     Qualified readers of section         73 s
+            with every reader at 20 dB. In the first, reader 0    6.10.9 from the model's figures,
+            is ranked first and dies in the data of sector 2. In  PERIOD_HELD and the tracked period
+            the second, the last reader is ranked first and       loaded when none is in the mask,
+            masked by a zone entry rewritten in sector 2. The     ANCHOR and TRACK_ANCHOR, the mask
+            other readers go to 8 dB from sector 4                from the next start, NO_SYNC for
+                                                                  every sector without sync, no-loss
+                                                                  count and written bits, bit-exact
+handback    Twelve 4,096-bit sectors at 70% + 0.3% in one zone,   STATUS.ANCHOR and TRACK_ANCHOR by    52 s
+            reader 1 ranked first and at 5 dB of interference in  section 6.6 on the model's figures,
+            sectors 2 to 4, 10 dB in sectors 5 to 7 and 20 dB     the handover, the anchor kept away
+            otherwise, the other readers at 20 dB                 while qualified below the hand-back
+                                                                  level, the hand-back, every sector
+                                                                  with sync, no-loss count and
+                                                                  written bits, bit-exact
 ==========  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
 at once on a loaded machine, compilation included. Rankout was timed on
-urn_tdmr3 beside a two-process run of ``make test-gen-lock``.
+urn_tdmr3 beside a two-process run of ``make test-gen-lock``. Deadfig and
+handback were timed with two runs at once, compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -638,6 +654,9 @@ CAP_STOP on each cycle around the start event         capstop
 Zone-table read decoded during a prefetch             zoneread
 psel_i dropped during a commit burst                  apbdrop
 Capture beat dropped by a re-arm and by a reset       caprearm
+No reader qualified at acquisition, period held       deadfig
+Reader masked by a zone entry rewritten in its zone   deadfig
+Anchor away on its figure and handed back             handback
 ====================================================  ==============
 
 14.7 Running the tests
@@ -652,7 +671,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 76 runs of the tests in section
+and ends with a count of each. It covers the 82 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -817,6 +836,9 @@ align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, th
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 dstep       Fails: first reading of the 97% case        Passes
             0.0728 bit against 1/16
+deadfig     Passes                                      Fails: 3 of 18 sectors slip from the
+                                                        death of reader 0 in sector 2 on, and
+                                                        10 find no sync with one reader left
 ==========  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
@@ -842,9 +864,35 @@ sector while its own-track figure was that of 0 dB, and its offset moved at
 every one of the 16 loads from the second sector on its own track. Whether a
 reader is in the frequency sum can be read from neither the register map nor
 the model's probes, so rankout infers it from the offset correction, which a
-load makes only for a clean and qualified reader. The other tests were not
-run again. The figures measured by the passing runs are listed below, each
-with the target that measured it.
+load makes only for a clean and qualified reader.
+
+Deadfig and handback were added after that and run on both builds with seed 1
+(``make test-top-deadfig``, ``make test-top-handback``), together with smoke,
+which passes. They read the own-track figures and the quality outputs through
+the model's probes. Handback passes on both builds. The anchor is handed over
+at the first sector start after its figure falls to about 0.77 of the
+others', stays away for three sectors in which it is qualified but below the
+hand-back level (0.91 to 0.92 of the others'), and is handed back at
+sector 9.
+
+Deadfig passes on urn_tdmr3 and fails on urn_tdmr2. A dead or masked reader
+keeps its last figure and its known flag until a preset load, and the others
+are still compared with it (section 6.10.9). On urn_tdmr3 the two live
+readers at 8 dB fall to 0.78 to 0.84 of the dead reader's last figure, so no
+reader is qualified at the starts of sectors 6 to 8, although the two are
+within 1/8 of each other and above the threshold of 24/32. Those sectors
+raise PERIOD_HELD, load the period tracked before their start, and keep sync
+and the written bits. Three of the 18 sectors find no sync (the first at 8 dB
+in each zone and sector 7 of the second), and NO_SYNC reports each of them.
+On urn_tdmr2 the reader left alone cannot carry the zone. The coefficients
+carry over without a preset load, the output's gain against the true bits
+falls to half or less, and the sectors after the death slip or find no sync.
+When the reader is masked by the rewritten zone entry instead, no later
+sector of the zone finds sync, because the coefficients adapt only in the
+data of a sector with sync (section 8.5).
+
+The other tests were not run again. The figures measured by the passing runs
+are listed below, each with the target that measured it.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
