@@ -1085,6 +1085,7 @@ package urn_tests_rel_pkg;
     localparam real SirFallen  = 8.0;
     localparam int  HeldLead   = 2;
     localparam int  HeldSearch = 600;
+    localparam int  LoadBeats  = 50;  // after the load, ahead of the first tracking step
 
     bit  held_seen[$];
     bit  nosync_seen[$];
@@ -1173,7 +1174,9 @@ package urn_tests_rel_pkg;
         bit     any_qual, any_open, held, nosync;
         longint fig[MaxReaders], w[MaxReaders], tracked, loaded;
         int     lead;
+        int     moved;
         real    ppm;
+        longint ofs[MaxReaders];
         string  figs;
 
         // figures and period as the sector's acquisition will take them
@@ -1186,6 +1189,9 @@ package urn_tests_rel_pkg;
           end
         end
         qual_bits = read_figures(fig, w);
+        for (int r = 0; r < num_readers; r++) begin
+          ofs[r] = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r));
+        end
         known     = (qual_bits >> 8) & all;
         tracked   = urn_model_probe(env.model, PROBE_PERIOD);
         mask      = k > Leaves ? all & ~(1 << best) : all;
@@ -1207,6 +1213,17 @@ package urn_tests_rel_pkg;
         end
         if (!any_qual && any_open) begin
           stale_sectors++;
+        end
+
+        // A load keeps the offset of every reader that is not qualified.
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + LoadBeats);
+        moved = 0;
+        for (int r = 0; r < num_readers; r++) begin
+          moved |= int'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r)) != ofs[r]) << r;
+        end
+        if (k > 0 && (moved & ~(want_qual & mask)) != 0) begin
+          log.error($sformatf("%s sector %0d: offsets %0b moved at the load with readers %0b qualified in mask %0b",
+                              name, k, moved, want_qual, mask));
         end
 
         // the mask follows the rewritten entry from the next sector start
@@ -1232,7 +1249,6 @@ package urn_tests_rel_pkg;
           end
         end
         if (by_mask && k == Leaves + 1) begin
-          wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + 60);
           if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
             log.error($sformatf("%s sector %0d: mask %0b after the start, the entry gives %0b", name,
                                 k, urn_model_probe(env.model, PROBE_MASK), mask));
@@ -1294,8 +1310,9 @@ package urn_tests_rel_pkg;
                               best, !by_mask && k >= Leaves ? "set" : "clear"));
         end
         wr("STICKY", 0, event_mask);
-        notes.push_back($sformatf("%s sector %0d: figures%s, mask %0b, qualified %0b (%0b without the readers outside the mask), PERIOD_HELD %0b, loaded period %.0f ppm off the tracked one, NO_SYNC %0b",
-                                  name, k, figs, mask, want_qual, open_qual, held, ppm, nosync));
+        notes.push_back($sformatf("%s sector %0d: figures%s, mask %0b, qualified %0b (%0b without the readers outside the mask), PERIOD_HELD %0b, loaded period %.0f ppm off the tracked one, offsets %0b moved, NO_SYNC %0b",
+                                  name, k, figs, mask, want_qual, open_qual, held, ppm, moved,
+                                  nosync));
       end
       wait_beat(sector_end_beat(s[Sectors-1]) + 100);
     endtask
