@@ -479,10 +479,12 @@ deadfig     Two zones of nine 4,096-bit sectors at 70% + 0.3%     Qualified read
             with every reader at 20 dB. In the first, reader 0    6.10.9 from the model's figures,
             is ranked first and dies in the data of sector 2. In  PERIOD_HELD and the tracked period
             the second, the last reader is ranked first and       loaded when none is in the mask,
-            masked by a zone entry rewritten in sector 2. The     ANCHOR and TRACK_ANCHOR, the mask
-            other readers go to 8 dB from sector 4                from the next start, NO_SYNC for
-                                                                  every sector without sync, no-loss
-                                                                  count and written bits, bit-exact
+            masked by a zone entry rewritten in sector 2. The     offsets of unqualified readers kept
+            other readers go to 8 dB from sector 4                at the load, ANCHOR and
+                                                                  TRACK_ANCHOR, the mask from the
+                                                                  next start, NO_SYNC for every
+                                                                  sector without sync, no-loss count
+                                                                  and written bits, bit-exact
 handback    Twelve 4,096-bit sectors at 70% + 0.3% in one zone,   STATUS.ANCHOR and TRACK_ANCHOR by    52 s
             reader 1 ranked first and at 5 dB of interference in  section 6.6 on the model's figures,
             sectors 2 to 4, 10 dB in sectors 5 to 7 and 20 dB     the handover, the anchor kept away
@@ -877,19 +879,26 @@ sector 9.
 
 Deadfig passes on urn_tdmr3 and fails on urn_tdmr2. A dead or masked reader
 keeps its last figure and its known flag until a preset load, and the others
-are still compared with it (section 6.10.9). On urn_tdmr3 the two live
-readers at 8 dB fall to 0.78 to 0.84 of the dead reader's last figure, so no
-reader is qualified at the starts of sectors 6 to 8, although the two are
-within 1/8 of each other and above the threshold of 24/32. Those sectors
-raise PERIOD_HELD, load the period tracked before their start, and keep sync
-and the written bits. Three of the 18 sectors find no sync (the first at 8 dB
-in each zone and sector 7 of the second), and NO_SYNC reports each of them.
-On urn_tdmr2 the reader left alone cannot carry the zone. The coefficients
-carry over without a preset load, the output's gain against the true bits
-falls to half or less, and the sectors after the death slip or find no sync.
-When the reader is masked by the rewritten zone entry instead, no later
-sector of the zone finds sync, because the coefficients adapt only in the
-data of a sector with sync (section 8.5).
+are still compared with it (section 6.10.9). On urn_tdmr3 the two live readers
+at 8 dB fall to 0.78 to 0.84 of the dead reader's last figure, so no reader is
+qualified at the starts of sectors 6 to 8, although the two are within 1/8 of
+each other and above the threshold of 24/32. Those sectors raise PERIOD_HELD,
+load the period tracked before their start, move no offset at the load, and
+keep sync and the written bits. Three of the 18 sectors find no sync (the
+first at 8 dB in each zone and sector 7 of the second), and NO_SYNC reports
+each of them. On urn_tdmr2 the reader left alone cannot carry the zone. The
+coefficients carry over without a preset load, the output's gain against the
+true bits falls to half or less, and the sectors after the death slip or find
+no sync. When the reader is masked by the rewritten zone entry instead, no
+later sector of the zone finds sync, because the coefficients adapt only in
+the data of a sector with sync (section 8.5).
+
+On urn_tdmr3 the same happens when the reader that leaves is the cleanest.
+With it at 30 dB and the others at 20 dB (``make test-top-deadfig-urn_tdmr3``
+with ``+URN_SIR_BEST=30`` added to ``SIM_PLUSARGS``), the output's gain falls
+from 23.8 to about 8 once that reader is dead or masked, sector 2 of the first
+zone slips from data sample 3,584, and none of the 12 later sectors of the two
+zones finds sync.
 
 The other tests were not run again. The figures measured by the passing runs
 are listed below, each with the target that measured it.
