@@ -1072,13 +1072,13 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
-  // deadfig: the zone's strongest reader dies, or is masked by a rewrite of
-  // the zone entry, while the others' own-track figures fall
+  // deadfig: the zone's anchor dies, or is masked by a rewrite of the zone
+  // entry, while the other readers' own-track figures fall
   // ===========================================================================
 
   class urn_test_deadfig extends urn_rel_test;
     localparam int  Sectors    = 9;
-    localparam int  Leaves     = 2;  // sector in which the best reader leaves
+    localparam int  Leaves     = 2;  // sector in which the anchor leaves
     localparam int  Falls      = 4;  // first sector with the others' interference raised
     localparam int  DeathBit   = 1000;
     localparam real SirOthers  = 20.0;
@@ -1098,7 +1098,7 @@ package urn_tests_rel_pkg;
       super.new(env);
       data_len = 4096;
       offset   = 0.003;
-      // +URN_SIR_BEST=dB gives the best reader less interference than the
+      // +URN_SIR_BEST=dB gives the leaving reader less interference than the
       // others for a diagnosis
       sir_best = SirOthers;
       void'($value$plusargs("URN_SIR_BEST=%f", sir_best));
@@ -1146,7 +1146,7 @@ package urn_tests_rel_pkg;
       longint nominal;
       logic [31:0] v;
 
-      // the best reader ranked first, the others after it in reader order
+      // the leaving reader ranked first, the others after it in reader order
       for (int r = 0; r < num_readers; r++) begin
         reader_rank[r] = r == best ? 0 : (r < best ? r + 1 : r);
       end
