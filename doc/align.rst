@@ -765,11 +765,27 @@ Rate      Slipped or without sync  First, m + 5 s     Largest, m + 5 s
 ========  =======================  =================  =====================
 
 The loaded period errors of the sectors lost at 70% and 96% were -0.116% and
--0.088%. Of the sectors with one clean reader, over the six rates of the
-range, reader 0 of urn_tdmr3 never failed, reader 1 failed 3 of 500 and
-reader 2 48 of 500 when enabled alone, and reader 2 failed 9 of 500 with the
-others in TA. On urn_tdmr2 reader 1 failed 2 of 750 alone and 2 of 732 with
-the other in TA, and reader 0 never failed.
+-0.088%. The clean part at full size has not been run on the present sources.
+
+The part with one clean reader was run alone on the sources of commit 113fb8c
+(``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=1000'``), on the same
+sectors as the full-size run. The table gives the sectors that did not lock
+or slipped over the six rates of the range, by lone reader. The counts are
+those of the run on the sources before the comparison.
+
+=========  ======  ==============  ==============
+Build      Reader  Enabled alone   Others in TA
+=========  ======  ==============  ==============
+urn_tdmr3  0       0 of 500        0 of 500
+urn_tdmr3  1       3 of 500        0 of 500
+urn_tdmr3  2       48 of 500       9 of 500
+urn_tdmr2  0       0 of 750        0 of 768
+urn_tdmr2  1       2 of 750        2 of 732
+=========  ======  ==============  ==============
+
+Every one of these sectors had a loaded period error of 0.087% or more. At
+the 98% stress point 8 sectors of reader 2 failed with one reader enabled on
+urn_tdmr3, and one each in the other three cases.
 
 Runs with one clean reader cover two cases. With one reader enabled, the zone
 enables one reader and the others carry noise alone. With the others in TA
@@ -863,31 +879,29 @@ not biased: the mean error at the first correction with the others in TA lies
 within 0.01 bit of the mean with every reader clean at 70%, so a zero phase
 per lone reader would not help.
 
-With one reader enabled, readers 1 and 2 fail at every rate. Their
-adjacent-track interference of 0.14 and 0.22 of the pulse peak is not
-cancelled by a second reader, the solver's MMSE with that reader alone is
-about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
+With one reader enabled, reader 2 fails at every rate and reader 1 at 70% and
+97% - 1%. Their adjacent-track interference of 0.14 and 0.22 of the pulse peak
+is not cancelled by a second reader, the solver's MMSE with that reader alone
+is about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
 fast decisions err too often for the detector. No change of acquisition
 removes these failures. A lone reader must therefore reach a solver MMSE of
 -15 dB or lower on its own, which reader 0 does with side tracks of 0.06 and
 0.04 of the pulse peak. The table gives the sectors that did not lock or
-slipped with one reader enabled, 250 per rate and reader on urn_tdmr3 at the
-six rates of the range (``make test-gen-lock``,
-``LOCK_ARGS='sectors=0 lone=1000 points=127 kinds=2'``).
+slipped with one reader enabled on urn_tdmr3, 250 per rate with the readers in
+turn at the six rates of the range, measured on the sources of commit 113fb8c
+(``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=1000'``).
 
 ========  ===============  ========================
 Reader    Solver MMSE      Not locked or slipped
 ========  ===============  ========================
-0         -15.9 dB         1 of 500
-1         -12.6 dB         9 of 500
-2         -10.1 dB         106 of 500
+0         -15.9 dB         0 of 500
+1         -12.6 dB         3 of 500
+2         -10.1 dB         48 of 500
 ========  ===============  ========================
 
-Every failure had a loaded period error of 0.05% or more, and the one sector
-of reader 0 slipped at 97% - 1% with an error of -0.133%, so a lone reader
-inside the condition slips about as often as the full head does from the
-same period error (section 6.9.1). Its frequency sum has one member, which
-is where its larger period errors come from.
+Every failure had a loaded period error of 0.087% or more, and reader 0,
+which meets the condition, did not fail. A lone reader's frequency sum has
+one member, which is where its larger period errors come from.
 
 With the other readers in TA over the window, the lone reader acquires
 correctly. The asperity of the test from preamble bit 10 stays above the TA
