@@ -211,7 +211,8 @@ with three readers, 0.024 bit with two). Over 12,000 sectors with two readers
 1,000 and 2 sectors find no sync, where without the leak 12 of the first
 5,000 found none, 11 of them after sector 3,000. One of the two, sector 1,080,
 misses sync with or without the leak, with its offsets and target where they
-were in the sectors around it, so the remaining misses are not the walk's.
+were in the sectors around it, so the remaining misses are not the walk's. The
+same run on commit 113fb8c found sync in 11,999 of the 12,000 sectors.
 
 Step sizes follow a schedule over the adapted bits of a zone. A 16-bit count B
 holds the number of bits that have adapted since the last preset load. The

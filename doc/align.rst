@@ -882,7 +882,7 @@ per lone reader would not help.
 With one reader enabled, reader 2 fails at every rate and reader 1 at 70% and
 97% - 1%. Their adjacent-track interference of 0.14 and 0.22 of the pulse peak
 is not cancelled by a second reader, the solver's MMSE with that reader alone
-is about -12 dB and -9 dB against -15 to -17 dB with three readers, and the
+is -12.6 dB and -10.1 dB against -15 to -17 dB with three readers, and the
 fast decisions err too often for the detector. No change of acquisition
 removes these failures. A lone reader must therefore reach a solver MMSE of
 -15 dB or lower on its own, which reader 0 does with side tracks of 0.06 and

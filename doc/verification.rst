@@ -936,7 +936,7 @@ Rate        Skew    urn_tdmr3    urn_tdmr2
 97%         47.5    0.29         0.24
 ==========  ======  ===========  ===========
 
-The largest gap is 0.33 dB (urn_tdmr3) and 0.32 dB (urn_tdmr2), within the
+The largest gap is 0.32 dB (urn_tdmr3) and 0.32 dB (urn_tdmr2), within the
 limit of 0.5 dB.
 ``make test-top-accuracy-seeds`` runs the same test at seeds 1 to 3 on both
 builds, and seeds 2 and 3 are not part of ``make test-top``.
