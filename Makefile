@@ -103,7 +103,23 @@ test-unit-%:
 	cd $(BUILD)/unit/$* && $(call sim_run,tb_$*,$(URN_ROOT)/dv/unit/$*/files.f,$(wildcard $(URN_ROOT)/dv/unit/$*/*.c),$(or $(UNIT_DUT_$*),urn_$*),$(BUILD)/unit/$*/sim.log)
 	@grep -E '^(PASS|FAIL|RESULT)' $(BUILD)/unit/$*/sim.log || true
 
-test: regs-check test-gen test-gen-interp test-gen-budget-listed $(addprefix test-unit-,$(UNIT_TESTS)) test-top
+# The adaptation testbench draws its first zone from the seed, and a short
+# target there pushes the branch centroid hardest, so it runs at several seeds.
+ADAPT_SEEDS ?= 1 2 3 4 5 6 7 8
+
+.PHONY: test-unit-adapt-seeds
+test-unit-adapt-seeds:
+	@fail=0; for s in $(ADAPT_SEEDS); do \
+	  $(MAKE) --no-print-directory test-unit-adapt BUILD=$(BUILD)/adapt_seeds/$$s SIM_SEED=$$s \
+	    > /dev/null 2>&1; \
+	  line=$$(grep -E '^(PASS|FAIL)' $(BUILD)/adapt_seeds/$$s/unit/adapt/sim.log 2> /dev/null); \
+	  echo "seed $$s: $${line:-NOT RUN}"; \
+	  case "$$line" in PASS*) ;; *) fail=1 ;; esac; \
+	done; \
+	test $$fail -eq 0
+
+test: regs-check test-gen test-gen-interp test-gen-budget-listed $(addprefix test-unit-,$(UNIT_TESTS)) \
+      test-unit-adapt-seeds test-top
 
 # the accuracy budget; a verdict of FAIL is reported without failing the target
 # only while the known-issues list names it, and no verdict at all fails

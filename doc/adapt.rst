@@ -154,15 +154,18 @@ on cycle D:
 
    h[j]    = sum over contributing lanes k of e[k] x a[k - j]        (s16)
 
-   s[r][t] = rnd(g[r][t], mu_c) + 2 x (t - 8) x (M_r(D + 1) - R_r)     (section 8.8)
+   s[r][t] = rnd(g[r][t], mu_c) + 2 x (t - 8) x (M_r(D + 1) - R_r) - (t - 8) x p_r
+
+   p_r     = (sum over active taps t of (t - 8) x (g[r][t] >>> mu_c) + 2^(k_r - 1)) >>> k_r
 
    A = A - s[r][t]
 
    T = T + rnd(h x 256, mu_t) - v x rnd(T' - 4096 x z[j], TARGET_LEAK)
 
 where mu_c and mu_t are the step sizes of the schedule below (right shifts of
-0 to 15 in acquisition and of 0 to 31 in tracking), and rnd is a right shift
-rounded to nearest, with halves rounded up:
+0 to 15 in acquisition and of 0 to 31 in tracking), the last two terms of s
+and the shift k_r are those of section 8.8, and rnd is a right shift rounded
+to nearest, with halves rounded up:
 
    rnd(x, m) = (x + 2^(m - 1)) >>> m   for m from 1 to 31
 
@@ -176,7 +179,7 @@ results are clamped to their accumulator range. The step s is limited to
 -2^25 to 2^25 - 1 before the subtraction, which never changes the result,
 because any larger step clamps as well. A clamp raises ``coef_sat_o[r]`` (any
 tap of branch r) or ``target_sat_o`` for one cycle, on the cycle on which the
-clamped value first shows on the outputs (cycle D + 8). The register block
+clamped value first shows on the outputs (cycle D + 9). The register block
 keeps them as the sticky flags COEF_SAT[r] and TARGET_SAT, so a clamp never
 goes unreported. A coefficient that does not update this beat (section 8.5)
 receives no centroid correction either.
@@ -218,7 +221,7 @@ holds the number of bits that have adapted since the last preset load. The
 beat whose decisions arrive on cycle D carries L, the number of its
 contributing lanes (section 8.5, 0 to 8) when at least one of the registered
 freeze bits (section 8.3) is clear on cycle D, and L = 0 when both are set.
-When the beat reaches stage 6 on cycle D + 6 and is not discarded by a sector
+When the beat reaches stage 7 on cycle D + 7 and is not discarded by a sector
 start (section 8.3), B becomes min(B + L, 65535) at the end of that cycle, so
 B saturates and never wraps. B is cleared by a preset load on cycle S and by
 reset, and it carries over across sectors without ``load_preset``, so the
@@ -232,7 +235,7 @@ Stage 4 of the update on cycle D + 4 uses
 where B is the count at the start of cycle D + 4, after every update written
 up to the end of cycle D + 3, and the fields are those registered at the last
 sector start. A beat's own bits therefore count only for updates whose stage 4
-runs after its own stage 6. With ``mu_switch`` = 0 the tracking steps apply
+runs after its own stage 7. With ``mu_switch`` = 0 the tracking steps apply
 from the start. A beat with a TA or an erasure on any active reader, a beat
 outside the data phase and a beat with no contributing lane add nothing to B.
 Freezing only the coefficients or only the target still counts the bits, since
@@ -241,7 +244,7 @@ the other part adapts on them.
 8.7 Pipeline and update latency
 ===============================
 
-The update is pipelined over eight stages, given below.
+The update is pipelined over nine stages, given below.
 
 =====  ========  ==========================================================
 Stage  Cycle     Work
@@ -254,26 +257,29 @@ E      D         Reference level, error, lane conditions, input window,
 2      D + 2     Halves joined, two lane pairs per sum
 3      D + 3     Sums of the two, g and h
 4      D + 4     Step-size shifts by the schedule, rounding bits
-5      D + 5     Rounding bits added, centroid correction, step limit,
-                 target leak
-6      D + 6     Accumulate and clamp, count B
-7      D + 7     Live copies
+5      D + 5     Rounding bits added, centroid correction, target leak,
+                 first moment of the shifted gradient (section 8.8)
+6      D + 6     Step's own moment removed, step limit
+7      D + 7     Accumulate and clamp, count B
+8      D + 8     Live copies
 =====  ========  ==========================================================
 
 The new values of coefficients and target are on ``coef_o`` and ``target_o``
-from cycle D + 8, seven cycles after the beat's error is on ``err_o``. This
-LMS update delay is ADAPT_UPD_LAT = 7 in the reference model, whose
-accumulators take the update six cycles after ``err_o`` (ADAPT_ACC_LAT). A
-beat entering the combiner on cycle D + 8 is the first one filtered with them.
+from cycle D + 9, eight cycles after the beat's error is on ``err_o``. This
+LMS update delay is ADAPT_UPD_LAT = 8 in the reference model, whose
+accumulators take the update seven cycles after ``err_o`` (ADAPT_ACC_LAT). A
+beat entering the combiner on cycle D + 9 is the first one filtered with them.
 With the current constants (LAT_COMB = 3, LAT_PDET_DEEP = 7) the update made
 from a beat entering the combiner on cycle I first acts on the beat entering
-on cycle I + 18, and the error of that beat is on ``err_o`` on cycle I + 29.
+on cycle I + 19, and the error of that beat is on ``err_o`` on cycle I + 30.
+The target has no use for stage 6, and its step waits there a cycle so that
+coefficients and target show the same beat's update.
 
 Every load of the live values has a register of its own beside it: one per
 combiner branch (``coef_o[r]``), one for the detector's reference levels
-(``target_o``) and one for the error of section 8.4. In stage 7 every copy
+(``target_o``) and one for the error of section 8.4. In stage 8 every copy
 takes the value that the accumulators hold, so all loads see an update from
-the same beat, cycle D + 8. A preset load is the exception. It is written into
+the same beat, cycle D + 9. A preset load is the exception. It is written into
 the copies on cycle S, on the same edge as into the accumulators, so that
 ``coef_o`` and ``target_o`` show the preset from cycle I (section 8.3). The
 register block reads the same ``coef_o`` and ``target_o`` for its snapshot.
@@ -283,31 +289,34 @@ are written with the next sector's length on cycle S.
 The update delay limits the gain of the two adaptive loops. A mode that an
 update scales by 1 - k, with the update written at the end of cycle n from the
 state of cycle n - d, stays stable while k < 2 sin(pi / (2 (2d + 1))). The
-live values written at the end of cycle D + 7 come from the beat that entered
-the combiner on cycle D - 10, so d = 17 and the limit is 0.090 (0.095 without
-stage 7, d = 16). The step sizes of a zone must keep the fastest
+live values written at the end of cycle D + 8 come from the beat that entered
+the combiner on cycle D - 10, so d = 18 and the limit is 0.085 (0.090 without
+stage 6, d = 17). The step sizes of a zone must keep the fastest
 mode's gain below it. That gain is at most L x P / 2^(mu_c + 21), where L is the number of
 contributing lanes and P the summed mean square of the FIR input samples over
 every active tap of every branch, in interpolated-sample LSB squared.
 
 On the zones of the accuracy test, ``make test-gen-budget`` (section 13.4)
 gives the LMS share of the MMSE below, with the rounded steps and the target
-leak of section 8.6. The row of ADAPT_UPD_LAT = 6 is from the same sources
-without stage 7. The longer loop changes the share by less than 0.1% of the
-MMSE, and the share stays below its budget of 4.5% at every rate.
+leak of section 8.6. The row of ADAPT_UPD_LAT = 6 is from the sources without
+the live copies of stage 8, and the row of 7 from those without the removal of
+each step's own moment in stage 6. Each change moves the share by less than
+0.1% of the MMSE, and the share stays below its budget of 4.5% at every rate.
 
 ================  ==========  ==========  ==========
 ADAPT_UPD_LAT     40%         70%         97% + 1%
 ================  ==========  ==========  ==========
 6                 2.27%       2.21%       2.80%
 7                 2.34%       2.30%       2.77%
+8                 2.41%       2.23%       2.75%
 ================  ==========  ==========  ==========
 
 The centroid correction of section 8.8 is formed from the accumulators'
-M_r of cycle D + 1 and written into them at the end of cycle D + 6, so
-d = 5 and stage 7 is not part of its loop. Its largest gain,
-2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.285 (0.347 for
-d = 4).
+M_r of cycle D + 1 and written into them at the end of cycle D + 7, so
+d = 6 and stage 8 is not part of its loop. Its largest gain,
+2 x 344 / 4096 = 0.168 for 16 taps, stays below the limit of 0.241 (0.285 for
+d = 5). The removal of each step's own moment (section 8.8) acts within the
+beat and is no loop.
 
 8.8 Branch centroid constraint
 ==============================
@@ -323,21 +332,52 @@ The reference R_r is M_r of the preset over the new window. It is taken from
 the moment pipeline below two cycles after a preset load (section 8.3), when
 that pipeline holds the loaded coefficients, and no update can land in
 between. It is zero after reset and carries over with the coefficients.
-Every update subtracts 2 x (t - 8) x (M_r - R_r) from the accumulator of tap t (section 8.6), which moves M_r back toward R_r by about
-2 x Q x (M_r - R_r) / 4096 coefficient LSB per update, where Q is the sum of
-(t - 8)^2 over the active window (44 for 8 taps, 344 for 16). The gain stays
-below the stability limit of the loop for every window (section 8.7).
+Two terms of every update hold it (section 8.6).
+
+* The step of the beat is cleared of its own first moment. The moment of the
+  shifted gradient over the active taps, m_r, is divided by Q, the sum of
+  (t - 8)^2 over the window, and (t - 8) x m_r / Q is subtracted from the step
+  of tap t. The divide is a right shift by k_r, rounded to nearest, so the
+  step keeps a part 1 - Q / 2^k_r of its moment, at most 0.42 of it with
+  13 taps.
+* The accumulator of tap t is reduced by 2 x (t - 8) x (M_r - R_r), which
+  moves M_r back toward R_r by about 2 x Q x (M_r - R_r) / 4096 coefficient
+  LSB per update. This correction takes up what the shift leaves and the
+  slow drift. Its gain stays below the stability limit of its loop for every
+  window (section 8.7).
+
+The table gives Q and k_r for every count of active taps (section 7.2).
+
+===========  =====  =====  ===========
+Active taps  Q      k_r    Q / 2^k_r
+===========  =====  =====  ===========
+8            44     5      1.375
+9            60     6      0.938
+10           85     6      1.328
+11           110    7      0.859
+12           146    7      1.141
+13           182    7      1.422
+14           231    8      0.902
+15           280    8      1.094
+16           344    8      1.344
+===========  =====  =====  ===========
+
+The step of one beat in acquisition can tilt the outer taps of a long window
+enough to move M_r by about 100, and the correction, whose loop delay is six
+cycles, cannot act on it before it lands. The removal in the same beat keeps
+that step from reaching the moment.
 
 The moment used by the update of the beat on cycle D is M_r(D + 1), formed
-from the accumulators on cycle D + 1, which ``coef_o`` shows on cycle D + 2. It is summed in groups of four taps on cycle
-D + 1, the groups are added on cycle D + 2, M_r - R_r is formed on cycle
-D + 3, and the correction 2 x (t - 8) x (M_r - R_r) is formed on cycle D + 4
-for stage 5 on cycle D + 5.
+from the accumulators on cycle D + 1, which ``coef_o`` shows on cycle D + 2.
+It is summed in groups of four taps on cycle D + 1, the groups are added on
+cycle D + 2, M_r - R_r is formed on cycle D + 3, and the correction
+2 x (t - 8) x (M_r - R_r) is formed on cycle D + 4 for stage 5 on cycle
+D + 5. The step's own moment m_r is summed in stage 5 from the shifted
+gradient of stage 4, without its rounding bit, and removed in stage 6.
 
 The constraint is soft. While the equalizer converges, M_r settles at a small
-offset from R_r that is proportional to the rate at which the error pushes the
-centroid. An exact projection of every update onto constant moment would need
-a divide by Q per branch in the update path and is not built.
+offset from R_r, set by the part of each step's moment that the shift leaves
+and by the rounding.
 
 Neither the centroid nor the reader offset may drift while a zone carries
 over. The centroid of branch r in taps is P_r = M_r / C_r, where C_r is the sum
@@ -376,8 +416,9 @@ small whatever the logic depth. The margin is therefore measured by the same
 target with the clock of ``syn/urn_tdmr.sdc`` shortened by 200 ps in a copy,
 the port delays kept at 40% of 1,739 ps. The unit missed that clock by 15 ps
 in stage 2 of the gradients, so its margin at 1,739 ps is about 185 ps. Before
-stage 7 it met that clock with 12 ps to spare, with the worst path in stage 1
-of the gradients, which stage 7 does not touch.
+the live copies had a stage of their own it met that clock with 12 ps to
+spare, with the worst path in stage 1 of the gradients, which that stage does
+not touch.
 
 Several choices in the update path come from timing. Each sample is split into
 a signed upper and an unsigned lower half of five bits, and stage 1 forms the
@@ -395,9 +436,9 @@ which a single register drove into 48 shifters. The discard of the target and
 count updates is decided a cycle ahead from the marker delay line. The clamp
 flags leave a cycle after the clamp because the sixteen-input OR behind the
 accumulator add missed by 2 ps. The delay lines, the error, the target sums
-and stages 4 and 5 are in ``urn_adapt_step``, which holds the gradient
+and stages 4 to 6 are in ``urn_adapt_step``, which holds the gradient
 products and lane sums in ``urn_adapt_grad``. The sector fields, the branch
-centroid, the accumulators of stage 6 and the live copies stay in
+centroid, the accumulators of stage 7 and the live copies stay in
 ``urn_adapt``. The offset tracker takes the delayed FIR input samples
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
@@ -407,18 +448,25 @@ The step shift has a stage of its own, because with the shift, the centroid
 correction and the step limit in one stage the path missed the clock by 193 ps
 in the synthesis of the whole design (``make synth``). Synthesis builds a sum
 as one ripple chain, so the step sum of stage 5 and the accumulator difference
-of stage 6 are carry selects. Each forms its upper half for both carries of
+of stage 7 are carry selects. Each forms its upper half for both carries of
 the lower half and takes the one that the lower half's carry selects. As plain
 sums they missed the shortened clock by 117 ps and 94 ps. The seventh stage
 costs about 1,450 registers.
 
-The live copies take the accumulators' registered value in stage 7 rather
+The live copies take the accumulators' registered value in stage 8 rather
 than their next value, because the path from the accumulators through the
 difference, the clamp and the load select into the copies missed the clock
 by 141 ps in the synthesis of the whole design. The copies existed before,
-so stage 7 adds no register. With stage 7 no path into the copies fails in
+so their stage adds no register. With it no path into the copies fails in
 the synthesis of the whole design, and the worst path of the unit before
 repair is the step-size shift from the bit count, at -105 ps (urn_tdmr3).
+
+The step's own moment of section 8.8 follows the same rules. Stage 5 sums it
+in a carry-save tree of the weights' power-of-two terms per branch, which ends
+in a carry-select sum, and stage 6 subtracts up to two shifted terms of the
+rounded quotient through one carry-save level and a carry-select sum. The
+synthesis figures of this section were measured before stage 6 was added,
+and the unit has not been synthesized with it.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
@@ -451,17 +499,36 @@ The target adapts far enough from the zone's taps that the leak of section
 
 The run also checks that the error power falls by more than 13 dB between the
 start of the first sector and the end of the twelfth, that the first moment of
-every branch stays within 200 coefficient LSB x taps of the zero reference
-(136 to 162 at seeds 1 to 3), and the drift rule of section 8.8 on the centroid
-over the twelve sectors (0.0017 to 0.0028 tap per sector and at most 0.047 tap
-at seeds 1 to 3). The run measures the update delay of section 8.7 after every
-preset load that leaves something to adapt. Cycle D is that of the first beat
-of the sector whose error shows a contributing lane. No accumulator may change
-before cycle D + 7, and one must change on it. On every cycle that follows
-neither a preset load nor a reset, ``coef_o`` and ``target_o`` must equal the
+every branch stays within 200 coefficient LSB x taps of the zero reference,
+and the drift rule of section 8.8 on the centroid over the twelve sectors. The
+run measures the update delay of section 8.7 after every preset load that
+leaves something to adapt. Cycle D is that of the first beat of the sector
+whose error shows a contributing lane. No accumulator may change before cycle
+D + 8, and one must change on it. On every cycle that follows neither a
+preset load nor a reset, ``coef_o`` and ``target_o`` must equal the
 accumulators of the cycle before, so the outputs show the update from cycle
-D + 8. The run fails unless at least four loads are measured, and with seed 1
-it measures five, each with the update on the outputs eight cycles after D.
+D + 9. The run fails unless at least four loads are measured.
+
+The seed sets the first zone's windows and target length, and a 3-tap target
+with a 14- or 16-tap window pushes the centroid hardest during acquisition.
+``make test-unit-adapt-seeds`` therefore runs the testbench at seeds 1 to 8,
+and ``make test`` includes it. The table gives the figures of seeds 1 to 8,
+the moment in coefficient LSB x taps, in the simulator (``make
+test-unit-adapt-seeds``) and in the coverage run's simulator
+(``dv/coverage/run_coverage.sh`` with ``COV_SEED`` set). Every run measured
+five loads, each with the update on the outputs nine cycles after D.
+
+==============================  ====================  ====================
+Measure                         Simulator             Coverage simulator
+==============================  ====================  ====================
+Largest first moment            25 to 97              49 to 96
+Centroid drift per sector       0.0001 to 0.0020 tap  0.0003 to 0.0028 tap
+Largest centroid excursion      0.011 to 0.053 tap    0.014 to 0.146 tap
+==============================  ====================  ====================
+
+Before the removal of each step's own moment (section 8.8), the largest first
+moment reached 249 at seed 6 in the simulator and 226 at seed 2 in the
+coverage run's simulator, past the bound.
 The main target tap is checked against the zone's value on every cycle after
 the first load. Assertions in the unit check that every clamp raises its flag
 two cycles later, that the main tap changes only on a load, that every copy of

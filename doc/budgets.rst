@@ -227,20 +227,21 @@ when the mean exceeds the share of the row.
 =====================================  =========  =========  =========
 Cause                                  40%        70%        97% + 1%
 =====================================  =========  =========  =========
-LMS misadjustment and lag              2.34%      2.30%      2.77%
+LMS misadjustment and lag              2.41%      2.23%      2.75%
 Coefficient and target quantization    0.01%      0.01%      0.01%
 Sample quantization after the ADC      0.81%      0.52%      0.41%
 Output rounding                        0.77%      0.59%      0.60%
 Timing jitter                          1.22%      1.50%      1.95%
 Residual reader delay                  -0.02%     0.01%      0.36%
-DC and gain loops                      0.00%      -0.06%     0.04%
+DC and gain loops                      -0.10%     0.01%      0.00%
 =====================================  =========  =========  =========
 
 The rows of LMS misadjustment and of the DC and gain loops are from the run
-with the rounded LMS steps, the target leak and the eight-stage update of
+with the rounded LMS steps, the target leak and the nine-stage update of
 section 8, and with a preamble gain step equal to the data's (section 3.5),
 in which every row holds and ``make test-gen-budget`` passes. The DC and gain
-loops take 0.04% at most, and the gain stays within 0.3% of 4.0 at every rate.
+loops take at most 0.10% either way, and the gain stays within 0.3% of 4.0 at
+every rate.
 The other rows are from the earlier run. The frozen
 run lies 0.22, 0.12 and 0.21 dB above the MMSE at the three rates, and 0.15,
 0.14 and 0.22 dB with the loops held as well. The measured rows on the frozen

@@ -51,6 +51,7 @@ module urn_adapt
   localparam int unsigned LCOUNT_W = $clog2(LANES + 1);
   localparam int unsigned LEAK_W = TAP_ACC_W + 2;
   localparam int unsigned SPLIT = 13;
+  localparam int unsigned PSHIFT_W = 4;
 
   typedef logic signed [TSTEP_W-1:0] tstep_t;
   typedef logic signed [COEF_ACC_W-1:0] coef_acc_t;
@@ -65,6 +66,7 @@ module urn_adapt
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [LCOUNT_W-1:0] lcount_t;
   typedef logic signed [LEAK_W-1:0] leak_t;
+  typedef logic [PSHIFT_W-1:0] pshift_t;
 
   localparam coef_sum_t CoefAccMax = coef_sum_t'((1 << (COEF_ACC_W - 1)) - 1);
   localparam coef_sum_t CoefAccMin = coef_sum_t'(-(1 << (COEF_ACC_W - 1)));
@@ -144,6 +146,20 @@ module urn_adapt
   shift_t                      target_mu_trk_d;
   bits_t                       mu_switch_d;
   leak_t     [TARGET_TAPS-1:1] leak_offset_q;
+  pshift_t   [NUM_READERS-1:0] proj_shift_q;
+
+  // right shift for the divide by the sum of (t - 8)^2 over the window
+  function automatic pshift_t proj_shift(input logic [TAPCNT_W-1:0] taps);
+    if (32'(taps) <= 32'd8) begin
+      proj_shift = pshift_t'(5);
+    end else if (32'(taps) <= 32'd10) begin
+      proj_shift = pshift_t'(6);
+    end else if (32'(taps) <= 32'd13) begin
+      proj_shift = pshift_t'(7);
+    end else begin
+      proj_shift = pshift_t'(8);
+    end
+  endfunction
 
   assign coef_mu_d       = sector_start ? shift_t'(cfg_i.zone.coef_mu) : coef_mu_q;
   assign target_mu_d     = sector_start ? shift_t'(cfg_i.zone.target_mu) : target_mu_q;
@@ -164,6 +180,9 @@ module urn_adapt
       freeze_coef_q   <= 1'b1;
       freeze_target_q <= 1'b1;
       leak_offset_q   <= '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        proj_shift_q[r] <= pshift_t'(5);
+      end
     end else begin
       coef_mu_q       <= coef_mu_d;
       target_mu_q     <= target_mu_d;
@@ -173,7 +192,8 @@ module urn_adapt
       target_len_q    <= target_len_d;
       if (sector_start) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
-          tap_en_q[r] <= fir_window(cfg_i.zone.fir_taps[r]);
+          tap_en_q[r]     <= fir_window(cfg_i.zone.fir_taps[r]);
+          proj_shift_q[r] <= proj_shift(cfg_i.zone.fir_taps[r]);
         end
         freeze_coef_q   <= cfg_i.glb.freeze.coef;
         freeze_target_q <= cfg_i.glb.freeze.target;
@@ -187,11 +207,11 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stages E to 5: error, gradients and steps
+  // Stages E to 6: error, gradients and steps
   // ===========================================================================
 
   // Every tap has its own copy of the coefficient shift, chosen from the
-  // adapted-bit count of stage 6. One shared register drove 48 shifters and
+  // adapted-bit count of stage 7. One shared register drove 48 shifters and
   // was the longest path of the unit.
   (* keep *)shift_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_shift_q;
   shift_t                                 target_shift_q;
@@ -202,9 +222,9 @@ module urn_adapt
   tap_t     [TARGET_TAPS-1:0]               target_d;
   step_t    [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step;
   tstep_t   [TARGET_TAPS-1:0]               tap_step;
-  logic     [NUM_READERS-1:0]               branch_en_s5;
-  lcount_t                                  lanes_s5;
-  logic                                     gen_s5;
+  logic     [NUM_READERS-1:0]               branch_en_s6;
+  lcount_t                                  lanes_s6;
+  logic                                     gen_s6;
   logic                                     upd_ok_ahead;
   logic     [TARGET_TAPS-1:0]               tap_upd;
 
@@ -215,7 +235,8 @@ module urn_adapt
     .LEAK_W     (LEAK_W),
     .STEP_W     (STEP_W),
     .TSTEP_W    (TSTEP_W),
-    .LCOUNT_W   (LCOUNT_W)
+    .LCOUNT_W   (LCOUNT_W),
+    .PSHIFT_W   (PSHIFT_W)
   ) u_step (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -235,15 +256,17 @@ module urn_adapt
     .coef_shift_i   (coef_shift_q),
     .target_shift_i (target_shift_q),
     .corr_i         (corr_q),
+    .tap_en_i       (tap_en_q),
+    .proj_shift_i   (proj_shift_q),
     .tap_acc_i      (tap_acc_q),
     .leak_offset_i  (leak_offset_q),
     .err_o          (err_o),
     .x_deep_o       (x_deep_o),
     .coef_step_o    (coef_step),
     .tap_step_o     (tap_step),
-    .branch_en_o    (branch_en_s5),
-    .lanes_o        (lanes_s5),
-    .gen_o          (gen_s5),
+    .branch_en_o    (branch_en_s6),
+    .lanes_o        (lanes_s6),
+    .gen_o          (gen_s6),
     .upd_ok_o       (upd_ok_ahead),
     .tap_upd_o      (tap_upd)
   );
@@ -315,7 +338,7 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 6: accumulate and clamp
+  // Stage 7: accumulate and clamp
   // ===========================================================================
 
   coef_acc_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_acc_d;
@@ -328,7 +351,7 @@ module urn_adapt
   logic                                      upd_ok;
 
   // a sector start discards the updates of earlier beats
-  assign upd_ok = (gen_s5 == gen_d);
+  assign upd_ok = (gen_s6 == gen_d);
 
   // adapted bits of the zone, saturating, and the shifts they select
   bits_t            bits_q;
@@ -336,7 +359,7 @@ module urn_adapt
   logic  [BITS_W:0] bits_sum;
   logic             tracking_d;
 
-  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s5);
+  assign bits_sum   = {1'b0, bits_q} + (BITS_W + 1)'(lanes_s6);
   assign tracking_d = (bits_d >= mu_switch_d);
 
   always_comb begin
@@ -375,7 +398,7 @@ module urn_adapt
                         $unsigned(coef_sum_t'(coef_step[r][t])));
         if (load) begin
           coef_acc_d[r][t] = $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
-        end else if (upd_ok && branch_en_s5[r] && tap_en_q[r][t]) begin
+        end else if (upd_ok && branch_en_s6[r] && tap_en_q[r][t]) begin
           if (sum > CoefAccMax) begin
             coef_acc_d[r][t] = coef_acc_t'(CoefAccMax);
             clamp_d[r][t]    = 1'b1;
@@ -431,7 +454,7 @@ module urn_adapt
   end
 
   // ===========================================================================
-  // Stage 7: live copies, one beside each load
+  // Stage 8: live copies, one beside each load
   // ===========================================================================
 
   // Each load of the live values has its own register, and every copy takes
@@ -507,7 +530,7 @@ module urn_adapt
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t exact;
         exact = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step[r][t]);
-        if (!load && upd_ok && branch_en_s5[r] && tap_en_q[r][t]
+        if (!load && upd_ok && branch_en_s6[r] && tap_en_q[r][t]
             && (exact != coef_sum_t'(coef_acc_t'(exact)))) begin
           coef_overflow[r] = 1'b1;
         end

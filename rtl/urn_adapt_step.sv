@@ -14,7 +14,8 @@ module urn_adapt_step
   parameter int unsigned LEAK_W      = TAP_ACC_W + 2,
   parameter int unsigned STEP_W      = COEF_ACC_W + 2,
   parameter int unsigned TSTEP_W     = ERR_W + 11,
-  parameter int unsigned LCOUNT_W    = $clog2(LANES + 1)
+  parameter int unsigned LCOUNT_W    = $clog2(LANES + 1),
+  parameter int unsigned PSHIFT_W    = 4
 ) (
   input  logic                                                         clk_i,
   input  logic                                                         rst_ni,
@@ -34,6 +35,8 @@ module urn_adapt_step
   input  logic           [NUM_READERS-1:0][ FIR_TAPS-1:0][SHIFT_W-1:0] coef_shift_i,
   input  logic           [    SHIFT_W-1:0]                             target_shift_i,
   input  logic signed    [NUM_READERS-1:0][ FIR_TAPS-1:0][ CORR_W-1:0] corr_i,
+  input  logic           [NUM_READERS-1:0][ FIR_TAPS-1:0]              tap_en_i,
+  input  logic           [NUM_READERS-1:0][ PSHIFT_W-1:0]              proj_shift_i,
   input  logic signed    [TARGET_TAPS-1:0][TAP_ACC_W-1:0]              tap_acc_i,
   input  logic signed    [TARGET_TAPS-1:1][   LEAK_W-1:0]              leak_offset_i,
   output urn_err_beat_t                                                err_o,
@@ -63,6 +66,9 @@ module urn_adapt_step
   localparam int unsigned DELAY_C = LAT_PDET_DEEP;
   localparam int unsigned RAWSTEP_W = GRAD_W + 1;
   localparam int unsigned SPLIT = 13;
+  localparam int unsigned MSTEP_W = GRAD_W + 8;
+  localparam int unsigned MWORDS = 2 * FIR_TAPS + 1;
+  localparam int unsigned SPLIT_WIDE = 17;
 
   typedef logic signed [GRAD_W-1:0] grad_t;
   typedef logic signed [TSUM_W-1:0] tsum_t;
@@ -75,9 +81,13 @@ module urn_adapt_step
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [LCOUNT_W-1:0] lcount_t;
   typedef logic signed [LEAK_W-1:0] leak_t;
+  typedef logic signed [MSTEP_W-1:0] mstep_t;
+  typedef logic [MSTEP_W-1:0] mword_t;
 
   localparam rawstep_t StepMax = rawstep_t'((1 << (STEP_W - 1)) - 1);
   localparam rawstep_t StepMin = rawstep_t'(-(1 << (STEP_W - 1)));
+  localparam mstep_t StepMaxWide = mstep_t'(StepMax);
+  localparam mstep_t StepMinWide = mstep_t'(StepMin);
   localparam ediff_t ErrMax = ediff_t'((1 << (ERR_W - 1)) - 1);
   localparam ediff_t ErrMin = ediff_t'(-(1 << (ERR_W - 1)));
 
@@ -99,6 +109,64 @@ module urn_adapt_step
     high_carry = a[RAWSTEP_W-1:SPLIT] - ~b[RAWSTEP_W-1:SPLIT];
     add_split  = $signed({low[SPLIT] ? high_carry : high, low[SPLIT-1:0]});
   endfunction
+
+  // the same for the moment words, with a carry-in
+  function automatic mstep_t add_wide(input logic [MSTEP_W-1:0] a, input logic [MSTEP_W-1:0] b,
+                                      input logic carry);
+    logic [          SPLIT_WIDE:0] low;
+    logic [MSTEP_W-SPLIT_WIDE-1:0] high;
+    logic [MSTEP_W-SPLIT_WIDE-1:0] high_carry;
+    low        = {1'b0, a[SPLIT_WIDE-1:0]} + {1'b0, b[SPLIT_WIDE-1:0]} + (SPLIT_WIDE + 1)'(carry);
+    high       = a[MSTEP_W-1:SPLIT_WIDE] + b[MSTEP_W-1:SPLIT_WIDE];
+    high_carry = a[MSTEP_W-1:SPLIT_WIDE] - ~b[MSTEP_W-1:SPLIT_WIDE];
+    add_wide   = $signed({low[SPLIT_WIDE] ? high_carry : high, low[SPLIT_WIDE-1:0]});
+  endfunction
+
+  // ===========================================================================
+  // Tap weights as two signed powers of two
+  // ===========================================================================
+
+  // The weight t - 8 is sign(t, 0) x 2^shift(t, 0) + sign(t, 1) x 2^shift(t, 1).
+  // The functions take constant arguments only, so their lines are kept out
+  // of line coverage.
+  /* verilator coverage_off */
+  function automatic int term_sign(input int unsigned t, input int unsigned i);
+    int weight;
+    weight = int'(t) - int'(FIR_TAPS / 2);
+    case (weight)
+      -8, -4, -2, -1: term_sign = (i == 0) ? -1 : 0;
+      -7, -6, -3:     term_sign = (i == 0) ? -1 : 1;
+      -5:             term_sign = -1;
+      1, 2, 4:        term_sign = (i == 0) ? 1 : 0;
+      3, 6, 7:        term_sign = (i == 0) ? 1 : -1;
+      5:              term_sign = 1;
+      default:        term_sign = 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned term_shift(input int unsigned t, input int unsigned i);
+    int weight;
+    weight = int'(t) - int'(FIR_TAPS / 2);
+    case (weight)
+      -8, -7, -6, 6, 7:    term_shift = (i == 0) ? 3 : ((weight == -6 || weight == 6) ? 1 : 0);
+      -5, -4, -3, 3, 4, 5: term_shift = (i == 0) ? 2 : 0;
+      -2, 2:               term_shift = (i == 0) ? 1 : 0;
+      default:             term_shift = 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned negated_terms();
+    negated_terms = 0;
+    for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (term_sign(t, i) < 0) negated_terms++;
+      end
+    end
+  endfunction
+
+  /* verilator coverage_on */
+
+  localparam int unsigned NegTerms = negated_terms();
 
   // ===========================================================================
   // Delay lines to the deep decisions
@@ -455,54 +523,80 @@ module urn_adapt_step
   end
 
   // ===========================================================================
-  // Stage 5: rounding, centroid correction, step limit and target leak
+  // Stage 5: rounding, centroid correction, target leak, step moment
   // ===========================================================================
 
-  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
-  tstep_t  [TARGET_TAPS-1:0]               tap_step_q;
-  logic    [NUM_READERS-1:0]               branch_en_s5_q;
-  lcount_t                                 lanes_s5_q;
-  logic                                    gen_s5_q;
-
-  // Whether stage 6 writes the count and the target is decided a cycle
-  // ahead. The next cycle's sector start is already in the marker delay line,
-  // so the discard of section 8.3 stays off those paths.
-  logic                   upd_ok_d;
-  logic                   upd_ok_q;
-  logic [TARGET_TAPS-1:0] tap_upd_q;
-
-  assign upd_ok_d = (gen_s4_q == (start_ahead_i ? !gen_next_i : gen_next_i));
+  rawstep_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef_raw_q;
+  mstep_t   [NUM_READERS-1:0]               step_moment_q;
+  tstep_t   [TARGET_TAPS-1:0]               tap_step_s5_q;
+  logic     [NUM_READERS-1:0]               branch_en_s5_q;
+  lcount_t                                  lanes_s5_q;
+  logic                                     gen_s5_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-        rawstep_t raw;
         // the correction is even, so the rounding bit fills its LSB
-        raw = add_split(
+        coef_raw_q[r][t] <= add_split(
           $unsigned(
             rawstep_t'(coef_shifted_q[r][t])
           ),
           $unsigned(
             rawstep_t'(corr_t'({corr[r][t][CORR_W-1:1], coef_round_q[r][t]})))
         );
-        // A step beyond 26 bits always clamps, so limiting it here changes no
-        // result and keeps the accumulator add short.
-        if (raw > StepMax) begin
-          coef_step_q[r][t] <= step_t'(StepMax);
-        end else if (raw < StepMin) begin
-          coef_step_q[r][t] <= step_t'(StepMin);
-        end else begin
-          coef_step_q[r][t] <= step_t'(raw);
-        end
       end
     end
     // the main tap has no step
-    tap_step_q[0] <= '0;
+    tap_step_s5_q[0] <= '0;
     for (int unsigned j = 1; j < TARGET_TAPS; j++) begin
       leak_t leak;
       leak = (leak_t'(tap_acc[j]) + leak_offset[j]) >>> TARGET_LEAK;
-      tap_step_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j])
-                     - ((lanes_s4_q != '0) ? tstep_t'(leak) : tstep_t'(0));
+      tap_step_s5_q[j] <= tap_shifted_q[j] + tstep_t'(tap_round_q[j])
+                        - ((lanes_s4_q != '0) ? tstep_t'(leak) : tstep_t'(0));
+    end
+  end
+
+  // The first moment of the shifted gradient over the active taps is a
+  // carry-save tree of the weights' signed power-of-two terms. The negated
+  // terms' ones and the half for the rounding of stage 6 enter as one word.
+  mword_t [NUM_READERS-1:0][MWORDS-1:0] moment_words;
+  mword_t [NUM_READERS-1:0][       1:0] moment_pair;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        mstep_t step;
+        step = tap_en_i[r][t] ? mstep_t'(coef_shifted_q[r][t]) : mstep_t'(0);
+        for (int unsigned i = 0; i < 2; i++) begin
+          mstep_t term;
+          term = step <<< term_shift(t, i);
+          if (term_sign(t, i) < 0) begin
+            moment_words[r][2*t+i] = ~$unsigned(term);
+          end else if (term_sign(t, i) > 0) begin
+            moment_words[r][2*t+i] = $unsigned(term);
+          end else begin
+            moment_words[r][2*t+i] = mword_t'(0);
+          end
+        end
+      end
+      moment_words[r][MWORDS-1] = mword_t'(NegTerms) + (mword_t'(1) << (proj_shift_i[r] - 1'b1));
+    end
+  end
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_moment
+    urn_csa_tree #(
+      .WIDTH(MSTEP_W),
+      .WORDS(MWORDS),
+      .KEEP (2)
+    ) u_moment_tree (
+      .words_i(moment_words[r]),
+      .words_o(moment_pair[r])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      step_moment_q[r] <= add_wide(moment_pair[r][0], moment_pair[r][1], 1'b0);
     end
   end
 
@@ -511,12 +605,89 @@ module urn_adapt_step
       branch_en_s5_q <= '0;
       lanes_s5_q     <= '0;
       gen_s5_q       <= 1'b0;
-      upd_ok_q       <= 1'b1;
-      tap_upd_q      <= '0;
     end else begin
       branch_en_s5_q <= branch_en_s4_q;
       lanes_s5_q     <= lanes_s4_q;
       gen_s5_q       <= gen_s4_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 6: step moment removed, step limit
+  // ===========================================================================
+
+  step_t   [NUM_READERS-1:0][FIR_TAPS-1:0] coef_step_q;
+  tstep_t  [TARGET_TAPS-1:0]               tap_step_q;
+  logic    [NUM_READERS-1:0]               branch_en_s6_q;
+  lcount_t                                 lanes_s6_q;
+  logic                                    gen_s6_q;
+
+  // Whether stage 7 writes the count and the target is decided a cycle
+  // ahead. The next cycle's sector start is already in the marker delay line,
+  // so the discard of section 8.3 stays off those paths.
+  logic                   upd_ok_d;
+  logic                   upd_ok_q;
+  logic [TARGET_TAPS-1:0] tap_upd_q;
+
+  assign upd_ok_d = (gen_s5_q == (start_ahead_i ? !gen_next_i : gen_next_i));
+
+  // The weight times the rounded moment is subtracted as up to two shifted
+  // terms. Each term that is added to the negative step takes its one as the
+  // free carry LSB or the carry-in of the sum.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      mstep_t share;
+      share = step_moment_q[r] >>> proj_shift_i[r];
+      for (int unsigned t = 0; t < FIR_TAPS; t++) begin
+        mstep_t [1:0] term;
+        logic   [1:0] plus;
+        mstep_t       raw;
+        mstep_t       half_sum;
+        mword_t       half_carry;
+        for (int unsigned i = 0; i < 2; i++) begin
+          plus[i] = (term_sign(t, i) > 0);
+          if (term_sign(t, i) > 0) begin
+            term[i] = ~(share <<< term_shift(t, i));
+          end else if (term_sign(t, i) < 0) begin
+            term[i] = share <<< term_shift(t, i);
+          end else begin
+            term[i] = mstep_t'(0);
+          end
+        end
+        raw = mstep_t'(coef_raw_q[r][t]);
+        half_sum = raw ^ term[0] ^ term[1];
+        half_carry = {
+          (raw[MSTEP_W-2:0] & term[0][MSTEP_W-2:0])
+                      | (raw[MSTEP_W-2:0] & term[1][MSTEP_W-2:0])
+                      | (term[0][MSTEP_W-2:0] & term[1][MSTEP_W-2:0]),
+          plus[0]
+        };
+        raw = add_wide($unsigned(half_sum), half_carry, plus[1]);
+        // A step beyond 26 bits always clamps, so limiting it here changes no
+        // result and keeps the accumulator add short.
+        if (raw > StepMaxWide) begin
+          coef_step_q[r][t] <= step_t'(StepMax);
+        end else if (raw < StepMinWide) begin
+          coef_step_q[r][t] <= step_t'(StepMin);
+        end else begin
+          coef_step_q[r][t] <= step_t'(raw);
+        end
+      end
+    end
+    tap_step_q <= tap_step_s5_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_en_s6_q <= '0;
+      lanes_s6_q     <= '0;
+      gen_s6_q       <= 1'b0;
+      upd_ok_q       <= 1'b1;
+      tap_upd_q      <= '0;
+    end else begin
+      branch_en_s6_q <= branch_en_s5_q;
+      lanes_s6_q     <= lanes_s5_q;
+      gen_s6_q       <= gen_s5_q;
       upd_ok_q       <= upd_ok_d;
       // the main tap never adapts
       tap_upd_q[0]   <= 1'b0;
@@ -526,16 +697,15 @@ module urn_adapt_step
     end
   end
 
-
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
   assign coef_step_o = coef_step_q;
   assign tap_step_o  = tap_step_q;
-  assign branch_en_o = branch_en_s5_q;
-  assign lanes_o     = lanes_s5_q;
-  assign gen_o       = gen_s5_q;
+  assign branch_en_o = branch_en_s6_q;
+  assign lanes_o     = lanes_s6_q;
+  assign gen_o       = gen_s6_q;
   assign upd_ok_o    = upd_ok_q;
   assign tap_upd_o   = tap_upd_q;
 

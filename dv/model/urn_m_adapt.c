@@ -49,6 +49,13 @@ static int64_t moment(const int32_t *acc, int first, int last)
     return mo;
 }
 
+/* right shift for the divide of a step's own moment by the sum of
+   (t - 8)^2 over the window, by its tap count */
+static int proj_shift(int taps)
+{
+    return taps <= 8 ? 5 : (taps <= 10 ? 6 : (taps <= 13 ? 7 : 8));
+}
+
 static int32_t sym(uint8_t hist, int i)
 {
     return ((hist >> i) & 1) ? 1 : -1;
@@ -180,7 +187,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
             u.tap_en[j] = j < pa->target_len && !pa->freeze_target;
     }
 
-    /* ---- update pipeline, written in stage 6 ---- */
+    /* ---- update pipeline, written in stage 7 ---- */
     for (k = ADAPT_ACC_LAT - 1; k > 0; k--)
         na->upd[k] = pa->upd[k - 1];
     na->upd[0] = u;
@@ -198,7 +205,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
 
     /* stage 5: target leak from the accumulators of cycle D + 5 */
     for (j = 1; j < TARGET_TAPS; j++) {
-        urn_adapt_upd_t *a = &na->upd[ADAPT_ACC_LAT - 1];
+        urn_adapt_upd_t *a = &na->upd[5];
         int64_t dist = (int64_t)pa->tacc[j] - 4096 * (int64_t)pa->zone_target[j];
         a->leak[j] = a->contributes ? urn_round_half_up(dist, TARGET_LEAK) : 0;
     }
@@ -211,19 +218,27 @@ void urn_m_adapt_cycle(urn_model_t *m)
         const urn_adapt_upd_t *a = &pa->upd[ADAPT_ACC_LAT - 1];
         if (a->valid && a->epoch == na->epoch) {
             na->bits = (uint16_t)urn_clamp((int64_t)pa->bits + a->lanes, 0, 65535);
-            for (r = 0; r < m->readers; r++)
+            for (r = 0; r < m->readers; r++) {
+                /* the step's own first moment, from the shifted gradient of
+                   the active taps, rounded by the shift of the window */
+                int qs = proj_shift(pa->last[r] - pa->first[r] + 1);
+                int64_t mo = (int64_t)1 << (qs - 1), share;
+                for (t = pa->first[r]; t <= pa->last[r]; t++)
+                    mo += (int64_t)(t - 8) * urn_asr(a->g[r][t], a->mu_c);
+                share = urn_asr(mo, qs);
                 for (t = 0; t < FIR_TAPS; t++) {
                     int64_t v, st;
                     if (!a->coef_en[r][t])
                         continue;
                     st = urn_round_half_up(a->g[r][t], a->mu_c) +
-                         2 * (int64_t)(t - 8) * a->mdiff[r];
+                         2 * (int64_t)(t - 8) * a->mdiff[r] - (int64_t)(t - 8) * share;
                     st = urn_clamp(st, -((int64_t)1 << 25), ((int64_t)1 << 25) - 1);
                     v = (int64_t)pa->acc[r][t] - st;
                     if (v > ACC_MAX || v < ACC_MIN)
                         na->coef_sat_d[r] = 1;
                     na->acc[r][t] = (int32_t)urn_clamp(v, ACC_MIN, ACC_MAX);
                 }
+            }
             for (j = 1; j < TARGET_TAPS; j++) {
                 int64_t v;
                 if (!a->tap_en[j])

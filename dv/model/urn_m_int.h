@@ -423,7 +423,7 @@ typedef struct {
  * ============================================================================
  */
 
-#define ADAPT_ACC_LAT   6    /* err_o to the accumulators */
+#define ADAPT_ACC_LAT   7    /* err_o to the accumulators */
 #define ADAPT_UPD_LAT   (ADAPT_ACC_LAT + 1)   /* err_o to coef_o and target_o */
 #define TARGET_LEAK     16
 

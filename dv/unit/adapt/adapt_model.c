@@ -12,7 +12,7 @@
 #define TTAPS     5
 #define DELAY_X   10   /* LAT_COMB + LAT_PDET_DEEP */
 #define DELAY_C   7    /* LAT_PDET_DEEP */
-#define STAGES    6    /* stages 1 to 6 after stage E */
+#define STAGES    7    /* stages 1 to 7 after stage E */
 #define COEF_MAX  ((1 << 23) - 1)
 #define COEF_MIN  (-(1 << 23))
 #define TAP_MAX   ((1 << 21) - 1)
@@ -39,7 +39,9 @@ typedef struct {
     int lanes;
     int branch_en[READERS];
     int64_t grad[READERS][TAPS];
+    int64_t shifted[READERS][TAPS];
     int64_t coef_step[READERS][TAPS];
+    int64_t moment[READERS];
     int tap_en[TTAPS];
     int64_t tap_sum[TTAPS];
     int64_t tap_step[TTAPS];
@@ -59,6 +61,7 @@ static int64_t tacc[TTAPS];
 static int live[READERS][TAPS];
 static int live_target[TTAPS];
 static int tap_en[READERS][TAPS];
+static int proj_shift[READERS];
 static int target_len, coef_mu, target_mu, freeze_coef, freeze_target;
 static int coef_mu_trk, target_mu_trk, mu_switch;
 static int zone_target[TTAPS];
@@ -101,6 +104,9 @@ void adapt_model_reset(void)
     memset(live, 0, sizeof(live));
     memset(live_target, 0, sizeof(live_target));
     memset(tap_en, 0, sizeof(tap_en));
+    for (int r = 0; r < READERS; r++) {
+        proj_shift[r] = 5;
+    }
     target_len = coef_mu = target_mu = 0;
     coef_mu_trk = target_mu_trk = mu_switch = 0;
     bits = 0;
@@ -249,7 +255,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     }
     memcpy(dhist, new_d, sizeof(dhist));
 
-    /* stage 6 of the oldest update */
+    /* stage 7 of the oldest update */
     update_t land = pipe[STAGES - 1];
     for (int s = STAGES - 1; s > 0; s--) {
         pipe[s] = pipe[s - 1];
@@ -261,22 +267,36 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     int mu_t = tracking ? target_mu_trk : target_mu;
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
-            pipe[STAGES - 2].coef_step[r][t] = rnd(pipe[STAGES - 2].grad[r][t], mu_c);
+            pipe[4].coef_step[r][t] = rnd(pipe[4].grad[r][t], mu_c);
+            pipe[4].shifted[r][t] = asr(pipe[4].grad[r][t], mu_c);
         }
     }
     for (int j = 1; j < TTAPS; j++) {
-        pipe[STAGES - 2].tap_step[j] = rnd(pipe[STAGES - 2].tap_sum[j] * 256, mu_t);
+        pipe[4].tap_step[j] = rnd(pipe[4].tap_sum[j] * 256, mu_t);
     }
-    /* stage 5: the centroid correction registered a cycle earlier, and the
-       target's leak toward the zone from the accumulators before this edge */
+    /* stage 5: the centroid correction registered a cycle earlier, the
+       target's leak toward the zone from the accumulators before this edge,
+       and the first moment of the shifted gradient over the active taps with
+       the half for the rounding of stage 6 */
     for (int r = 0; r < READERS; r++) {
+        pipe[5].moment[r] = (int64_t)1 << (proj_shift[r] - 1);
         for (int t = 0; t < TAPS; t++) {
-            pipe[STAGES - 1].coef_step[r][t] += corr[r][t];
+            pipe[5].coef_step[r][t] += corr[r][t];
+            if (tap_en[r][t]) {
+                pipe[5].moment[r] += (int64_t)(t - 8) * pipe[5].shifted[r][t];
+            }
         }
     }
     for (int j = 1; j < TTAPS; j++) {
-        if (pipe[STAGES - 1].lanes > 0) {
-            pipe[STAGES - 1].tap_step[j] -= rnd(tacc[j] - (int64_t)zone_target[j] * 4096, LEAK);
+        if (pipe[5].lanes > 0) {
+            pipe[5].tap_step[j] -= rnd(tacc[j] - (int64_t)zone_target[j] * 4096, LEAK);
+        }
+    }
+    /* stage 6: the step's own moment removed, divided by a power of two */
+    for (int r = 0; r < READERS; r++) {
+        int64_t share = asr(pipe[6].moment[r], proj_shift[r]);
+        for (int t = 0; t < TAPS; t++) {
+            pipe[6].coef_step[r][t] -= (int64_t)(t - 8) * share;
         }
     }
 
@@ -300,7 +320,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
         }
     }
 
-    /* stage 7: the live values take the accumulators before this edge, or
+    /* stage 8: the live values take the accumulators before this edge, or
        the preset on a load */
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
@@ -370,6 +390,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
             for (int t = 0; t < TAPS; t++) {
                 tap_en[r][t] = t >= first && t < first + cnt;
             }
+            proj_shift[r] = cnt <= 8 ? 5 : (cnt <= 10 ? 6 : (cnt <= 13 ? 7 : 8));
         }
         target_len = len;
         for (int j = 0; j < TTAPS; j++) {

@@ -3,6 +3,7 @@
 +incdir+${URN_ROOT}/rtl
 ${URN_ROOT}/rtl/urn_tdmr_pkg.sv
 ${URN_ROOT}/rtl/urn_comb.sv
+${URN_ROOT}/rtl/urn_csa_tree.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
 ${URN_ROOT}/rtl/urn_adapt_step.sv
 ${URN_ROOT}/rtl/urn_adapt.sv

@@ -86,7 +86,7 @@ module tb_adapt;
   localparam real DriftMax = 0.25;  // centroid excursion from the first sector, taps
   localparam int unsigned LongSector = 1200;  // beats of each sector of the group
   localparam int unsigned FirstSector = 14000;  // beats of the group's first sector
-  localparam int UpdateDelay = 8;  // decisions on cycle D to new outputs from cycle D + 8
+  localparam int UpdateDelay = 9;  // decisions on cycle D to new outputs from cycle D + 9
 
   // ===========================================================================
   // DUT: combiner and adaptation engine, detector replaced by the true bits
