@@ -668,6 +668,13 @@ NOT RUN      No verdict in the log (build error, crash, missing file), listed
              or not
 ===========  ===================================================================
 
+``make test-unit-NAME`` runs the unit testbench ``dv/unit/NAME`` at the seed
+``SIM_SEED``. The adaptation engine's testbench draws its first zone from the
+seed, so ``make test-unit-adapt-seeds`` runs it at seeds 1 to 8
+(``ADAPT_SEEDS``), which took 77 s, and ``make test`` includes it. Every one of
+those seeds passed in the simulator and in the coverage run's simulator, with
+the figures of section 8.9.
+
 ``make vl-top`` builds the testbench of both builds in Verilator for
 coverage (``VL_EXTRA`` adds options such as ``--coverage``). The C sources
 are first compiled as C into a library under ``vl/`` in the build folder,
@@ -842,9 +849,12 @@ sector while its own-track figure was that of 0 dB, and its offset moved at
 every one of the 16 loads from the second sector on its own track. Whether a
 reader is in the frequency sum can be read from neither the register map nor
 the model's probes, so rankout infers it from the offset correction, which a
-load makes only for a clean and qualified reader. The other tests were not
-run again. The figures measured by the passing runs are listed below, each
-with the target that measured it.
+load makes only for a clean and qualified reader. After the removal of each
+LMS step's own first moment (section 8.8), smoke, rates, long, latency,
+accuracy and drift were run again on both builds with seed 1, and every one
+passed. The accuracy figures below are from those runs. The other tests were
+not run again. The figures measured by the passing runs are listed below,
+each with the target that measured it.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
@@ -852,7 +862,7 @@ Measure                                urn_tdmr3        urn_tdmr2        Target
 ADC to output, 97% + 1% and 40% - 1%   30 cycles        30 cycles        ``make test-top-latency-BUILD``
 No-loss count, four 64 kbit sectors    exact            exact            ``make test-top-long-BUILD``
 Tracking residual with drift           0.034 bit RMS    0.038 bit RMS    ``make test-top-trackres-BUILD``
-Accuracy, largest gap to the solver    0.32 dB          0.32 dB          ``make test-top-accuracy-BUILD``
+Accuracy, largest gap to the solver    0.33 dB          0.34 dB          ``make test-top-accuracy-BUILD``
 =====================================  ===============  ===============  ==========================================
 
 The accuracy test gives the gaps below, in dB over the second half of an
@@ -863,23 +873,23 @@ largest reader delay of the setting in samples.
 Rate        Skew    urn_tdmr3    urn_tdmr2
 ==========  ======  ===========  ===========
 40%         0.0     0.24         0.28
-40%         12.7    0.32         0.32
-40%         35.1    0.21         0.21
-40%         31.6    0.19         0.14
-40%         47.5    0.26         0.26
+40%         12.7    0.33         0.34
+40%         35.1    0.19         0.21
+40%         31.6    0.20         0.16
+40%         47.5    0.27         0.25
 70%         0.0     0.19         0.16
-70%         12.7    0.19         0.18
-70%         35.1    0.26         0.20
-70%         31.6    0.18         0.14
-70%         47.5    0.32         0.24
-97%         0.0     0.24         0.19
-97%         12.7    0.24         0.24
+70%         12.7    0.19         0.17
+70%         35.1    0.27         0.20
+70%         31.6    0.19         0.14
+70%         47.5    0.32         0.23
+97%         0.0     0.24         0.20
+97%         12.7    0.23         0.24
 97%         35.1    0.28         0.30
-97%         31.6    0.28         0.23
+97%         31.6    0.27         0.23
 97%         47.5    0.29         0.24
 ==========  ======  ===========  ===========
 
-The largest gap is 0.33 dB (urn_tdmr3) and 0.32 dB (urn_tdmr2), within the
+The largest gap is 0.33 dB (urn_tdmr3) and 0.34 dB (urn_tdmr2), within the
 limit of 0.5 dB.
 ``make test-top-accuracy-seeds`` runs the same test at seeds 1 to 3 on both
 builds, and seeds 2 and 3 are not part of ``make test-top``.
