@@ -403,22 +403,22 @@ as estimated by synthesis before layout.
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           183,851
-Registers                       25,965
-Slack at 1,739 ps               +32 ps
-Slack at 1,539 ps               -15 ps
-Worst path at 1,539 ps          lower-half products into the joined
-                                halves (gradient stage 2)
+Cells                           198,881
+Registers                       27,498
+Slack at 1,739 ps               +15 ps
+Slack at 1,539 ps               +3 ps
+Worst path at 1,539 ps          deep_i port into the error (stage E)
 ==============================  =======================================
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
-small whatever the logic depth. The margin is therefore measured by the same
-target with the clock of ``syn/urn_tdmr.sdc`` shortened by 200 ps in a copy,
-the port delays kept at 40% of 1,739 ps. The unit missed that clock by 15 ps
-in stage 2 of the gradients, so its margin at 1,739 ps is about 185 ps. Before
-the live copies had a stage of their own it met that clock with 12 ps to
-spare, with the worst path in stage 1 of the gradients, which that stage does
-not touch.
+small whatever the logic depth. The margin is therefore measured with the
+clock shortened by 200 ps, the port delays kept at 40% of 1,739 ps (``make
+syn-stages UNIT=urn_adapt PERIOD=1539``). The unit met that clock with 3 ps
+to spare, so its margin at 1,739 ps is about 200 ps. Before stage 6 of
+section 8.7 it missed the shortened clock by 15 ps in stage 2 of the
+gradients, with 183,851 cells and 25,965 registers. Before the live copies
+had a stage of their own it met that clock with 12 ps to spare, with the worst
+path in stage 1 of the gradients, which that stage does not touch.
 
 Several choices in the update path come from timing. Each sample is split into
 a signed upper and an unsigned lower half of five bits, and stage 1 forms the
@@ -464,9 +464,10 @@ repair is the step-size shift from the bit count, at -105 ps (urn_tdmr3).
 The step's own moment of section 8.8 follows the same rules. Stage 5 sums it
 in a carry-save tree of the weights' power-of-two terms per branch, which ends
 in a carry-select sum, and stage 6 subtracts up to two shifted terms of the
-rounded quotient through one carry-save level and a carry-select sum. The
-synthesis figures of this section were measured before stage 6 was added,
-and the unit has not been synthesized with it.
+rounded quotient through one carry-save level and a carry-select sum. At
+1,739 ps the latest path of the unit runs from the window register into the
+moment tree of stage 5. Stage 6 and the moment trees cost about 1,530
+registers and 15,000 cells.
 
 The unit testbench (``dv/unit/adapt``) closes the loop through ``urn_comb``
 with three readers on a channel with a different five-tap pulse per reader and
