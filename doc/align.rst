@@ -48,6 +48,8 @@ home_o          out   logic [READER_W]            Anchor of the zone, ``home`` o
                                                   (section 6.6)
 period_held_o   out   logic                       One-cycle pulse on cycle L + 12, the load holds
                                                   the period
+phase_unqual_o  out   logic                       One-cycle pulse on cycle L + 12, the load takes
+                                                  its zero phase from a reader not qualified
 ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
 ==============  ====  ==========================  ==============================================
 
@@ -475,6 +477,14 @@ Because p is always clean, and so coherent, no correction is applied that was
 measured against an anchor that failed its test. A stand-in keeps the offset
 it has.
 
+A load whose anchor p is not qualified pulses ``phase_unqual_o`` on cycle
+L + 12, which is the PHASE_UNQUAL event of the register block (interface,
+section 2.4). Its zero phase comes from a reader that the zone entry or the
+own-track quality leaves out, and that phase can be off by a fixed angle
+(section 6.6.1). The data of a sector with PHASE_UNQUAL are therefore not
+known to be sound, even when the sync mark is found, and software should
+treat them as it treats a sector without sync.
+
 The estimates are formed in the order below, each value exact before the
 shift that the line gives.
 
@@ -539,6 +549,21 @@ adjacent track in that zone, because neither its preamble phase nor its
 correlation power tells it apart from a clean reader. Such a reader keeps the
 zone delay, stays out of the frequency sum and can be the anchor only when no
 other reader is clean. From the second sector on its own-track quality decides.
+
+A zone entry that gives rank 3 to every enabled reader leaves no reader
+qualified on the zone's first sector. That sector's load then holds the
+period (PERIOD_HELD) and takes its zero phase from the first clean reader in
+reader order, and it raises PHASE_UNQUAL (section 6.6). In case 3 of the test
+``mixed`` on ``urn_tdmr2`` (40%, ``make test-top-mixed-urn_tdmr2``), reader 0
+is at 0 dB and not clean and reader 1 carries the adjacent-track preamble.
+Before the event was added, that sector loaded a period 0.017% from the
+written rate and a zero phase from reader 1 that left the first instants
+about 0.37 bit early. The phase drifted through the half-bit point about 550
+bits after the load, the decisions failed and the integrator walked the period away, to
+1.8% short by the end of the 65,536-bit field. The NCO then repeated a bit
+586 times while the status showed only SYNC_FOUND and PERIOD_HELD. This is a
+runaway from a wrong zero phase, not a slip from a wrong period, and no
+choice of anchor among the readers of that sector avoids it.
 
 Otherwise reader r is qualified when ``qual_i[r]`` and ``qual_known_i[r]`` are
 both set, and at the hand-back level when ``qual_back_i[r]`` and

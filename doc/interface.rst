@@ -289,6 +289,7 @@ Bit    Name          Set by
 14:12  COEF_SAT[r]   A coefficient update of branch r was clamped
 15     PERIOD_HELD   No qualified reader at acquisition, tracked period kept
 18:16  DEAD[r]       Reader r was declared dead
+19     PHASE_UNQUAL  The zero phase of a load came from a reader not qualified
 22:20  TA[r]         A thermal asperity started on reader r
 23     OFS_LIMIT     An active offset came within one sample of the clamp
 =====  ============  ==============================================================
@@ -601,6 +602,7 @@ Thermal asperity on a reader                   Erasure on affected beats, loops 
 Reader dead                                    Reader masked, anchor handover. With no          DEAD[r],
                                                reader left the sector ends as ABORT             ABORT
 Offset within one sample of the clamp          Flag only, the offsets keep tracking             OFS_LIMIT
+Zero phase from a reader not qualified         Flag only, the data are not known to be sound    PHASE_UNQUAL
 Zone copy stale or late at read-gate rise      Sector start waits for the prefetch              ZONE_LATE
 Entry never committed since reset              Sector start refused until the next rise         ZONE_INVALID
 APB unmapped address or read-only write        ``pslverr_o``, no state change                   none

@@ -34,6 +34,7 @@ module urn_align
   output logic            [   READER_W-1:0]                  anchor_o,
   output logic            [   READER_W-1:0]                  home_o,
   output logic                                               period_held_o,
+  output logic                                               phase_unqual_o,
   output logic                                               ofs_limit_o
 );
 
@@ -472,6 +473,7 @@ module urn_align
   logic [NUM_READERS-1:0] coherent;
   logic                   held_q;
   logic                   period_held_q;
+  logic                   phase_unqual_q;
 
   // the mask is taken a cycle early to keep the port off the frequency sum
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,16 +730,30 @@ module urn_align
 
   assign anchor_load_o = est_load;
 
-  // held period with the load
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      period_held_q <= 1'b0;
-    end else begin
-      period_held_q <= est_load && held_q && !mark_i.sos;
+  // held period and unqualified anchor with the load
+  logic anchor_qualified;
+
+  always_comb begin
+    anchor_qualified = 1'b0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      if (anchor_o == READER_W'(r)) begin
+        anchor_qualified = qualified_q[r];
+      end
     end
   end
 
-  assign period_held_o = period_held_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_held_q  <= 1'b0;
+      phase_unqual_q <= 1'b0;
+    end else begin
+      period_held_q  <= est_load && held_q && !mark_i.sos;
+      phase_unqual_q <= est_load && !anchor_qualified && !mark_i.sos;
+    end
+  end
+
+  assign period_held_o  = period_held_q;
+  assign phase_unqual_o = phase_unqual_q;
 
   // ===========================================================================
   // Offset registers

@@ -49,6 +49,7 @@ module urn_regs_event
   localparam int unsigned EvCoefSat = 12;
   localparam int unsigned EvPeriodHeld = 15;
   localparam int unsigned EvDead = 16;
+  localparam int unsigned EvPhaseUnqual = 19;
   localparam int unsigned EvTa = 20;
   localparam int unsigned EvOfsLimit = 23;
   localparam int unsigned EvW = 24;
@@ -58,7 +59,8 @@ module urn_regs_event
   localparam logic [EvW-1:0] IntMask    = (ReaderBits << EvTa) | (ReaderBits << EvDead)
                                           | (ReaderBits << EvCoefSat) | EvW'(12'hFFF)
                                           | (EvW'(1'b1) << EvOfsLimit)
-                                          | (EvW'(1'b1) << EvPeriodHeld);
+                                          | (EvW'(1'b1) << EvPeriodHeld)
+                                          | (EvW'(1'b1) << EvPhaseUnqual);
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned TaCountW = 16;
@@ -89,6 +91,7 @@ module urn_regs_event
     event_bits[EvTa+:NUM_READERS]      = events_i.ta_start[NUM_READERS-1:0];
     event_bits[EvOfsLimit]             = events_i.ofs_limit;
     event_bits[EvPeriodHeld]           = events_i.period_held;
+    event_bits[EvPhaseUnqual]          = events_i.phase_unqual;
   end
 
   assign events_o = event_bits;

@@ -124,6 +124,7 @@ module urn_tdmr_core
   logic    [NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
   period_t                                    timing_period;
   logic                                       period_held;
+  logic                                       phase_unqual;
 
   // sequencer and output events
   logic ev_sync_found;
@@ -179,6 +180,7 @@ module urn_tdmr_core
     events.coef_sat[NUM_READERS-1:0] = coef_sat;
     events.ofs_limit                 = ofs_limit;
     events.period_held               = period_held;
+    events.phase_unqual              = phase_unqual;
   end
 
   urn_regs #(
@@ -296,28 +298,29 @@ module urn_tdmr_core
   urn_align #(
     .NUM_READERS(NUM_READERS)
   ) u_align (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .adc_i        (adc_q),
-    .mark_i       (mark_in),
-    .cfg_i        (sector_cfg),
-    .ta_i         (fe_ta),
-    .mask_i       (reader_mask),
-    .step_i       (align_step),
-    .qual_i       (qual),
-    .qual_back_i  (qual_back),
-    .qual_known_i (qual_known),
-    .qual_better_i(qual_better),
-    .period_i     (timing_period),
-    .ofs_o        (reader_ofs),
-    .acq_load_o   (acq_load),
-    .acq_phase_o  (acq_phase),
-    .acq_period_o (acq_period),
-    .anchor_load_o(anchor_load),
-    .anchor_o     (acq_anchor),
-    .home_o       (home),
-    .period_held_o(period_held),
-    .ofs_limit_o  (ofs_limit)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .adc_i         (adc_q),
+    .mark_i        (mark_in),
+    .cfg_i         (sector_cfg),
+    .ta_i          (fe_ta),
+    .mask_i        (reader_mask),
+    .step_i        (align_step),
+    .qual_i        (qual),
+    .qual_back_i   (qual_back),
+    .qual_known_i  (qual_known),
+    .qual_better_i (qual_better),
+    .period_i      (timing_period),
+    .ofs_o         (reader_ofs),
+    .acq_load_o    (acq_load),
+    .acq_phase_o   (acq_phase),
+    .acq_period_o  (acq_period),
+    .anchor_load_o (anchor_load),
+    .anchor_o      (acq_anchor),
+    .home_o        (home),
+    .period_held_o (period_held),
+    .phase_unqual_o(phase_unqual),
+    .ofs_limit_o   (ofs_limit)
   );
 
   // ===========================================================================

@@ -378,6 +378,7 @@ package urn_tdmr_pkg;
     logic                   target_sat;
     logic                   ofs_limit;     // an active offset near the clamp
     logic                   period_held;   // no qualified reader at acquisition
+    logic                   phase_unqual;  // zero phase from an unqualified reader
   } urn_event_t;
 
   // monitor results

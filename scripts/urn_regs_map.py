@@ -110,6 +110,7 @@ EVENTS = [
     ("COEF_SAT", 14, 12),
     ("PERIOD_HELD", 15, 15),
     ("DEAD", 18, 16),
+    ("PHASE_UNQUAL", 19, 19),
     ("TA", 22, 20),
     ("OFS_LIMIT", 23, 23),
 ]

@@ -236,6 +236,8 @@
 #define URN_EV_PERIOD_HELD_MASK                      0x00008000u
 #define URN_EV_DEAD_SHIFT                            16u
 #define URN_EV_DEAD_MASK                             0x00070000u
+#define URN_EV_PHASE_UNQUAL_SHIFT                    19u
+#define URN_EV_PHASE_UNQUAL_MASK                     0x00080000u
 #define URN_EV_TA_SHIFT                              20u
 #define URN_EV_TA_MASK                               0x00700000u
 #define URN_EV_OFS_LIMIT_SHIFT                       23u

@@ -293,6 +293,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
     if (p < 0)
         return;
     na->anchor_est = (uint8_t)p;
+    na->anchor_qual = qualified[p];
     na->home_ok = (uint8_t)home_ok;
     na->home_present = (uint8_t)(!pa->not_member[pa->home] && !pa->not_clean[pa->home]);
 
@@ -360,6 +361,7 @@ void urn_m_align_cycle(urn_model_t *m)
     na->acq_load = 0;
     na->anchor_load = 0;
     na->period_held = 0;
+    na->phase_unqual = 0;
 
     /* ---- tracking steps, cycle L + 12 to the next sector start ---- */
     if (pa->steps_on && !mk->sos) {
@@ -526,6 +528,7 @@ void urn_m_align_cycle(urn_model_t *m)
             na->away = !na->home_ok;
         }
         na->period_held = na->est_vld && na->held;
+        na->phase_unqual = na->est_vld && !na->anchor_qual;
         na->steps_on = 1;
     }
     if (cyc == last + CYC_LOAD)

@@ -227,6 +227,7 @@ typedef struct {
     uint8_t target_sat;
     uint8_t ofs_limit;
     uint8_t period_held;
+    uint8_t phase_unqual;
 } urn_event_t;
 
 /* ============================================================================

@@ -79,6 +79,7 @@ typedef struct {
     uint32_t acq_period;
     uint8_t  load_preset;             /* of the running sector */
     uint8_t  anchor_est;              /* acquisition anchor p, anchor_o */
+    uint8_t  anchor_qual;             /* p qualified at this sector's estimate */
     uint8_t  anchor_load;             /* anchor_load_o, cycle L + 13 */
     uint8_t  home;
     uint8_t  away;                    /* home handed over on its quality */
@@ -93,6 +94,7 @@ typedef struct {
     uint32_t held_period;             /* zone's last tracked period */
     uint8_t  held;                    /* no member in the frequency sum */
     uint8_t  period_held;             /* period_held_o */
+    uint8_t  phase_unqual;            /* phase_unqual_o */
 } urn_align_t;
 
 /* anchor of the zone as read in STATUS.ANCHOR */
