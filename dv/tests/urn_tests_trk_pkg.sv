@@ -17,6 +17,7 @@ package urn_tests_trk_pkg;
   localparam int  AnchorLsb      = 28;
   localparam int  TrackAnchorLsb = 30;
   localparam int  OfsLimitBit    = 23;
+  localparam int  PhaseUnqualBit = 19;
 
   // offsets must stay one sample inside the clamp limits of -2 and 52
   localparam real OfsLow         = -1.0;
@@ -175,10 +176,27 @@ package urn_tests_trk_pkg;
     // The acquisition anchor is the model's home after the load. A reader
     // counts as clean when the generator gives it 10 dB or more of
     // signal-to-interference and no adjacent preamble, which the coherence
-    // test passes in every sector.
-    task check_rank_out(int c, real sirs[3]);
+    // test passes in every sector. An anchor of rank 3 must raise
+    // PHASE_UNQUAL, and the data of such a sector are not judged, because
+    // its zero phase is known to be suspect.
+    //
+    // The flag is taken from the model's copy of STICKY and never cleared,
+    // because every APB transfer draws a random number and would move the
+    // delay errors of the later cases. The snapshot check at the end reads
+    // STICKY over APB and so compares the flag with the block.
+    task check_rank_out(int c, real sirs[3], bit unqual_before);
       int home = int'((urn_model_probe(env.model, ProbeAnchor) >> 2) & 3);
       int clean_ranked = -1;
+      bit unqual = urn_model_probe(env.model, PROBE_STATUS) >> PhaseUnqualBit & 1;
+      bit expect_unqual = reader_rank[home] == RankOut;
+      if (expect_unqual ? !unqual : unqual && !unqual_before) begin
+        log.error($sformatf("case %0d: PHASE_UNQUAL %0d with the anchor of rank %0d", c, unqual,
+                            reader_rank[home]));
+      end
+      if (expect_unqual) begin
+        plan[$].lock = 1'b0;
+        notes.push_back($sformatf("case %0d: PHASE_UNQUAL set, the data are not judged", c));
+      end
       for (int r = num_readers - 1; r >= 0; r--) begin
         if (reader_rank[r] != RankOut && !straddles(r, sirs[r])) begin
           clean_ranked = r;
@@ -257,6 +275,7 @@ package urn_tests_trk_pkg;
         bit    found;
         real   worst;
         real   period_error;
+        bit    unqual_before;
         string where;
         if (only >= 0 && c != only) begin
           continue;
@@ -286,13 +305,14 @@ package urn_tests_trk_pkg;
                         num_readers - 1));
         program_zone(zone, zone % 4);
         enter_zone(zone);
+        unqual_before = urn_model_probe(env.model, PROBE_STATUS) >> PhaseUnqualBit & 1;
         s = add_sector(data_len, OutDone);
         load_period(s, period_error);
         notes.push_back($sformatf("case %0d: loaded period %s%.3f%% from the generator's", c,
                                   period_error >= 0.0 ? "+" : "", period_error));
         wait_data(s, found);
         if (found) begin
-          check_rank_out(c, sirs[c]);
+          check_rank_out(c, sirs[c], unqual_before);
 
           // the acquisition's own residual, reported and not judged here
           measure_pairs($sformatf("case %0d, sync", c), worst, 1'b0);
