@@ -11,7 +11,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy \
+.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade \
         test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
@@ -75,6 +75,16 @@ test-gen-anchor:
 	$(call model_prog,urn_anchor)
 	$(BUILD)/gen/urn_anchor readers=3 sectors=$(ANCHOR_SECTORS); three=$$?; \
 	  $(BUILD)/gen/urn_anchor readers=2 sectors=$(ANCHOR_SECTORS); two=$$?; \
+	  test $$three -eq 0 && test $$two -eq 0
+
+# The anchorfade test's fading reader on the model alone, outside the test
+# target: its branch against the solver's at the same SIR, both builds
+FADE_ARGS ?=
+
+gen-fade:
+	$(call model_prog,urn_fade)
+	$(BUILD)/gen/urn_fade readers=3 $(FADE_ARGS); three=$$?; \
+	  $(BUILD)/gen/urn_fade readers=2 $(FADE_ARGS); two=$$?; \
 	  test $$three -eq 0 && test $$two -eq 0
 
 # =============================================================================
