@@ -785,7 +785,7 @@ Reader 0 alone        97% + 1%  0                 0
 ====================  ========  ================  ================
 
 The programs that run the reference model alone (``make test-gen-lock``,
-``gen-sir``, ``gen-coherence``, ``gen-walk``, ``gen-tune``,
+``gen-sir``, ``gen-coherence``, ``gen-walk``, ``gen-tune``, ``gen-fade``,
 ``test-gen-accuracy``, ``test-gen-anchor`` and ``test-gen-budget``) are built
 on one sector runner, ``dv/gen/urn_run.c``. It sets up the generator's
 channel, resets the model and programs the zone as the testbench does, places
@@ -822,8 +822,32 @@ dstep       Fails: first reading of the 97% case        Passes
 
 In anchorfade the fading reader is handed over when its figure falls below
 7/8 of the others'. The sector still lost lies near 1 dB, where that reader
-is out of the period sum and the corrections, and its samples before the mark
-fit the written bits as its neighbours' do. Mixed and align run every case on the first
+is out of the period sum and the corrections but still in the combination.
+The equalizer does not turn its branch down. The table gives the coefficient
+energy of the fading branch over that of the others, live on the model and
+in the solver's MMSE combiner at the same SIR, from ``make gen-fade``, which
+runs the test's channel and zone on the model alone.
+
+==========================  ==========  ==========  ==========  ==========
+SIR of the fading reader    20 dB       10 dB       2 dB        0 dB
+==========================  ==========  ==========  ==========  ==========
+urn_tdmr3, live             0.314       0.313       0.308       0.305
+urn_tdmr3, solved           0.313       0.005       0.003       0.002
+urn_tdmr2, live             0.378       0.378       0.372       0.368
+urn_tdmr2, solved           0.379       0.009       0.003       0.002
+==========================  ==========  ==========  ==========  ==========
+
+The solver's MSE moves by less than 0.9 dB through the fade (-17.4 dB at
+20 dB and -17.1 dB at 0 dB on urn_tdmr3, -17.4 dB and -16.9 dB on
+urn_tdmr2) and never falls behind the other readers alone (-16.5 dB and
+-16.4 dB), because it turns the branch off. With ``coef_mu_trk`` 10, 64 times the step of the zone defaults
+(``FADE_ARGS=coef_mu_trk=10``), the live ratio at 0 dB is still 0.054 and
+0.070. On urn_tdmr2 the test's output against the written bits falls from
+-12.4 dB averaged over sectors 0 to 24 to -5.9 dB over 475 to 499, and the
+lost sector shows -3.8 dB. On urn_tdmr3 it falls from -7.6 dB to -7.0 dB,
+and the lost sector shows -7.9 dB. The loss is not the limit of an MMSE
+combiner at that SIR. It comes from the tracking steps of the adaptation,
+which were chosen on stationary channels and follow slow drift only. Mixed and align run every case on the first
 sector of a zone, where no figure is known and the zone entry's order stands
 in. Align ranks every reader equal, so the order qualifies the reader with the
 adjacent-track preamble. Mixed gives rank 3 to that reader and to the reader
