@@ -559,11 +559,12 @@ is at 0 dB and not clean and reader 1 carries the adjacent-track preamble.
 Before the event was added, that sector loaded a period 0.017% from the
 written rate and a zero phase from reader 1 that left the first instants
 about 0.37 bit early. The phase drifted through the half-bit point about 550
-bits after the load, the decisions failed and the integrator walked the period away, to
-1.8% short by the end of the 65,536-bit field. The NCO then repeated a bit
-586 times while the status showed only SYNC_FOUND and PERIOD_HELD. This is a
-runaway from a wrong zero phase, not a slip from a wrong period, and no
-choice of anchor among the readers of that sector avoids it.
+bits after the load, the decisions failed, and the integrator walked the
+period away, to 1.8% short by the end of the 65,536-bit field. The NCO then
+repeated a bit 586 times while the status showed only SYNC_FOUND and
+PERIOD_HELD. This is a runaway from a wrong zero phase, not a slip from a
+wrong period, and the sector has no other clean reader to take the phase
+from.
 
 Otherwise reader r is qualified when ``qual_i[r]`` and ``qual_known_i[r]`` are
 both set, and at the hand-back level when ``qual_back_i[r]`` and
