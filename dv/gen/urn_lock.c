@@ -69,6 +69,8 @@ static const point_t points[] = {
     {0.97, +0.01, 0, "97% + 1%"},
     {0.98, 0.00, 1, "98%"},
     {0.79, -0.01, 0, "79% - 1%"},
+    {0.55, +0.01, 0, "55% + 1%"},
+    {0.78, +0.01, 0, "78% + 1%"},
 };
 
 #define POINTS ((int)(sizeof(points) / sizeof(points[0])))
@@ -102,6 +104,8 @@ typedef struct {
 
 static urn_run_pool_t pool;
 static int s_curve_mode;
+static double forced_error;   /* loaded period error forced on every load, 0 for none */
+static double forced_lever;   /* samples of phase error per unit of the forced error */
 
 /* one zone of a job */
 typedef struct {
@@ -145,12 +149,25 @@ static void detector_output(const urn_model_t *m, double *sum, int *lanes)
     }
 }
 
-static void record_detector(void *ctx, urn_run_t *rn, int traffic)
+/* Forced load, the sign alternating by sector. The phase moves by the error
+ * times the lever, as an estimate extrapolated with that period would. */
+static void force_load(zone_t *z, urn_run_t *rn)
 {
-    zone_t *z = (zone_t *)ctx;
-    if (!traffic) {
+    urn_model_t *m = rn->model;
+    if (!m->s.align.acq_load || rn->nstart == 0) {
         return;
     }
+    urn_run_start_t *st = &rn->start[rn->nstart - 1];
+    double f = rn->nstart % 2 ? forced_error : -forced_error;
+    double baud = 1.0 / z->ratio;
+    m->s.align.acq_period = (uint32_t)llround(baud * (1.0 + f) * 4194304.0);
+    m->s.align.acq_phase += llround(f * forced_lever * 4194304.0);
+    st->acq_period = m->s.align.acq_period;
+    st->acq_phase = m->s.align.acq_phase;
+}
+
+static void record_detector(zone_t *z, urn_run_t *rn)
+{
     int64_t b = urn_gen_beat(rn->gen);
     while (b >= z->z_cap) {
         z->z_cap = z->z_cap ? 2 * z->z_cap : 65536;
@@ -158,6 +175,17 @@ static void record_detector(void *ctx, urn_run_t *rn, int traffic)
         z->z_lanes = realloc(z->z_lanes, sizeof(int) * (size_t)z->z_cap);
     }
     detector_output(rn->model, &z->z_sum[b], &z->z_lanes[b]);
+}
+
+static void each_cycle(void *ctx, urn_run_t *rn, int traffic)
+{
+    zone_t *z = (zone_t *)ctx;
+    if (forced_error != 0.0) {
+        force_load(z, rn);
+    }
+    if (traffic && s_curve_mode) {
+        record_detector(z, rn);
+    }
 }
 
 /* Detector output per lane of every loaded beat against the timing error of
@@ -364,7 +392,7 @@ static void run_job(void *ctx, void *job, void *result)
 
     urn_run_init(&rn, readers, g, &z);
     rn.record = URN_RUN_REC_STREAM | URN_RUN_REC_LOOPS;
-    rn.on_cycle = s_curve_mode ? record_detector : NULL;
+    rn.on_cycle = s_curve_mode || forced_error != 0.0 ? each_cycle : NULL;
     urn_run_zone_t zp = {
         .preamble_len = PREAMBLE_BITS, .sync_tol = SYNC_TOL, .sync_window = SYNC_WINDOW,
         .data_len = DATA_BITS, .ratio = pt->nominal, .solved = 1, .mean_abs = mean_abs,
@@ -500,6 +528,8 @@ int main(int argc, char **argv)
         else if (!strcmp(key, "only")) only = (int)v;
         else if (!strcmp(key, "kinds")) kind_mask = (unsigned)v;
         else if (!strcmp(key, "scurve")) s_curve_mode = (int)v;
+        else if (!strcmp(key, "force")) forced_error = v / 100.0;
+        else if (!strcmp(key, "lever")) forced_lever = v;
         else {
             fprintf(stderr, "unknown key %s\n", key);
             return 2;
