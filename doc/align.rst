@@ -853,6 +853,65 @@ slipped in 33 and 21 sectors of 1,000 at 96%, against 6 with the gear, so the
 gear is kept. Freezing the coefficients and target changed nothing at 96% (6
 of 1,000), so the equalizer does not take part in the slips.
 
+The pull-in range is also measured on the model directly. The program's
+``force`` setting replaces the period of every load by the true period times
+one plus the given error, with the sign alternating from sector to sector, and
+leaves the loaded phase as estimated. Its ``lever`` setting also moves that
+phase by the error times the given number of samples, as an estimate
+extrapolated with the wrong period would. The table gives the sectors that
+slipped or did not lock, of 100 per rate and error with every reader clean
+(``make test-gen-lock``, ``LOCK_ARGS='sectors=100 lone=0 kinds=1 points=1023
+force=0.15'`` and the other errors). The rates 55% + 1% and 78% + 1% are the
+tops of the two lower gain bands.
+
+==========  =======  =======  =======  =======
+Rate        0.10%    0.15%    0.20%    0.25%
+==========  =======  =======  =======  =======
+40% - 1%    0        0        13       42
+40% + 1%    0        0        16       41
+55% + 1%    0        0        3        20
+70%         0        1        48       89
+78% + 1%    0        0        13       79
+79% - 1%    0        9        87       100
+96%         0        4        62       100
+97% - 1%    0        2        64       100
+97% + 1%    1        7        64       100
+98%         2        7        62       100
+==========  =======  =======  =======  =======
+
+No rate locks every sector from 0.20%. With the phase moved by a lever of 57
+samples at 97% + 1% (``points=32 lever=57``), 0, 1 and 74 sectors of 100
+slipped at 0.10%, 0.15% and 0.20%.
+
+At 97% plus 1% a period error of 0.3% alone moves the phase by 0.33 bit over
+the 14 beats before the first correction, beyond the 0.2 bit from which the
+fast decisions err. Changes of the loop alone were run on a copy of the model
+(``make test-gen-lock``, 50 sectors per rate and error). The table gives the
+sectors that slipped at 97% + 1% with a forced error of 0.20%, against 36 of
+50 for the present loop, and the side effect of each change. None of them
+locked every sector there.
+
+============================================  =======  ==========================================
+Change                                        Slipped  Side effect
+============================================  =======  ==========================================
+Gear proportional shift two steps down        32       55% + 1% and 78% + 1% slip from 0.05%
+Gear integral shift one more step down        48       Not run
+Gear of 2,047 bits                            34       Not run
+Integral shift two lower, first 14 beats      22       2 to 8 of 50 slip at 0.05% from 96% up
+Integrator step from the first 14 beats       18       Slips at 0.15% unchanged within the spread
+Double proportional term above 2^18           20       Slips at 0.15% unchanged within the spread
+============================================  =======  ==========================================
+
+The integrator step adds to the period accumulator, once, four times the sum
+of the integral terms of beats 7 to 13 of the gear less that of beats 0 to 6.
+The double term applies in the gear to a lane whose detector output exceeds
+2^18 in magnitude.
+
+Clipping the detector output of each lane, or dropping lanes whose sample
+lies far from its reference level, was measured on the S-curve alone, with a
+copy of the program (``scurve=1``). Clipping scales the lobes down without moving them, and
+dropping lanes narrows the curve, so neither was run in the loop.
+
 6.9.3 One clean reader
 ----------------------
 
