@@ -853,16 +853,16 @@ slipped in 33 and 21 sectors of 1,000 at 96%, against 6 with the gear, so the
 gear is kept. Freezing the coefficients and target changed nothing at 96% (6
 of 1,000), so the equalizer does not take part in the slips.
 
-The pull-in range is also measured on the model directly. The program's
-``force`` setting replaces the period of every load by the true period times
-one plus the given error, with the sign alternating from sector to sector, and
-leaves the loaded phase as estimated. Its ``lever`` setting also moves that
-phase by the error times the given number of samples, as an estimate
-extrapolated with the wrong period would. The table gives the sectors that
-slipped or did not lock, of 100 per rate and error with every reader clean
-(``make test-gen-lock``, ``LOCK_ARGS='sectors=100 lone=0 kinds=1 points=1023
-force=0.15'`` and the other errors). The rates 55% + 1% and 78% + 1% are the
-tops of the two lower gain bands.
+The pull-in range is also measured on the model directly. The ``force``
+setting of the lock-margin program replaces the period of every load by the
+true period times one plus the given error, with the sign alternating from
+sector to sector, and leaves the loaded phase as estimated. Its ``lever``
+setting also moves that phase by the error times the given number of
+samples, as an estimate extrapolated with the wrong period would. The table
+gives the sectors that slipped or did not lock, of 100 per rate and error
+with every reader clean (``make test-gen-lock``, ``LOCK_ARGS='sectors=100
+lone=0 kinds=1 points=1023 force=0.15'`` and the other errors). The rates
+55% + 1% and 78% + 1% are the tops of the two lower gain bands.
 
 ==========  =======  =======  =======  =======
 Rate        0.10%    0.15%    0.20%    0.25%
