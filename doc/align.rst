@@ -891,26 +891,30 @@ sectors that slipped at 97% + 1% with a forced error of 0.20%, against 36 of
 50 for the present loop, and the side effect of each change. None of them
 locked every sector there.
 
-============================================  =======  ==========================================
+============================================  =======  ================================================
 Change                                        Slipped  Side effect
-============================================  =======  ==========================================
+============================================  =======  ================================================
 Gear proportional shift two steps down        32       55% + 1% and 78% + 1% slip from 0.05%
 Gear integral shift one more step down        48       Not run
 Gear of 2,047 bits                            34       Not run
 Integral shift two lower, first 14 beats      22       2 to 8 of 50 slip at 0.05% from 96% up
-Integrator step from the first 14 beats       18       Slips at 0.15% unchanged within the spread
-Double proportional term above 2^18           20       Slips at 0.15% unchanged within the spread
-============================================  =======  ==========================================
+Integrator step from the first 14 beats       18       1 or 2 of 500 slip at each rate from 96% up
+Double proportional term above 2^18           20       1 of 500 slips at 96% and at 98%
+Both of the last two                          7        3 to 6 of 500 slip at each rate from 96% up
+============================================  =======  ================================================
 
 The integrator step adds to the period accumulator, once, four times the sum
 of the integral terms of beats 7 to 13 of the gear less that of beats 0 to 6.
 The double term applies in the gear to a lane whose detector output exceeds
-2^18 in magnitude.
+2^18 in magnitude. The side effects at 500 sectors per rate are those with the
+estimated period, every reader clean (``LOCK_ARGS='sectors=500 lone=0
+kinds=1'``), where the present loop lets no sector slip.
 
 Clipping the detector output of each lane, or dropping lanes whose sample
 lies far from its reference level, was measured on the S-curve alone, with a
-copy of the program (``scurve=1``). Clipping scales the lobes down without moving them, and
-dropping lanes narrows the curve, so neither was run in the loop.
+copy of the program (``scurve=1``). Clipping scales the lobes down without
+moving them, and dropping lanes narrows the curve, so neither was run in the
+loop.
 
 6.9.3 One clean reader
 ----------------------
