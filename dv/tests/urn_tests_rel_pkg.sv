@@ -1358,6 +1358,20 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
+  // deadbest: deadfig with the leaving reader 10 dB cleaner than the others
+  // ===========================================================================
+
+  class urn_test_deadbest extends urn_test_deadfig;
+    localparam real SirBest = 30.0;
+
+    function new(urn_env env);
+      super.new(env);
+      sir_best = SirBest;
+      void'($value$plusargs("URN_SIR_BEST=%f", sir_best));
+    endfunction
+  endclass
+
+  // ===========================================================================
   // handback: the zone's anchor handed over on its falling figure, and handed
   // back once the figure has recovered to the hand-back level
   // ===========================================================================
@@ -1506,6 +1520,7 @@ package urn_tests_rel_pkg;
     urn_test_anchorfade t_anchorfade;
     urn_test_lonereturn t_lonereturn;
     urn_test_deadfig  t_deadfig;
+    urn_test_deadbest t_deadbest;
     urn_test_handback t_handback;
     case (name)
       "ofslimit": begin
@@ -1551,6 +1566,10 @@ package urn_tests_rel_pkg;
       "deadfig": begin
         t_deadfig = new(env);
         return t_deadfig;
+      end
+      "deadbest": begin
+        t_deadbest = new(env);
+        return t_deadbest;
       end
       "handback": begin
         t_handback = new(env);
