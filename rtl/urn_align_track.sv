@@ -39,7 +39,6 @@ module urn_align_track
   // Word lengths
   // ===========================================================================
 
-  localparam int unsigned SEQ_LEN = TRACK_HIST + LANES;
   localparam int unsigned BEAT_W = 14;  // p_r(i)
   localparam int unsigned CORR_W = 20;  // R_r(i)
   localparam int unsigned SNAP_W = CORR_W - TRACK_CORR_SHIFT;  // R'_r(i), s16
@@ -62,8 +61,6 @@ module urn_align_track
   localparam ofs_t STEP_MAX = ofs_t'(255);
   localparam ofs_t STEP_MIN = ofs_t'(-256);
 
-  typedef logic signed [BEAT_W-1:0] beat_t;
-  typedef logic signed [CORR_W-1:0] corr_t;
   typedef logic signed [SNAP_W-1:0] snap_t;
   typedef logic signed [SLOPE_W-1:0] slope_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -75,7 +72,6 @@ module urn_align_track
   typedef logic [RES_W-1:0] res_t;
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [READER_W-1:0] reader_t;
-  typedef logic [TRACK_BLOCK_W-1:0] count_t;
   typedef logic [ISSUE_W-1:0] issue_t;
 
   // ===========================================================================
@@ -208,209 +204,61 @@ module urn_align_track
   end
 
   // ===========================================================================
-  // Block counter, beat correlations and history (D + 1)
+  // Lag correlations and snapshot (D + 1 and D + 2)
   // ===========================================================================
 
-  logic   close;
-  count_t count_q;
+  logic                           close;
+  logic                           close2;
+  snap_t   [NUM_READERS-1:0][2:0] snap;
+  issue_t                         issue_q;
+  logic    [NUM_READERS-1:0]      enable2_q;
+  shift_t                         shift2_q;
+  reader_t                        anchor2_q;
+  logic    [NUM_READERS-1:0]      block_enable_q;
+  shift_t                         block_shift_q;
+  reader_t                        block_anchor_q;
 
-  assign close = data_q && (count_q == count_t'(TRACK_BLOCK - 1));
+  urn_align_track_lags #(
+    .NUM_READERS(NUM_READERS),
+    .BEAT_W     (BEAT_W),
+    .CORR_W     (CORR_W)
+  ) u_lags (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .x_i       (x_q),
+    .lane_on_i (lane_on_q),
+    .bits_i    (bits_q),
+    .count_n_i (count_n_q),
+    .data_i    (data_q),
+    .sos_beat_i(sos1_q),
+    .sos_i     (sos_in),
+    .advance_i (issue_q != '0),
+    .close_o   (close),
+    .close2_o  (close2),
+    .snap_o    (snap)
+  );
 
+  // reader enables and fields beside the correlations
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-    end else if (sos1_q || close) begin
-      count_q <= '0;
-    end else if (data_q) begin
-      count_q <= count_q + 1'b1;
-    end
-  end
-
-  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
-  interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
-  interp_sample_t [NUM_READERS-1:0][   SEQ_LEN-1:0] seq;
-  beat_t                                            negated;
-  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] row_sum_d;
-  beat_t          [NUM_READERS-1:0][TRACK_LAGS-1:0] row_carry_d;
-
-  function automatic beat_t csa_sum(beat_t a, beat_t b, beat_t c);
-    return a ^ b ^ c;
-  endfunction
-
-  function automatic beat_t csa_carry(beat_t a, beat_t b, beat_t c);
-    return ((a & b) | (a & c) | (b & c)) << 1;
-  endfunction
-
-  // The history of an sos beat is cleared as the beat is registered, so the
-  // sequence below needs no gating.
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned j = 0; j < TRACK_HIST; j++) begin
-        seq[r][j] = hist_q[r][j];
-      end
-      for (int unsigned k = 0; k < LANES; k++) begin
-        seq[r][TRACK_HIST+k] = x_q[r][k];
-      end
-    end
-
-    // A lane of decision 0 adds the complement of its sample, and the count
-    // of such lanes supplies the missing ones.
-    negated = '0;
-    for (int unsigned k = 0; k < LANES; k++) begin
-      negated = negated + beat_t'(lane_on_q[k] && !bits_q[k]);
-    end
-
-    // lane k at lag i takes seq[15 + k - i], reduced to two rows by a
-    // carry-save tree
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        beat_t [LANES:0] term;
-        beat_t [    5:0] level1;
-        beat_t [    3:0] level2;
-        beat_t [    1:0] level3;
-        for (int unsigned k = 0; k < LANES; k++) begin
-          beat_t sample;
-          sample = beat_t'(seq[r][TRACK_HIST+k-lag]);
-          if (!lane_on_q[k]) begin
-            term[k] = '0;
-          end else if (bits_q[k]) begin
-            term[k] = sample;
-          end else begin
-            term[k] = ~sample;
-          end
-        end
-        term[LANES] = negated;
-
-        level1[0] = csa_sum(term[0], term[1], term[2]);
-        level1[1] = csa_carry(term[0], term[1], term[2]);
-        level1[2] = csa_sum(term[3], term[4], term[5]);
-        level1[3] = csa_carry(term[3], term[4], term[5]);
-        level1[4] = csa_sum(term[6], term[7], term[8]);
-        level1[5] = csa_carry(term[6], term[7], term[8]);
-
-        level2[0] = csa_sum(level1[0], level1[1], level1[2]);
-        level2[1] = csa_carry(level1[0], level1[1], level1[2]);
-        level2[2] = csa_sum(level1[3], level1[4], level1[5]);
-        level2[3] = csa_carry(level1[3], level1[4], level1[5]);
-
-        level3[0] = csa_sum(level2[0], level2[1], level2[2]);
-        level3[1] = csa_carry(level2[0], level2[1], level2[2]);
-
-        row_sum_d[r][lag]   = csa_sum(level3[0], level3[1], level2[3]);
-        row_carry_d[r][lag] = csa_carry(level3[0], level3[1], level2[3]);
-      end
-    end
-
-    // newest 15 samples after the beat
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned j = 0; j < TRACK_HIST; j++) begin
-        hist_d[r][j] = seq[r][j];
-        for (int unsigned n = 1; n <= LANES; n++) begin
-          if (count_n_q == cnt_t'(n)) begin
-            hist_d[r][j] = seq[r][j+n];
-          end
-        end
-      end
-    end
-  end
-
-  beat_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] row_sum_q;
-  beat_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] row_carry_q;
-  logic                                      close2_q;
-  logic                                      sos2_q;
-  logic    [NUM_READERS-1:0]                 enable2_q;
-  shift_t                                    shift2_q;
-  reader_t                                   anchor2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_q <= '0;
-    end else if (sos_in) begin
-      hist_q <= '0;
+      enable2_q <= '0;
+      shift2_q  <= '0;
+      anchor2_q <= '0;
     end else begin
-      hist_q <= hist_d;
+      enable2_q <= enable1_q;
+      shift2_q  <= shift1_q;
+      anchor2_q <= anchor1_q;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_sum_q   <= '0;
-      row_carry_q <= '0;
-      close2_q    <= 1'b0;
-      sos2_q      <= 1'b0;
-      enable2_q   <= '0;
-      shift2_q    <= '0;
-      anchor2_q   <= '0;
-    end else begin
-      row_sum_q   <= row_sum_d;
-      row_carry_q <= row_carry_d;
-      close2_q    <= close;
-      sos2_q      <= sos1_q;
-      enable2_q   <= enable1_q;
-      shift2_q    <= shift1_q;
-      anchor2_q   <= anchor1_q;
-    end
-  end
-
-  // ===========================================================================
-  // Block accumulators and snapshot (D + 2)
-  // ===========================================================================
-
-  corr_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_q;
-  corr_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] acc_sum;
-  snap_t   [NUM_READERS-1:0][TRACK_LAGS-1:0] snap_q;
-  issue_t                                    issue_q;
-  logic    [NUM_READERS-1:0]                 block_enable_q;
-  shift_t                                    block_shift_q;
-  reader_t                                   block_anchor_q;
-
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-        beat_t beat;
-        beat            = row_sum_q[r][lag] + row_carry_q[r][lag];
-        acc_sum[r][lag] = acc_q[r][lag] + corr_t'(beat);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_q <= '0;
-    end else if (sos2_q || close2_q) begin
-      acc_q <= '0;
-    end else begin
-      acc_q <= acc_sum;
-    end
-  end
-
-  // R' moves down one lag per cycle, so lag i is always read at index 1
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_q <= '0;
-    end else if (close2_q) begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-          snap_q[r][lag] <= snap_t'(acc_sum[r][lag] >>> TRACK_CORR_SHIFT);
-        end
-      end
-    end else if (issue_q != '0) begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        for (int unsigned lag = 0; lag + 1 < TRACK_LAGS; lag++) begin
-          snap_q[r][lag] <= snap_q[r][lag+1];
-        end
-        snap_q[r][TRACK_LAGS-1] <= '0;
-      end
-    end
-  end
-
+  // lag issue and block fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q        <= '0;
       block_enable_q <= '0;
       block_shift_q  <= '0;
       block_anchor_q <= '0;
-    end else if (close2_q) begin
+    end else if (close2) begin
       issue_q        <= issue_t'(SLOPE_N);
       block_enable_q <= enable2_q;
       block_shift_q  <= shift2_q;
@@ -445,11 +293,11 @@ module urn_align_track
       anchor_next = '0;
       anchor_prev = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        operand_q[r]   <= snap_q[r][1];
-        own_slope_q[r] <= slope_t'(snap_q[r][2]) - slope_t'(snap_q[r][0]);
+        operand_q[r]   <= snap[r][1];
+        own_slope_q[r] <= slope_t'(snap[r][2]) - slope_t'(snap[r][0]);
         if (reader_t'(r) == block_anchor_q) begin
-          anchor_next = snap_q[r][2];
-          anchor_prev = snap_q[r][0];
+          anchor_next = snap[r][2];
+          anchor_prev = snap[r][0];
         end
       end
       slope_q         <= slope_t'(anchor_next) - slope_t'(anchor_prev);
@@ -795,7 +643,7 @@ module urn_align_track
     .close_i      (close),
     .sos_beat_i   (sos1_q),
     .clean_i      (clean),
-    .close2_i     (close2_q),
+    .close2_i     (close2),
     .energy_i     (energy_q),
     .live_i       (block_done),
     .sos_i        (sos_in),
@@ -810,17 +658,12 @@ module urn_align_track
   // ===========================================================================
 
   `URN_STATIC_ASSERT(reader_index_fits, NUM_READERS <= (1 << READER_W))
-  `URN_STATIC_ASSERT(block_count_fits, TRACK_BLOCK < (1 << TRACK_BLOCK_W))
-  `URN_STATIC_ASSERT(lags_in_history, TRACK_LAGS == TRACK_HIST + 1)
   `URN_STATIC_ASSERT(slope_before_next_block, TRACK_STEP_LAT < TRACK_BLOCK)
-  `URN_STATIC_ASSERT(eight_lanes, LANES == 8)
   `URN_ASSERT(anchor_range, anchor_q < reader_t'(NUM_READERS))
   `URN_ASSERT_IMPLY(anchor_load_range, anchor_load_i, anchor_i < reader_t'(NUM_READERS))
   `URN_ASSERT(lane_count_range, deep_i.ctl.n <= cnt_t'(LANES))
-  `URN_ASSERT(count_range, count_q < count_t'(TRACK_BLOCK))
-  `URN_ASSERT(close_not_sos, !(close && sos1_q))
   `URN_ASSERT_IMPLY(
-    close_while_idle, close2_q,
+    close_while_idle, close2,
     issue_q == '0 && !operand_valid_q && !part_valid_q && !prod_valid_q && !cross_done_q)
   `URN_ASSERT_IMPLY(step_only_at_end, !cross_done_q, step_d == '0)
   `URN_ASSERT_IMPLY(handover_to_clean, !anchor_load_i && !anchor_clean && (clean != '0),
@@ -833,7 +676,7 @@ module urn_align_track
   end
   `URN_ASSERT_IMPLY(step_after_done, step_o != '0, $past(cross_done_q))
   `URN_ASSERT_IMPLY(done_after_last, cross_done_q, $past(prod_valid_q && prod_last_q))
-  `URN_ASSERT_IMPLY(issue_after_close, issue_q == issue_t'(SLOPE_N), $past(close2_q))
+  `URN_ASSERT_IMPLY(issue_after_close, issue_q == issue_t'(SLOPE_N), $past(close2))
   `URN_ASSERT_KNOWN(step_known, step_o)
   `URN_ASSERT_KNOWN(anchor_known, anchor_o)
 

@@ -14,6 +14,7 @@ ${URN_ROOT}/rtl/urn_align_cordic.sv
 ${URN_ROOT}/rtl/urn_align_est.sv
 ${URN_ROOT}/rtl/urn_align.sv
 ${URN_ROOT}/rtl/urn_align_qual.sv
+${URN_ROOT}/rtl/urn_align_track_lags.sv
 ${URN_ROOT}/rtl/urn_align_track.sv
 ${URN_ROOT}/rtl/urn_timing.sv
 ${URN_ROOT}/rtl/urn_interp_bank.sv

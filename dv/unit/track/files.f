@@ -9,5 +9,6 @@ ${URN_ROOT}/rtl/urn_csa_tree.sv
 ${URN_ROOT}/rtl/urn_interp_lane.sv
 ${URN_ROOT}/rtl/urn_interp.sv
 ${URN_ROOT}/rtl/urn_align_qual.sv
+${URN_ROOT}/rtl/urn_align_track_lags.sv
 ${URN_ROOT}/rtl/urn_align_track.sv
 ${URN_ROOT}/dv/unit/track/tb_track.sv
