@@ -1276,6 +1276,12 @@ D + 25         h_r of the next block registered, quality outputs of the block
                on their ports
 =============  ================================================================
 
+The stages of D + 1 and D + 2 are in ``urn_align_track_lags``, which the
+tracking unit instantiates. It holds the block counter, the history, the
+carry-save rows, the accumulators and the shift register of R'_r(i), and it
+gives the tracking unit the three lowest lags of that register for every
+reader.
+
 The noise measure and the shift are formed once per block, so each of their
 cycles holds one wide add. The shift stages run on every cycle, and 5 U_r and
 3 U_r are registered from U_r a cycle ahead of the conditions. h_r holds its
@@ -1492,7 +1498,8 @@ synthesis of the whole design. The unit with both changes gave 47,618 cells,
 7,594 registers and +22 ps at 1,739 ps, and the comparison of each figure
 with the others' (section 6.10.9) added about 2,300 cells and 700 registers.
 The unit gave the same cells, registers and slack before and after the
-quality measure moved into ``urn_align_qual``.
+quality measure moved into ``urn_align_qual``, and again after the lag
+correlations moved into ``urn_align_track_lags``.
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
