@@ -110,7 +110,7 @@ done
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "hints: ['candidate/stages']"
-  echo "threads: $(nproc)"
+  echo "threads: ${EQ_THREADS:-$(nproc)}"
   echo "budget_wall_s: $budget"
   echo "report_json: 'report.json'"
   echo "log_file: 'eq.log'"

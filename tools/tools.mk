@@ -42,8 +42,12 @@ PNR_UNIT     ?= $(URN_ROOT)/tools/pnr_unit.sh
 EQ_UNIT      ?= $(URN_ROOT)/tools/eq_unit.sh
 TOOLS_NEEDED += laypnr eqcheck
 
-# one unit of the sources proved equal to the same unit of another tree
-EQ_RTL       ?= $(URN_ROOT)/tools/eq_rtl.sh
+# one unit of the sources proved equal to the same unit of another tree, by
+# the checker's search or (EQ_METHOD=cut) register by register with Yosys
+EQ_METHOD    ?= search
+EQ_RTL_search := $(URN_ROOT)/tools/eq_rtl.sh
+EQ_RTL_cut    := $(URN_ROOT)/tools/eq_rtl_cut.sh
+EQ_RTL       ?= $(EQ_RTL_$(EQ_METHOD))
 
 FLOW_HOME    ?= /opt/orfs/flow
 
