@@ -138,17 +138,23 @@ PERIOD ?= 1739
 syn-stages:
 	$(SYN_STAGES) $(UNIT) $(BUILD)/syn-stages/$(UNIT)-$(PERIOD) $(PERIOD)
 
-# One unit of the sources proved equal to the same unit at another commit:
+# One unit of the sources, or of commit EQ_CAND, proved equal to the same
+# unit at another commit:
 # make eq-rtl UNIT=urn_adapt EQ_REF=main
-EQ_REF ?= HEAD
+# make eq-rtl UNIT=urn_align_track EQ_REF=HEAD~1 EQ_CAND=HEAD EQ_FLATTEN=u_lags EQ_METHOD=cut
+EQ_REF  ?= HEAD
+EQ_CAND ?=
 
 .PHONY: eq-rtl
 
 eq-rtl:
-	rm -rf $(BUILD)/eq-rtl/$(UNIT)-ref
+	rm -rf $(BUILD)/eq-rtl/$(UNIT)-ref $(BUILD)/eq-rtl/$(UNIT)-cand
 	mkdir -p $(BUILD)/eq-rtl/$(UNIT)-ref
 	git -C $(URN_ROOT) archive $(EQ_REF) rtl | tar x -C $(BUILD)/eq-rtl/$(UNIT)-ref
-	$(EQ_RTL) $(UNIT) $(BUILD)/eq-rtl/$(UNIT)-ref $(URN_ROOT) $(BUILD)/eq-rtl/$(UNIT)
+	$(if $(EQ_CAND),mkdir -p $(BUILD)/eq-rtl/$(UNIT)-cand && \
+	  git -C $(URN_ROOT) archive $(EQ_CAND) rtl | tar x -C $(BUILD)/eq-rtl/$(UNIT)-cand)
+	$(EQ_RTL) $(UNIT) $(BUILD)/eq-rtl/$(UNIT)-ref \
+	  $(if $(EQ_CAND),$(BUILD)/eq-rtl/$(UNIT)-cand,$(URN_ROOT)) $(BUILD)/eq-rtl/$(UNIT)
 
 # =============================================================================
 # Mutants: each row of the table applied to a copy and run against its test
