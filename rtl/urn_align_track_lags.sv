@@ -58,7 +58,6 @@ module urn_align_track_lags
     end
   end
 
-
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_q;
   interp_sample_t [NUM_READERS-1:0][TRACK_HIST-1:0] hist_d;
   interp_sample_t [NUM_READERS-1:0][   SEQ_LEN-1:0] seq;
