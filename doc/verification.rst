@@ -1332,9 +1332,12 @@ records every draw.
 
 Rows M52 to M63 were drawn from the lines added since commit 9d1aeb8, and they
 fall in the alignment estimator, the tracker, timing recovery, the
-interpolator lanes and the register block. The table gives the result of the
-53 rows. The rows of the register, timing and tracking tests among M01 to M51
-(M02, M04, M06, M19, M23, M26, M39, M41, M45, M46 and M47) were run again one
+interpolator lanes and the register block. Rows M64 to M66 were drawn from
+the lines added since commit 113fb8c in the adaptation step, the estimator and
+the event register. M64 changes the reset value of the PHASE_UNQUAL strobe,
+which no unit test reads, so it runs the top-level smoke test. The table
+gives the result of the 56 rows. The rows of the register, timing and
+tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45, M46 and M47) were run again one
 at a time after the checks below were added, and all were killed.
 
 ===========  =====  ======  ==========  ======  ============================================
@@ -1344,7 +1347,9 @@ Rows         Count  Killed  Proved      Waived  Run
 M01 to M51   41     39      0           2       The last ``make mutants`` run
 M52 to M63   12     11      1           0       One row at a time through
                                                 ``scripts/mutants_run.sh``
-Total        53     50      1           2
+M64 to M66   3      3       0           0       The three rows alone through
+                                                ``scripts/mutants_run.sh``
+Total        56     53      1           2
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks
