@@ -1337,8 +1337,9 @@ the lines added since commit 113fb8c in the adaptation step, the estimator and
 the event register. M64 changes the reset value of the PHASE_UNQUAL strobe,
 which no unit test reads, so it runs the top-level smoke test. The table
 gives the result of the 56 rows. The rows of the register, timing and
-tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45, M46 and M47) were run again one
-at a time after the checks below were added, and all were killed.
+tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
+M46 and M47) were run again one at a time after the checks below were added,
+and all were killed.
 
 ===========  =====  ======  ==========  ======  ============================================
 Rows         Count  Killed  Proved      Waived  Run
