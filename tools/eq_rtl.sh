@@ -20,17 +20,8 @@ rm -rf "$out"
 mkdir -p "$out/golden" "$out/candidate"
 work=$(cd "$out" && pwd -P)
 
-# packages first, then every unit but the tops
-sources() {
-  local rtl=$1/rtl
-  echo "$rtl/urn_tdmr_pkg.sv" "$rtl/urn_farrow_coef_pkg.sv"
-  for f in "$rtl"/urn_*.sv; do
-    case $(basename "$f") in
-      *_pkg.sv|urn_tdmr_core.sv|urn_tdmr3.sv|urn_tdmr2.sv) ;;
-      *) echo "$f" ;;
-    esac
-  done
-}
+# shellcheck source=tools/eq_sources.sh
+. "$root/tools/eq_sources.sh"
 
 macros=(fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64)
 macro_libs=()
