@@ -494,12 +494,15 @@ handback    Twelve 4,096-bit sectors at 70% + 0.3% in one zone,   STATUS.ANCHOR 
                                                                   level, the hand-back, every sector
                                                                   with sync, no-loss count and
                                                                   written bits, bit-exact
+deadbest    As deadfig, with the reader that dies or is masked    As deadfig                           50 s
+            at 30 dB and the others at 20 dB
 ==========  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
 at once on a loaded machine, compilation included. Rankout was timed on
 urn_tdmr3 beside a two-process run of ``make test-gen-lock``. Deadfig and
-handback were timed with two runs at once, compilation included.
+handback were timed with two runs at once, compilation included, and deadbest
+within ``make test``.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -675,7 +678,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 82 runs of the tests in section
+and ends with a count of each. It covers the 84 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -829,7 +832,7 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 78 runs, 71 pass, and the seven that fail are listed with
+test-top``). Of the 84 runs, 75 pass, and the nine that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
@@ -849,6 +852,8 @@ dstep       Fails: first reading of the 97% case        Passes
 deadfig     Passes                                      Fails: 3 of 18 sectors slip from the
                                                         death of reader 0 in sector 2 on, and
                                                         10 find no sync with one reader left
+deadbest    Fails: sector 2 slips after the death, and  Passes, although 12 of 18 sectors find
+            none of the 12 later sectors finds sync     no sync
 ==========  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
