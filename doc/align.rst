@@ -50,6 +50,8 @@ period_held_o   out   logic                       One-cycle pulse on cycle L + 1
                                                   the period
 phase_unqual_o  out   logic                       One-cycle pulse on cycle L + 12, the load takes
                                                   its zero phase from a reader not qualified
+no_load_o       out   logic                       One-cycle pulse on cycle L + 12, no reader was
+                                                  clean and the sector has no load
 ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
 ==============  ====  ==========================  ==============================================
 
@@ -484,6 +486,12 @@ own-track quality leaves out, and that phase can be off by a fixed angle
 (section 6.6.1). The data of a sector with PHASE_UNQUAL are therefore not
 known to be sound, even when the sync mark is found, and software should
 treat them as it treats a sector without sync.
+
+A sector on which no reader is clean (section 6.6.1) has no load, and the
+unit pulses ``no_load_o`` on cycle L + 12 instead, which is the NO_LOAD event
+of the register block (interface, section 2.4). Timing recovery then runs the
+sector with no zero phase measured in it (section 5.6), so its data, like
+those of a sector with PHASE_UNQUAL, are not known to be sound.
 
 The estimates are formed in the order below, each value exact before the
 shift that the line gives.

@@ -292,6 +292,7 @@ Bit    Name          Set by
 19     PHASE_UNQUAL  The zero phase of a load came from a reader not qualified
 22:20  TA[r]         A thermal asperity started on reader r
 23     OFS_LIMIT     An active offset came within one sample of the clamp
+24     NO_LOAD       No reader was clean at acquisition, the sector had no load
 =====  ============  ==============================================================
 
 INT_ENABLE has one enable bit at each position of INT_STATUS and resets to
@@ -603,6 +604,8 @@ Reader dead                                    Reader masked, anchor handover. W
                                                reader left the sector ends as ABORT             ABORT
 Offset within one sample of the clamp          Flag only, the offsets keep tracking             OFS_LIMIT
 Zero phase from a reader not qualified         Flag only, the data are not known to be sound    PHASE_UNQUAL
+No reader clean at acquisition                 No load, flag only, the data are not known to    NO_LOAD
+                                               be sound
 Zone copy stale or late at read-gate rise      Sector start waits for the prefetch              ZONE_LATE
 Entry never committed since reset              Sector start refused until the next rise         ZONE_INVALID
 APB unmapped address or read-only write        ``pslverr_o``, no state change                   none
