@@ -10,29 +10,31 @@ module urn_align_track
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
+  input  logic                                                                 clk_i,
+  input  logic                                                                 rst_ni,
   // only the offset step size, the alignment freeze bit and the preset flag are used
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_sector_cfg_t                                    cfg_i,
+  input  urn_sector_cfg_t                                                      cfg_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic            [NUM_READERS-1:0]                  mask_i,
-  input  logic            [NUM_READERS-1:0]                  ta_i,
-  input  logic                                               fe_sos_i,
-  input  urn_seq_state_e                                     seq_state_i,
+  input  logic            [NUM_READERS-1:0]                                    mask_i,
+  input  logic            [NUM_READERS-1:0]                                    ta_i,
+  input  logic                                                                 fe_sos_i,
+  input  urn_seq_state_e                                                       seq_state_i,
   // the end-of-sector markers are not used
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_deep_dec_t                                      deep_i,
+  input  urn_deep_dec_t                                                        deep_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  interp_sample_t  [NUM_READERS-1:0][      LANES-1:0] x_deep_i,
-  input  logic                                               anchor_load_i,
-  input  logic            [   READER_W-1:0]                  anchor_i,
-  output ofs_t            [NUM_READERS-1:0]                  step_o,
-  output logic            [   READER_W-1:0]                  anchor_o,
-  output logic            [NUM_READERS-1:0]                  qual_o,
-  output logic            [NUM_READERS-1:0]                  qual_back_o,
-  output logic            [NUM_READERS-1:0]                  qual_known_o,
-  output logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o
+  input  interp_sample_t  [NUM_READERS-1:0][      LANES-1:0]                   x_deep_i,
+  input  logic                                                                 anchor_load_i,
+  input  logic            [   READER_W-1:0]                                    anchor_i,
+  output ofs_t            [NUM_READERS-1:0]                                    step_o,
+  output logic            [   READER_W-1:0]                                    anchor_o,
+  output logic            [NUM_READERS-1:0]                                    qual_o,
+  output logic            [NUM_READERS-1:0]                                    qual_back_o,
+  output logic            [NUM_READERS-1:0]                                    qual_known_o,
+  output logic            [NUM_READERS-1:0][NUM_READERS-1:0]                   qual_better_o,
+  output logic            [NUM_READERS-1:0][ TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp_o,
+  output logic                                                                 resp_valid_o
 );
 
   // ===========================================================================
@@ -235,8 +237,18 @@ module urn_align_track
     .advance_i (issue_q != '0),
     .close_o   (close),
     .close2_o  (close2),
-    .snap_o    (snap)
+    .snap_o    (snap),
+    .resp_o    (resp_o)
   );
+
+  // the snapshot holds every lag of the block on the cycle after close2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_o <= 1'b0;
+    end else begin
+      resp_valid_o <= close2;
+    end
+  end
 
   // reader enables and fields beside the correlations
   always_ff @(posedge clk_i or negedge rst_ni) begin

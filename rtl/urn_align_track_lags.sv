@@ -13,19 +13,20 @@ module urn_align_track_lags
   parameter  int unsigned CORR_W      = 20,
   localparam int unsigned SNAP_W      = CORR_W - TRACK_CORR_SHIFT
 ) (
-  input  logic                                                    clk_i,
-  input  logic                                                    rst_ni,
-  input  interp_sample_t [NUM_READERS-1:0][LANES-1:0]             x_i,
-  input  logic           [      LANES-1:0]                        lane_on_i,
-  input  logic           [      LANES-1:0]                        bits_i,
-  input  cnt_t                                                    count_n_i,
-  input  logic                                                    data_i,
-  input  logic                                                    sos_beat_i,
-  input  logic                                                    sos_i,
-  input  logic                                                    advance_i,
-  output logic                                                    close_o,
-  output logic                                                    close2_o,
-  output logic signed    [NUM_READERS-1:0][      2:0][SNAP_W-1:0] snap_o
+  input  logic                                                         clk_i,
+  input  logic                                                         rst_ni,
+  input  interp_sample_t [NUM_READERS-1:0][     LANES-1:0]             x_i,
+  input  logic           [      LANES-1:0]                             lane_on_i,
+  input  logic           [      LANES-1:0]                             bits_i,
+  input  cnt_t                                                         count_n_i,
+  input  logic                                                         data_i,
+  input  logic                                                         sos_beat_i,
+  input  logic                                                         sos_i,
+  input  logic                                                         advance_i,
+  output logic                                                         close_o,
+  output logic                                                         close2_o,
+  output logic signed    [NUM_READERS-1:0][           2:0][SNAP_W-1:0] snap_o,
+  output logic           [NUM_READERS-1:0][TRACK_LAGS-1:0][SNAP_W-1:0] resp_o
 );
 
   // ===========================================================================
@@ -231,6 +232,9 @@ module urn_align_track_lags
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned lag = 0; lag < 3; lag++) begin
         snap_o[r][lag] = $unsigned(snap_q[r][lag]);
+      end
+      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+        resp_o[r][lag] = $unsigned(snap_q[r][lag]);
       end
     end
   end

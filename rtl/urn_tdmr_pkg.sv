@@ -112,6 +112,7 @@ package urn_tdmr_pkg;
   localparam int unsigned TRACK_BLOCK = 31;  // data beats per block
   localparam int unsigned TRACK_BLOCK_W = 5;
   localparam int unsigned TRACK_CORR_SHIFT = 4;  // R to R'
+  localparam int unsigned TRACK_RESP_W = 16;  // R'_r(i), s16
   localparam int unsigned TRACK_STEP_LAT = 21;  // closing beat on deep_i to step_o
 
   // interpolator window: samples WIN_FIRST to WIN_FIRST + WIN_LEN - 1 of the beat

@@ -112,6 +112,7 @@ static inline uint8_t urn_m_zone_anchor(const urn_align_t *a)
 #define TRACK_LAGS      16
 #define TRACK_STEP_LAT  21
 #define TRACK_QUAL_LAT  21
+#define TRACK_RESP_LAT  3     /* closing beat on deep_i to resp_valid_o */
 
 typedef struct {
     uint8_t  valid;
@@ -143,6 +144,8 @@ typedef struct {
     int64_t  figure_dly[3][MAX_READERS];       /* as on the comparison stages */
     int64_t  weight_dly[3][MAX_READERS];
     uint8_t  known_dly[3][MAX_READERS];
+    int16_t  resp_dly[TRACK_RESP_LAT][MAX_READERS][TRACK_LAGS];   /* R'_r(i) to resp_o */
+    uint8_t  resp_valid[TRACK_RESP_LAT];
 } urn_track_t;
 
 /* qualification outputs of the tracking unit */

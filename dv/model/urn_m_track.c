@@ -109,6 +109,12 @@ static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_R
         for (i = 0; i < TRACK_LAGS; i++)
             rs[r][i] = urn_asr(acc[r][i], CORR_SHIFT);
 
+    /* the block's responses, on their way to the adaptation engine */
+    nt->resp_valid[0] = 1;
+    for (r = 0; r < m->readers; r++)
+        for (i = 0; i < TRACK_LAGS; i++)
+            nt->resp_dly[0][r][i] = (int16_t)rs[r][i];
+
     for (r = 0; r < m->readers; r++) {
         int64_t pr = 0, curvature = 0, t, q, change;
         uint8_t en = ((mask >> r) & 1) && r != a && clean[a] && !any_ta && !pt->freeze;
@@ -212,6 +218,13 @@ void urn_m_track_cycle(urn_model_t *m)
     for (k = TRACK_QUAL_LAT - 1; k > 0; k--)
         nt->qpend[k] = pt->qpend[k - 1];
     memset(&nt->qpend[0], 0, sizeof(nt->qpend[0]));
+
+    /* ---- responses to the adaptation engine, section 8.9 ---- */
+    for (k = TRACK_RESP_LAT - 1; k > 0; k--) {
+        memcpy(nt->resp_dly[k], pt->resp_dly[k - 1], sizeof(nt->resp_dly[k]));
+        nt->resp_valid[k] = pt->resp_valid[k - 1];
+    }
+    nt->resp_valid[0] = 0;
 
     /* ---- block sums, counter and close ---- */
     if (sos) {
