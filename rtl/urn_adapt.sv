@@ -10,28 +10,30 @@ module urn_adapt
 #(
   parameter int unsigned NUM_READERS = 3
 ) (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
+  input  logic                                                                clk_i,
+  input  logic                                                                rst_ni,
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_sector_cfg_t                                 cfg_i,
+  input  urn_sector_cfg_t                                                     cfg_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef_i,
-  input  logic            [NUM_READERS-1:0]               mask_i,
-  input  urn_mark_t                                       win_mark_i,
-  input  urn_baud_ctl_t                                   interp_ctl_i,
-  input  interp_sample_t  [NUM_READERS-1:0][   LANES-1:0] interp_i,
+  input  coef_t           [NUM_READERS-1:0][  FIR_TAPS-1:0]                   preset_coef_i,
+  input  logic            [NUM_READERS-1:0]                                   mask_i,
+  input  urn_mark_t                                                           win_mark_i,
+  input  urn_baud_ctl_t                                                       interp_ctl_i,
+  input  interp_sample_t  [NUM_READERS-1:0][     LANES-1:0]                   interp_i,
   // verilator lint_off UNUSEDSIGNAL
-  input  logic            [NUM_READERS-1:0]               interp_erase_i,
+  input  logic            [NUM_READERS-1:0]                                   interp_erase_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  urn_comb_beat_t                                  comb_i,
-  input  urn_deep_dec_t                                   deep_i,
-  input  urn_seq_state_e                                  seq_state_i,
-  output coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_o,
-  output tap_t            [TARGET_TAPS-1:0]               target_o,
-  output urn_err_beat_t                                   err_o,
-  output interp_sample_t  [NUM_READERS-1:0][   LANES-1:0] x_deep_o,
-  output logic            [NUM_READERS-1:0]               coef_sat_o,
-  output logic                                            target_sat_o
+  input  urn_comb_beat_t                                                      comb_i,
+  input  urn_deep_dec_t                                                       deep_i,
+  input  urn_seq_state_e                                                      seq_state_i,
+  input  logic            [NUM_READERS-1:0][TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp_i,
+  input  logic                                                                resp_valid_i,
+  output coef_t           [NUM_READERS-1:0][  FIR_TAPS-1:0]                   coef_o,
+  output tap_t            [TARGET_TAPS-1:0]                                   target_o,
+  output urn_err_beat_t                                                       err_o,
+  output interp_sample_t  [NUM_READERS-1:0][     LANES-1:0]                   x_deep_o,
+  output logic            [NUM_READERS-1:0]                                   coef_sat_o,
+  output logic                                                                target_sat_o
 );
 
   // ===========================================================================
@@ -56,7 +58,6 @@ module urn_adapt
   typedef logic signed [TSTEP_W-1:0] tstep_t;
   typedef logic signed [COEF_ACC_W-1:0] coef_acc_t;
   typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
-  typedef logic signed [MOMENT_W-1:0] moment_t;
   typedef logic signed [CORR_W-1:0] corr_t;
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [STEP_W:0] coef_sum_t;
@@ -271,71 +272,33 @@ module urn_adapt
     .tap_upd_o      (tap_upd)
   );
 
+  // gain restore, written in place of the updates of stage 7
+  localparam int unsigned GROUP = 4;
+
+  logic [NUM_READERS-1:0][FIR_TAPS-1:0]                 restore_write;
+  logic [NUM_READERS-1:0][   GROUP-1:0][COEF_ACC_W-1:0] restore_value;
+  logic [NUM_READERS-1:0][   GROUP-1:0]                 restore_clamp;
+  logic                                                 restore_done;
+
   // ===========================================================================
   // Branch centroid
   // ===========================================================================
 
-  localparam int unsigned GROUPS = 4;
-  localparam int unsigned GROUP_TAPS = FIR_TAPS / GROUPS;
-
   // coefficients of the accumulators, for the moment and the live copies
   coef_t [NUM_READERS-1:0][FIR_TAPS-1:0] coef;
 
-  // first moment about tap 8 of the active taps in one group
-  function automatic moment_t moment(input coef_t [FIR_TAPS-1:0] taps, input tap_mask_t active,
-                                     input int unsigned first, input int unsigned count);
-    moment = moment_t'(0);
-    for (int unsigned t = first; t < first + count; t++) begin
-      if (active[t]) begin
-        moment = moment + moment_t'(taps[t]) * (moment_t'(t) - moment_t'(FIR_TAPS / 2));
-      end
-    end
-  endfunction
-
-  // The moment is summed over two cycles, in groups of four taps. The
-  // reference is taken from the same sum two cycles after a preset load,
-  // when it covers the preset, rather than from the preset port.
-  moment_t [NUM_READERS-1:0]             moment_ref_q;
-  moment_t [NUM_READERS-1:0][GROUPS-1:0] moment_part_q;
-  moment_t [NUM_READERS-1:0]             moment_sum;
-  moment_t [NUM_READERS-1:0]             moment_q;
-  corr_t   [NUM_READERS-1:0]             moment_diff_q;
-  logic    [            1:0]             ref_take_q;
-
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      moment_sum[r] = moment_t'(0);
-      for (int unsigned g = 0; g < GROUPS; g++) begin
-        moment_sum[r] = moment_sum[r] + moment_part_q[r][g];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_take_q    <= '0;
-      moment_ref_q  <= '0;
-      moment_part_q <= '0;
-      moment_q      <= '0;
-      moment_diff_q <= '0;
-      corr_q        <= '0;
-    end else begin
-      ref_take_q <= {ref_take_q[0], load};
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (ref_take_q[1]) begin
-          moment_ref_q[r] <= moment_sum[r];
-        end
-        for (int unsigned g = 0; g < GROUPS; g++) begin
-          moment_part_q[r][g] <= moment(coef[r], tap_en_q[r], g * GROUP_TAPS, GROUP_TAPS);
-        end
-        moment_q[r]      <= moment_sum[r];
-        moment_diff_q[r] <= corr_t'(moment_q[r]) - corr_t'(moment_ref_q[r]);
-        for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          corr_q[r][t] <= (moment_diff_q[r] * (corr_t'(t) - corr_t'(FIR_TAPS / 2))) <<< 1;
-        end
-      end
-    end
-  end
+  urn_adapt_centroid #(
+    .NUM_READERS(NUM_READERS),
+    .MOMENT_W   (MOMENT_W),
+    .CORR_W     (CORR_W)
+  ) u_centroid (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .coef_i  (coef),
+    .tap_en_i(tap_en_q),
+    .take_i  (load || restore_done),
+    .corr_o  (corr_q)
+  );
 
   // ===========================================================================
   // Stage 7: accumulate and clamp
@@ -350,6 +313,25 @@ module urn_adapt
   logic      [TARGET_TAPS-1:0]               tap_clamp_q;
   logic                                      upd_ok;
 
+  urn_adapt_restore #(
+    .NUM_READERS(NUM_READERS),
+    .GROUP      (GROUP)
+  ) u_restore (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .mask_i       (mask_i),
+    .load_i       (load),
+    .freeze_coef_i(freeze_coef_q),
+    .tap_en_i     (tap_en_q),
+    .acc_i        ($unsigned(coef_acc_q)),
+    .resp_i       (resp_i),
+    .resp_valid_i (resp_valid_i),
+    .write_o      (restore_write),
+    .value_o      (restore_value),
+    .clamp_o      (restore_clamp),
+    .done_o       (restore_done)
+  );
+
   // a sector start discards the updates of earlier beats
   assign upd_ok = (gen_s6 == gen_d);
 
@@ -363,7 +345,7 @@ module urn_adapt
   assign tracking_d = (bits_d >= mu_switch_d);
 
   always_comb begin
-    if (load) begin
+    if (load || restore_done) begin
       bits_d = '0;
     end else if (upd_ok_ahead) begin
       bits_d = bits_sum[BITS_W] ? '1 : bits_sum[BITS_W-1:0];
@@ -398,6 +380,9 @@ module urn_adapt
                         $unsigned(coef_sum_t'(coef_step[r][t])));
         if (load) begin
           coef_acc_d[r][t] = $signed({preset_coef_i[r][t], ACC_FRAC_W'(0)});
+        end else if (restore_write[r][t]) begin
+          coef_acc_d[r][t] = $signed(restore_value[r][t%GROUP]);
+          clamp_d[r][t]    = restore_clamp[r][t%GROUP];
         end else if (upd_ok && branch_en_s6[r] && tap_en_q[r][t]) begin
           if (sum > CoefAccMax) begin
             coef_acc_d[r][t] = coef_acc_t'(CoefAccMax);
@@ -530,8 +515,11 @@ module urn_adapt
       for (int unsigned t = 0; t < FIR_TAPS; t++) begin
         coef_sum_t exact;
         exact = coef_sum_t'(coef_acc_q[r][t]) - coef_sum_t'(coef_step[r][t]);
-        if (!load && upd_ok && branch_en_s6[r] && tap_en_q[r][t]
+        if (!load && !restore_write[r][t] && upd_ok && branch_en_s6[r] && tap_en_q[r][t]
             && (exact != coef_sum_t'(coef_acc_t'(exact)))) begin
+          coef_overflow[r] = 1'b1;
+        end
+        if (!load && restore_write[r][t] && restore_clamp[r][t%GROUP]) begin
           coef_overflow[r] = 1'b1;
         end
       end
@@ -590,7 +578,7 @@ module urn_adapt
   `URN_ASSERT(main_tap_fixed_a, !$past(load) |-> $stable(tap_acc_q[0]))
   `URN_ASSERT(coef_clamp_flagged_a, coef_sat_o == $past(coef_overflow, 2))
   `URN_ASSERT(target_clamp_flagged_a, target_sat_o == $past(tap_overflow, 2))
-  `URN_ASSERT(bits_only_grow_a, $past(load) || (bits_q >= $past(bits_q)))
+  `URN_ASSERT(bits_only_grow_a, $past(load) || $past(restore_done) || (bits_q >= $past(bits_q)))
   `URN_ASSERT(discard_ahead_a, upd_ok_ahead == upd_ok)
   `URN_ASSERT(coef_copy_a, coef_o == coef_master)
   `URN_ASSERT(target_copy_a, target_o == target_master)

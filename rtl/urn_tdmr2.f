@@ -31,6 +31,8 @@ ${URN_ROOT}/rtl/urn_pdet_ted.sv
 ${URN_ROOT}/rtl/urn_pdet.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
 ${URN_ROOT}/rtl/urn_adapt_step.sv
+${URN_ROOT}/rtl/urn_adapt_restore.sv
+${URN_ROOT}/rtl/urn_adapt_centroid.sv
 ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/rtl/urn_seq.sv
 ${URN_ROOT}/rtl/urn_obuf_pack.sv

@@ -271,7 +271,9 @@ module urn_tdmr_core
   // Alignment estimator
   // ===========================================================================
 
-  ofs_t [NUM_READERS-1:0] align_step;
+  ofs_t [NUM_READERS-1:0]                                   align_step;
+  logic [NUM_READERS-1:0][TRACK_LAGS-1:0][TRACK_RESP_W-1:0] track_resp;
+  logic                                                     track_resp_valid;
 
   urn_align_track #(
     .NUM_READERS(NUM_READERS)
@@ -292,7 +294,9 @@ module urn_tdmr_core
     .qual_o       (qual),
     .qual_back_o  (qual_back),
     .qual_known_o (qual_known),
-    .qual_better_o(qual_better)
+    .qual_better_o(qual_better),
+    .resp_o       (track_resp),
+    .resp_valid_o (track_resp_valid)
   );
 
   urn_align #(
@@ -399,6 +403,8 @@ module urn_tdmr_core
     .comb_i        (comb_beat),
     .deep_i        (deep_dec),
     .seq_state_i   (seq_state),
+    .resp_i        (track_resp),
+    .resp_valid_i  (track_resp_valid),
     .coef_o        (coef),
     .target_o      (target),
     .err_o         (err_beat),

@@ -80,6 +80,9 @@ void urn_m_adapt_cycle(urn_model_t *m)
     int16_t xs[MAX_READERS][FIR_TAPS - 1 + LANES];
     int r, t, k, j, n, any, lanes;
     uint8_t start = ahead->ctl.mark.sos;
+    uint8_t load = start && cfg->load_preset;
+    uint8_t scale_write[MAX_READERS][FIR_TAPS];
+    uint8_t join;
 
     /* ---- sector start, one cycle before the sos beat enters ---- */
     if (start) {
@@ -210,6 +213,23 @@ void urn_m_adapt_cycle(urn_model_t *m)
         a->leak[j] = a->contributes ? urn_round_half_up(dist, TARGET_LEAK) : 0;
     }
 
+    /* readers that join the live set while the restore is idle */
+    join = 0;
+    if (!pa->rescale_busy && !((pa->live_set & ~mask) && (pa->live_set & mask)) &&
+        !pa->freeze_coef && !load)
+        join = mask & ~pa->live_set;
+
+    /* taps written by the gain restore this cycle, in place of their updates */
+    memset(scale_write, 0, sizeof(scale_write));
+    if (pa->rescale_busy && !load && pa->rescale_count >= RESCALE_READ + RESCALE_WRITE &&
+        pa->rescale_count <= RESCALE_DONE) {
+        int from = (pa->rescale_count - RESCALE_READ - RESCALE_WRITE) * RESCALE_GROUP;
+        for (r = 0; r < m->readers; r++)
+            for (t = from; t < from + RESCALE_GROUP; t++)
+                scale_write[r][t] = ((pa->rescale_keep >> r) & 1) && t >= pa->first[r] &&
+                                    t <= pa->last[r];
+    }
+
     memcpy(na->coef_sat_q, pa->coef_sat_d, sizeof(na->coef_sat_q));
     na->target_sat_q = pa->target_sat_d;
     memset(na->coef_sat_d, 0, sizeof(na->coef_sat_d));
@@ -228,7 +248,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 share = urn_asr(mo, qs);
                 for (t = 0; t < FIR_TAPS; t++) {
                     int64_t v, st;
-                    if (!a->coef_en[r][t])
+                    if (!a->coef_en[r][t] || scale_write[r][t])
                         continue;
                     st = urn_round_half_up(a->g[r][t], a->mu_c) +
                          2 * (int64_t)(t - 8) * a->mdiff[r] - (int64_t)(t - 8) * share;
@@ -252,6 +272,95 @@ void urn_m_adapt_cycle(urn_model_t *m)
         }
     }
 
+    /* ---- gain restore after a reader leaves ---- */
+    na->live_set = pa->live_set;
+    if (!pa->rescale_busy) {
+        uint8_t keep = pa->live_set & mask;
+        if ((pa->live_set & ~mask) && keep && !pa->freeze_coef) {
+            na->rescale_busy = 1;
+            na->rescale_count = 0;
+            na->rescale_old = pa->live_set;
+            na->rescale_keep = keep;
+            na->live_set = keep;
+            na->gain_all = 0;
+            na->gain_keep = 0;
+            na->undo = 0;
+        } else {
+            /* a reader that joins undoes the last restore */
+            if (join && pa->saved_valid) {
+                na->rescale_busy = 1;
+                na->rescale_count = RESCALE_GAIN;
+                na->rescale_keep = pa->saved_keep & mask;
+                na->gain_all = 1 << RESCALE_FRAC;
+                na->gain_keep = pa->saved_scale;
+                na->undo = 1;
+            }
+            na->live_set = mask;
+        }
+    } else {
+        int c = pa->rescale_count;
+
+        /* gain of the branches against the bits, from the older block */
+        if (c < RESCALE_READS) {
+            na->gain_all = pa->gain_all;
+            na->gain_keep = pa->gain_keep;
+            for (t = c * RESCALE_GROUP; t < (c + 1) * RESCALE_GROUP; t++) {
+                for (r = 0; r < m->readers; r++) {
+                    int64_t v;
+                    if (t < pa->first[r] || t > pa->last[r])
+                        continue;
+                    v = urn_asr(pa->acc[r][t], COEF_ACC_W - COEF_W + 2) * pa->resp[r][t];
+                    if ((pa->rescale_old >> r) & 1)
+                        na->gain_all += v;
+                    if ((pa->rescale_keep >> r) & 1)
+                        na->gain_keep += v;
+                }
+            }
+        }
+        if (c == RESCALE_READ - 1) {
+            if (pa->gain_keep <= 0 || pa->gain_all <= 0)
+                na->scale = 1 << RESCALE_FRAC;
+            else if (pa->gain_all >= 16 * pa->gain_keep)
+                na->scale = RESCALE_MAX;
+            else
+                na->scale = (uint16_t)((pa->gain_all << RESCALE_FRAC) / pa->gain_keep);
+        }
+
+        /* every kept branch scaled four taps a cycle, overriding their updates */
+        if (c >= RESCALE_READ && c < RESCALE_READ + RESCALE_READS)
+            for (t = (c - RESCALE_READ) * RESCALE_GROUP; t < (c - RESCALE_READ + 1) * RESCALE_GROUP; t++)
+                for (r = 0; r < m->readers; r++)
+                    na->scale_in[t][r] = pa->acc[r][t];
+        for (r = 0; r < m->readers; r++)
+            for (t = 0; t < FIR_TAPS; t++) {
+                int64_t v;
+                if (!scale_write[r][t])
+                    continue;
+                v = urn_round_half_up((int64_t)pa->scale_in[t][r] * pa->scale, RESCALE_FRAC);
+                if (v > ACC_MAX || v < ACC_MIN)
+                    na->coef_sat_d[r] = 1;
+                na->acc[r][t] = (int32_t)urn_clamp(v, ACC_MIN, ACC_MAX);
+            }
+
+        /* acquisition steps again, centroid reference retaken */
+        if (c == RESCALE_DONE) {
+            na->rescale_busy = 0;
+            na->bits = 0;
+            na->saved_valid = !pa->undo;
+            na->saved_keep = pa->rescale_keep;
+            na->saved_scale = pa->scale;
+            for (r = 0; r < MAX_READERS; r++)
+                na->mref[r] = moment(na->acc[r], na->first[r], na->last[r]);
+        }
+        na->rescale_count = (uint8_t)(c + 1);
+    }
+
+    /* responses of the last two blocks of the offset tracker */
+    if (m->p.track.resp_valid[TRACK_RESP_LAT - 1]) {
+        memcpy(na->resp, pa->resp_last, sizeof(na->resp));
+        memcpy(na->resp_last, m->p.track.resp_dly[TRACK_RESP_LAT - 1], sizeof(na->resp_last));
+    }
+
     /* ---- live copies: the accumulators before this edge, or the preset ---- */
     for (r = 0; r < MAX_READERS; r++)
         for (t = 0; t < FIR_TAPS; t++)
@@ -260,8 +369,11 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->live_target[j] = j < na->target_len ? (int16_t)urn_asr(pa->tacc[j], 12) : 0;
 
     /* ---- preset load, overrides any update of this edge ---- */
-    if (start && cfg->load_preset) {
+    if (load) {
         na->bits = 0;
+        na->rescale_busy = 0;
+        na->saved_valid = 0;
+        na->live_set = mask;
         for (r = 0; r < MAX_READERS; r++) {
             for (t = 0; t < FIR_TAPS; t++)
                 na->acc[r][t] = (int32_t)m->p.regs.active_preset[r][t] * 4096;

@@ -427,6 +427,14 @@ typedef struct {
 #define ADAPT_ACC_LAT   7    /* err_o to the accumulators */
 #define ADAPT_UPD_LAT   (ADAPT_ACC_LAT + 1)   /* err_o to coef_o and target_o */
 #define TARGET_LEAK     16
+#define RESCALE_GROUP   4    /* taps read or scaled per cycle */
+#define RESCALE_READS   (FIR_TAPS / RESCALE_GROUP)
+#define RESCALE_READ    22   /* restore count of the first scaled read */
+#define RESCALE_WRITE   4    /* read to write of a scaled tap */
+#define RESCALE_DONE    (RESCALE_READ + RESCALE_READS - 1 + RESCALE_WRITE)
+#define RESCALE_FRAC    8
+#define RESCALE_GAIN    8    /* restore count with both gains formed */
+#define RESCALE_MAX     4095
 
 typedef struct {
     uint8_t  valid;
@@ -484,6 +492,23 @@ typedef struct {
     uint8_t         target_sat_d;
     uint8_t         coef_sat_q[MAX_READERS];
     uint8_t         target_sat_q;
+
+    /* gain restore after a reader leaves, section 8.9 */
+    uint8_t         live_set;          /* readers the coefficients are scaled for */
+    uint8_t         rescale_busy;
+    uint8_t         rescale_count;
+    uint8_t         rescale_old;       /* live set before the loss */
+    uint8_t         rescale_keep;      /* readers still live */
+    int64_t         gain_all;
+    int64_t         gain_keep;
+    uint16_t        scale;
+    int32_t         scale_in[FIR_TAPS][MAX_READERS];   /* accumulators read for scaling */
+    uint8_t         undo;              /* this restore undoes the last one */
+    uint8_t         saved_valid;       /* last restore, undone when a reader joins */
+    uint8_t         saved_keep;
+    uint16_t        saved_scale;
+    int16_t         resp_last[MAX_READERS][FIR_TAPS];   /* R'_r(i) of the last block */
+    int16_t         resp[MAX_READERS][FIR_TAPS];        /* and of the block before */
 } urn_adapt_t;
 
 /* ============================================================================

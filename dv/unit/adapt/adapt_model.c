@@ -54,6 +54,7 @@ static int in_deep_bits[LANES], in_deep_erase[LANES];
 static int in_preset[READERS][TAPS];
 static int in_target[TTAPS];
 static int in_taps[READERS];
+static int in_resp[READERS][TAPS], in_resp_valid;
 
 /* state */
 static int64_t acc[READERS][TAPS];
@@ -75,6 +76,13 @@ static update_t pipe[STAGES];
 static int64_t moment_ref[READERS], moment_reg[READERS], moment_part[READERS];
 static int64_t moment_diff[READERS];
 static int64_t corr[READERS][TAPS];
+
+/* gain restore after a reader leaves */
+static int live_set, old_set, keep_set, busy, count, ref_take[2];
+static int undo, saved_valid, saved_keep, saved_scale;
+static int64_t gain_all, gain_keep, scale;
+static int64_t scale_in[TAPS][READERS];
+static int64_t resp_last[READERS][TAPS], resp[READERS][TAPS];
 
 /* registered outputs */
 static int out_err[LANES], out_sample[LANES], out_erase[LANES];
@@ -123,6 +131,13 @@ void adapt_model_reset(void)
     memset(moment_part, 0, sizeof(moment_part));
     memset(moment_diff, 0, sizeof(moment_diff));
     memset(corr, 0, sizeof(corr));
+    live_set = old_set = keep_set = busy = count = 0;
+    undo = saved_valid = saved_keep = saved_scale = 0;
+    ref_take[0] = ref_take[1] = 0;
+    gain_all = gain_keep = scale = 0;
+    memset(scale_in, 0, sizeof(scale_in));
+    memset(resp_last, 0, sizeof(resp_last));
+    memset(resp, 0, sizeof(resp));
     memset(out_err, 0, sizeof(out_err));
     memset(out_sample, 0, sizeof(out_sample));
     memset(out_erase, 0, sizeof(out_erase));
@@ -146,6 +161,8 @@ void adapt_model_set_deep(int lane, int bit, int erase)
 void adapt_model_set_preset(int reader, int tap, int value) { in_preset[reader][tap] = value; }
 void adapt_model_set_target(int tap, int value) { in_target[tap] = value; }
 void adapt_model_set_taps(int reader, int value) { in_taps[reader] = value; }
+void adapt_model_set_resp(int reader, int lag, int value) { in_resp[reader][lag] = value; }
+void adapt_model_set_resp_valid(int valid) { in_resp_valid = valid; }
 
 static int64_t moment_of(int reader, const int *active, int from_preset)
 {
@@ -300,14 +317,97 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
         }
     }
 
-    /* centroid registers, from the coefficients before this edge */
+    /* centroid registers, from the coefficients before this edge; the
+       reference is retaken two cycles after a gain restore */
     for (int r = 0; r < READERS; r++) {
         for (int t = 0; t < TAPS; t++) {
             corr[r][t] = moment_diff[r] * (t - 8) * 2;
         }
         moment_diff[r] = moment_reg[r] - moment_ref[r];
         moment_reg[r] = moment_part[r];
+        if (ref_take[1]) {
+            moment_ref[r] = moment_part[r];
+        }
         moment_part[r] = moment_of(r, tap_en[r], 0);
+    }
+
+    /* gain restore, from the accumulators before this edge */
+    int scale_wr[READERS][TAPS], done = 0;
+    memset(scale_wr, 0, sizeof(scale_wr));
+    if (!busy) {
+        if ((live_set & ~mask) && (live_set & mask) && !freeze_coef) {
+            busy = 1;
+            count = 0;
+            old_set = live_set;
+            keep_set = live_set & mask;
+            live_set = keep_set;
+            gain_all = gain_keep = 0;
+            undo = 0;
+        } else {
+            /* a reader that joins undoes the last restore */
+            if ((mask & ~live_set) && saved_valid && !freeze_coef && !load) {
+                busy = 1;
+                count = 8;
+                keep_set = saved_keep & mask;
+                gain_all = 256;
+                gain_keep = saved_scale;
+                undo = 1;
+            }
+            live_set = mask;
+        }
+    } else {
+        for (int t = 4 * count; count < 4 && t < 4 * count + 4; t++) {
+            for (int r = 0; r < READERS; r++) {
+                int64_t v = tap_en[r][t] ? asr(acc[r][t], 14) * resp[r][t] : 0;
+                gain_all += ((old_set >> r) & 1) ? v : 0;
+                gain_keep += ((keep_set >> r) & 1) ? v : 0;
+            }
+        }
+        if (count == 21) {
+            if (gain_keep <= 0 || gain_all <= 0) {
+                scale = 256;
+            } else if (gain_all >= 16 * gain_keep) {
+                scale = 4095;
+            } else {
+                scale = gain_all * 256 / gain_keep;
+            }
+        }
+        for (int t = 4 * (count - 22); count >= 22 && count < 26 && t < 4 * (count - 21); t++) {
+            for (int r = 0; r < READERS; r++) {
+                scale_in[t][r] = acc[r][t];
+            }
+        }
+        for (int t = 4 * (count - 26); count >= 26 && count <= 29 && !load && t < 4 * (count - 25);
+             t++) {
+            for (int r = 0; r < READERS; r++) {
+                scale_wr[r][t] = ((keep_set >> r) & 1) && tap_en[r][t];
+            }
+        }
+        done = count == 29 && !load;
+        if (done) {
+            saved_valid = !undo;
+            saved_keep = keep_set;
+            saved_scale = (int)scale;
+        }
+        busy = count != 29;
+        count++;
+    }
+    if (load) {
+        busy = 0;
+        saved_valid = 0;
+        live_set = mask;
+    }
+    ref_take[1] = ref_take[0];
+    ref_take[0] = load || done;
+
+    /* bit responses of the last two blocks */
+    if (in_resp_valid) {
+        memcpy(resp, resp_last, sizeof(resp));
+        for (int r = 0; r < READERS; r++) {
+            for (int t = 0; t < TAPS; t++) {
+                resp_last[r][t] = in_resp[r][t];
+            }
+        }
     }
     if (load) {
         for (int r = 0; r < READERS; r++) {
@@ -354,7 +454,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
         }
         for (int r = 0; r < READERS; r++) {
             for (int t = 0; t < TAPS; t++) {
-                if (land.branch_en[r] && tap_en[r][t]) {
+                if (land.branch_en[r] && tap_en[r][t] && !scale_wr[r][t]) {
                     int64_t s = acc[r][t] - land.coef_step[r][t];
                     if (s > COEF_MAX) {
                         s = COEF_MAX;
@@ -380,6 +480,25 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
                 tacc[j] = s;
             }
         }
+    }
+
+    for (int r = 0; r < READERS; r++) {
+        for (int t = 0; t < TAPS; t++) {
+            if (scale_wr[r][t]) {
+                int64_t v = rnd(scale_in[t][r] * scale, 8);
+                if (v > COEF_MAX) {
+                    v = COEF_MAX;
+                    clamp[r] = 1;
+                } else if (v < COEF_MIN) {
+                    v = COEF_MIN;
+                    clamp[r] = 1;
+                }
+                acc[r][t] = v;
+            }
+        }
+    }
+    if (done) {
+        bits = 0;
     }
 
     /* sector fields */

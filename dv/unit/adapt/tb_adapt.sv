@@ -41,6 +41,12 @@ module tb_adapt;
     input int reader,
     input int value
   );
+  import "DPI-C" function void adapt_model_set_resp(
+    input int reader,
+    input int lag,
+    input int value
+  );
+  import "DPI-C" function void adapt_model_set_resp_valid(input int valid);
   import "DPI-C" function void adapt_model_cycle(
     input int ahead_sos,
     input int x_sos,
@@ -113,6 +119,9 @@ module tb_adapt;
   urn_err_beat_t                                   err;
   logic            [    Readers-1:0]               coef_sat;
   logic                                            target_sat;
+  logic [Readers-1:0][TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp;
+  logic                                                 resp_valid;
+  int                                                   resp_gap;
 
   urn_comb #(
     .NUM_READERS(Readers)
@@ -145,6 +154,8 @@ module tb_adapt;
     .comb_i        (comb),
     .deep_i        (deep),
     .seq_state_i   (seq_state),
+    .resp_i        (resp),
+    .resp_valid_i  (resp_valid),
     .coef_o        (coef),
     .target_o      (target),
     .err_o         (err),
@@ -212,6 +223,8 @@ module tb_adapt;
 
   // schedule and centroid bookkeeping
   int                               switches;
+  int                               gain_restores;
+  int                               gain_undos;
   int                               restarts;
   int                               carried_tracking;
   int                               saturated;
@@ -416,6 +429,12 @@ module tb_adapt;
     for (int j = 0; j < TARGET_TAPS; j++) begin
       adapt_model_set_target(j, int'(cfg.zone.target[j]));
     end
+    for (int r = 0; r < Readers; r++) begin
+      for (int i = 0; i < TRACK_LAGS; i++) begin
+        adapt_model_set_resp(r, i, int'($signed(resp[r][i])));
+      end
+    end
+    adapt_model_set_resp_valid(int'(resp_valid));
     adapt_model_cycle(int'(ctl_ahead[Ahead-1].mark.sos), int'(interp_ctl.mark.sos),
                       int'(interp_ctl.n), int'(deep.ctl.mark.sos), int'(deep.ctl.n),
                       int'(deep.ctl.mark.in_sector), int'(seq_state == SEQ_DATA), int'(mask),
@@ -460,11 +479,31 @@ module tb_adapt;
 
     // schedule events seen by the model after the last edge
     if (adapt_model_tracking() == 1 && last_tracking == 0 && cur_beat > 2) switches++;
+    if (u_dut.u_restore.done_o && !u_dut.u_restore.undo_q) gain_restores++;
+    if (u_dut.u_restore.done_o && u_dut.u_restore.undo_q) gain_undos++;
     if (adapt_model_tracking() == 0 && last_tracking == 1) restarts++;
     if (cur_beat == 4 && !cfg.load_preset && adapt_model_tracking() == 1) carried_tracking++;
     last_tracking = adapt_model_tracking();
 
     mask = mask_next;
+
+    // A block's bit responses every 31 to 40 cycles, as the offset tracker
+    // gives them: the reader's pulse at the decision delay, with some noise.
+    resp_valid = 1'b0;
+    if (--resp_gap == 0) begin
+      resp_gap   = rand_range(31, 40);
+      resp_valid = 1'b1;
+      for (int r = 0; r < Readers; r++) begin
+        for (int i = 0; i < TRACK_LAGS; i++) begin
+          int value;
+          value = rand_range(-8, 8);
+          if (int'(BitDelay) - i >= 0 && int'(BitDelay) - i < 5) begin
+            value += 12 * Pulse[r][int'(BitDelay)-i];
+          end
+          resp[r][i] = TRACK_RESP_W'(value);
+        end
+      end
+    end
     for (int a = Ahead; a > 0; a--) begin
       ctl_ahead[a]   = ctl_ahead[a-1];
       x_ahead[a]     = x_ahead[a-1];
@@ -557,6 +596,11 @@ module tb_adapt;
     live_ready      = 1'b0;
     live_checked    = 0;
     switches         = 0;
+    gain_restores    = 0;
+    gain_undos       = 0;
+    resp             = '0;
+    resp_valid       = 1'b0;
+    resp_gap         = 31;
     restarts         = 0;
     carried_tracking = 0;
     saturated        = 0;
@@ -714,13 +758,14 @@ module tb_adapt;
 
     $display("tb_adapt: %0d switches, %0d restarts, %0d carried, %0d saturated cycles",
              switches, restarts, carried_tracking, saturated);
+    $display("tb_adapt: %0d gain restores, %0d undone", gain_restores, gain_undos);
     $display("tb_adapt: centroid drift %0.4f tap per sector, excursion %0.4f tap", centroid_rate,
              centroid_max);
     $display("tb_adapt: update delay %0d cycles from the decisions to coef_o and target_o, worst of %0d loads, outputs one cycle behind the accumulators on %0d cycles",
              delay_worst, delays_measured, live_checked);
     if (errors == 0 && delays_measured >= 4 && live_checked > 0 && coef_sats > 0 && target_sats > 0
         && mse_last * 20.0 < mse_first && max_drift <= MaxDrift && switches >= 3
-        && restarts >= 1 && carried_tracking >= 2 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
+        && restarts >= 1 && carried_tracking >= 2 && gain_restores >= 1 && gain_undos >= 1 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
           "PASS tb_adapt: %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
           checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
