@@ -29,6 +29,8 @@ interp_erase_i  in    logic [reader]                      Reader erasure at the 
 comb_i          in    urn_comb_beat_t                     Combined beat
 deep_i          in    urn_deep_dec_t                      Deep decisions
 seq_state_i     in    urn_seq_state_e                     Sequencer state
+resp_i          in    logic [reader][16][16]              Bit responses R'_r(i) of the offset tracker
+resp_valid_i    in    logic                               Pulse: ``resp_i`` holds a new block
 coef_o          out   coef_t [reader][tap]                Live coefficients
 target_o        out   tap_t [tap]                         Live target, tap 0 is the main tap
 err_o           out   urn_err_beat_t                      Error and combined sample per lane
@@ -62,7 +64,9 @@ for the leak of section 8.6) and the freeze bits ``coef`` and ``target`` from
 ``cfg_i``. Sector starts are at least PIPE_CLEAR beats apart, so
 ``cfg_i`` already holds the new sector's configuration on cycle S. When
 ``load_preset`` is also set it loads the state below. Without ``load_preset``
-coefficients, target and the adapted-bit count of section 8.6 carry over.
+coefficients, target and the adapted-bit count of section 8.6 carry over,
+except that a reader that leaves the live set scales the others (section
+8.9).
 
 * Every coefficient accumulator takes ``preset_coef_i`` in its upper 12 bits,
   with zero below. ``coef_o`` shows the preset values from cycle I, so the
@@ -224,9 +228,10 @@ contributing lanes (section 8.5, 0 to 8) when at least one of the registered
 freeze bits (section 8.3) is clear on cycle D, and L = 0 when both are set.
 When the beat reaches stage 7 on cycle D + 7 and is not discarded by a sector
 start (section 8.3), B becomes min(B + L, 65535) at the end of that cycle, so
-B saturates and never wraps. B is cleared by a preset load on cycle S and by
-reset, and it carries over across sectors without ``load_preset``, so the
-later sectors of a zone keep the tracking steps.
+B saturates and never wraps. B is cleared by a preset load on cycle S, by a
+gain restore (section 8.9) and by reset, and it carries over across sectors
+without ``load_preset``, so the later sectors of a zone keep the tracking
+steps.
 
 Stage 4 of the update on cycle D + 4 uses
 
@@ -332,7 +337,8 @@ first moment of each branch about the centre tap near a reference:
 The reference R_r is M_r of the preset over the new window. It is taken from
 the moment pipeline below two cycles after a preset load (section 8.3), when
 that pipeline holds the loaded coefficients, and no update can land in
-between. It is zero after reset and carries over with the coefficients.
+between. A gain restore retakes it in the same way (section 8.9). It is zero
+after reset and carries over with the coefficients.
 Two terms of every update hold it (section 8.6).
 
 * The step of the beat is cleared of its own first moment. The moment of the
@@ -349,25 +355,7 @@ Two terms of every update hold it (section 8.6).
 
 The table gives Q and k_r for every count of active taps (section 7.2).
 
-===========  =====  =====  ===========
-Active taps  Q      k_r    Q / 2^k_r
-===========  =====  =====  ===========
-8            44     5      1.375
-9            60     6      0.938
-10           85     6      1.328
-11           110    7      0.859
-12           146    7      1.141
-13           182    7      1.422
-14           231    8      0.902
-15           280    8      1.094
-16           344    8      1.344
-===========  =====  =====  ===========
-
-The step of one beat in acquisition can tilt the outer taps of a long window
-enough to move M_r by about 100, and the correction, whose loop delay is six
-cycles, cannot act on it before it lands. The removal in the same beat keeps
-that step from reaching the moment.
-
+===========  =====  =====  ====
 The moment used by the update of the beat on cycle D is M_r(D + 1), formed
 from the accumulators on cycle D + 1, which ``coef_o`` shows on cycle D + 2.
 It is summed in groups of four taps on cycle D + 1, the groups are added on
@@ -394,8 +382,176 @@ the end of the first sector to the end of the last, divided by the number of
 sectors in between) and never by more than 0.25 tap from their values at the
 end of the first sector.
 
-8.9 Synthesis and verification
-==============================
+8.9 Gain restore after a reader leaves
+======================================
+
+The monic target fixes the level that the combined sample must reach, and
+every branch carries a share of it. When a reader leaves the live set, its
+branch drops out of the sum and the combined gain falls by that share at
+once. The coefficients adapt only in the data of a sector that found sync
+(section 8.5), so a large loss is not adapted away. The engine therefore
+scales the remaining branches by the gain that left, as soon as the live set
+shrinks, and restarts the acquisition steps. The restore is in
+``urn_adapt_restore``.
+
+8.9.1 Start
+-----------
+
+The engine keeps the set L of readers that the coefficients are scaled for.
+While it is idle, L follows ``mask_i`` on every cycle. A restore starts on a
+cycle on which the engine is idle, ``mask_i`` lacks a reader of L, at least
+one reader of L is still in ``mask_i``, the registered ``freeze.coef``
+(section 8.3) is clear and no preset is loaded. On that cycle O = L and
+K = L AND ``mask_i`` are registered, L becomes K, and a count N starts at 0
+on the next cycle and rises by one per cycle. This covers a dead event, which
+removes the reader from ``mask_i`` (sections 2.5 and 3), and a zone entry
+whose ``reader_en`` drops a reader at a sector start without ``load_preset``.
+A preset load on cycle S stops the engine and sets L to ``mask_i``, because
+the zone's presets are made for its own reader set. A loss while the engine
+runs is handled when it returns to idle, since L still holds the reader.
+
+8.9.2 Gain of a branch
+----------------------
+
+The gain of branch r against the bits is its coefficients correlated with
+the reader's bit response. The offset tracker gives the response of every
+reader at the 16 lags of the FIR span as R'_r(i) on ``resp_i`` with a pulse on
+``resp_valid_i`` at the end of every block of 31 data beats (section 6.10.1).
+Lag i is the sample that tap i multiplies, so
+
+   g_r = sum over active taps t of c_r[t] x R'_r(t)
+
+is the correlation of the branch output with the decisions, up to a factor
+common to every reader. The engine keeps the responses of the last two
+blocks. On every pulse the older copy takes the newer one and the newer copy
+takes ``resp_i``. The restore reads the older copy, because the last block of
+a reader that dies can already hold beats after its signal was lost (the dead
+test's second death gave a last block with a response near zero). Both
+copies are zero after reset and carry over across sectors and preset loads.
+After reset and before the second block of data no restore changes the
+gain.
+
+Let c_r[t] be the accumulator as read on the cycle on which N = floor(t / 4),
+cut to its upper ten bits (A[23:14], floor), and zero outside the branch's
+active window. With R'_r(t) read from the older copy on the same cycle,
+
+   P_O = sum over r in O of g_r      P_K = sum over r in K of g_r      (s32)
+
+and the scale G, an unsigned 12-bit value with 8 fractional bits, is
+
+* 256 (1.0) when P_K or P_O is zero or negative,
+* 4095 when P_O >= 16 x P_K, and
+* floor(256 x P_O / P_K) otherwise.
+
+A reader whose branch cancels interference can have a negative g_r. When it
+leaves, G is below 1.0 and the kept branches are turned down.
+
+8.9.3 Scaling
+-------------
+
+Taps 4j to 4j + 3 of every branch r in K whose window holds them are scaled
+on the cycle on which N = 26 + j (j = 0 to 3). The accumulator A read on the
+cycle on which N = 22 + j is replaced by
+
+   A' = clamp((A x G + 128) >>> 8)
+
+which is rounded to nearest with halves up and clamped to the accumulator
+range. A clamp raises ``coef_sat_o[r]`` as an update clamp does (section
+8.6). The write takes the place of any update of the tap on that cycle, and
+updates of the tap on the four cycles before it are lost. On the cycle on
+which N = 29 the engine returns to idle and the count B of section 8.6 is
+cleared, so the next ``mu_switch`` adapted bits use the acquisition steps. The
+centroid reference R_r of every branch is retaken from the moment pipeline
+two cycles later, as after a preset load (section 8.8), so the scaled moment
+is not pulled back.
+
+8.9.4 Undo
+----------
+
+A reader that returns, for example when software clears its ``STICKY.DEAD``
+bit, still has the coefficients it had when it left, so the scaling of the
+others must be taken back. The engine keeps K and G of its last restore until
+a preset load. When it is idle, ``mask_i`` holds a reader that L lacks, no
+loss starts a restore, ``freeze.coef`` is clear, no preset is loaded and a
+kept restore is held, it undoes that restore. L becomes ``mask_i``, K becomes
+the kept K AND ``mask_i``, P_O is set to 256 and P_K to the kept G, and N
+starts at 8 on the next cycle, so the rules above scale K by floor(65536 / G)
+/ 256 from N = 22 and clear B on N = 29. An undo is not kept for a later
+undo. A reader that joins with no restore held is taken into L with no
+scaling.
+
+8.9.5 Pipeline
+--------------
+
+The table gives the cycles of one restore, counted by N from the cycle after
+the start.
+
+=========  ============================================================
+N          Work
+=========  ============================================================
+0 to 3     Taps 4N to 4N + 3 of every branch read, cut and windowed,
+           with their lags of the older response copy
+1 to 4     c_r[t] x R'_r(t) of the four taps
+2 to 5     Sums over the four taps, per branch
+3 to 6     Sums over the branches of O and of K
+4 to 7     P_O and P_K accumulated
+8          Checks of P_O and P_K, remainder P_O >>> 4, first cycle of an
+           undo
+9 to 20    One quotient bit per cycle, restoring division by P_K
+21         G registered
+22 to 25   Four taps of every branch read
+23 to 26   Products with G of the upper and lower 12 bits of each
+24 to 27   Lower product rounded
+25 to 28   Scaled value summed and clamped
+26 to 29   Four taps written
+29         B cleared, centroid reference taken two cycles later
+=========  ============================================================
+
+The restore takes 30 cycles and an undo 22, so a mask changed at a sector
+start is restored before the sync mark. With three readers it holds 12
+multipliers of 10 x 16 bits for the gains and 24 of 12 x 12 bits for the
+scaling, and the division compares 33-bit values.
+
+8.9.6 Results
+-------------
+
+A first version took the share from the coefficients alone, as the
+projection of the kept branches on the combined filter before the loss,
+sum over t of C_K[t] x C_O[t] against sum over t of C_O[t]^2 with C_O and
+C_K the tap sums over O and K. That is the share only when every branch is a
+multiple of one filter. In ``make test-top-deadeach-urn_tdmr3`` it scaled the
+kept readers by 6.04 when reader 0 died, where a probe of the model that
+correlated each branch with the last block's response gave their share of the
+gain as 8% (g_r of 1,885,906, 273,687 and -108,149), which would take a scale
+of 12.4. Reader 2 cancels interference, and its branch has a negative gain.
+
+The table gives the output's gain against the true bits over a sector with
+the restore of this section, from the top-level tests ``deadfig`` (every
+reader at 20 dB) and ``deadbest`` (the leaving reader at 30 dB and the
+others at 20 dB). The reader dies at data bit 1,000 of sector 2.
+
+=====================================  ========  ========
+Run                                    Sector 1  Sector 2
+=====================================  ========  ========
+``make test-top-deadfig-urn_tdmr3``    23.4      23.2
+``make test-top-deadfig-urn_tdmr2``    23.6      22.7
+``make test-top-deadbest-urn_tdmr3``   23.5      22.7
+``make test-top-deadbest-urn_tdmr2``   23.8      22.5
+=====================================  ========  ========
+
+No sector 2 slips. The zone whose entry masks a reader keeps sync in every
+sector of ``deadfig`` on both builds and of ``deadbest`` on ``urn_tdmr2``. In
+``deadbest`` on ``urn_tdmr3`` two sectors find no sync, the first of each zone
+with the interference at 8 dB: sector 4 with a loaded period 1,122 ppm off
+the tracked one, and sector 7 of the masked zone with no qualified reader in
+the mask. The test does not require sync, so it passes. In ``deadeach`` the sector in which reader 0 dies
+at data bit 1,400 shows an output of 0.5 dB against the true bits on
+``urn_tdmr3`` (-2.4 dB with the projection), because the scale of the weak
+branches raises their noise with their gain. Its data are not judged, and the
+returning reader undoes the scale before the next sector.
+
+8.10 Synthesis and verification
+===============================
 
 The unit was synthesized alone with three readers at the slow corner for the
 1,739 ps clock (``make syn-unit UNIT=urn_adapt``). The table gives the result
@@ -438,9 +594,10 @@ count updates is decided a cycle ahead from the marker delay line. The clamp
 flags leave a cycle after the clamp because the sixteen-input OR behind the
 accumulator add missed by 2 ps. The delay lines, the error, the target sums
 and stages 4 to 6 are in ``urn_adapt_step``, which holds the gradient
-products and lane sums in ``urn_adapt_grad``. The sector fields, the branch
-centroid, the accumulators of stage 7 and the live copies stay in
-``urn_adapt``. The offset tracker takes the delayed FIR input samples
+products and lane sums in ``urn_adapt_grad``. The branch centroid of section
+8.8 is in ``urn_adapt_centroid`` and the gain restore of section 8.9 in
+``urn_adapt_restore``. The sector fields, the accumulators of stage 7 and the
+live copies stay in ``urn_adapt``. The offset tracker takes the delayed FIR input samples
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
 update, which had 160,515 cells and 17,833 registers.
@@ -491,10 +648,13 @@ sector with zero shifts that drives coefficients and taps into their clamps, a
 zone with ``mu_switch`` = 0, a carry-over sector with both freeze bits set, in
 which B must hold, and a zone whose load restarts the count from the tracking
 steps. Tap windows, target lengths 3 to 5, lane counts 0 to 8, erased beats and
-mask changes are random. Besides the comparisons, the run fails unless it sees
-at least three switches to the tracking steps, one restart by a preset load,
-two carry-over sector starts that keep the tracking steps and a saturated
-count.
+mask changes are random, and the C model restores and undoes the gain of
+section 8.9 as the unit does. Every 31 to 40 cycles the testbench drives a
+block of bit responses on ``resp_i``, each reader's pulse at the decision
+delay times 12 with noise of up to 8 LSB. Besides the comparisons, the run
+fails unless it sees at least three switches to the tracking steps, one
+restart by a preset load, two carry-over sector starts that keep the tracking
+steps, a saturated count, a gain restore and an undo.
 
 The target adapts far enough from the zone's taps that the leak of section
 8.6 acts, and the run fails against a model whose leak shift is 15.

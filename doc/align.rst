@@ -1169,6 +1169,8 @@ qual_o            out   logic [reader]                Quality at the qualificati
 qual_back_o       out   logic [reader]                Quality at the hand-back level
 qual_known_o      out   logic [reader]                Quality measured since the last preset load
 qual_better_o     out   logic [reader][reader]        [r][o]: quality of r strictly above that of o
+resp_o            out   logic [reader][16][16]        R'_r(i) of the last closed block, s16 per lag
+resp_valid_o      out   logic                         Pulse: ``resp_o`` holds a new block
 ================  ====  ============================  ==================================================
 
 In the core, ``mask_i``, ``ta_i`` and ``seq_state_i`` are the nets that the
@@ -1179,7 +1181,11 @@ is the net of deep decisions that the adaptation engine receives, and
 interpolated samples that it delays to meet the deep decisions (section 8).
 ``anchor_load_i`` and ``anchor_i`` come from the alignment estimator, and
 ``anchor_o`` is read as ``STATUS.TRACK_ANCHOR``. The quality outputs go to the
-alignment estimator (section 6.6.1).
+alignment estimator (section 6.6.1). ``resp_o`` and ``resp_valid_o`` go to the
+adaptation engine for its gain restore (section 8.9). ``resp_o`` is the
+snapshot R'_r(i) = R_r(i) >>> 4 of section 6.10.5 for every lag, and
+``resp_valid_o`` is high for one cycle, three cycles after the closing beat
+was on ``deep_i``, when every lag of the snapshot holds the new block.
 
 6.10.2 Beats and history
 ------------------------

@@ -351,7 +351,10 @@ The preset set used by a sector is the committed set that the active zone's
 ``preset_sel`` picks, taken on the start cycle and held until the next start.
 The reader mask seen by the datapath is the active zone's ``reader_en`` with
 every reader whose ``STICKY.DEAD`` bit is set removed. It changes on the cycle
-after a dead event sets the bit and on the cycle after software clears it.
+after a dead event sets the bit and on the cycle after software clears it. When
+the mask loses a reader without a preset load, the adaptation engine scales
+the remaining branches by the share that left, and it takes the scaling back
+when a reader returns (section 8.9).
 
 2.6 Zone table
 ==============

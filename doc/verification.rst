@@ -663,6 +663,7 @@ psel_i dropped during a commit burst                  apbdrop
 Capture beat dropped by a re-arm and by a reset       caprearm
 No reader qualified at acquisition, period held       deadfig
 Reader masked by a zone entry rewritten in its zone   deadfig
+Gain restored and undone as readers leave and return  deadeach, deadfig, deadbest
 Anchor away on its figure and handed back             handback
 ====================================================  ==============
 
@@ -699,7 +700,7 @@ NOT RUN      No verdict in the log (build error, crash, missing file), listed
 seed, so ``make test-unit-adapt-seeds`` runs it at seeds 1 to 8
 (``ADAPT_SEEDS``), which took 77 s, and ``make test`` includes it. Every one of
 those seeds passed in the simulator and in the coverage run's simulator, with
-the figures of section 8.9.
+the figures of section 8.10.
 
 ``make vl-top`` builds the testbench of both builds in Verilator for
 coverage (``VL_EXTRA`` adds options such as ``--coverage``). The C sources
@@ -849,11 +850,9 @@ align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, th
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 dstep       Fails: first reading of the 97% case        Passes
             0.0728 bit against 1/16
-deadfig     Passes                                      Fails: 3 of 18 sectors slip from the
-                                                        death of reader 0 in sector 2 on, and
-                                                        10 find no sync with one reader left
-deadbest    Fails: sector 2 slips after the death, and  Passes, although 12 of 18 sectors find
-            none of the 12 later sectors finds sync     no sync
+deadfig     Passes                                      Fails: reader 1 alone at 8 dB loads a
+                                                        period 1,202 ppm off in sector 5, which
+                                                        finds no sync, and sectors 6 to 8 slip
 ==========  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
@@ -935,12 +934,16 @@ no sync. When the reader is masked by the rewritten zone entry instead, no
 later sector of the zone finds sync, because the coefficients adapt only in
 the data of a sector with sync (section 8.5).
 
-On urn_tdmr3 the same happens when the reader that leaves is the cleanest.
-With it at 30 dB and the others at 20 dB (``make test-top-deadfig-urn_tdmr3``
-with ``+URN_SIR_BEST=30`` added to ``SIM_PLUSARGS``), the output's gain falls
-from 23.8 to about 8 once that reader is dead or masked, sector 2 of the first
-zone slips from data sample 3,584, and none of the 12 later sectors of the two
-zones finds sync.
+The gain restore of section 8.9 was added after that. With it, dead, deadeach,
+deadfig, deadbest, mask, standin, adaptsat, smoke and accuracy were run on
+both builds with seed 1 (``make test-top-NAME-BUILD``), together with ``make
+test-unit-adapt`` and ``make test-unit-adapt-seeds``. Deadbest now passes on
+both builds, with a gain of 22.5 to 22.7 over the sector of the death, and the
+masked zone of deadfig keeps sync on both builds. Deadfig still fails on
+urn_tdmr2 once reader 1 is alone at 8 dB, where sector 5 loads a period 1,202
+ppm off the tracked one and finds no sync and sectors 6 to 8 slip. Neither
+test requires sync of a sector, and on urn_tdmr3 deadbest passes with its
+sectors 4 and 16 without sync.
 
 The other tests were not run again. The figures measured by the passing runs
 are listed below, each with the target that measured it.
