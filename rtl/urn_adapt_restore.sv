@@ -82,7 +82,10 @@ module urn_adapt_restore
 
   assign restore_start = !busy_q && |(live_set_q & ~mask_i) && |(live_set_q & mask_i)
                          && !freeze_coef_i;
-  assign done_o = busy_q && (count_q == ScaleDone) && !load_i;
+  // A preset load takes precedence where the write and the done flag are
+  // used, so neither carries a term for it. That keeps the load, with its
+  // fanout into every accumulator, off the outputs of this unit.
+  assign done_o = busy_q && (count_q == ScaleDone);
 
   // a reader that joins undoes the last restore
   assign undo_start = !busy_q && !restore_start && !freeze_coef_i && !load_i && saved_valid_q
@@ -298,7 +301,7 @@ module urn_adapt_restore
 
   assign scale_read   = count_q[1:0] - 2'(ScaleRead);
   assign scale_group  = count_q[1:0] - 2'(ScaleWrite);
-  assign scale_on     = busy_q && !load_i && count_q >= ScaleWrite && count_q <= ScaleDone;
+  assign scale_on     = busy_q && count_q >= ScaleWrite && count_q <= ScaleDone;
   assign scale_signed = high_t'(scale_q);
 
   always_comb begin
