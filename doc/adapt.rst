@@ -677,15 +677,18 @@ with a 14- or 16-tap window pushes the centroid hardest during acquisition.
 and ``make test`` includes it. The table gives the figures of seeds 1 to 8,
 the moment in coefficient LSB x taps, in the simulator (``make
 test-unit-adapt-seeds``) and in the coverage run's simulator
-(``dv/coverage/run_coverage.sh`` with ``COV_SEED`` set). Every run measured
+(``dv/coverage/run_coverage.sh`` with ``COV_SEED`` set). The simulator's
+figures are from the sources with the gain restore of section 8.9, where every
+seed made 2 to 7 restores and 2 to 6 undos. The coverage run's figures are
+from the sources before it and were not measured again. Every run measured
 five loads, each with the update on the outputs nine cycles after D.
 
 ==============================  ====================  ====================
 Measure                         Simulator             Coverage simulator
 ==============================  ====================  ====================
-Largest first moment            25 to 97              49 to 96
-Centroid drift per sector       0.0001 to 0.0020 tap  0.0003 to 0.0028 tap
-Largest centroid excursion      0.011 to 0.053 tap    0.014 to 0.146 tap
+Largest first moment            28 to 82              49 to 96
+Centroid drift per sector       0.0002 to 0.0033 tap  0.0003 to 0.0028 tap
+Largest centroid excursion      0.012 to 0.055 tap    0.014 to 0.146 tap
 ==============================  ====================  ====================
 
 Before the removal of each step's own moment (section 8.8), the largest first
