@@ -355,7 +355,25 @@ Two terms of every update hold it (section 8.6).
 
 The table gives Q and k_r for every count of active taps (section 7.2).
 
-===========  =====  =====  ====
+===========  =====  =====  ===========
+Active taps  Q      k_r    Q / 2^k_r
+===========  =====  =====  ===========
+8            44     5      1.375
+9            60     6      0.938
+10           85     6      1.328
+11           110    7      0.859
+12           146    7      1.141
+13           182    7      1.422
+14           231    8      0.902
+15           280    8      1.094
+16           344    8      1.344
+===========  =====  =====  ===========
+
+The step of one beat in acquisition can tilt the outer taps of a long window
+enough to move M_r by about 100, and the correction, whose loop delay is six
+cycles, cannot act on it before it lands. The removal in the same beat keeps
+that step from reaching the moment.
+
 The moment used by the update of the beat on cycle D is M_r(D + 1), formed
 from the accumulators on cycle D + 1, which ``coef_o`` shows on cycle D + 2.
 It is summed in groups of four taps on cycle D + 1, the groups are added on
