@@ -572,18 +572,34 @@ returning reader undoes the scale before the next sector.
 ===============================
 
 The unit was synthesized alone with three readers at the slow corner for the
-1,739 ps clock (``make syn-unit UNIT=urn_adapt``). The table gives the result
-as estimated by synthesis before layout.
+1,739 ps clock (``make syn-unit UNIT=urn_adapt``), with the gain restore of
+section 8.9. The table gives the result as estimated by synthesis before
+layout.
 
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           198,881
-Registers                       27,498
-Slack at 1,739 ps               +15 ps
-Slack at 1,539 ps               +3 ps
-Worst path at 1,539 ps          deep_i port into the error (stage E)
+Cells                           223,095
+Registers                       31,536
+Slack at 1,739 ps               +21 ps
+Slack at 1,539 ps               +5 ps
+Worst path at 1,539 ps          Stage 1 of the gradients
 ==============================  =======================================
+
+Before the gain restore the unit had 198,881 cells and 27,498 registers, with
++15 ps at 1,739 ps and +3 ps at 1,539 ps, where the worst path ran from the
+``deep_i`` port into the error (stage E).
+
+The gain restore synthesized alone (``make syn-unit UNIT=urn_adapt_restore``)
+has 21,263 cells and 4,021 registers and meets 1,739 ps with 5 ps to spare.
+At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) every
+path between its registers meets the clock, the worst being the product with
+G at +6 ps and the product of a coefficient with its response at +19 ps. Only
+the path from ``tap_en_i`` to ``write_o`` misses, by 11 ps, because the port
+delays of the unit leave it 20% of the period. In ``urn_adapt`` that path runs
+from the window register through one gate into the accumulator select. The
+division forms one quotient bit per cycle, so its longest path is one 33-bit
+subtraction.
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured with the
