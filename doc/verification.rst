@@ -833,7 +833,7 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 84 runs, 75 pass, and the nine that fail are listed with
+test-top``). Of the 84 runs, 76 pass, and the eight that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
@@ -944,6 +944,8 @@ urn_tdmr2 once reader 1 is alone at 8 dB, where sector 5 loads a period 1,202
 ppm off the tracked one and finds no sync and sectors 6 to 8 slip. Neither
 test requires sync of a sector, and on urn_tdmr3 deadbest passes with its
 sectors 4 and 16 without sync.
+``make test-top TOP_JOBS=2`` was then run on the sources with the restore,
+and 76 of the 84 runs pass, the eight others listed.
 
 The other tests were not run again. The figures measured by the passing runs
 are listed below, each with the target that measured it.
