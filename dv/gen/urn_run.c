@@ -73,6 +73,8 @@ static void record_loops(urn_run_t *run)
         st->acq_phase = m->s.align.acq_phase;
         st->acq_period = m->s.align.acq_period;
     }
+    if (m->s.align.ref_load && run->nstart > 0)
+        run->start[run->nstart - 1].acq_period += m->s.align.ref_period;
 }
 
 static void record_beat(urn_run_t *run, int64_t tdata, int tkeep, int tuser, int tlast)

@@ -29,6 +29,17 @@
 #define COHERENCE_SHIFT 2
 #define COHERENCE_NUM   3
 #define RANK_OUT        3
+#define LATE_MARGIN     4
+#define LATE_MIN        4
+#define LATE_MAX        16
+#define LATE_WEIGHT     8
+#define REF_SUM         6
+#define REF_FIRST       11
+#define REF_LOAD        9
+#define REF_LIMIT       2048
+#define REF_STEP_MAX    (1 << 20)
+#define APPLY_NCO       16
+#define S_GAIN_ONE      (1 << 16)
 
 /* reference quarter wave, round(63 cos(2 pi (k + 0.5) / 256)) for k = 0 to 63 */
 static const int32_t cos_tab[64] = {
@@ -221,7 +232,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
 {
     int64_t rr = pa->rate, pp = pa->per;
     int64_t g[MAX_READERS], g6[MAX_READERS], h[MAX_READERS], lam6[MAX_READERS];
-    int64_t adj[MAX_READERS], xx[MAX_READERS], rel[MAX_READERS];
+    int64_t adj[MAX_READERS], xx[MAX_READERS], rel[MAX_READERS], lam_all[MAX_READERS];
     uint32_t psi[MAX_READERS], psi2[MAX_READERS];
     uint64_t mag[MAX_READERS];
     uint8_t qualified[MAX_READERS], back[MAX_READERS], before[MAX_READERS][MAX_READERS];
@@ -241,6 +252,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         h[r] = urn_wrapu(((nn * rr) >> 8) + ((c * rr) >> 20), 16);
         lam = ((nn * rr) >> 16) + ((c * rr) >> 28) - lever_centre(pa->rate);
         lam6[r] = urn_asr(lam * subwin_cycles(pa->rate), 18);
+        lam_all[r] = lam;
 
         /* reader phases and strength */
         reader_phase(pa, r, &psi[r], &psi2[r], &mag[r]);
@@ -250,6 +262,7 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
                    str >= (int64_t)pa->corr_thr;
 
         /* sub-window products of the members */
+        na->ref_member[r] = !pa->not_member[r] && qualified[r] && coherent[r];
         if (!pa->not_member[r] && qualified[r] && coherent[r]) {
             int64_t sub_re[SUBWIN_N], sub_im[SUBWIN_N];
             for (k = 0; k < SUBWIN_N; k++) {
@@ -338,6 +351,73 @@ static void estimate(urn_model_t *m, urn_align_t *na, const urn_align_t *pa)
         na->acq_phase = ((t_lin >> 8) * u) >> 8;
         na->acq_period = (uint32_t)t_est;
         na->est_vld = 1;
+        na->ref_on = !pa->held;
+        na->ref_e = e;
+        na->ref_t_est = (uint32_t)t_est;
+        na->ref_lambda = lam_all[p];
+    }
+}
+
+/* ============================================================================
+ * Period refinement from the late phasor
+ * ============================================================================
+ */
+
+static void refine(urn_model_t *m, urn_align_t *na)
+{
+    int64_t rr = na->rate, pp = na->per, s_re = 0, s_im = 0, adv, e2, gain;
+    int64_t sub_bits = na->rate >= WIDE_RATE ? 32 : 35;
+    int r, any = 0;
+
+    /* late phasor against the first two sub-windows of every member */
+    na->ref_on = 0;
+    for (r = 0; r < m->readers; r++) {
+        int64_t e_re, e_im, l_re, l_im;
+        if (!na->ref_member[r] || !na->late_cand[r] || na->late_bad[r])
+            continue;
+        e_re = urn_asr(na->acc_i[r][0] + na->acc_i[r][1], Z_SHIFT);
+        e_im = urn_asr(na->acc_q[r][0] + na->acc_q[r][1], Z_SHIFT);
+        l_re = urn_asr(na->late_i[r], Z_SHIFT);
+        l_im = urn_asr(na->late_q[r], Z_SHIFT);
+        s_re += l_re * e_re + l_im * e_im;
+        s_im += l_im * e_re - l_re * e_im;
+        any = 1;
+    }
+    if (!any)
+        return;
+    {
+        uint64_t ar = fold(s_re), ai = fold(s_im);
+        int n = bit_length(ar > ai ? ar : ai);
+        int sh = n > FREQ_IN_W ? n - FREQ_IN_W : 0;
+        uint32_t fz;
+        uint64_t fm;
+        cordic(urn_asr(s_re, sh), urn_asr(s_im, sh), FREQ_CORDIC_W, &fz, &fm);
+        adv = urn_wrap(fz, 16);
+    }
+
+    /* The lever runs from bit S to bit 3 S + 2 n, which is 2 (S + n) / S
+     * sub-windows, and gain = round(2^15 S / (S + n)). */
+    gain = ((int64_t)S_GAIN_ONE * sub_bits + sub_bits + na->late_cycles) /
+           (2 * (sub_bits + na->late_cycles));
+    e2 = urn_asr(adv * gain, 16);
+    if (e2 - na->ref_e > REF_LIMIT || na->ref_e - e2 > REF_LIMIT)
+        return;
+
+    /* period as in the load, and the drift of the difference since the
+     * centre of the last sub-window */
+    {
+        int64_t p6 = (pp * subwin_cycles(na->rate)) >> 18;
+        int64_t p1 = urn_asr(p6 * e2, 16);
+        int64_t e6 = urn_asr(e2 * subwin_cycles(na->rate), 18);
+        int64_t p2 = urn_asr(p1 * e6, 16);
+        int64_t t_lin = (int64_t)urn_wrapu(pp - p1, PERIOD_W);
+        int64_t t_est = urn_clamp(t_lin + p2, 0, ((int64_t)1 << PERIOD_W) - 1);
+        int64_t dt = t_est - (int64_t)na->ref_t_est;
+        int64_t beats = (int64_t)na->cyc + REF_LOAD + 3 - ((int64_t)na->last + APPLY_NCO);
+        int64_t bits = na->ref_lambda + ((8 * beats * rr) >> 16);
+        na->ref_period = (int32_t)dt;
+        na->ref_phase = (int32_t)urn_clamp(urn_asr(bits * dt, 8), -REF_STEP_MAX, REF_STEP_MAX);
+        na->ref_on = 1;
     }
 }
 
@@ -358,6 +438,7 @@ void urn_m_align_cycle(urn_model_t *m)
     int r, k;
 
     na->acq_load = 0;
+    na->ref_load = 0;
     na->anchor_load = 0;
     na->period_held = 0;
 
@@ -428,6 +509,16 @@ void urn_m_align_cycle(urn_model_t *m)
             na->held_period = cfg->load_preset ? cfg->zone.period
                                                : (uint32_t)(m->p.timing.t_acc >> 8);
         }
+        for (r = 0; r < MAX_READERS; r++) {
+            na->late_bad[r] = 0;
+            na->late_i[r] = 0;
+            na->late_q[r] = 0;
+        }
+        na->late_cycles = 0;
+        na->pre_len = cfg->glb.preamble_len;
+        na->late_end = 0;
+        na->late_last = 0;
+        na->ref_on = 0;
         na->run = 1;
         na->steps_on = 0;
         na->cyc = 0;
@@ -440,6 +531,50 @@ void urn_m_align_cycle(urn_model_t *m)
     }
     last = na->last;
     sub_len = subwin_bits(na->rate);
+
+    /* ---- end of the late phasor, on the readers still free of TA ---- */
+    if (cyc == last) {
+        uint8_t qualified[MAX_READERS], back[MAX_READERS], before[MAX_READERS][MAX_READERS];
+        int64_t start = SUBWIN_N * sub_len, n = 0;
+        reader_order(m, na, qualified, back, before);
+        for (r = 0; r < m->readers; r++) {
+            int64_t end = ((int64_t)na->pre_len - LATE_MARGIN) * ((int64_t)1 << 24) -
+                          (int64_t)na->dint[r] * na->rate;
+            int64_t n_r = end < start ? 0 : (end - start) >> 26;
+            na->late_n[r] = (uint32_t)(n_r > LATE_MAX ? LATE_MAX : n_r);
+            na->late_cand[r] = qualified[r] && ((mask >> r) & 1) && !na->not_member[r];
+            if (na->late_cand[r] && na->late_n[r] > n)
+                n = na->late_n[r];
+        }
+
+        /* the longest lever wins, and readers with less preamble stay out */
+        for (r = 0; r < m->readers; r++)
+            na->late_cand[r] = na->late_cand[r] && na->late_n[r] >= n;
+        if (n < LATE_MIN)
+            n = 0;
+        na->late_cycles = (uint32_t)n;
+        na->late_end = start + n * ((int64_t)1 << 26);
+        na->late_last = n ? (uint32_t)((na->late_end - 1) / (8 * (int64_t)na->rate)) : 0;
+    }
+
+    /* ---- late phasor after the window ---- */
+    if (na->late_cycles && cyc <= na->late_last) {
+        for (r = 0; r < m->readers; r++) {
+            const urn_adc_beat_t *adc = &m->p.in.adc[r];
+            for (k = 0; k < LANES; k++) {
+                int64_t beta = 8 * (int64_t)cyc * na->rate +
+                               (((int64_t)k * (na->rate >> 12)) << 12);
+                int bin;
+                if (beta < SUBWIN_N * sub_len || beta >= na->late_end)
+                    continue;
+                bin = (int)((beta >> 18) & 255);
+                na->late_i[r] += adc->sample[k] * ref_cos(bin) * LATE_WEIGHT;
+                na->late_q[r] += adc->sample[k] * ref_cos(bin + 64) * LATE_WEIGHT;
+            }
+            if (cyc > last && !adc->valid)
+                na->late_bad[r] = 1;
+        }
+    }
 
     /* ---- correlators on the raw samples of beat cyc ---- */
     if (cyc <= last) {
@@ -497,6 +632,9 @@ void urn_m_align_cycle(urn_model_t *m)
             na->not_member[r] = 1;
         if (cyc >= last + CYC_MEMBER && cyc <= last + CYC_CLEAN_LAST && ta)
             na->not_clean[r] = 1;
+        if (na->late_cycles && cyc >= last + CYC_MEMBER && cyc <= na->late_last + LAT_FE &&
+            (ta || !((mask >> r) & 1)))
+            na->late_bad[r] = 1;
     }
 
     /* ---- frequency sum without members: the period is held ---- */
@@ -530,6 +668,17 @@ void urn_m_align_cycle(urn_model_t *m)
     }
     if (cyc == last + CYC_LOAD)
         na->acq_load = na->est_vld;
-    if (cyc >= last + CYC_OFS && cyc >= last + CYC_LOAD)
-        na->run = 0;
+
+    /* ---- period refinement ---- */
+    {
+        uint32_t ref_cyc = na->late_last + REF_SUM > last + REF_FIRST ? na->late_last + REF_SUM
+                                                                      : last + REF_FIRST;
+        if (na->late_cycles && na->ref_on && cyc == ref_cyc)
+            refine(m, na);
+        if (na->late_cycles && na->ref_on && cyc == ref_cyc + REF_LOAD)
+            na->ref_load = 1;
+        if (cyc >= last + CYC_OFS && cyc >= last + CYC_LOAD &&
+            (!na->late_cycles || cyc >= ref_cyc + REF_LOAD))
+            na->run = 0;
+    }
 }

@@ -37,6 +37,9 @@ typedef struct {
     uint32_t        per_sos;          /* clamped zone period of the last sos */
     int64_t         acq_phase;        /* loaded phase and period of the last load */
     uint32_t        acq_per;
+    uint8_t         ref_req;          /* refinement on the next cycle */
+    int32_t         ref_period;       /* period difference, 2^-22 sample */
+    int32_t         ref_phase;        /* phase step, 2^-22 sample */
 } urn_timing_t;
 
 /* ============================================================================
@@ -93,6 +96,23 @@ typedef struct {
     uint32_t held_period;             /* zone's last tracked period */
     uint8_t  held;                    /* no member in the frequency sum */
     uint8_t  period_held;             /* period_held_o */
+    int64_t  late_i[MAX_READERS];     /* late phasor after the window */
+    int64_t  late_q[MAX_READERS];
+    uint16_t pre_len;                 /* preamble length P, bits */
+    int64_t  late_end;                /* end of the late phasor, 2^-24 bit */
+    uint32_t late_cycles;             /* its length in preamble cycles, 0 if none */
+    uint32_t late_last;               /* last late beat */
+    uint32_t late_n[MAX_READERS];     /* late cycles that the reader's preamble allows */
+    uint8_t  late_cand[MAX_READERS];  /* reader sets the end of the late phasor */
+    uint8_t  late_bad[MAX_READERS];   /* TA or valid low after the window */
+    uint8_t  ref_member[MAX_READERS]; /* member of the frequency sum */
+    uint8_t  ref_on;                  /* load issued, refinement pending */
+    int64_t  ref_e;                   /* e of the load */
+    uint32_t ref_t_est;               /* T_est of the load */
+    int64_t  ref_lambda;              /* lambda of the acquisition anchor */
+    uint8_t  ref_load;                /* refinement pulse to timing recovery */
+    int32_t  ref_period;
+    int32_t  ref_phase;
 } urn_align_t;
 
 /* anchor of the zone as read in STATUS.ANCHOR */

@@ -56,8 +56,16 @@ void urn_m_timing_cycle(urn_model_t *m)
         nt->req = 1;
         nt->req_sos = 0;
     }
-    if (reload)
+    if (reload || pt->ref_req)
         tracked = 0;
+
+    /* ---- refinement of the loaded period, acting on the next cycle ---- */
+    nt->ref_req = 0;
+    if (m->p.align.ref_load && pt->tracking && !mk->sos && !pt->req) {
+        nt->ref_req = 1;
+        nt->ref_period = m->p.align.ref_period;
+        nt->ref_phase = m->p.align.ref_phase;
+    }
 
     /* ---- Mueller-Muller terms of the detector's outputs ---- */
     {
@@ -103,8 +111,12 @@ void urn_m_timing_cycle(urn_model_t *m)
     {
         int64_t t = pt->t_acc >> 8;
         for (i = 0; i < CAND_N; i++)
-            nt->cand[i] = urn_wrap(i * t + prop - EIGHT, CAND_W);
-        if ((pt->delta > 0 && pt->t_acc >= ((uint32_t)T_MAX << 8) - (1u << 19)) ||
+            nt->cand[i] = urn_wrap(i * t + prop - EIGHT + (pt->ref_req ? pt->ref_phase : 0), CAND_W);
+        if (pt->ref_req)
+            nt->t_acc = (uint32_t)urn_clamp((int64_t)pt->t_acc + pt->delta +
+                                                ((int64_t)pt->ref_period << 8),
+                                            (int64_t)T_MIN << 8, (int64_t)T_MAX << 8);
+        else if ((pt->delta > 0 && pt->t_acc >= ((uint32_t)T_MAX << 8) - (1u << 19)) ||
             (pt->delta < 0 && pt->t_acc < ((uint32_t)T_MIN << 8) + (1u << 19)))
             nt->t_acc = pt->t_acc;
         else
@@ -134,6 +146,11 @@ void urn_m_timing_cycle(urn_model_t *m)
     for (i = TED_FLAG_LEN - 1; i > 0; i--)
         nt->flag[i] = pt->flag[i - 1];
     nt->flag[0] = pt->tracking;
+
+    /* The terms of beats that left before the refinement would correct an
+     * error that it has already removed, so they are dropped as on a reload. */
+    if (pt->ref_req)
+        memset(nt->flag, 0, sizeof(nt->flag));
 
     /* ---- reload cycle ---- */
     if (reload) {
