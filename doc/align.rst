@@ -52,6 +52,10 @@ phase_unqual_o  out   logic                       One-cycle pulse on cycle L + 1
                                                   its zero phase from a reader not qualified
 no_load_o       out   logic                       One-cycle pulse on cycle L + 12, no reader was
                                                   clean and the sector has no load
+ref_load_o      out   logic                       One-cycle pulse, period refinement valid
+                                                  (section 6.6.2)
+ref_period_o    out   logic signed [25]           Period difference dT, 2^-22 sample
+ref_phase_o     out   logic signed [22]           Phase step dphi, 2^-22 sample
 ofs_limit_o     out   logic                       An active offset lies within a sample of the clamp
 ==============  ====  ==========================  ==============================================
 
@@ -580,6 +584,126 @@ both set, and at the hand-back level when ``qual_back_i[r]`` and
 not. Between two readers that are both qualified or both not, r is ahead of o
 when ``qual_better_i[r][o]`` is set, or when neither ``qual_better_i[r][o]``
 nor ``qual_better_i[o][r]`` is set and r is below o.
+
+6.6.2 Period refinement
+-----------------------
+
+The window of three sub-windows ends at bit 96 or 105, while a preamble of up
+to 160 bits runs on past it. The lever of the frequency estimate is therefore
+short, and a loaded period can lie outside the pull-in of the timing loop
+(section 6.9.1). Each correlator also sums an untapered late phasor over the
+preamble that follows the window, and the angle of that phasor against the
+first two sub-windows, taken over a lever of 2 (S + n) bits, refines the
+period after the load. Timing recovery takes the refinement once, as a step
+of its integrator and its phase (section 5.6).
+
+The late span starts at bit 3 S. Its end is set from the preamble length P_len
+(``glb.preamble_len`` of cycle 0, in bits), a margin of 4 bits and each reader's integer
+delay D, in whole preamble cycles of four bits. For reader r
+
+* E[r] = (P_len - 4) x 2^24 - D[r] x R, in units of 2^-24 bit,
+* n[r] = 0 when E[r] < 3 S x 2^24, otherwise min(16, (E[r] - 3 S x 2^24) >> 26).
+
+A reader is a candidate when it is qualified (section 6.6.1), ``mask_i`` is
+high on cycle L, ``adc_i.valid`` was high on every beat from 0 to L - 1 and
+``ta_i`` was low on every cycle from LAT_FE = 5 to L - 1. The largest n[r] of
+the candidates is n, and a candidate with n[r] below n leaves, so the reader
+with the most preamble sets the end and the others stay out. When n is below 4
+there is no refinement. Otherwise the late span ends at E = 3 S x 2^24 + n x
+2^26, and the last late beat F is the last beat with 8 F x R < E.
+
+The late sums of reader r run over the samples with 3 S x 2^24 <= beta(i) < E,
+with the reference values of section 6.4 and a constant weight:
+
+* I_L[r] = sum of x C(k(i)) w_L,
+* Q_L[r] = sum of x C((k(i) + 64) mod 256) w_L,
+
+with x the 6-bit sample of reader r and w_L = 8, both s24 for rates down to
+39%. A candidate is dropped from the refinement
+when ``adc_i.valid`` is low on a beat from L + 1 to F, or when ``ta_i`` is
+high or ``mask_i`` is low on a cycle from L + 4 to F + 5. The refinement
+members are the members of the frequency sum (section 6.6) that are still
+candidates and were not dropped.
+
+The sum is formed on cycle V = max(F + 6, L + 11). With y[r] = (I_L[r] >>> 9)
++ j (Q_L[r] >>> 9) and z01[r] = ((I[r][0] + I[r][1]) >>> 9) + j ((Q[r][0] +
+Q[r][1]) >>> 9), all parts s15,
+
+* W = sum over refinement members r of y[r] conj(z01[r]), exact, s32 for each
+  part.
+
+W is normalized as the frequency sum of section 6.5 and goes through the
+frequency CORDIC, which is idle after the load, and its angle read as s16 is
+the advance a. The centre of the first two sub-windows lies at bit S and the
+late phasor's at bit 3 S + 2 n, so a spans 2 (S + n) / S sub-windows. It is
+scaled to the advance per sub-window e2 with the gain Gn = round(2^15 S / (S
++ n)), formed as floor((2^16 S + S + n) / (2 (S + n))). The table gives the
+gain of every n.
+
+==  =========  =========  ==  =========  =========
+n   S = 32     S = 35     n   S = 32     S = 35
+==  =========  =========  ==  =========  =========
+4   29127      29407      11  24385      24932
+5   28340      28672      12  23831      24402
+6   27594      27973      13  23302      23893
+7   26887      27307      14  22795      23406
+8   26214      26672      15  22310      22938
+9   25575      26065      16  21845      22488
+10  24966      25486
+==  =========  =========  ==  =========  =========
+
+The refined estimates are formed as the load's (section 6.6), from the zone's
+``period`` P and each value exact before its shift.
+
+========  ==============================================================  =========
+Value     Definition                                                      Width
+========  ==============================================================  =========
+e2        (a x Gn) >>> 16                                                 s16
+p1'       (P6 x e2) >>> 16                                                s22
+e6'       (e2 x K) >>> 18                                                 s16
+p2'       (p1' x e6') >>> 16                                              s22
+T_lin'    P - p1', mod 2^24                                               u24
+T'        clamp(T_lin' + p2', 0, 2^24 - 1)                                u24
+dT        T' - T_est                                                      s25
+b         lambda[p] + ((8 (V - L - 4) x R) >> 16)                         s20
+dphi      clamp((b x dT) >>> 8, -2^20, 2^20)                              s22
+========  ==============================================================  =========
+
+b is the lever in 2^-8 bit from the centre of the last sub-window to the
+first position of the beat that the refinement moves, V + 12 on the NCO's
+count against L + 16 for the apply beat (section 6.7). dphi is the drift of
+the period difference over that lever, in 2^-22 sample.
+
+There is no refinement when |e2 - e| > 2048 (0.25% of the period at S = 32),
+when the load held the period or was not issued, or when the sector has no
+refinement member. Otherwise ``ref_load_o`` pulses on cycle V + 10 with
+``ref_period_o`` = dT and ``ref_phase_o`` = dphi. A sector start cancels a
+refinement in progress. The table gives the pipeline relative to L and V.
+
+=========  ==============================================================
+Cycle      Action
+=========  ==============================================================
+L          Candidates taken
+L + 1      n and the remaining candidates formed
+L + 2      E and the thresholds of F, F + 5 and V formed
+L + 2 ..   Late sums updated with beats L to F, two cycles after each
+F + 2      beat is on ``adc_i``
+F + 4      Products y conj(z01) of every reader formed
+V          W formed over the refinement members and normalized
+V + 1      Frequency CORDIC starts
+V + 4      a leaves the frequency CORDIC, e2 formed
+V + 5      Limit test, p1' and e6' formed
+V + 6      p2' and T_lin' formed
+V + 7      T' and dT formed
+V + 8      Halves of b x dT formed
+V + 9      dphi formed
+V + 10     ``ref_load_o``, ``ref_period_o`` and ``ref_phase_o`` on the
+           ports
+=========  ==============================================================
+
+With a preamble of 160 bits, a zone at 97% and a reader of zero delay give
+n = 15, F = L + 8 and V = L + 14, and a zone at 40% gives n = 12, F = L + 15
+and V = L + 21.
 
 6.7 Apply beat and pipeline
 ===========================

@@ -16,18 +16,21 @@ the alignment estimator (section 6) and tracks from then on.
 
 The table lists the ports. ``nco_o`` and ``period_o`` are registered.
 
-==============  ====  ================  ============================================
-Port            Dir   Type              Meaning
-==============  ====  ================  ============================================
-mark_i          in    urn_mark_t        Marker of the beat at the interpolator input
-cfg_i           in    urn_sector_cfg_t  Active configuration
-fast_i          in    urn_fast_dec_t    Count, erase flags and Mueller-Muller outputs
-acq_load_i      in    logic             Load the estimates below on this cycle
-acq_phase_i     in    phase_t           Phase of the first loaded beat, Q5.22
-acq_period_i    in    period_t          Estimated period, Q2.22
-nco_o           out   urn_nco_beat_t    Count n and lane positions of the beat
-period_o        out   period_t          Period in force, T_acc >> 8, Q2.22
-==============  ====  ================  ============================================
+==============  ====  ==================  ============================================
+Port            Dir   Type                Meaning
+==============  ====  ==================  ============================================
+mark_i          in    urn_mark_t          Marker of the beat at the interpolator input
+cfg_i           in    urn_sector_cfg_t    Active configuration
+fast_i          in    urn_fast_dec_t      Count, erase flags and Mueller-Muller outputs
+acq_load_i      in    logic               Load the estimates below on this cycle
+acq_phase_i     in    phase_t             Phase of the first loaded beat, Q5.22
+acq_period_i    in    period_t            Estimated period, Q2.22
+ref_load_i      in    logic               Refine the loaded period on this cycle
+ref_period_i    in    logic signed [25]   Period difference dT, 2^-22 sample
+ref_phase_i     in    logic signed [22]   Phase step dphi, 2^-22 sample
+nco_o           out   urn_nco_beat_t      Count n and lane positions of the beat
+period_o        out   period_t            Period in force, T_acc >> 8, Q2.22
+==============  ====  ==================  ============================================
 
 ``nco_o`` of a cycle belongs to the beat whose window and marker are at the
 interpolator input on the same cycle. ``mark_i`` is that marker.
@@ -251,6 +254,7 @@ P[j], j = 0 to 15                  (2 j - 8) x 2^22, that is p = 0 and T = 2
 s_p, s_i, freeze bit               0, 0, 0
 Gear count G                       0
 Registered sos and load requests   0
+Registered refinement request      0
 Loaded phase, period of the tree   0, 2.0
 Tracked state, delay-line flags    0
 Integrator step (so delta)         0
@@ -278,6 +282,25 @@ Only tracked beats drive the loop, so neither the preamble before the load nor
 the tail of the previous sector moves the NCO after a reload. A sector whose
 alignment estimator finds no clean reader receives no load (section 6.6), and
 its NCO free-runs at the nominal period with the loop open.
+
+The period refinement of the alignment estimator (section 6.6.2) arrives on
+``ref_load_i`` with dT on ``ref_period_i`` and dphi on ``ref_phase_i``. It is
+taken on a cycle c on which the tracked state is set, ``mark_i.sos`` is low
+and c is not a reload cycle, and is registered, so it acts on cycle c + 1, the
+refinement cycle. A reload on that cycle wins, and the refinement is lost. On
+the refinement cycle
+
+* the candidates are computed as P[j] = j T - 8 + p + dphi, so every instant
+  from the next beat on moves by dphi,
+* T_acc = clamp(T_acc + delta + dT x 2^8, T_MIN x 2^8, T_MAX x 2^8), in place
+  of the step of section 5.5,
+* the flag at the end of the delay line is taken as low, so the terms formed
+  then are zero, the history register is cleared and G does not count,
+* every flag of the delay line is cleared at the end of the cycle.
+
+The terms of the beats that left ``nco_o`` before the refinement would correct
+an error that the step has already removed, so they are dropped as on a
+reload. The gear count, the shifts and the tracked state are kept.
 
 5.7 Pipeline and loop latency
 =============================
