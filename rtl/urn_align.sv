@@ -35,7 +35,10 @@ module urn_align
   output logic            [   READER_W-1:0]                  home_o,
   output logic                                               period_held_o,
   output logic                                               phase_unqual_o,
-  output logic                                               ofs_limit_o
+  output logic                                               ofs_limit_o,
+  output logic                                               ref_load_o,
+  output logic signed     [           24:0]                  ref_period_o,
+  output logic signed     [           21:0]                  ref_phase_o
 );
 
   // ===========================================================================
@@ -51,7 +54,7 @@ module urn_align
   localparam int unsigned NORM_W = 16;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned MAG_W = WHOLE_W + 2;
-  localparam int unsigned BETA_W = 32;  // bit position, 2^-24 bit
+  localparam int unsigned BETA_W = 33;  // bit position, 2^-24 bit, to bit 512
   localparam int unsigned BEAT_W = 6;
   localparam int unsigned SUBS = 3;  // sub-windows
   localparam int unsigned SLOTS = 4;  // preamble periods held at once
@@ -533,16 +536,20 @@ module urn_align
   // Correlators and reader CORDICs
   // ===========================================================================
 
-  norm_t       [NUM_READERS-1:0]            whole_re;
-  norm_t       [NUM_READERS-1:0]            whole_im;
-  norm_shift_t [NUM_READERS-1:0]            whole_shift;
-  norm_t       [NUM_READERS-1:0]            last_re;
-  norm_t       [NUM_READERS-1:0]            last_im;
-  norm_shift_t [NUM_READERS-1:0]            last_shift;
-  logic        [NUM_READERS-1:0][     15:0] psi_last;
-  conj_t       [NUM_READERS-1:0][      7:0] conj;
-  logic        [NUM_READERS-1:0][     15:0] psi;
-  logic        [NUM_READERS-1:0][MAG_W-1:0] mag;
+  norm_t       [NUM_READERS-1:0]                             whole_re;
+  norm_t       [NUM_READERS-1:0]                             whole_im;
+  norm_shift_t [NUM_READERS-1:0]                             whole_shift;
+  norm_t       [NUM_READERS-1:0]                             last_re;
+  norm_t       [NUM_READERS-1:0]                             last_im;
+  norm_shift_t [NUM_READERS-1:0]                             last_shift;
+  logic        [NUM_READERS-1:0][     15:0]                  psi_last;
+  conj_t       [NUM_READERS-1:0][      7:0]                  conj;
+  logic        [NUM_READERS-1:0][     15:0]                  psi;
+  logic        [NUM_READERS-1:0][MAG_W-1:0]                  mag;
+  logic signed [NUM_READERS-1:0][LANES-1:0][ADC_W+REF_W-2:0] late_prod_re;
+  logic signed [NUM_READERS-1:0][LANES-1:0][ADC_W+REF_W-2:0] late_prod_im;
+  logic signed [NUM_READERS-1:0][SUB_W-9:0]                  early_re;
+  logic signed [NUM_READERS-1:0][SUB_W-9:0]                  early_im;
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_reader
     urn_align_corr #(
@@ -575,7 +582,11 @@ module urn_align
       .last_im_o      (last_im[r]),
       .last_shift_o   (last_shift[r]),
       .conj_o         (conj[r]),
-      .coherent_o     (coherent[r])
+      .coherent_o     (coherent[r]),
+      .prod_re_o      (late_prod_re[r]),
+      .prod_im_o      (late_prod_im[r]),
+      .early_re_o     (early_re[r]),
+      .early_im_o     (early_im[r])
     );
 
     urn_align_cordic #(
@@ -657,10 +668,13 @@ module urn_align
     end
   end
 
-  logic [      15:0] advance;
+  logic               ref_select;
+  norm_t              ref_norm_re;
+  norm_t              ref_norm_im;
+  logic  [      15:0] advance;
   // the magnitude of the frequency sum is not used
   // verilator lint_off UNUSEDSIGNAL
-  logic [NORM_W+1:0] advance_mag;
+  logic  [NORM_W+1:0] advance_mag;
   // verilator lint_on UNUSEDSIGNAL
 
   // four iterations in the first stage and three in the others
@@ -671,8 +685,8 @@ module urn_align
   ) u_freq_cordic (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (norm_re_q),
-    .im_i   (norm_im_q),
+    .re_i   (ref_select ? ref_norm_re : norm_re_q),
+    .im_i   (ref_select ? ref_norm_im : norm_im_q),
     .shift_i(1'b0),
     .phase_o(advance),
     .mag_o  (advance_mag)
@@ -682,11 +696,13 @@ module urn_align
   // Estimates
   // ===========================================================================
 
-  logic                      est_load;
-  phase_t                    est_phase;
-  period_t                   est_period;
-  logic    [NUM_READERS-1:0] est_move;
-  ofs_t    [NUM_READERS-1:0] est_ofs;
+  logic                          est_load;
+  logic signed [           17:0] anchor_lever;
+  logic        [           23:0] p6;
+  phase_t                        est_phase;
+  period_t                       est_period;
+  logic        [NUM_READERS-1:0] est_move;
+  ofs_t        [NUM_READERS-1:0] est_ofs;
 
   urn_align_est #(
     .NUM_READERS(NUM_READERS),
@@ -725,10 +741,71 @@ module urn_align
     .move_o       (est_move),
     .ofs_o        (est_ofs),
     .anchor_o     (anchor_o),
-    .home_o       (home_o)
+    .home_o       (home_o),
+    .lever_o      (anchor_lever),
+    .p6_o         (p6)
   );
 
   assign anchor_load_o = est_load;
+
+  // ===========================================================================
+  // Period refinement
+  // ===========================================================================
+
+  logic [NUM_READERS-1:0] adc_valid;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      adc_valid[r] = adc_i[r].valid;
+    end
+  end
+
+  // The refinement takes the frequency CORDIC after the load, from cycle
+  // L + 12 on, so the estimates of the load are not disturbed.
+  urn_align_ref #(
+    .NUM_READERS(NUM_READERS),
+    .PROD_W     (ADC_W + REF_W - 1),
+    .PART_W     (SUB_W - 8),
+    .BETA_W     (BETA_W),
+    .NORM_W     (NORM_W)
+  ) u_ref (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sos_i         (mark_i.sos),
+    .preamble_len_i(cfg_i.glb.preamble_len),
+    .rate_i        (rate_q),
+    .wide_i        (wide_q),
+    .period_i      (period_q),
+    .shift_i       (shift_q),
+    .p6_i          (p6),
+    .base_i        (base_q),
+    .beta_i        (beta_q),
+    .last_i        (event_now[0]),
+    .estimate_i    (event_now[8]),
+    .valid_i       (adc_valid),
+    .ta_i          (ta_i),
+    .mask_i        (mask_i),
+    .invalid_i     (invalid_q),
+    .ta_seen_i     (ta_seen_q),
+    .qualified_i   (qualified_q),
+    .member_i      (member_q),
+    .coherent_i    (coherent),
+    .prod_re_i     (late_prod_re),
+    .prod_im_i     (late_prod_im),
+    .early_re_i    (early_re),
+    .early_im_i    (early_im),
+    .load_i        (est_load),
+    .held_i        (held_q),
+    .advance_i     (advance),
+    .t_est_i       (est_period),
+    .lever_i       (anchor_lever),
+    .select_o      (ref_select),
+    .norm_re_o     (ref_norm_re),
+    .norm_im_o     (ref_norm_im),
+    .ref_load_o    (ref_load_o),
+    .ref_period_o  (ref_period_o),
+    .ref_phase_o   (ref_phase_o)
+  );
 
   // held period and unqualified anchor with the load
   logic anchor_qualified;

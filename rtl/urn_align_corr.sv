@@ -37,7 +37,12 @@ module urn_align_corr
   output logic signed [NORM_W-1:0] last_im_o,
   output logic [SHIFT_W-1:0] last_shift_o,
   output logic signed [7:0][CONJ_W-1:0] conj_o,
-  output logic coherent_o
+  output logic coherent_o,
+  // products toward the late phasor, and the first two sub-windows
+  output logic signed [LANES-1:0][ADC_W+REF_W-2:0] prod_re_o,
+  output logic signed [LANES-1:0][ADC_W+REF_W-2:0] prod_im_o,
+  output logic signed [SUB_W-9:0] early_re_o,  // (I[0] + I[1]) >>> 9
+  output logic signed [SUB_W-9:0] early_im_o
 );
 
   localparam int unsigned PROD_W = ADC_W + REF_W - 1;
@@ -373,6 +378,20 @@ module urn_align_corr
 
   assign conj_o     = conj_q;
   assign coherent_o = coherent_q;
+
+  // ===========================================================================
+  // Outputs toward the period refinement
+  // ===========================================================================
+
+  logic signed [SUB_W:0] early_re;
+  logic signed [SUB_W:0] early_im;
+
+  assign early_re   = (SUB_W + 1)'(acc_re_q[0]) + (SUB_W + 1)'(acc_re_q[1]);
+  assign early_im   = (SUB_W + 1)'(acc_im_q[0]) + (SUB_W + 1)'(acc_im_q[1]);
+  assign early_re_o = (SUB_W - SHIFT + 1)'(early_re >>> SHIFT);
+  assign early_im_o = (SUB_W - SHIFT + 1)'(early_im >>> SHIFT);
+  assign prod_re_o  = prod_re_q;
+  assign prod_im_o  = prod_im_q;
 
   // ===========================================================================
   // Assertions

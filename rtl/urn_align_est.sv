@@ -48,7 +48,9 @@ module urn_align_est
   output logic [NUM_READERS-1:0] move_o,  // with ofs_o, on cycle L + 11
   output ofs_t [NUM_READERS-1:0] ofs_o,
   output logic [READER_W-1:0] anchor_o,  // p, on cycle L + 11
-  output logic [READER_W-1:0] home_o
+  output logic [READER_W-1:0] home_o,
+  output logic signed [17:0] lever_o,  // lambda[p], on cycle L + 11
+  output logic [23:0] p6_o
 );
 
   localparam int unsigned SCALE_NARROW = 29959;  // 2^18 / 8.75, and 2^15 for 8
@@ -429,6 +431,26 @@ module urn_align_est
     end
   end
 
+  // lever of the anchor toward the period refinement
+  lever_t lever_pick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lever_pick_q <= '0;
+    end else begin
+      lever_t lever_pick;
+      lever_pick = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (pick_q[r]) begin
+          lever_pick = lever_q[r];
+        end
+      end
+      lever_pick_q <= lever_pick;
+    end
+  end
+
+  assign lever_o  = lever_pick_q;
+  assign p6_o     = p6_q;
   assign anchor_o = anchor_late_q;
   assign home_o   = away_q ? standin_q : home_q;
   assign load_o   = load_q;

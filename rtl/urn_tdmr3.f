@@ -12,6 +12,7 @@ ${URN_ROOT}/rtl/urn_skew.sv
 ${URN_ROOT}/rtl/urn_align_corr.sv
 ${URN_ROOT}/rtl/urn_align_cordic.sv
 ${URN_ROOT}/rtl/urn_align_est.sv
+${URN_ROOT}/rtl/urn_align_ref.sv
 ${URN_ROOT}/rtl/urn_align.sv
 ${URN_ROOT}/rtl/urn_align_qual.sv
 ${URN_ROOT}/rtl/urn_align_track_lags.sv

@@ -106,25 +106,28 @@ module urn_tdmr_core
   urn_seq_state_e                              seq_state;
 
   // loops
-  coef_t   [NUM_READERS-1:0][   FIR_TAPS-1:0] coef;
-  tap_t    [TARGET_TAPS-1:0]                  target;
-  logic    [NUM_READERS-1:0]                  coef_sat;
-  logic                                       target_sat;
-  logic                                       acq_load;
-  phase_t                                     acq_phase;
-  period_t                                    acq_period;
-  logic                                       anchor_load;
-  logic    [   READER_W-1:0]                  acq_anchor;
-  logic    [   READER_W-1:0]                  home;
-  logic    [   READER_W-1:0]                  track_anchor;
-  logic                                       ofs_limit;
-  logic    [NUM_READERS-1:0]                  qual;
-  logic    [NUM_READERS-1:0]                  qual_back;
-  logic    [NUM_READERS-1:0]                  qual_known;
-  logic    [NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
-  period_t                                    timing_period;
-  logic                                       period_held;
-  logic                                       phase_unqual;
+  coef_t       [NUM_READERS-1:0][   FIR_TAPS-1:0] coef;
+  tap_t        [TARGET_TAPS-1:0]                  target;
+  logic        [NUM_READERS-1:0]                  coef_sat;
+  logic                                           target_sat;
+  logic                                           acq_load;
+  phase_t                                         acq_phase;
+  period_t                                        acq_period;
+  logic                                           ref_load;
+  logic signed [           24:0]                  ref_period;
+  logic signed [           21:0]                  ref_phase;
+  logic                                           anchor_load;
+  logic        [   READER_W-1:0]                  acq_anchor;
+  logic        [   READER_W-1:0]                  home;
+  logic        [   READER_W-1:0]                  track_anchor;
+  logic                                           ofs_limit;
+  logic        [NUM_READERS-1:0]                  qual;
+  logic        [NUM_READERS-1:0]                  qual_back;
+  logic        [NUM_READERS-1:0]                  qual_known;
+  logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
+  period_t                                        timing_period;
+  logic                                           period_held;
+  logic                                           phase_unqual;
 
   // sequencer and output events
   logic ev_sync_found;
@@ -320,7 +323,10 @@ module urn_tdmr_core
     .home_o        (home),
     .period_held_o (period_held),
     .phase_unqual_o(phase_unqual),
-    .ofs_limit_o   (ofs_limit)
+    .ofs_limit_o   (ofs_limit),
+    .ref_load_o    (ref_load),
+    .ref_period_o  (ref_period),
+    .ref_phase_o   (ref_phase)
   );
 
   // ===========================================================================
@@ -336,6 +342,9 @@ module urn_tdmr_core
     .acq_load_i  (acq_load),
     .acq_phase_i (acq_phase),
     .acq_period_i(acq_period),
+    .ref_load_i  (ref_load),
+    .ref_period_i(ref_period),
+    .ref_phase_i (ref_phase),
     .nco_o       (nco_beat),
     .period_o    (timing_period)
   );

@@ -8,20 +8,23 @@
 module urn_timing
   import urn_tdmr_pkg::*;
 (
-  input  logic            clk_i,
-  input  logic            rst_ni,
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
   // only sos, the period, the loop gains, the timing freeze bit, the count,
   // the erase flags and the Mueller-Muller outputs are used
   // verilator lint_off UNUSEDSIGNAL
-  input  urn_mark_t       mark_i,
-  input  urn_sector_cfg_t cfg_i,
-  input  urn_fast_dec_t   fast_i,
+  input  urn_mark_t              mark_i,
+  input  urn_sector_cfg_t        cfg_i,
+  input  urn_fast_dec_t          fast_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic            acq_load_i,
-  input  phase_t          acq_phase_i,
-  input  period_t         acq_period_i,
-  output urn_nco_beat_t   nco_o,
-  output period_t         period_o
+  input  logic                   acq_load_i,
+  input  phase_t                 acq_phase_i,
+  input  period_t                acq_period_i,
+  input  logic                   ref_load_i,
+  input  logic signed     [24:0] ref_period_i,
+  input  logic signed     [21:0] ref_phase_i,
+  output urn_nco_beat_t          nco_o,
+  output period_t                period_o
 );
 
   // ===========================================================================
@@ -166,6 +169,31 @@ module urn_timing
   assign reload_phase = sos_q ? phase_t'(0) : load_phase_q;
 
   // ===========================================================================
+  // Period refinement
+  // ===========================================================================
+
+  // The phase step rides on the constant operand of the candidate tree, which
+  // is registered for it, so the tree keeps its depth.
+  logic               ref_next;
+  logic               ref_q;
+  logic signed [24:0] ref_period_q;
+  acc_t               cand_const_q;
+
+  assign ref_next = ref_load_i && track_q && !mark_i.sos && !reload;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q        <= 1'b0;
+      ref_period_q <= '0;
+      cand_const_q <= CandConst;
+    end else begin
+      ref_q        <= ref_next;
+      ref_period_q <= ref_period_i;
+      cand_const_q <= (ref_next && !reload_next) ? CandConst + acc_t'(ref_phase_i) : CandConst;
+    end
+  end
+
+  // ===========================================================================
   // Acquisition gear
   // ===========================================================================
 
@@ -240,7 +268,8 @@ module urn_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q <= '0;
-    end else if (reload) begin
+    end else if (reload || ref_next || ref_q) begin
+      // cleared a cycle early too, so the refinement cycle sees no tracked beat
       tag_q <= '0;
     end else begin
       tag_q <= {tag_q[TAG_DEPTH-2:0], track_q};
@@ -363,7 +392,7 @@ module urn_timing
       end
       row1            = csa(t_ops[0], t_ops[1], t_ops[2]);
       row2            = csa(row1[0], row1[1], t_ops[3]);
-      row3            = csa(row2[0], row2[1], CandConst);
+      row3            = csa(row2[0], row2[1], cand_const_q);
       row4            = csa(row3[0], row3[1], p_part[0]);
       row5            = csa(p_part[1], p_part[2], p_part[3]);
       row6            = csa(row4[0], row4[1], row5[0]);
@@ -381,11 +410,22 @@ module urn_timing
   // the step holds where it could carry the period past a bound
   assign hold_step = delta[ACC_W-1] ? (t_acc_q < AccHoldDn) : (t_acc_q >= AccHoldUp);
 
-  // On a reload cycle the selected period is the reload period.
+  // The refinement's sum is clamped to the bounds rather than held.
   always_comb begin
+    logic signed [ACC_W+2:0] refined;
+    refined = signed'((ACC_W + 3)'(t_acc_q)) + (ACC_W + 3)'(signed'(delta))
+              + ((ACC_W + 3)'(ref_period_q) <<< ACC_EXT);
     t_acc_d = t_acc_q;
     if (reload) begin
       t_acc_d = {period_sel_q, 8'h00};
+    end else if (ref_q) begin
+      if (refined < signed'((ACC_W + 3)'({TMin, 8'h00}))) begin
+        t_acc_d = {TMin, 8'h00};
+      end else if (refined > signed'((ACC_W + 3)'({TMax, 8'h00}))) begin
+        t_acc_d = {TMax, 8'h00};
+      end else begin
+        t_acc_d = acc_t'(refined);
+      end
     end else if (!hold_step) begin
       t_acc_d = step_pair[0] + step_pair[1];
     end

@@ -99,6 +99,9 @@ module tb_timing;
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
+    .ref_load_i   (1'b0),
+    .ref_period_i ('0),
+    .ref_phase_i  ('0),
     .nco_o        (nco_a),
     .period_o     (period_a)
   );
@@ -112,6 +115,9 @@ module tb_timing;
     .acq_load_i   (acq_load),
     .acq_phase_i  (acq_phase),
     .acq_period_i (acq_period),
+    .ref_load_i   (1'b0),
+    .ref_period_i ('0),
+    .ref_phase_i  ('0),
     .nco_o        (nco_b),
     .period_o     ()
   );
