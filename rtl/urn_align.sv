@@ -54,7 +54,7 @@ module urn_align
   localparam int unsigned NORM_W = 16;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned MAG_W = WHOLE_W + 2;
-  localparam int unsigned BETA_W = 33;  // bit position, 2^-24 bit, to bit 512
+  localparam int unsigned BETA_W = 33;  // bit position, 2^-24 bit, to bit 256
   localparam int unsigned BEAT_W = 6;
   localparam int unsigned SUBS = 3;  // sub-windows
   localparam int unsigned SLOTS = 4;  // preamble periods held at once
@@ -536,16 +536,18 @@ module urn_align
   // Correlators and reader CORDICs
   // ===========================================================================
 
-  norm_t       [NUM_READERS-1:0]                             whole_re;
-  norm_t       [NUM_READERS-1:0]                             whole_im;
-  norm_shift_t [NUM_READERS-1:0]                             whole_shift;
-  norm_t       [NUM_READERS-1:0]                             last_re;
-  norm_t       [NUM_READERS-1:0]                             last_im;
-  norm_shift_t [NUM_READERS-1:0]                             last_shift;
-  logic        [NUM_READERS-1:0][     15:0]                  psi_last;
-  conj_t       [NUM_READERS-1:0][      7:0]                  conj;
-  logic        [NUM_READERS-1:0][     15:0]                  psi;
-  logic        [NUM_READERS-1:0][MAG_W-1:0]                  mag;
+  norm_t       [NUM_READERS-1:0]            whole_re;
+  norm_t       [NUM_READERS-1:0]            whole_im;
+  norm_shift_t [NUM_READERS-1:0]            whole_shift;
+  norm_t       [NUM_READERS-1:0]            last_re;
+  norm_t       [NUM_READERS-1:0]            last_im;
+  norm_shift_t [NUM_READERS-1:0]            last_shift;
+  logic        [NUM_READERS-1:0][     15:0] psi_last;
+  conj_t       [NUM_READERS-1:0][      7:0] conj;
+  logic        [NUM_READERS-1:0][     15:0] psi;
+  logic        [NUM_READERS-1:0][MAG_W-1:0] mag;
+
+  // toward the period refinement
   logic signed [NUM_READERS-1:0][LANES-1:0][ADC_W+REF_W-2:0] late_prod_re;
   logic signed [NUM_READERS-1:0][LANES-1:0][ADC_W+REF_W-2:0] late_prod_im;
   logic signed [NUM_READERS-1:0][SUB_W-9:0]                  early_re;
@@ -668,13 +670,14 @@ module urn_align
     end
   end
 
-  logic               ref_select;
-  norm_t              ref_norm_re;
-  norm_t              ref_norm_im;
-  logic  [      15:0] advance;
+  logic  ref_select;
+  norm_t ref_norm_re;
+  norm_t ref_norm_im;
+
+  logic [      15:0] advance;
   // the magnitude of the frequency sum is not used
   // verilator lint_off UNUSEDSIGNAL
-  logic  [NORM_W+1:0] advance_mag;
+  logic [NORM_W+1:0] advance_mag;
   // verilator lint_on UNUSEDSIGNAL
 
   // four iterations in the first stage and three in the others
@@ -696,13 +699,14 @@ module urn_align
   // Estimates
   // ===========================================================================
 
-  logic                          est_load;
-  logic signed [           17:0] anchor_lever;
-  logic        [           23:0] p6;
-  phase_t                        est_phase;
-  period_t                       est_period;
-  logic        [NUM_READERS-1:0] est_move;
-  ofs_t        [NUM_READERS-1:0] est_ofs;
+  logic                      est_load;
+  phase_t                    est_phase;
+  period_t                   est_period;
+  logic    [NUM_READERS-1:0] est_move;
+  ofs_t    [NUM_READERS-1:0] est_ofs;
+
+  logic signed [17:0] anchor_lever;
+  logic        [23:0] p6;
 
   urn_align_est #(
     .NUM_READERS(NUM_READERS),
