@@ -597,9 +597,9 @@ first two sub-windows, taken over a lever of 2 (S + n) bits, refines the
 period after the load. Timing recovery takes the refinement once, as a step
 of its integrator and its phase (section 5.6).
 
-The late span starts at bit 3 S. Its end is set from the preamble length P_len
-(``glb.preamble_len`` of cycle 0, in bits), a margin of 4 bits and each reader's integer
-delay D, in whole preamble cycles of four bits. For reader r
+The late span starts at bit 3 S. Its end is set from the preamble length
+P_len (``glb.preamble_len`` of cycle 0, in bits), a margin of 4 bits and each
+reader's integer delay D, in whole preamble cycles of four bits. For reader r
 
 * E[r] = (P_len - 4) x 2^24 - D[r] x R, in units of 2^-24 bit,
 * n[r] = 0 when E[r] < 3 S x 2^24, otherwise min(16, (E[r] - 3 S x 2^24) >> 26).
@@ -685,10 +685,11 @@ Cycle      Action
 =========  ==============================================================
 L          Candidates taken
 L + 1      n and the remaining candidates formed
-L + 2      E and the thresholds of F, F + 5 and V formed
+L + 2      E and the thresholds of F and F + 5 formed
 L + 2 ..   Late sums updated with beats L to F, two cycles after each
 F + 2      beat is on ``adc_i``
-F + 4      Products y conj(z01) of every reader formed
+F + 3      Products of the parts of y and z01 formed
+F + 4      Parts of y conj(z01) of every reader formed
 V          W formed over the refinement members and normalized
 V + 1      Frequency CORDIC starts
 V + 4      a leaves the frequency CORDIC, e2 formed

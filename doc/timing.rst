@@ -598,7 +598,7 @@ Unit          Cells    Registers  Slack, 1,739    Slack, 1,539
 ============  =======  =========  ==============  ==============
 urn_interp    61,281   6,933      +7 ps           +5 ps
 urn_pdet      115,569  8,075      +28 ps          +18 ps
-urn_timing    8,513    1,112      +26 ps          +7 ps
+urn_timing    9,209    1,234      +19 ps          +26 ps
 ============  =======  =========  ==============  ==============
 
 Synthesis trades spare time for area, so the slack it reports stays small
@@ -622,13 +622,17 @@ Cycle  Unit        Stage                                           1,739     1,5
 11     urn_pdet    Add-compare-select                              -80 ps    -7 ps
 11     urn_pdet    Products of samples and taps                    -96 ps    -86 ps
 12     urn_pdet    Best state, survivor sums, Mueller-Muller       +1 ps     -22 ps
-13     urn_timing  Terms, candidates, integrator step              -86 ps    -146 ps
-14     urn_timing  Phase stage                                     +21 ps    -20 ps
-15     urn_timing  Period register (integrator path)               -39 ps    +98 ps
+13     urn_timing  Terms, candidates, integrator step              -116 ps   -129 ps
+14     urn_timing  Phase stage                                     +24 ps    +37 ps
+15     urn_timing  Period register (integrator path)               -12 ps    -29 ps
 =====  ==========  ==============================================  ========  ========
 
-These slacks are taken before the repair that the estimate of the first table
-counts, so they compare the stages with one another rather than with the
+The rows of ``urn_timing`` were run on the sources with the period
+refinement of section 5.6, whose phase step enters the candidate tree as its
+constant operand, now a register, and whose clamped sum feeds the period
+accumulator beside the integrator step. The other units were run on earlier
+sources. These slacks are taken before the repair that the estimate of the
+first table counts, so they compare the stages with one another rather than with the
 clock, and synthesis can size one stage differently at the two periods. The
 first stage of each unit starts at an input port, which carries the external
 delay of 40% of the period although in the core it comes straight from a
