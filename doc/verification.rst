@@ -832,8 +832,9 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 84 runs, 75 pass, and the nine that fail are listed with
-their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
+test-top``) on the sources with the period refinement of section 6.6.2. Of
+the 84 runs, 76 pass, and the eight that fail are listed with their reasons
+in ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
 
@@ -843,15 +844,13 @@ Test        urn_tdmr3                                   urn_tdmr2
 anchorfade  Fails: handover to reader 2 in sector 289   Fails: handover to reader 0 in sector 288
             (8.4 dB) and none back, 1 of 500 sectors    (8.5 dB) and none back, 1 of 500 sectors
             lost, sector 467 (1.3 dB) without sync      lost, sector 486 (0.5 dB) without sync
-mixed       Fails: sectors 2 and 4 slip with loaded     Fails: sector 2 slips with a loaded
-            periods 0.18% off, pairs within 0.026 bit   period 0.16% off, pairs within 0.025 bit
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 dstep       Fails: first reading of the 97% case        Passes
             0.0728 bit against 1/16
-deadfig     Passes                                      Fails: 3 of 18 sectors slip from the
-                                                        death of reader 0 in sector 2 on, and
-                                                        10 find no sync with one reader left
+deadfig     Fails: dead sector 5 slips after a          Fails: 3 of 18 sectors slip from the
+            refinement from reader 1 alone of -0.137%,  death of reader 0 in sector 2 on, and
+            and the 3 held-period sectors after it      10 find no sync with one reader left
 deadbest    Fails: sector 2 slips after the death, and  Passes, although 12 of 18 sectors find
             none of the 12 later sectors finds sync     no sync
 ==========  ==========================================  ==========================================
@@ -889,8 +888,11 @@ in. Align ranks every reader equal, so the order qualifies the reader with the
 adjacent-track preamble. Mixed gives rank 3 to that reader and to the reader
 at 0 dB, as the zone's calibration would (section 6.6.1), and the model's
 anchor is then never a reader of rank 3 while another reader is clean. The
-cases left with one or two readers in the frequency sum load periods 0.16% to
-0.19% off the generator's and slip, which is the lock margin of section 6.9.1.
+cases left with one or two readers in the frequency sum loaded periods 0.16%
+to 0.19% off the generator's and slipped, which is the lock margin of section
+6.9.1. With the period refinement of section 6.6.2 the testbench reports
+loaded periods from -0.031% to +0.061% of the generator's on both builds, and
+no sector slips.
 On urn_tdmr2 the 40% case has both readers at rank 3, and it takes the zero
 phase from the reader with the adjacent-track preamble, because the 0 dB
 reader is not clean. That sector repeated a bit 586 times (section 6.6.1).
@@ -1188,8 +1190,8 @@ accuracy  Fifteen sectors of 8,192 bits, the longest of the other timed tests
 capture   Over 835 s on urn_tdmr3 in Verilator, for its many capture
           readbacks. Both capture points at the top level are reached by
           capstop, and every line of the capture buffer by its own testbench
-mixed     Five sectors of 64 kbit, and it fails on both builds (section
-          14.9), so it would give no data
+mixed     Five sectors of 64 kbit, which took 109 s and 75 s in the
+          simulator on a loaded machine
 dstep     Two sectors of 16 kbit, and it fails on urn_tdmr3
 anchor    200 sectors of 1,024 bits. The adapted-bit count at saturation,
           which it reaches, is reached by adaptsat as well
