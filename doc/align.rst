@@ -619,9 +619,9 @@ with the reference values of section 6.4 and a constant weight:
 * Q_L[r] = sum of x C((k(i) + 64) mod 256) w_L,
 
 with x the 6-bit sample of reader r and w_L = 8, both s24 for rates down to
-39%. A candidate is dropped from the refinement
-when ``adc_i.valid`` is low on a beat from L + 1 to F, or when ``ta_i`` is
-high or ``mask_i`` is low on a cycle from L + 4 to F + 5. The refinement
+39%. A candidate is dropped from the refinement when ``adc_i.valid`` is low
+on a beat from L + 1 to F, or when ``ta_i`` is high or ``mask_i`` is low on a
+cycle from L + 4 to F + 5. The refinement
 members are the members of the frequency sum (section 6.6) that are still
 candidates and were not dropped.
 
@@ -669,12 +669,17 @@ b         lambda[p] + ((8 (V - L - 4) x R) >> 16)                         s20
 dphi      clamp((b x dT) >>> 8, -2^20, 2^20)                              s22
 ========  ==============================================================  =========
 
-b is the lever in 2^-8 bit from the centre of the last sub-window to the
-first position of the beat that the refinement moves, V + 12 on the NCO's
-count against L + 16 for the apply beat (section 6.7). dphi is the drift of
-the period difference over that lever, in 2^-22 sample.
+b is the lever in 2^-8 bit from the centre of the last sub-window to a point
+V - L - 4 beats after the apply beat's first position, and dphi is the drift
+of the period difference over that lever, in 2^-22 sample. The first beat
+that the refinement moves leaves ``nco_o`` on cycle V + 13, three cycles
+after the pulse, which is V - L - 3 beats after the apply beat (section 6.7).
+The lever is therefore one beat short, and dphi leaves a drift of 8 R dT
+samples uncorrected, about 0.008 sample at 70% for a period difference of
+0.1%.
 
-There is no refinement when |e2 - e| > 2048 (0.25% of the period at S = 32),
+There is no refinement when |e2 - e| > 2048 (a rate difference of 0.39% at
+S = 32),
 when the load held the period or was not issued, or when the sector has no
 refinement member. Otherwise ``ref_load_o`` pulses on cycle V + 10 with
 ``ref_period_o`` = dT and ``ref_phase_o`` = dphi. A sector start cancels a
