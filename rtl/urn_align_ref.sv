@@ -159,7 +159,7 @@ module urn_align_ref
   span_t                   cycles_q;
   logic                    on_q;
   beta_t                   end_q;  // E
-  beta_t                   ta_end_q;  // E + 40 R, beat F + 6
+  beta_t                   ta_end_q;  // E + 40 R, reached on cycle F + 6
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
