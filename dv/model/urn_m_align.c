@@ -362,6 +362,7 @@ void urn_m_align_cycle(urn_model_t *m)
     na->anchor_load = 0;
     na->period_held = 0;
     na->phase_unqual = 0;
+    na->no_load = 0;
 
     /* ---- tracking steps, cycle L + 12 to the next sector start ---- */
     if (pa->steps_on && !mk->sos) {
@@ -529,6 +530,7 @@ void urn_m_align_cycle(urn_model_t *m)
         }
         na->period_held = na->est_vld && na->held;
         na->phase_unqual = na->est_vld && !na->anchor_qual;
+        na->no_load = !na->est_vld;
         na->steps_on = 1;
     }
     if (cyc == last + CYC_LOAD)

@@ -228,6 +228,7 @@ typedef struct {
     uint8_t ofs_limit;
     uint8_t period_held;
     uint8_t phase_unqual;
+    uint8_t no_load;
 } urn_event_t;
 
 /* ============================================================================

@@ -95,6 +95,7 @@ typedef struct {
     uint8_t  held;                    /* no member in the frequency sum */
     uint8_t  period_held;             /* period_held_o */
     uint8_t  phase_unqual;            /* phase_unqual_o */
+    uint8_t  no_load;                 /* no_load_o */
 } urn_align_t;
 
 /* anchor of the zone as read in STATUS.ANCHOR */

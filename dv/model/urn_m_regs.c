@@ -47,9 +47,9 @@
 #define CAP_CTRL_MASK   0x009F9F73u
 #define CAP_ADDR_MASK   0x000007FFu
 #define FMT_MASK        0x1F3F0FFFu
-#define INT_MASK        0x00FFFFFFu
+#define INT_MASK        0x01FFFFFFu
 #define INT_R2_BITS     0x00444000u
-#define STICKY_MASK     0x00FFFFF0u
+#define STICKY_MASK     0x01FFFFF0u
 
 #define ST_ABORT        (1u << 4)
 #define ST_SERVO        (1u << 5)
@@ -65,6 +65,7 @@
 #define ST_PHASE_UNQUAL (1u << 19)
 #define ST_TA(r)        (1u << (20 + (r)))
 #define ST_OFS_LIMIT    (1u << 23)
+#define ST_NO_LOAD      (1u << 24)
 
 #define BURST_CYCLES    16
 
@@ -389,6 +390,7 @@ void urn_m_regs_cycle(urn_model_t *m)
     if (ev->ofs_limit)  ev_bits |= ST_OFS_LIMIT;
     if (ev->period_held) ev_bits |= ST_PERIOD_HELD;
     if (ev->phase_unqual) ev_bits |= ST_PHASE_UNQUAL;
+    if (ev->no_load)    ev_bits |= ST_NO_LOAD;
     if (ev->sector_start) ev_bits |= 1u << 0;
     if (ev->sync_found)   ev_bits |= 1u << 1;
     if (ev->sector_done)  ev_bits |= 1u << 2;

@@ -284,6 +284,7 @@ void urn_model_cycle(void *h, int64_t rdr0, int64_t rdr1, int64_t rdr2,
         ev->target_sat = m->s.adapt.target_sat_q;
         ev->period_held = m->s.align.period_held;
         ev->phase_unqual = m->s.align.phase_unqual;
+        ev->no_load = m->s.align.no_load;
 
         /* offsets on ofs_o within one sample of the clamp */
         {

@@ -484,14 +484,14 @@ static void readback_checks(int *errors)
 {
     uint32_t w15_3 = write_read(3, 0x800 + 64 * 3 + 4 * 15, 0xFFFFFFFFu, 1);
     uint32_t w15_2 = write_read(2, 0x800 + 64 * 3 + 4 * 15, 0xFFFFFFFFu, 1);
-    uint32_t ie_3 = write_read(3, 0x018, 0x00FFFFFFu, 0);
-    uint32_t ie_2 = write_read(2, 0x018, 0x00FFFFFFu, 0);
+    uint32_t ie_3 = write_read(3, 0x018, 0xFFFFFFFFu, 0);
+    uint32_t ie_2 = write_read(2, 0x018, 0xFFFFFFFFu, 0);
 
     printf("readback: zone word 15 %08x %08x, INT_ENABLE %08x %08x\n", w15_3, w15_2, ie_3,
            ie_2);
     check("zone word 15 keeps 31:16, 12:8 and 4:0", w15_3 == 0xFFFF1F1Fu && w15_2 == 0xFFFF1F1Fu,
           errors);
-    check("INT_ENABLE drops reader 2 in two readers", ie_3 == 0x00FFFFFFu && ie_2 == 0x00BBBFFFu,
+    check("INT_ENABLE drops reader 2 in two readers", ie_3 == 0x01FFFFFFu && ie_2 == 0x01BBBFFFu,
           errors);
 }
 
