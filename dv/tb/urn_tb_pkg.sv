@@ -12,6 +12,7 @@ package urn_tb_pkg;
   localparam int MaxReaders = 3;
   localparam int Lanes      = 8;
   localparam int MaxErrors  = 20;
+  localparam int NoLoadBit  = 24;  // STICKY and INT_STATUS
 
   // cycles from a read-gate edge on the ports to the model's sequencer state
   // of the beat it marks
@@ -648,6 +649,9 @@ package urn_tb_pkg;
     longint               period_at[int];
     longint               pending_seen;  // model beats not yet popped after the last edge
     longint               seq_at_reset;  // model's sequencer state before its reset call
+    bit                   no_load_last;
+    int                   no_load_cycle[$];  // rises of the model's STICKY.NO_LOAD
+    int                   no_load_sos[$];  // index of the model's sector start before it
 
     function new(string test_name, int seed, int num_readers);
       log              = new();
@@ -779,6 +783,17 @@ package urn_tb_pkg;
           progress();
         end
         sectors_model = count;
+
+        // NO_LOAD as the model's STICKY shows it
+        if (((urn_model_probe(model, PROBE_STATUS) >> NoLoadBit) & 1) != 0) begin
+          if (!no_load_last) begin
+            no_load_cycle.push_back(cycle);
+            no_load_sos.push_back(sos_cycle.size() - 1);
+          end
+          no_load_last = 1'b1;
+        end else begin
+          no_load_last = 1'b0;
+        end
       end
       cover_step();
       rst_seen     = 1'b1;

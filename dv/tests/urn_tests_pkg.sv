@@ -79,6 +79,7 @@ package urn_tests_pkg;
     int           slips;
     int           snapshots;
     string        notes[$];
+    bit           no_load_planned;  // a sector without a clean reader is planned
 
     function new(urn_env env);
       this.env      = env;
@@ -782,11 +783,25 @@ package urn_tests_pkg;
       return p;
     endfunction
 
+    // Every sector of a test that plans none without a clean reader has a
+    // load, so the model must never raise NO_LOAD. The block's bit is
+    // compared with the model's on every STICKY read.
+    function void check_no_load();
+      if (no_load_planned) begin
+        return;
+      end
+      foreach (env.no_load_cycle[i]) begin
+        log.error($sformatf("NO_LOAD set in sector %0d (cycle %0d), no sector is planned without a clean reader",
+                            env.no_load_sos[i], env.no_load_cycle[i]));
+      end
+    endfunction
+
     virtual function void finish();
       env.cover_report();
       env.cover_require(covers);
       env.sb.final_check();
       check_sectors();
+      check_no_load();
       if (env.latency_report() != 0) begin
         log.info($sformatf("sector-start latency at the ports: %0d cycles (max)", env.latency_max));
       end
