@@ -1072,6 +1072,205 @@ package urn_tests_rel_pkg;
   endclass
 
   // ===========================================================================
+  // noload: every enabled reader in TA over the acquisition window of one
+  // sector of a zone, at 40% and at 97% + 1%
+  // ===========================================================================
+
+  class urn_test_noload extends urn_rel_test;
+    localparam int  Zones      = 2;
+    localparam int  Sectors    = 4;
+    localparam int  Blind      = 1;
+    localparam int  Gap        = 200;
+    localparam real TaAmp      = 28.0;
+    localparam int  Watch      = 160;
+    localparam int  TaLate     = 2;
+    localparam int  NoLoad     = 1 << NoLoadBit;
+    localparam int  CapStart   = (1 << 15) | (NoLoadBit << 8);
+    localparam int  CapArmed   = 1;
+    localparam int  CapRunning = 2;
+
+    int ta_first[MaxReaders];
+    int ta_end[MaxReaders];
+    int blind_index[$];
+    int enable;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len        = 2048;
+      no_load_planned = 1'b1;
+      covers.push_back("erased_beat");
+    endfunction
+
+    // last window beat L of the zone (alignment, section 6.3)
+    function int window_last(int zone);
+      longint rate = longint'(urn_prog_zone_value(zone, ZF_RATE, 0));
+      longint bits = rate >= 64'hca3d71 ? 32 : 35;
+      return int'((3 * (bits << 24) - 1) / (8 * rate));
+    endfunction
+
+    // TA of every reader at the front-end output, in beats of sector s: the
+    // first beat in TA and the first clear beat after it. The model's
+    // front-end output on the cycle after its sector start reaches the
+    // estimator on the next cycle, so beat 0 is seen LAT_FE - 1 cycles later.
+    task watch_ta(int s);
+      int first = int'(LAT_FE) - 1;
+      while (env.sos_cycle.size() <= s) begin
+        @(env.tick);
+      end
+      for (int r = 0; r < MaxReaders; r++) begin
+        ta_first[r] = -1;
+        ta_end[r]   = -1;
+      end
+      for (int c = 0; c < Watch; c++) begin
+        longint ta = urn_model_probe(env.model, ProbeTa);
+        for (int r = 0; r < num_readers && c >= first; r++) begin
+          bit now = ((ta >> r) & 1) != 0;
+          if (now && ta_first[r] < 0) begin
+            ta_first[r] = c - first;
+          end else if (!now && ta_first[r] >= 0 && ta_end[r] < 0) begin
+            ta_end[r] = c - first;
+          end
+        end
+        @(env.tick);
+      end
+    endtask
+
+    // Every reader in TA from the first beats of the window to past its last
+    // beat L. The sector start clears the front end's low-pass sum, so TA
+    // starts again a beat or two into the sector.
+    function void judge_ta(int z);
+      int last = window_last(cur_zone);
+      for (int r = 0; r < num_readers; r++) begin
+        notes.push_back($sformatf("zone %0d: reader %0d in TA from beat %0d to %0d of the sector, L = %0d",
+                                  z, r, ta_first[r], ta_end[r] - 1, last));
+        if (ta_first[r] < 0 || ta_first[r] > TaLate || (ta_end[r] >= 0 && ta_end[r] <= last + 1)) begin
+          log.error($sformatf("zone %0d: reader %0d in TA from beat %0d to %0d, not over the window to beat L + 1 = %0d",
+                              z, r, ta_first[r], ta_end[r] - 1, last + 1), 1'b1);
+        end
+      end
+    endfunction
+
+    task expect_irq(string where, logic want);
+      wait_cycles(3);
+      if (env.irq !== want) begin
+        log.error($sformatf("%s: irq_o %b, expected %b with INT_ENABLE %08h", where, env.irq, want,
+                            enable));
+      end
+    endtask
+
+    task set_enable(int value);
+      enable = value;
+      apb_write(urn_prog_addr(REG_INT_ENABLE), value);
+    endtask
+
+    // NO_LOAD after sector i of zone z, then the interrupt, the capture and
+    // the clear on the sector without a clean reader
+    task check_sector(int z, int i);
+      logic [31:0] sticky, status, v;
+      bit          blind = i == Blind;
+      string       where = $sformatf("zone %0d, sector %0d", z, i);
+      rd("STICKY", 0, sticky);
+      rd("INT_STATUS", 0, status);
+      if (sticky[NoLoadBit] != blind || status[NoLoadBit] != blind) begin
+        log.error($sformatf("%s: STICKY %08h, INT_STATUS %08h, NO_LOAD expected %s", where, sticky,
+                            status, blind ? "set" : "clear"));
+      end
+      if (!blind) begin
+        expect_irq(where, 1'b0);
+        return;
+      end
+      expect_irq(where, (enable & NoLoad) != 0);
+
+      // capture on START_SEL 24, started no earlier than the model's event
+      rd("CAP_STATUS", 0, v);
+      notes.push_back($sformatf("%s: CAP_STATUS %08h, %0d cycles after the model's NO_LOAD", where,
+                                v, env.cycle - env.no_load_cycle[$]));
+      if (v[1:0] != CapRunning || v[27:16] == 0 ||
+          int'(v[27:16]) > env.cycle - env.no_load_cycle[$]) begin
+        log.error($sformatf("%s: CAP_STATUS %08h, expected a capture running since NO_LOAD", where,
+                            v));
+      end
+
+      // W1C, STICKY first so that the interrupt still stands
+      wr("STICKY", 0, NoLoad);
+      expect_bit("STICKY", 0, NoLoad, 1'b0, "NO_LOAD after its clear");
+      expect_irq({where, ", STICKY cleared"}, (enable & NoLoad) != 0);
+      if ((enable & NoLoad) == 0) begin
+        set_enable(NoLoad);
+        expect_irq({where, ", NO_LOAD enabled"}, 1'b1);
+      end
+      wr("INT_STATUS", 0, NoLoad);
+      expect_bit("INT_STATUS", 0, NoLoad, 1'b0, "NO_LOAD after its clear");
+      expect_irq({where, ", INT_STATUS cleared"}, 1'b0);
+    endtask
+
+    virtual task run();
+      real rates[Zones] = '{0.40, 0.97};
+      real offsets[Zones] = '{0.0, 0.01};
+      real taus[Zones] = '{16.0, 5.0};
+      int  enables[Zones] = '{NoLoad, 0};
+      logic [31:0] v;
+      bring_up(521, 0);
+      clear_sticky();
+      wr("INT_STATUS", 0, -1);
+
+      for (int z = 0; z < Zones; z++) begin
+        int s[Sectors];
+        ratio_nominal = rates[z];
+        offset        = offsets[z];
+        make_channel(522 + z);
+        program_zone(1 + z, z);
+        enter_zone(1 + z);
+        set_enable(enables[z]);
+
+        // every reader in TA from the beat before the rise of one sector
+        for (int i = 0; i < Sectors; i++) begin
+          urn_outcome_e result = i == Blind ? OutAny : OutDone;
+          s[i] = i == 0 ? add_sector(data_len, result) : add_sector_after(Gap, data_len, result);
+          if (i == Blind) begin
+            no_lock();
+            blind_index.push_back(plan.size() - 1);
+            for (int r = 0; r < num_readers; r++) begin
+              urn_gen_add_ta(env.gen, r, bit_beat(s[i], SEC_PREAMBLE, 0) - 1, TaAmp, taus[z]);
+            end
+          end
+        end
+
+        for (int i = 0; i < Sectors; i++) begin
+          if (i == Blind) begin
+            wr("CAP_CTRL", 0, CapStart);
+            apb_write(addr("CMD"), CapArmCmd);
+            rd("CAP_STATUS", 0, v);
+            if (v[1:0] != CapArmed) begin
+              log.error($sformatf("zone %0d: CAP_STATUS %08h after the arm, expected armed", z, v));
+            end
+            watch_ta(blind_index[$]);
+            judge_ta(z);
+          end
+          wait_beat(sector_end_beat(s[i]) + 20);
+          check_sector(z, i);
+        end
+        wait_beat(sector_end_beat(s[Sectors-1]) + 200);
+      end
+      drain();
+
+      // the model's events, one in each sector without a clean reader
+      foreach (env.no_load_cycle[k]) begin
+        notes.push_back($sformatf("model NO_LOAD on cycle %0d in sector %0d", env.no_load_cycle[k],
+                                  env.no_load_sos[k]));
+        if (k >= blind_index.size() || env.no_load_sos[k] != blind_index[k]) begin
+          log.error($sformatf("model NO_LOAD in sector %0d, not a sector without a clean reader",
+                              env.no_load_sos[k]), 1'b1);
+        end
+      end
+      if (env.no_load_cycle.size() < blind_index.size()) begin
+        log.error($sformatf("model NO_LOAD in %0d sectors, expected %0d", env.no_load_cycle.size(),
+                            blind_index.size()), 1'b1);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // deadfig: the zone's anchor dies, or is masked by a rewrite of the zone
   // entry, while the other readers' own-track figures fall
   // ===========================================================================
@@ -1519,6 +1718,7 @@ package urn_tests_rel_pkg;
     urn_test_caprearm t_caprearm;
     urn_test_anchorfade t_anchorfade;
     urn_test_lonereturn t_lonereturn;
+    urn_test_noload   t_noload;
     urn_test_deadfig  t_deadfig;
     urn_test_deadbest t_deadbest;
     urn_test_handback t_handback;
@@ -1562,6 +1762,10 @@ package urn_tests_rel_pkg;
       "lonereturn": begin
         t_lonereturn = new(env);
         return t_lonereturn;
+      end
+      "noload": begin
+        t_noload = new(env);
+        return t_noload;
       end
       "deadfig": begin
         t_deadfig = new(env);
