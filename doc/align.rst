@@ -487,11 +487,13 @@ own-track quality leaves out, and that phase can be off by a fixed angle
 known to be sound, even when the sync mark is found, and software should
 treat them as it treats a sector without sync.
 
-A sector on which no reader is clean (section 6.6.1) has no load, and the
-unit pulses ``no_load_o`` on cycle L + 12 instead, which is the NO_LOAD event
-of the register block (interface, section 2.4). Timing recovery then runs the
-sector with no zero phase measured in it (section 5.6), so its data, like
-those of a sector with PHASE_UNQUAL, are not known to be sound.
+A sector on which no reader is clean has no load, and the unit pulses
+``no_load_o`` on cycle L + 12 instead, which is the NO_LOAD event of the
+register block (interface, section 2.4). Timing recovery then runs the whole
+sector from the reload of its sector start, at the zone's ``period`` and
+phase 0 with the loop open (section 5.6). No zero phase or period is loaded
+in such a sector, so its data, like those of a sector with PHASE_UNQUAL, are
+not known to be sound.
 
 The estimates are formed in the order below, each value exact before the
 shift that the line gives.
@@ -623,7 +625,8 @@ t      Action
 11     New offsets formed, the tracking anchor and ``standin`` take
        p, ``home`` takes p on a sector with ``cfg_i.load_preset`` and
        ``away`` is updated
-12     Offsets on ``ofs_o``, steps start, ``period_held_o``
+12     Offsets on ``ofs_o``, steps start, ``period_held_o``,
+       ``phase_unqual_o`` and ``no_load_o``
 13     ``acq_load_o``, ``acq_phase_o`` and ``acq_period_o`` on the
        ports
 16     Apply beat A = L + 7 at the interpolator input
