@@ -35,6 +35,7 @@ module urn_align
   output logic            [   READER_W-1:0]                  home_o,
   output logic                                               period_held_o,
   output logic                                               phase_unqual_o,
+  output logic                                               no_load_o,
   output logic                                               ofs_limit_o
 );
 
@@ -730,8 +731,9 @@ module urn_align
 
   assign anchor_load_o = est_load;
 
-  // held period and unqualified anchor with the load
+  // held period and unqualified anchor with the load, or no load at all
   logic anchor_qualified;
+  logic no_load_q;
 
   always_comb begin
     anchor_qualified = 1'b0;
@@ -746,14 +748,17 @@ module urn_align
     if (!rst_ni) begin
       period_held_q  <= 1'b0;
       phase_unqual_q <= 1'b0;
+      no_load_q      <= 1'b0;
     end else begin
       period_held_q  <= est_load && held_q && !mark_i.sos;
       phase_unqual_q <= est_load && !anchor_qualified && !mark_i.sos;
+      no_load_q      <= event_now[11] && !est_load && !mark_i.sos;
     end
   end
 
   assign period_held_o  = period_held_q;
   assign phase_unqual_o = phase_unqual_q;
+  assign no_load_o      = no_load_q;
 
   // ===========================================================================
   // Offset registers

@@ -52,7 +52,8 @@ module urn_regs_event
   localparam int unsigned EvPhaseUnqual = 19;
   localparam int unsigned EvTa = 20;
   localparam int unsigned EvOfsLimit = 23;
-  localparam int unsigned EvW = 24;
+  localparam int unsigned EvNoLoad = 24;
+  localparam int unsigned EvW = 25;
 
   localparam logic [NUM_READERS-1:0] AllReaders = '1;
   localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
@@ -60,7 +61,8 @@ module urn_regs_event
                                           | (ReaderBits << EvCoefSat) | EvW'(12'hFFF)
                                           | (EvW'(1'b1) << EvOfsLimit)
                                           | (EvW'(1'b1) << EvPeriodHeld)
-                                          | (EvW'(1'b1) << EvPhaseUnqual);
+                                          | (EvW'(1'b1) << EvPhaseUnqual)
+                                          | (EvW'(1'b1) << EvNoLoad);
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned TaCountW = 16;
@@ -92,6 +94,7 @@ module urn_regs_event
     event_bits[EvOfsLimit]             = events_i.ofs_limit;
     event_bits[EvPeriodHeld]           = events_i.period_held;
     event_bits[EvPhaseUnqual]          = events_i.phase_unqual;
+    event_bits[EvNoLoad]               = events_i.no_load;
   end
 
   assign events_o = event_bits;

@@ -125,6 +125,7 @@ module urn_tdmr_core
   period_t                                    timing_period;
   logic                                       period_held;
   logic                                       phase_unqual;
+  logic                                       no_load;
 
   // sequencer and output events
   logic ev_sync_found;
@@ -181,6 +182,7 @@ module urn_tdmr_core
     events.ofs_limit                 = ofs_limit;
     events.period_held               = period_held;
     events.phase_unqual              = phase_unqual;
+    events.no_load                   = no_load;
   end
 
   urn_regs #(
@@ -320,6 +322,7 @@ module urn_tdmr_core
     .home_o        (home),
     .period_held_o (period_held),
     .phase_unqual_o(phase_unqual),
+    .no_load_o     (no_load),
     .ofs_limit_o   (ofs_limit)
   );
 

@@ -113,6 +113,7 @@ EVENTS = [
     ("PHASE_UNQUAL", 19, 19),
     ("TA", 22, 20),
     ("OFS_LIMIT", 23, 23),
+    ("NO_LOAD", 24, 24),
 ]
 
 RANGES = [

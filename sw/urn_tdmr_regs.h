@@ -242,6 +242,8 @@
 #define URN_EV_TA_MASK                               0x00700000u
 #define URN_EV_OFS_LIMIT_SHIFT                       23u
 #define URN_EV_OFS_LIMIT_MASK                        0x00800000u
+#define URN_EV_NO_LOAD_SHIFT                         24u
+#define URN_EV_NO_LOAD_MASK                          0x01000000u
 
 /* ==========================================================================
  * Coefficient pair words (PRESET, COEF_SNAP, TARGET_SNAP)

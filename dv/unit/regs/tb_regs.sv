@@ -349,7 +349,7 @@ module tb_regs;
     model_bits[hdr("SYNC_PATTERN")] = 32'hFFFF_FFFF;
     model_bits[hdr("SYNC_WINDOW")]  = 32'h0000_0FFF;
     model_bits[hdr("DATA_LEN")]     = 32'h000F_FFFF;
-    model_bits[hdr("INT_ENABLE")]   = 32'h00FF_FFFF;
+    model_bits[hdr("INT_ENABLE")]   = 32'h01FF_FFFF;
     model_bits[hdr("CAP_CTRL")]     = 32'h009F_9F73;
     model_bits[hdr("CAP_ADDR")]     = 32'h0000_07FF;
     foreach (model_bits[a]) begin
@@ -1769,7 +1769,7 @@ module tb_regs;
     event_drive = '0;
     rd_check(hdr("STICKY"), 32'h3 << urn_hdr("EV_DEAD_SHIFT"), "DEAD of readers 0 and 1 only");
     wr(hdr("INT_ENABLE"), 32'hFFFF_FFFF);
-    rd_check(hdr("INT_ENABLE"), 32'h00BB_BFFF, "interrupt enables of two readers");
+    rd_check(hdr("INT_ENABLE"), 32'h01BB_BFFF, "interrupt enables of two readers");
     target_two = 1'b0;
   endtask
 
