@@ -1346,6 +1346,29 @@ module tb_regs;
     rd_check(hdr("STICKY"), 32'h0, "ZONE_INVALID cleared");
   endtask
 
+  // the estimator's pulse for a sector without a load
+  task automatic test_no_load_event();
+    urn_event_t  ev;
+    logic [31:0] bit24;
+    bit24      = 32'h1 << urn_hdr("EV_NO_LOAD_SHIFT");
+    ev         = '0;
+    ev.no_load = 1'b1;
+    @(negedge clk);
+    event_drive = ev;
+    @(negedge clk);
+    event_drive = '0;
+    rd_check(hdr("STICKY"), bit24, "NO_LOAD sticky");
+    rd_check(hdr("INT_STATUS"), bit24, "NO_LOAD interrupt status");
+    wr(hdr("INT_ENABLE"), bit24);
+    repeat (2) @(posedge clk);
+    check(irq, "irq raised for NO_LOAD");
+    wr(hdr("INT_ENABLE"), 32'h0);
+    wr(hdr("STICKY"), bit24);
+    wr(hdr("INT_STATUS"), bit24);
+    rd_check(hdr("STICKY"), 32'h0, "NO_LOAD cleared");
+    rd_check(hdr("INT_STATUS"), 32'h0, "NO_LOAD interrupt cleared");
+  endtask
+
   // after a later reset the table keeps its words and every flag is clear
   task automatic test_zone_invalid_after_reset();
     wait_copy(5'd3);
@@ -1808,6 +1831,7 @@ module tb_regs;
     test_reset_values();
     test_zone_invalid_at_start();
     test_zone_invalid_event();
+    test_no_load_event();
     test_strobes();
     test_errors();
     test_zone_table();
