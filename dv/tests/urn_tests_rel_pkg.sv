@@ -1088,6 +1088,7 @@ package urn_tests_rel_pkg;
     localparam int  CapStart   = (1 << 15) | (NoLoadBit << 8);
     localparam int  CapArmed   = 1;
     localparam int  CapRunning = 2;
+    localparam int  CapSlack   = 4;
 
     int ta_first[MaxReaders];
     int ta_end[MaxReaders];
@@ -1099,6 +1100,8 @@ package urn_tests_rel_pkg;
       data_len        = 2048;
       no_load_planned = 1'b1;
       covers.push_back("erased_beat");
+      covers.push_back("irq_rise");
+      covers.push_back("irq_fall");
     endfunction
 
     // last window beat L of the zone (alignment, section 6.3)
@@ -1167,6 +1170,7 @@ package urn_tests_rel_pkg;
     // the clear on the sector without a clean reader
     task check_sector(int z, int i);
       logic [31:0] sticky, status, v;
+      int          since;
       bit          blind = i == Blind;
       string       where = $sformatf("zone %0d, sector %0d", z, i);
       rd("STICKY", 0, sticky);
@@ -1181,14 +1185,15 @@ package urn_tests_rel_pkg;
       end
       expect_irq(where, (enable & NoLoad) != 0);
 
-      // capture on START_SEL 24, started no earlier than the model's event
+      // Capture on START_SEL 24. The read returns COUNT of its setup cycle,
+      // a few cycles before the read completes.
       rd("CAP_STATUS", 0, v);
+      since = env.cycle - env.no_load_cycle[$];
       notes.push_back($sformatf("%s: CAP_STATUS %08h, %0d cycles after the model's NO_LOAD", where,
-                                v, env.cycle - env.no_load_cycle[$]));
-      if (v[1:0] != CapRunning || v[27:16] == 0 ||
-          int'(v[27:16]) > env.cycle - env.no_load_cycle[$]) begin
-        log.error($sformatf("%s: CAP_STATUS %08h, expected a capture running since NO_LOAD", where,
-                            v));
+                                v, since));
+      if (v[1:0] != CapRunning || int'(v[27:16]) > since || int'(v[27:16]) < since - CapSlack) begin
+        log.error($sformatf("%s: CAP_STATUS %08h, expected a capture running since NO_LOAD %0d cycles ago",
+                            where, v, since));
       end
 
       // W1C, STICKY first so that the interrupt still stands
