@@ -79,7 +79,7 @@ package urn_tests_pkg;
     int           slips;
     int           snapshots;
     string        notes[$];
-    bit           no_load_planned;  // a sector without a clean reader is planned
+    int           no_load_planned[$];  // sectors planned without a clean reader
 
     function new(urn_env env);
       this.env      = env;
@@ -783,16 +783,20 @@ package urn_tests_pkg;
       return p;
     endfunction
 
-    // Every sector of a test that plans none without a clean reader has a
-    // load, so the model must never raise NO_LOAD. The block's bit is
-    // compared with the model's on every STICKY read.
+    // A sector planned with a clean reader has a load, so the model must not
+    // raise NO_LOAD in it. The block's bit is compared with the model's on
+    // every STICKY read.
     function void check_no_load();
-      if (no_load_planned) begin
-        return;
-      end
       foreach (env.no_load_cycle[i]) begin
-        log.error($sformatf("NO_LOAD set in sector %0d (cycle %0d), no sector is planned without a clean reader",
-                            env.no_load_sos[i], env.no_load_cycle[i]));
+        int s = env.no_load_sos[i];
+        bit planned = 1'b0;
+        foreach (no_load_planned[k]) begin
+          planned |= no_load_planned[k] == s;
+        end
+        if (!planned) begin
+          log.error($sformatf("NO_LOAD set in sector %0d (cycle %0d), which is planned with a clean reader",
+                              s, env.no_load_cycle[i]));
+        end
       end
     endfunction
 
@@ -1057,9 +1061,11 @@ package urn_tests_pkg;
       env.ctl.servo_from.push_back(bit_beat(s, SEC_DATA, data_len / 3));
       env.ctl.servo_to.push_back(bit_beat(s, SEC_DATA, data_len / 3) + 40);
 
-      // idle: read gate high for one beat, so the sector ends on its first beat
+      // Idle: read gate high for one beat, so the sector ends on its first
+      // beat. It holds no preamble, so no reader is clean and it has no load.
       env.ctl.pulse_beat.push_back(urn_gen_sector_beat(env.gen, s, SEC_FALL) + 100);
       note_sector(s, null, OutAbort);
+      no_load_planned.push_back(plan.size() - 1);
 
       run_sectors();
       drain();

@@ -1092,13 +1092,11 @@ package urn_tests_rel_pkg;
 
     int ta_first[MaxReaders];
     int ta_end[MaxReaders];
-    int blind_index[$];
     int enable;
 
     function new(urn_env env);
       super.new(env);
       data_len        = 2048;
-      no_load_planned = 1'b1;
       covers.push_back("erased_beat");
       covers.push_back("irq_rise");
       covers.push_back("irq_fall");
@@ -1234,7 +1232,7 @@ package urn_tests_rel_pkg;
           s[i] = i == 0 ? add_sector(data_len, result) : add_sector_after(Gap, data_len, result);
           if (i == Blind) begin
             no_lock();
-            blind_index.push_back(plan.size() - 1);
+            no_load_planned.push_back(plan.size() - 1);
             for (int r = 0; r < num_readers; r++) begin
               urn_gen_add_ta(env.gen, r, bit_beat(s[i], SEC_PREAMBLE, 0) - 1, TaAmp, taus[z]);
             end
@@ -1249,7 +1247,7 @@ package urn_tests_rel_pkg;
             if (v[1:0] != CapArmed) begin
               log.error($sformatf("zone %0d: CAP_STATUS %08h after the arm, expected armed", z, v));
             end
-            watch_ta(blind_index[$]);
+            watch_ta(no_load_planned[$]);
             judge_ta(z);
           end
           wait_beat(sector_end_beat(s[i]) + 20);
@@ -1263,14 +1261,14 @@ package urn_tests_rel_pkg;
       foreach (env.no_load_cycle[k]) begin
         notes.push_back($sformatf("model NO_LOAD on cycle %0d in sector %0d", env.no_load_cycle[k],
                                   env.no_load_sos[k]));
-        if (k >= blind_index.size() || env.no_load_sos[k] != blind_index[k]) begin
+        if (k >= no_load_planned.size() || env.no_load_sos[k] != no_load_planned[k]) begin
           log.error($sformatf("model NO_LOAD in sector %0d, not a sector without a clean reader",
                               env.no_load_sos[k]), 1'b1);
         end
       end
-      if (env.no_load_cycle.size() < blind_index.size()) begin
+      if (env.no_load_cycle.size() < no_load_planned.size()) begin
         log.error($sformatf("model NO_LOAD in %0d sectors, expected %0d", env.no_load_cycle.size(),
-                            blind_index.size()), 1'b1);
+                            no_load_planned.size()), 1'b1);
       end
     endtask
   endclass
