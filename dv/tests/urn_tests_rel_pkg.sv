@@ -1096,7 +1096,7 @@ package urn_tests_rel_pkg;
 
     function new(urn_env env);
       super.new(env);
-      data_len        = 2048;
+      data_len = 2048;
       covers.push_back("erased_beat");
       covers.push_back("irq_rise");
       covers.push_back("irq_fall");
@@ -1110,9 +1110,9 @@ package urn_tests_rel_pkg;
     endfunction
 
     // TA of every reader at the front-end output, in beats of sector s: the
-    // first beat in TA and the first clear beat after it. The model's
-    // front-end output on the cycle after its sector start reaches the
-    // estimator on the next cycle, so beat 0 is seen LAT_FE - 1 cycles later.
+    // first beat in TA and the first clear beat after it. The estimator takes
+    // the front-end output of one cycle on the next, so beat 0 shows here
+    // LAT_FE - 1 cycles after the model's sector start.
     task watch_ta(int s);
       int first = int'(LAT_FE) - 1;
       while (env.sos_cycle.size() <= s) begin
