@@ -268,6 +268,11 @@ Every test applies the checks below. A test that cannot build or run fails.
   erasure and without sync found.
 * Where a test expects it, the sticky status bit of the event is read back
   over APB.
+* The model's STICKY.NO_LOAD must not rise in a sector that the test plans
+  with a clean reader. Only the one-beat read-gate pulse of gate, which holds
+  no preamble, and the sectors of noload with every reader in TA are planned
+  without one. The block's bit is compared with the model's on every read of
+  STICKY and INT_STATUS, and every test that drains the stream reads STICKY.
 * Every APB read is compared with the model. The model returns the register,
   snapshot, table or capture word as it holds it on the read's setup cycle,
   and its error response, and both must equal the block's.
@@ -496,13 +501,21 @@ handback    Twelve 4,096-bit sectors at 70% + 0.3% in one zone,   STATUS.ANCHOR 
                                                                   written bits, bit-exact
 deadbest    As deadfig, with the reader that dies or is masked    As deadfig                           50 s
             at 30 dB and the others at 20 dB
+noload      Two zones of four 2,048-bit sectors, at 40% and at    NO_LOAD in STICKY and INT_STATUS     55 s
+            97% + 1%, every reader in TA (28 LSB, decay of 16     after that sector alone, irq_o by
+            and 5 beats) from the beat before the rise of the     INT_ENABLE, the W1C clear, the
+            second sector, a capture armed on START_SEL 24        capture running from the event,
+            before it, NO_LOAD enabled in the first zone and      every reader in TA over the window,
+            enabled only after the event in the second            the later sectors with sync, no-loss
+                                                                  count and written bits, bit-exact
 ==========  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
 at once on a loaded machine, compilation included. Rankout was timed on
 urn_tdmr3 beside a two-process run of ``make test-gen-lock``. Deadfig and
 handback were timed with two runs at once, compilation included, and deadbest
-within ``make test``.
+within ``make test``. Noload was timed on urn_tdmr3 with two or three runs
+at once, compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -522,6 +535,22 @@ beats and keeps reader 1 in TA through the mark. The combined lanes then
 carry erasure but are not empty (section 7.4), and the detector decides them
 from the clean readers' branches (section 9.5). That sector must therefore
 find sync and deliver its data on the written bits.
+
+In noload the asperity of every reader starts one beat before the rise of
+the sector without a load. The sector start clears the low-pass sum of the
+TA detection (section 3.7), so beat 0 of the sector is not in TA and every
+reader enters TA again on beat 1. One window beat in TA is enough to keep a
+reader out of the load (section 6.6). The test fails when a reader enters TA
+after beat 2 or leaves it before beat L + 2, as the model's front end shows
+it. On seed 1 the readers left TA after beats 42 to 46 at 40% (L = 32) and
+20 to 21 at 97% + 1% (L = 12). NO_LOAD is the only enabled interrupt in the
+first zone, so the interrupt check of every edge compares the cycle of the
+event with the model there. In the second zone NO_LOAD is enabled only after
+it was read, and the capture's COUNT, compared with the model and with the
+cycles since the model's event, times it. The sector without a load runs at
+the zone's period with the loop open, and its data are not judged. At 40% it
+found sync and delivered its data count on urn_tdmr3 and found no sync on
+urn_tdmr2, and at 97% + 1% it found no sync on either build.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -662,6 +691,7 @@ Zone-table read decoded during a prefetch             zoneread
 psel_i dropped during a commit burst                  apbdrop
 Capture beat dropped by a re-arm and by a reset       caprearm
 No reader qualified at acquisition, period held       deadfig
+No reader clean at acquisition, no load               noload
 Reader masked by a zone entry rewritten in its zone   deadfig
 Anchor away on its figure and handed back             handback
 ====================================================  ==============
@@ -678,7 +708,7 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 84 runs of the tests in section
+and ends with a count of each. It covers the 86 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -1250,7 +1280,8 @@ known-issues list gives, until the design of sections 2.3, 2.6 and 12.6 is
 merged. The reference model self-test contains no RTL and is not part of the
 run. The top files of both builds and the one-read one-write RAM wrapper
 contain only instances and continuous assignments, which carry no coverage
-points. Every file meets the target.
+points. Every file meets the target. The noload test was added after that
+run and has not taken part in a coverage run.
 
 ===================  ==========  ============
 File                 Lines       Branches
