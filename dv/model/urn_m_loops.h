@@ -115,6 +115,7 @@ typedef struct {
     uint8_t  ref_load;                /* refinement pulse to timing recovery */
     int32_t  ref_period;
     int32_t  ref_phase;
+    uint8_t  no_load;                 /* no_load_o */
 } urn_align_t;
 
 /* anchor of the zone as read in STATUS.ANCHOR */
