@@ -10,7 +10,8 @@ and the accuracy reference was reviewed once more in the same way (A1 to A5),
 and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
-failing mixed and align tests rather than from a review. The table keeps each
+failing mixed and align tests rather than from a review, and row C6, the
+NO_LOAD event, from the known-issues list. The table keeps each
 finding with its severity, the fix or the reason for none, and the test or
 run that covers it. For the C rows the last column says which of those were
 run on the sources with rank 3 and at what size, all with seed 1.
@@ -379,3 +380,20 @@ one that fails.
        builds (fails, see the known issues), ``test-unit-timing`` (three
        cases of rank 3, passes). ``test-top-align`` ranks every reader equal
        and does not cover the fix.
+   * - C6
+     - A sector on which no reader is clean at acquisition received no load
+       and raised no event. Timing recovery ran it at the zone's period with
+       the loop open, so its data could leave the written bits while the
+       status showed only the readers' TA.
+     - Serious
+     - The alignment estimator pulses ``no_load_o`` on cycle L + 12 of such
+       a sector, the NO_LOAD event in bit 24 of STICKY, INT_STATUS and
+       INT_ENABLE, and software treats the sector as one without sync
+       (section 6.6 and interface, sections 2.4 and 2.10).
+     - Run: ``test-top-noload`` on both builds (every reader in TA over the
+       window of one sector of a zone at 40% and at 97% + 1%, NO_LOAD in
+       that sector alone, the interrupt, the clear and a capture started on
+       the event, the later sectors on the written bits, passes), and
+       ``make test-top`` with the check that the model raises no NO_LOAD in
+       a sector planned with a clean reader (77 of 86 runs pass, the nine
+       that fail are listed, and none fails on the check).
