@@ -550,7 +550,9 @@ it was read, and the capture's COUNT, compared with the model and with the
 cycles since the model's event, times it. The sector without a load runs at
 the zone's period with the loop open, and its data are not judged. At 40% it
 found sync and delivered its data count on urn_tdmr3 and found no sync on
-urn_tdmr2, and at 97% + 1% it found no sync on either build.
+urn_tdmr2, and at 97% + 1% it found no sync on either build. A copy of the
+model whose pulse came one cycle late failed the test on urn_tdmr3, on the
+interrupt in the first zone and on COUNT in both.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -862,7 +864,7 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 84 runs, 75 pass, and the nine that fail are listed with
+test-top``). Of the 86 runs, 77 pass, and the nine that fail are listed with
 their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
