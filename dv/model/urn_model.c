@@ -389,6 +389,18 @@ int64_t urn_model_probe(void *h, int what)
         return s->track.figure[r];
     case URN_PROBE_WEIGHT:
         return s->track.weight[r];
+    case URN_PROBE_REFINE: {
+        int64_t bits = s->align.late_cycles & 0x1F;
+        for (r = 0; r < m->readers; r++)
+            bits |= (int64_t)(s->align.late_cand[r] & 1) << (8 + r) |
+                    (int64_t)(s->align.late_bad[r] & 1) << (12 + r) |
+                    (int64_t)(s->align.ref_member[r] & 1) << (16 + r);
+        return bits | (int64_t)(s->align.ref_load & 1) << 20 | (int64_t)(s->timing.ref_req & 1) << 21;
+    }
+    case URN_PROBE_REF_PERIOD:
+        return s->timing.ref_period;
+    case URN_PROBE_REF_PHASE:
+        return s->timing.ref_phase;
     default:
         return 0;
     }

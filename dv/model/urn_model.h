@@ -69,7 +69,12 @@ enum urn_probe_e {
     URN_PROBE_IRQ           = 19, /* irq_o as the block drives it this cycle */
     URN_PROBE_QUAL          = 20, /* quality outputs: qual 2:0, qual_back 6:4, qual_known 10:8 */
     URN_PROBE_FIGURE        = 21, /* own-track figure Q_r */
-    URN_PROBE_WEIGHT        = 22  /* own-track weight W_r */
+    URN_PROBE_WEIGHT        = 22, /* own-track weight W_r */
+    URN_PROBE_REFINE        = 23, /* period refinement: late cycles 4:0, candidates 10:8, TA or
+                                     mask in the late phasor 14:12, members 18:16, pulse to
+                                     timing recovery 20, step taken by it 21 */
+    URN_PROBE_REF_PERIOD    = 24, /* period difference of the last step taken, Q2.22 */
+    URN_PROBE_REF_PHASE     = 25  /* phase step of the last step taken, Q5.22 */
 };
 
 /* ============================================================================

@@ -77,6 +77,9 @@ package urn_model_dpi_pkg;
   localparam int PROBE_QUAL         = 20;
   localparam int PROBE_FIGURE       = 21;
   localparam int PROBE_WEIGHT       = 22;
+  localparam int PROBE_REFINE       = 23;
+  localparam int PROBE_REF_PERIOD   = 24;
+  localparam int PROBE_REF_PHASE    = 25;
 
   // reader number of a per-reader probe
   function automatic int probe_reader(int what, int reader);
