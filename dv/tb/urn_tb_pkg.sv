@@ -276,6 +276,8 @@ package urn_tb_pkg;
     logic       manual_gate;
     int         drop_beat[$];    // read gate low from here to the end of the sector
     int         pulse_beat[$];   // read gate high on this beat alone
+    int         cut_from[$];     // read gate low over these beats, then as planned
+    int         cut_to[$];
     int         servo_from[$];
     int         servo_to[$];
     logic [4:0] zone;
@@ -316,6 +318,11 @@ package urn_tb_pkg;
       foreach (pulse_beat[i]) begin
         if (beat == pulse_beat[i]) begin
           gate = 1'b1;
+        end
+      end
+      foreach (cut_from[i]) begin
+        if (beat >= cut_from[i] && beat < cut_to[i]) begin
+          gate = 1'b0;
         end
       end
 
@@ -416,6 +423,7 @@ package urn_tb_pkg;
     bit              in_data;
     int              max_lag;
     bit              trace;
+    bit              judge_model;  // sectors judged on the model's stream
     urn_beat_t       exp_log[$];  // every model beat, in order
     int              exp_sector_first[$];  // index in exp_log of each sector start
     int              exp_cycle_q[$];  // cycle on which each pending model beat appeared
@@ -424,6 +432,9 @@ package urn_tb_pkg;
       this.log = log;
       max_lag  = 64;
       trace    = $test$plusargs("URN_TRACE");
+      // +URN_JUDGE_MODEL runs the sector checks on the model's beats, to try a
+      // test on a model ahead of the block; the block is still compared
+      judge_model = $test$plusargs("URN_JUDGE_MODEL");
     endfunction
 
     function string beat_str(logic [63:0] tdata, logic [7:0] tkeep, logic [2:0] tuser, logic tlast);
@@ -431,6 +442,15 @@ package urn_tb_pkg;
     endfunction
 
     function void push(urn_beat_t beat);
+      if (!judge_model) begin
+        record(beat);
+      end
+      dut_q.push_back(beat);
+      match();
+    endfunction
+
+    // the sector records and the sample store
+    function void record(urn_beat_t beat);
       urn_sector_rec_t rec;
       int              n = $countones(beat.tkeep);
       if (trace) begin
@@ -483,8 +503,6 @@ package urn_tb_pkg;
         sample_q.push_back(beat.tdata[8*lane+:8]);
       end
       beat_q.push_back(beat);
-      dut_q.push_back(beat);
-      match();
     endfunction
 
     // every model beat popped, in order, for measurements on the model's stream
@@ -503,6 +521,9 @@ package urn_tb_pkg;
         exp_sector_first.push_back(exp_log.size());
       end
       exp_log.push_back(exp);
+      if (judge_model) begin
+        record(exp);
+      end
       return 1;
     endfunction
 

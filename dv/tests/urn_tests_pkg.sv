@@ -32,6 +32,7 @@ package urn_tests_pkg;
     int     centre;
     int     zone;
     bit     lock;  // the zone's loops are meant to hold lock
+    int     start_after;  // earliest start beat, for a start inside the sector's plan
     real    taps[5];
   } urn_plan_t;
 
@@ -77,6 +78,7 @@ package urn_tests_pkg;
     int           cur_zone;
     int           cur_preset;
     int           slips;
+    int           slipped[$];  // sectors off the written bits or the NCO count
     int           snapshots;
     string        notes[$];
 
@@ -518,6 +520,9 @@ package urn_tests_pkg;
       end
       rise = urn_gen_sector_beat(p.gen, p.sector, SEC_RISE);
       fall = urn_gen_sector_beat(p.gen, p.sector, SEC_FALL);
+      if (p.start_after > rise) begin
+        rise = p.start_after;
+      end
 
       // a start that waited for the zone copy comes after the rise
       foreach (env.sos_cycle[j]) begin
@@ -617,6 +622,9 @@ package urn_tests_pkg;
                       n_before,
                       theta / baud
                       ));
+      if (rec.samples != through_end || d0 != n_before || breaks != 0) begin
+        slipped.push_back(i);
+      end
       if (rec.samples != through_end) begin
         log.error($sformatf(
                   "sector %0d: %0d samples on the stream, %0d NCO instants from the sector start through the last data bit",
@@ -709,6 +717,7 @@ package urn_tests_pkg;
       end
       if (off != 0) begin
         slips++;
+        slipped.push_back(i);
         log.error($sformatf(
                   "sector %0d: %0d of %0d data blocks off the written bits, first at data sample %0d by %0d",
                   i,
@@ -743,6 +752,9 @@ package urn_tests_pkg;
       rec       = env.sb.sectors[i];
       p         = plan[i];
       rise      = urn_gen_sector_beat(p.gen, p.sector, SEC_RISE);
+      if (p.start_after > rise) begin
+        rise = p.start_after;
+      end
       first_bit = int'($ceil((8.0 * rise - urn_gen_instant(p.gen, 0)) * p.ratio));
       for (int lag = -4; lag <= 24; lag++) begin
         real oo = 0.0;
