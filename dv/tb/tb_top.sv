@@ -13,6 +13,7 @@ module tb_top;
   import urn_tests_rdr_pkg::*;
   import urn_tests_trk_pkg::*;
   import urn_tests_rel_pkg::*;
+  import urn_tests_ref_pkg::*;
 
 `ifdef URN_TDMR2
   localparam int NumReaders = 2;
@@ -223,6 +224,9 @@ module tb_top;
     end
     if (test == null) begin
       test = urn_rel_test_create(name, env);
+    end
+    if (test == null) begin
+      test = urn_ref_test_create(name, env);
     end
     if (test == null) begin
       $display("FAIL %s: no such test", name);

@@ -10,4 +10,5 @@ ${URN_ROOT}/dv/tests/urn_tests_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_rdr_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_trk_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_rel_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_ref_pkg.sv
 ${URN_ROOT}/dv/tb/tb_top.sv

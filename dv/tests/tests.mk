@@ -6,7 +6,7 @@
 TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset latency accuracy zonestep tastrong \
                  dead taone wrap mask trackres capture zoneinv readback drift mixed dstep anchor \
                  ofslimit standin adaptsat deadeach capstop zoneread apbdrop caprearm anchorfade lonereturn \
-                 rankout deadfig handback deadbest
+                 rankout deadfig handback deadbest refine lockedge
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
@@ -91,9 +91,12 @@ gen-fade:
 # One test on one build: test-top-NAME-BUILD
 # =============================================================================
 
+# TOP_PLUSARGS adds plusargs of a diagnosis run, for example +URN_JUDGE_MODEL
+TOP_PLUSARGS ?=
+
 define top_test_rule
 .PHONY: test-top-$(1)-$(2)
-test-top-$(1)-$(2): SIM_PLUSARGS = +URN_TEST=$(1) +URN_SEED=$$(SIM_SEED)
+test-top-$(1)-$(2): SIM_PLUSARGS = +URN_TEST=$(1) +URN_SEED=$$(SIM_SEED) $$(TOP_PLUSARGS)
 test-top-$(1)-$(2):
 	@mkdir -p $$(BUILD)/top/$(2)/$(1)
 	cd $$(BUILD)/top/$(2)/$(1) && $$(call sim_run,tb_top,$$(URN_ROOT)/dv/tb/$(2)_tb.f,$$(TOP_C_SOURCES),$(2),$$(BUILD)/top/$(2)/$(1)/sim.log)
