@@ -28,11 +28,12 @@ package urn_tb_pkg;
     int    seed;
     int    errors;
     int    cycle;
+    int    print_max = MaxErrors;
 
-    // the first MaxErrors are printed, and every summary error
+    // the first print_max are printed, and every summary error
     function void error(string msg, bit summary = 1'b0);
       errors++;
-      if (errors <= MaxErrors || summary) begin
+      if (errors <= print_max || summary) begin
         $error("[%0d] %s seed %0d: %s", cycle, test_name, seed, msg);
       end
     endfunction
@@ -435,6 +436,9 @@ package urn_tb_pkg;
       // +URN_JUDGE_MODEL runs the sector checks on the model's beats, to try a
       // test on a model ahead of the block; the block is still compared
       judge_model = $test$plusargs("URN_JUDGE_MODEL");
+      if (judge_model) begin
+        log.print_max = 1 << 30;
+      end
     endfunction
 
     function string beat_str(logic [63:0] tdata, logic [7:0] tkeep, logic [2:0] tuser, logic tlast);
@@ -541,6 +545,12 @@ package urn_tb_pkg;
         if (got.tdata !== tdata || got.tkeep !== tkeep[7:0] || got.tuser !== tuser[2:0] ||
             got.tlast !== tlast[0]) begin
           mismatches++;
+          // A run judged on the model prints two, so that the messages of
+          // the sector checks stay among the first errors of the log.
+          if (judge_model && mismatches > 2) begin
+            log.errors++;
+            continue;
+          end
           log.error($sformatf(
                     "stream beat %0d: expected %s, got %s",
                     compared,

@@ -33,6 +33,7 @@ package urn_tests_pkg;
     int     zone;
     bit     lock;  // the zone's loops are meant to hold lock
     int     start_after;  // earliest start beat, for a start inside the sector's plan
+    bit     no_count;  // the medium moved under the sector, so the no-loss count is off
     real    taps[5];
   } urn_plan_t;
 
@@ -569,6 +570,10 @@ package urn_tests_pkg;
       rec = env.sb.sectors[i];
       p   = plan[i];
       if (!rec.sync_found || !rec.closed || rec.close_erasure || p.gen == null || !p.lock) begin
+        return;
+      end
+      if (p.no_count) begin
+        notes.push_back($sformatf("sector %0d: no-loss count not taken, the medium moved under it", i));
         return;
       end
       if (!sector_instants(i, pos)) begin

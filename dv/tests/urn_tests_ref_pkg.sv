@@ -210,6 +210,7 @@ package urn_tests_ref_pkg;
     localparam int CutWritten   = 420;
     localparam real TaAmp       = 28.0;
     localparam real TaTau       = 2.0;
+    localparam real StepLimit   = 1.0;  // samples
 
     int zone;
 
@@ -336,6 +337,22 @@ package urn_tests_ref_pkg;
       finish_case(s);
       env.ctl.cut_from.delete();
       env.ctl.cut_to.delete();
+
+      // A delay step of one sample on every reader after the window turns the
+      // late phasor by a quarter cycle, so the refinement lies beyond its limit
+      // and is dropped. A step of half a bit, the least that crosses the limit,
+      // left the loop near its unstable point and the sector without sync,
+      // and a whole bit leaves it near lock. The instants then slip one bit in
+      // the preamble, so the sector's no-loss count is not taken.
+      start_case(717, 0.97, 0.01, 0.0, 13.4, 29.8, 200, 200);
+      s = add_written(data_len, OutDone);
+      plan[$].no_count = 1'b1;
+      goal("97% + 1%, delay step beyond the limit", 16, 0);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_gen_set_delay_step(env.gen, r, urn_gen_sector_beat(env.gen, s, SEC_RISE) + DeathBeat,
+                               StepLimit);
+      end
+      finish_case(s);
 
       // the ends of the rate range and the stress point
       start_case(712, 0.40, -0.01, 0.0, 13.4, 29.8, 160, 160);
