@@ -133,6 +133,10 @@ package urn_tests_ref_pkg;
       return text;
     endfunction
 
+    function string signed_text(real v, string unit);
+      return $sformatf("%s%.4f%s", v < 0.0 ? "-" : "+", v < 0.0 ? -v : v, unit);
+    endfunction
+
     // the step and the NCO period against the written rate, per sector
     function void report_refs();
       for (int i = 0; i < refs.size(); i++) begin
@@ -143,11 +147,12 @@ package urn_tests_ref_pkg;
           real ahead = real'(rec.period_before) / PeriodOne * rate - 1.0;
           real behind = real'(rec.period_before + rec.period_step) / PeriodOne * rate - 1.0;
           notes.push_back($sformatf(
-                          "REFINE sector %0d (%s): %0d late cycles, candidates %s, dropped %s, members %s, period step %+.4f%%, phase step %+.4f sample, NCO period %+.4f%% off the written rate before and %+.4f%% after",
+                          "REFINE sector %0d (%s): %0d late cycles, candidates %s, dropped %s, members %s, period step %s, phase step %s, NCO period %s off the written rate before and %s after",
                           i, what, rec.late, mask_text(rec.cand), mask_text(rec.bad),
                           mask_text(rec.member),
-                          100.0 * real'(rec.period_step) / real'(rec.period_before),
-                          real'(rec.phase_step) / PeriodOne, 100.0 * ahead, 100.0 * behind));
+                          signed_text(100.0 * real'(rec.period_step) / real'(rec.period_before), "%"),
+                          signed_text(real'(rec.phase_step) / PeriodOne, " sample"),
+                          signed_text(100.0 * ahead, "%"), signed_text(100.0 * behind, "%")));
         end else begin
           notes.push_back($sformatf(
                           "REFINE sector %0d (%s): %0d late cycles, candidates %s, dropped %s, members %s, %s",
@@ -213,6 +218,8 @@ package urn_tests_ref_pkg;
     localparam real StepLimit   = 1.0;  // samples
 
     int zone;
+    int extra_fields[$];  // zone fields of the next case only
+    int extra_values[$];
 
     function new(urn_env env);
       super.new(env);
@@ -222,7 +229,7 @@ package urn_tests_ref_pkg;
 
     // a zone of its own for each case, with its channel and format
     task start_case(int seed, real nominal, real ofs, real d0, real d1, real d2, int p_reg,
-                    int w_len, int fields[$] = '{}, int values[$] = '{});
+                    int w_len);
       zone++;
       ratio_nominal = nominal;
       offset        = ofs;
@@ -231,7 +238,9 @@ package urn_tests_ref_pkg;
       delay[2]      = d2;
       set_format(p_reg, w_len);
       make_channel(seed);
-      program_zone_with(zone, zone % 4, fields, values);
+      program_zone_with(zone, zone % 4, extra_fields, extra_values);
+      extra_fields.delete();
+      extra_values.delete();
       enter_zone(zone);
     endtask
 
@@ -307,8 +316,9 @@ package urn_tests_ref_pkg;
       finish_case(s);
 
       // the same readers, the last declared dead and masked inside the late phasor
-      start_case(710, 0.97, 0.01, 0.0, 0.6, 13.4, 200, 200, '{ZF_DEAD_BEATS, ZF_DEAD_LEVEL},
-                 '{3, 6});
+      extra_fields = '{ZF_DEAD_BEATS, ZF_DEAD_LEVEL};
+      extra_values = '{3, 6};
+      start_case(710, 0.97, 0.01, 0.0, 0.6, 13.4, 200, 200);
       s = add_written(data_len, OutDone);
       goal("97% + 1%, last reader masked", 16, 1, -1, last);
       urn_gen_set_dead(env.gen, last, urn_gen_sector_beat(env.gen, s, SEC_RISE) + DeathBeat,
