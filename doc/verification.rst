@@ -889,8 +889,10 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``). Of the 84 runs, 75 pass, and the nine that fail are listed with
-their reasons in ``dv/tests/known_issues.txt``. The block and the model agree
+test-top``) on the sources before the period refinement of section 6.6.2.
+Of the 84 runs, 75 passed, and the nine that failed were listed with their
+reasons in ``dv/tests/known_issues.txt``, which keeps seven of them since
+mixed passes on both builds (below). The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
 
@@ -900,8 +902,9 @@ Test        urn_tdmr3                                   urn_tdmr2
 anchorfade  Fails: handover to reader 2 in sector 289   Fails: handover to reader 0 in sector 288
             (8.4 dB) and none back, 1 of 500 sectors    (8.5 dB) and none back, 1 of 500 sectors
             lost, sector 467 (1.3 dB) without sync      lost, sector 486 (0.5 dB) without sync
-mixed       Fails: sectors 2 and 4 slip with loaded     Fails: sector 2 slips with a loaded
-            periods 0.18% off, pairs within 0.026 bit   period 0.16% off, pairs within 0.025 bit
+mixed       Passes on the sources of section 6.6.2.     Passes on the sources of section 6.6.2.
+            Before them sectors 2 and 4 slipped with    Before them sector 2 slipped with a
+            loaded periods 0.18% off                    loaded period 0.16% off
 align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 dstep       Fails: first reading of the 97% case        Passes
@@ -999,22 +1002,23 @@ from 23.8 to about 8 once that reader is dead or masked, sector 2 of the first
 zone slips from data sample 3,584, and none of the 12 later sectors of the two
 zones finds sync.
 
-Refine and lockedge were added with the period refinement of section 6.6.2,
-whose RTL was not merged when they were written. On the sources of that
-model both fail on both builds with seed 1, because the block leaves the
-model's stream at the first sector that takes a refinement. Judged on the
-model's stream (``make test-top-refine`` and ``make test-top-lockedge`` with
-``TOP_PLUSARGS=+URN_JUDGE_MODEL``), every sector of refine but the one cut by
-read gate found sync on the written bits and reached the corner it was built
-for, and none of the 64 sectors of lockedge slipped or missed sync on either
-build. On that stream the NCO period on the cycle of the step lay up to 0.19%
-(urn_tdmr3) and 0.13% (urn_tdmr2) from the written rate in lockedge, and
-within 0.05% after it. These runs judge the model and say nothing of the
-block. While refine was built, a sector at 97% + 1% with a TA on reader 0 from
-beat 14 through the sync mark, and readers 1 and 2 clean, found no sync on
-both builds. It did so on the model with reader 0 as the anchor and with
-reader 0 ranked behind reader 1, and on the block in the first of these
-runs. Its cause was not traced, and refine now ends that TA before the mark.
+Refine and lockedge were added with the period refinement of section 6.6.2
+and first run on its model before its RTL was merged, with the sectors judged
+on the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). After the merge,
+refine, lockedge, lonereturn, mixed, rates, sync and ta were run on both
+builds with seed 1 (``make test-top-NAME``), and all 14 runs pass with the
+block equal to the model on every beat. Mixed passed for the first time and
+left the known-issues list. In refine every sector but the one cut by read
+gate found sync on the written bits and reached the corner it was built for.
+None of the 64 sectors of lockedge slipped or missed sync on either build.
+There the NCO period on the cycle of the step lay up to 0.19% (urn_tdmr3)
+and 0.13% (urn_tdmr2) from the written rate, and within 0.05% after it. The
+other tests of section 14.5 were not run on these sources. While refine was
+built, a sector at 97% + 1% with a TA on reader 0 from beat 14 through the
+sync mark, and readers 1 and 2 clean, found no sync on both builds. It did so
+on the model with reader 0 as the anchor and with reader 0 ranked behind
+reader 1, and on the block in the first of these runs. Its cause was not
+traced, and refine now ends that TA before the mark.
 
 The other tests were not run again. The figures measured by the passing runs
 are listed below, each with the target that measured it.
@@ -1262,14 +1266,16 @@ accuracy  Fifteen sectors of 8,192 bits, the longest of the other timed tests
 capture   Over 835 s on urn_tdmr3 in Verilator, for its many capture
           readbacks. Both capture points at the top level are reached by
           capstop, and every line of the capture buffer by its own testbench
-mixed     Five sectors of 64 kbit, and it fails on both builds (section
-          14.9), so it would give no data
+mixed     Five sectors of 64 kbit. It failed on both builds until the period
+          refinement of section 6.6.2 was merged, so it gave no data
 dstep     Two sectors of 16 kbit, and it fails on urn_tdmr3
 anchor    200 sectors of 1,024 bits. The adapted-bit count at saturation,
           which it reaches, is reached by adaptsat as well
 ========  ==================================================================
 
 The lines and points that these six tests alone would reach were not measured.
+Refine and lockedge were added after the last coverage run and take part in
+the next one.
 
 The cover points of the RTL (``URN_COVER``) are counted for every instance
 path in the merged data, so a unit counts once at the top level and once in
