@@ -1012,8 +1012,19 @@ left the known-issues list. In refine every sector but the one cut by read
 gate found sync on the written bits and reached the corner it was built for.
 None of the 64 sectors of lockedge slipped or missed sync on either build.
 There the NCO period on the cycle of the step lay up to 0.19% (urn_tdmr3)
-and 0.13% (urn_tdmr2) from the written rate, and within 0.05% after it. The
-other tests of section 14.5 were not run on these sources. While refine was
+and 0.13% (urn_tdmr2) from the written rate, and within 0.05% after it. In
+the two sectors of refine whose written rate lies 0.6% off the zone's, it lay
+only 0.016% and 0.025% off before the step on urn_tdmr3, so those sectors do
+not show a large load error. Refine and lockedge were also run with seed 2
+(``SIM_SEED=2``). Lockedge passes on both builds and refine on urn_tdmr3. On
+urn_tdmr2 sector 16 of refine (70% + 0.6%, reader 1 at 5 dB) ends NO_SYNC
+with the block and the model equal. Its NCO period was 0.165% short on the
+cycle of the step and 0.002% short after it. A copy of the model that drops
+every refinement also ends that sector NO_SYNC, so the step does not cause
+the loss. At 70% the step acts about 11 beats after the apply beat, near
+sector bit 193, and at 40% near bit 174, within the sync mark, so it comes
+too late for a sector whose loaded period has already carried the phase
+away. The other tests of section 14.5 were not run on these sources. While refine was
 built, a sector at 97% + 1% with a TA on reader 0 from beat 14 through the
 sync mark, and readers 1 and 2 clean, found no sync on both builds. It did so
 on the model with reader 0 as the anchor and with reader 0 ranked behind
