@@ -558,9 +558,9 @@ lie on readers that are not the anchor. For the TA on the only candidate the
 written preamble runs 80 bits past the register's, so that the TA ends before
 the mark, because that sector with the TA over the mark found no sync
 (section 14.9). The delay step of one sample on every reader after the window
-turns the late phasor by a quarter cycle, which is beyond the limit. A step of
-half a bit, the least that crosses it, left that sector without sync on the
-model. A whole bit keeps the loop near lock but slips the instants by one bit
+turns the late phasor by a quarter cycle, which is beyond the limit. A step
+of 0.48 sample, near the least that crosses it, left that sector without sync
+on the model. A whole bit keeps the loop near lock but slips the instants by one bit
 in the preamble, so that sector's no-loss count is not taken.
 
 Lockedge prints, per case, the sectors that slipped (written bits or no-loss

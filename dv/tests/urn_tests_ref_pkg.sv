@@ -350,10 +350,11 @@ package urn_tests_ref_pkg;
 
       // A delay step of one sample on every reader after the window turns the
       // late phasor by a quarter cycle, so the refinement lies beyond its limit
-      // and is dropped. A step of half a bit, the least that crosses the limit,
-      // left the loop near its unstable point and the sector without sync,
-      // and a whole bit leaves it near lock. The instants then slip one bit in
-      // the preamble, so the sector's no-loss count is not taken.
+      // and is dropped. A step of 0.48 sample, near the least that crosses
+      // the limit, left the loop near its unstable point and the sector without
+      // sync on the model, and a whole bit leaves it near lock. The instants
+      // then slip one bit in the preamble, so the sector's no-loss count is not
+      // taken.
       start_case(717, 0.97, 0.01, 0.0, 13.4, 29.8, 200, 200);
       s = add_written(data_len, OutDone);
       plan[$].no_count = 1'b1;
