@@ -210,7 +210,7 @@ formal-sim: SIM_PLUSARGS = +URN_TEST=smoke +URN_SEED=$(SIM_SEED)
 
 # Top-level tests of the coverage run: every test but the ones below, which
 # are left out for their run time with the reasons of section 14.11
-COV_TOP_SKIP  ?= long accuracy capture mixed dstep anchor
+COV_TOP_SKIP  ?= long accuracy capture mixed dstep anchor refine lockedge
 COV_TOP_TESTS ?= $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS))
 
 # builds and runs at once, one per core

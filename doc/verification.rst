@@ -1282,11 +1282,14 @@ mixed     Five sectors of 64 kbit. It failed on both builds until the period
 dstep     Two sectors of 16 kbit, and it fails on urn_tdmr3
 anchor    200 sectors of 1,024 bits. The adapted-bit count at saturation,
           which it reaches, is reached by adaptsat as well
+refine    18 sectors, about 80 s in the simulator. Its time in Verilator was
+          not measured, and at the ratio of long it would pass 20 minutes.
+          Every other test takes or drops a refinement in each sector
+lockedge  64 sectors, about 150 s in the simulator, not measured in Verilator
 ========  ==================================================================
 
-The lines and points that these six tests alone would reach were not measured.
-Refine and lockedge were added after the last coverage run and take part in
-the next one.
+The lines and points that these eight tests alone would reach were not
+measured.
 
 The cover points of the RTL (``URN_COVER``) are counted for every instance
 path in the merged data, so a unit counts once at the top level and once in
