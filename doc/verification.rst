@@ -1024,7 +1024,10 @@ every refinement also ends that sector NO_SYNC, so the step does not cause
 the loss. At 70% the step acts about 11 beats after the apply beat, near
 sector bit 193, and at 40% near bit 174, within the sync mark, so it comes
 too late for a sector whose loaded period has already carried the phase
-away. The other tests of section 14.5 were not run on these sources. While refine was
+away. Because the testbench changed with the two tests, clean, smoke, b2b, gate,
+stall, cfg, taone, dead, mask, zonestep, tastrong, latency and reset were run
+as well on both builds with seed 1, and all 26 runs pass. The other tests of
+section 14.5 were not run on these sources. While refine was
 built, a sector at 97% + 1% with a TA on reader 0 from beat 14 through the
 sync mark, and readers 1 and 2 clean, found no sync on both builds. It did so
 on the model with reader 0 as the anchor and with reader 0 ranked behind
