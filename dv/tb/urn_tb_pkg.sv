@@ -679,6 +679,7 @@ package urn_tb_pkg;
     longint               period_at[int];
     longint               pending_seen;  // model beats not yet popped after the last edge
     longint               seq_at_reset;  // model's sequencer state before its reset call
+    bit                   ref_trace;  // +URN_REF_TRACE prints every refinement step
 
     function new(string test_name, int seed, int num_readers);
       log              = new();
@@ -694,6 +695,7 @@ package urn_tb_pkg;
       sb               = new(log);
       sb.model         = model;
       watchdog         = 20000;
+      ref_trace        = $test$plusargs("URN_REF_TRACE");
       rst_n            = 1'b0;
       rst_n_next       = 1'b0;
       tready           = 1'b1;
@@ -795,6 +797,14 @@ package urn_tb_pkg;
         end
 
         pending_seen = urn_model_probe(model, PROBE_PENDING);
+        if (ref_trace) begin
+          longint v = urn_model_probe(model, PROBE_REFINE);
+          if (v[21]) begin
+            $display("REFSTEP cycle %0d sector %0d late %0d probe %06h dT %0d dphi %0d period %0d",
+                     cycle, sectors_model, v & 32'h1f, v, urn_model_probe(model, PROBE_REF_PERIOD),
+                     urn_model_probe(model, PROBE_REF_PHASE), urn_model_probe(model, PROBE_PERIOD));
+          end
+        end
         if (traffic) begin
           nco_at[cycle]    = urn_model_probe(model, PROBE_NCO_INSTANTS);
           phase_at[cycle]  = urn_model_probe(model, PROBE_PHASE);
