@@ -729,7 +729,9 @@ run writes its log to ``top/BUILD/NAME/sim.log`` under the build folder.
 records, the written-bit checks and the no-loss count are taken from the
 model's beats instead of the block's, while every beat is still compared. A
 test can so be tried on a model that is ahead of the block, and such a run
-fails on the comparison and says nothing of the block.
+fails on the comparison and says nothing of the block. ``+URN_REF_TRACE``
+prints every refinement step that the model's timing recovery takes, with the
+sector count, the late cycles, dT, dphi and the NCO period.
 
 ``make test-top`` runs every test on both builds, ``TOP_JOBS`` (8) at a time,
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
@@ -891,8 +893,8 @@ results of a zone do not depend on the process that ran it.
 The tests of section 14.5 were run on both builds with seed 1 (``make
 test-top``) on the sources before the period refinement of section 6.6.2.
 Of the 84 runs, 75 passed, and the nine that failed were listed with their
-reasons in ``dv/tests/known_issues.txt``, which keeps seven of them since
-mixed passes on both builds (below). The block and the model agree
+reasons in ``dv/tests/known_issues.txt``. The list keeps seven of them,
+because mixed passes on both builds, and adds deadfig on urn_tdmr3 (below). The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
 
@@ -909,9 +911,9 @@ align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, th
             adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
 dstep       Fails: first reading of the 97% case        Passes
             0.0728 bit against 1/16
-deadfig     Passes                                      Fails: 3 of 18 sectors slip from the
-                                                        death of reader 0 in sector 2 on, and
-                                                        10 find no sync with one reader left
+deadfig     Passed. Fails on the sources of section     Fails: 3 of 18 sectors slip from the
+            6.6.2: sectors 5 to 8 slip after a          death of reader 0 in sector 2 on, and
+            refinement of -0.137%                       10 find no sync with one reader left
 deadbest    Fails: sector 2 slips after the death, and  Passes, although 12 of 18 sectors find
             none of the 12 later sectors finds sync     no sync
 ==========  ==========================================  ==========================================
@@ -1008,31 +1010,48 @@ on the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). After the merge,
 refine, lockedge, lonereturn, mixed, rates, sync and ta were run on both
 builds with seed 1 (``make test-top-NAME``), and all 14 runs pass with the
 block equal to the model on every beat. Mixed passed for the first time and
-left the known-issues list. In refine every sector but the one cut by read
-gate found sync on the written bits and reached the corner it was built for.
-None of the 64 sectors of lockedge slipped or missed sync on either build.
-There the NCO period on the cycle of the step lay up to 0.19% (urn_tdmr3)
-and 0.13% (urn_tdmr2) from the written rate, and within 0.05% after it. In
-the two sectors of refine whose written rate lies 0.6% off the zone's, it lay
-only 0.016% and 0.025% off before the step on urn_tdmr3, so those sectors do
-not show a large load error. Refine and lockedge were also run with seed 2
-(``SIM_SEED=2``). Lockedge passes on both builds and refine on urn_tdmr3. On
-urn_tdmr2 sector 16 of refine (70% + 0.6%, reader 1 at 5 dB) ends NO_SYNC
-with the block and the model equal. Its NCO period was 0.165% short on the
-cycle of the step and 0.002% short after it. A copy of the model that drops
-every refinement also ends that sector NO_SYNC, so the step does not cause
-the loss. At 70% the step acts about 11 beats after the apply beat, near
-sector bit 193, and at 40% near bit 174, within the sync mark, so it comes
-too late for a sector whose loaded period has already carried the phase
-away. Because the testbench changed with the two tests, clean, smoke, b2b, gate,
-stall, cfg, taone, dead, mask, zonestep, tastrong, latency and reset were run
-as well on both builds with seed 1, and all 26 runs pass. The other tests of
-section 14.5 were not run on these sources. While refine was
-built, a sector at 97% + 1% with a TA on reader 0 from beat 14 through the
-sync mark, and readers 1 and 2 clean, found no sync on both builds. It did so
-on the model with reader 0 as the anchor and with reader 0 ranked behind
-reader 1, and on the block in the first of these runs. Its cause was not
-traced, and refine now ends that TA before the mark.
+left the known-issues list. Because the testbench changed with the two tests,
+clean, smoke, b2b, gate, stall, cfg, taone, dead, mask, zonestep, tastrong,
+latency and reset were run as well, and all 26 runs pass. Align, dstep,
+deadfig, deadbest, rankout, handback and anchorfade were run too. Rankout and
+handback pass, and align, dstep, deadbest, anchorfade and deadfig on urn_tdmr2
+fail as the known-issues list gives, with the same sectors and figures. The
+one change is deadfig on urn_tdmr3, which now fails (below).
+
+In refine every sector but the one cut by read gate found sync on the written
+bits and reached the corner it was built for. None of the 64 sectors of
+lockedge slipped or missed sync on either build. There the NCO period on the
+cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13% (urn_tdmr2) from the
+written rate, and within 0.05% after it. In the two sectors of refine whose
+written rate lies 0.6% off the zone's, it lay only 0.016% and 0.025% off
+before the step on urn_tdmr3, so those sectors do not show a large load error.
+
+Refine and lockedge were also run with seed 2 (``SIM_SEED=2``). Lockedge
+passes on both builds and refine on urn_tdmr3. On urn_tdmr2 sector 16 of
+refine (70% + 0.6%, reader 1 at 5 dB) ends NO_SYNC with the block and the
+model equal. Its NCO period was 0.165% short on the cycle of the step and
+0.002% short after it. A copy of the model that drops every refinement also
+ends that sector NO_SYNC, so the step does not cause the loss. At 70% the step
+acts about 11 beats after the apply beat, near sector bit 193, and at 40% near
+bit 174, within the sync mark, so it comes too late for a sector whose loaded
+period has already carried the phase away.
+
+Deadfig on urn_tdmr3 loses sectors 5 to 8 of its first zone with the
+refinement, the block and the model equal. In sector 5 reader 0 is dead and
+readers 1 and 2 are at 8 dB, and reader 1 alone sets a late span of 10
+cycles. Its refinement steps the period by -0.137%, from 0.030% above the
+written rate to 0.107% below it, past the lock margin of section 6.9.1, and
+the sector slips from data sample 512. Its wrong decisions pull the figures
+of readers 1 and 2 down to 0.74 and 0.66, so sectors 6 to 8 hold the period
+(PERIOD_HELD) and slip as well. A copy of the model that drops every
+refinement keeps the written bits in all four, judged on its own stream.
+``+URN_REF_TRACE`` printed the step (section 14.7).
+
+While refine was built, a sector at 97% + 1% with a TA on reader 0 from beat
+14 through the sync mark, and readers 1 and 2 clean, found no sync on both
+builds. It did so on the model with reader 0 as the anchor and with reader 0
+ranked behind reader 1, and on the block in the first of these runs. Its cause
+was not traced, and refine now ends that TA before the mark.
 
 The other tests were not run again. The figures measured by the passing runs
 are listed below, each with the target that measured it.
