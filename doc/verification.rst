@@ -1053,8 +1053,10 @@ builds. It did so on the model with reader 0 as the anchor and with reader 0
 ranked behind reader 1, and on the block in the first of these runs. Its cause
 was not traced, and refine now ends that TA before the mark.
 
-The other tests were not run again. The figures measured by the passing runs
-are listed below, each with the target that measured it.
+The figures measured by the passing runs are listed below, each with the
+target that measured it. The latency, no-loss and tracking rows were measured
+again on the sources with the period refinement and did not change, and the
+accuracy row and table are from those sources.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
@@ -1062,7 +1064,7 @@ Measure                                urn_tdmr3        urn_tdmr2        Target
 ADC to output, 97% + 1% and 40% - 1%   30 cycles        30 cycles        ``make test-top-latency-BUILD``
 No-loss count, four 64 kbit sectors    exact            exact            ``make test-top-long-BUILD``
 Tracking residual with drift           0.034 bit RMS    0.038 bit RMS    ``make test-top-trackres-BUILD``
-Accuracy, largest gap to the solver    0.33 dB          0.34 dB          ``make test-top-accuracy-BUILD``
+Accuracy, largest gap to the solver    0.33 dB          0.33 dB          ``make test-top-accuracy-BUILD``
 =====================================  ===============  ===============  ==========================================
 
 The accuracy test gives the gaps below, in dB over the second half of an
@@ -1072,25 +1074,25 @@ largest reader delay of the setting in samples.
 ==========  ======  ===========  ===========
 Rate        Skew    urn_tdmr3    urn_tdmr2
 ==========  ======  ===========  ===========
-40%         0.0     0.24         0.28
-40%         12.7    0.33         0.34
-40%         35.1    0.19         0.21
-40%         31.6    0.20         0.16
-40%         47.5    0.27         0.25
-70%         0.0     0.19         0.16
+40%         0.0     0.23         0.25
+40%         12.7    0.33         0.33
+40%         35.1    0.21         0.20
+40%         31.6    0.21         0.15
+40%         47.5    0.28         0.26
+70%         0.0     0.21         0.16
 70%         12.7    0.19         0.17
-70%         35.1    0.27         0.20
+70%         35.1    0.26         0.20
 70%         31.6    0.19         0.14
-70%         47.5    0.32         0.23
+70%         47.5    0.32         0.24
 97%         0.0     0.24         0.20
 97%         12.7    0.23         0.24
-97%         35.1    0.28         0.30
+97%         35.1    0.29         0.30
 97%         31.6    0.27         0.23
-97%         47.5    0.29         0.24
+97%         47.5    0.28         0.24
 ==========  ======  ===========  ===========
 
-The largest gap is 0.33 dB (urn_tdmr3) and 0.34 dB (urn_tdmr2), within the
-limit of 0.5 dB.
+The largest gap is 0.33 dB on both builds (0.33 and 0.34 dB before the period
+refinement), within the limit of 0.5 dB.
 ``make test-top-accuracy-seeds`` runs the same test at seeds 1 to 3 on both
 builds, and seeds 2 and 3 are not part of ``make test-top``.
 
