@@ -1012,11 +1012,16 @@ builds with seed 1 (``make test-top-NAME``), and all 14 runs pass with the
 block equal to the model on every beat. Mixed passed for the first time and
 left the known-issues list. Because the testbench changed with the two tests,
 clean, smoke, b2b, gate, stall, cfg, taone, dead, mask, zonestep, tastrong,
-latency and reset were run as well, and all 26 runs pass. Align, dstep,
-deadfig, deadbest, rankout, handback and anchorfade were run too. Rankout and
-handback pass, and align, dstep, deadbest, anchorfade and deadfig on urn_tdmr2
-fail as the known-issues list gives, with the same sectors and figures. The
-one change is deadfig on urn_tdmr3, which now fails (below).
+latency and reset were run as well, and all 26 runs pass. The remaining 24
+tests were then run in the same way, so that every test of section 14.5 ran
+on both builds, two runs at a time rather than through ``make test-top``. Of
+the 88 runs 80 pass. Align, dstep, deadbest, anchorfade and deadfig on
+urn_tdmr2 fail as the known-issues list gives, with the same sectors and
+figures, and the one change is deadfig on urn_tdmr3, which now fails (below).
+The block and the model agree on every beat of every run. These runs were made
+on the RTL of commit f003df3. Refine, lockedge and deadfig were run again after
+the later regrouping of the estimator's declarations (commit 430edd0), with
+the same results.
 
 In refine every sector but the one cut by read gate found sync on the written
 bits and reached the corner it was built for. None of the 64 sectors of
