@@ -1036,8 +1036,8 @@ refine (70% + 0.6%, reader 1 at 5 dB) ends NO_SYNC with the block and the
 model equal. Its NCO period was 0.165% short on the cycle of the step and
 0.002% short after it. A copy of the model that drops every refinement also
 ends that sector NO_SYNC, so the step does not cause the loss. At 70% the step
-acts about 11 beats after the apply beat, near sector bit 193, and at 40% near
-bit 174, within the sync mark, so it comes too late for a sector whose loaded
+acts about 12 beats after the apply beat, near sector bit 198, and at 40% near
+bit 177, within the sync mark, so it comes too late for a sector whose loaded
 period has already carried the phase away.
 
 Deadfig on urn_tdmr3 loses sectors 5 to 8 of its first zone with the
