@@ -1019,8 +1019,9 @@ urn_tdmr2 fail as the known-issues list gives, with the same sectors and
 figures, and the one change is deadfig on urn_tdmr3, which now fails (below).
 The block and the model agree on every beat of every run. These runs were made
 on the RTL of commit f003df3. Refine, lockedge and deadfig were run again after
-the later regrouping of the estimator's declarations (commit 430edd0), with
-the same results.
+the later regrouping of the estimator's declarations (commit 430edd0), and
+refine and lockedge after the change of the TA window's threshold cycle
+(commit 6269f22), with the same results.
 
 In refine every sector but the one cut by read gate found sync on the written
 bits and reached the corner it was built for. None of the 64 sectors of
