@@ -29,11 +29,12 @@ package urn_tb_pkg;
     int    seed;
     int    errors;
     int    cycle;
+    int    print_max = MaxErrors;
 
-    // the first MaxErrors are printed, and every summary error
+    // the first print_max are printed, and every summary error
     function void error(string msg, bit summary = 1'b0);
       errors++;
-      if (errors <= MaxErrors || summary) begin
+      if (errors <= print_max || summary) begin
         $error("[%0d] %s seed %0d: %s", cycle, test_name, seed, msg);
       end
     endfunction
@@ -277,6 +278,8 @@ package urn_tb_pkg;
     logic       manual_gate;
     int         drop_beat[$];    // read gate low from here to the end of the sector
     int         pulse_beat[$];   // read gate high on this beat alone
+    int         cut_from[$];     // read gate low over these beats, then as planned
+    int         cut_to[$];
     int         servo_from[$];
     int         servo_to[$];
     logic [4:0] zone;
@@ -317,6 +320,11 @@ package urn_tb_pkg;
       foreach (pulse_beat[i]) begin
         if (beat == pulse_beat[i]) begin
           gate = 1'b1;
+        end
+      end
+      foreach (cut_from[i]) begin
+        if (beat >= cut_from[i] && beat < cut_to[i]) begin
+          gate = 1'b0;
         end
       end
 
@@ -417,6 +425,7 @@ package urn_tb_pkg;
     bit              in_data;
     int              max_lag;
     bit              trace;
+    bit              judge_model;  // sectors judged on the model's stream
     urn_beat_t       exp_log[$];  // every model beat, in order
     int              exp_sector_first[$];  // index in exp_log of each sector start
     int              exp_cycle_q[$];  // cycle on which each pending model beat appeared
@@ -425,6 +434,12 @@ package urn_tb_pkg;
       this.log = log;
       max_lag  = 64;
       trace    = $test$plusargs("URN_TRACE");
+      // +URN_JUDGE_MODEL runs the sector checks on the model's beats, to try a
+      // test on a model ahead of the block; the block is still compared
+      judge_model = $test$plusargs("URN_JUDGE_MODEL");
+      if (judge_model) begin
+        log.print_max = 1 << 30;
+      end
     endfunction
 
     function string beat_str(logic [63:0] tdata, logic [7:0] tkeep, logic [2:0] tuser, logic tlast);
@@ -432,6 +447,15 @@ package urn_tb_pkg;
     endfunction
 
     function void push(urn_beat_t beat);
+      if (!judge_model) begin
+        record(beat);
+      end
+      dut_q.push_back(beat);
+      match();
+    endfunction
+
+    // the sector records and the sample store
+    function void record(urn_beat_t beat);
       urn_sector_rec_t rec;
       int              n = $countones(beat.tkeep);
       if (trace) begin
@@ -484,8 +508,6 @@ package urn_tb_pkg;
         sample_q.push_back(beat.tdata[8*lane+:8]);
       end
       beat_q.push_back(beat);
-      dut_q.push_back(beat);
-      match();
     endfunction
 
     // every model beat popped, in order, for measurements on the model's stream
@@ -504,6 +526,9 @@ package urn_tb_pkg;
         exp_sector_first.push_back(exp_log.size());
       end
       exp_log.push_back(exp);
+      if (judge_model) begin
+        record(exp);
+      end
       return 1;
     endfunction
 
@@ -521,6 +546,12 @@ package urn_tb_pkg;
         if (got.tdata !== tdata || got.tkeep !== tkeep[7:0] || got.tuser !== tuser[2:0] ||
             got.tlast !== tlast[0]) begin
           mismatches++;
+          // A run judged on the model prints two, so that the messages of
+          // the sector checks stay among the first errors of the log.
+          if (judge_model && mismatches > 2) begin
+            log.errors++;
+            continue;
+          end
           log.error($sformatf(
                     "stream beat %0d: expected %s, got %s",
                     compared,
@@ -652,6 +683,7 @@ package urn_tb_pkg;
     bit                   no_load_last;
     int                   no_load_cycle[$];  // rises of the model's STICKY.NO_LOAD
     int                   no_load_sos[$];  // index of the model's sector start before it
+    bit                   ref_trace;  // +URN_REF_TRACE prints every refinement step
 
     function new(string test_name, int seed, int num_readers);
       log              = new();
@@ -667,6 +699,7 @@ package urn_tb_pkg;
       sb               = new(log);
       sb.model         = model;
       watchdog         = 20000;
+      ref_trace        = $test$plusargs("URN_REF_TRACE");
       rst_n            = 1'b0;
       rst_n_next       = 1'b0;
       tready           = 1'b1;
@@ -768,6 +801,14 @@ package urn_tb_pkg;
         end
 
         pending_seen = urn_model_probe(model, PROBE_PENDING);
+        if (ref_trace) begin
+          longint v = urn_model_probe(model, PROBE_REFINE);
+          if (v[21]) begin
+            $display("REFSTEP cycle %0d sector %0d late %0d probe %06h dT %0d dphi %0d period %0d",
+                     cycle, sectors_model, v & 32'h1f, v, urn_model_probe(model, PROBE_REF_PERIOD),
+                     urn_model_probe(model, PROBE_REF_PHASE), urn_model_probe(model, PROBE_PERIOD));
+          end
+        end
         if (traffic) begin
           nco_at[cycle]    = urn_model_probe(model, PROBE_NCO_INSTANTS);
           phase_at[cycle]  = urn_model_probe(model, PROBE_PHASE);
