@@ -506,8 +506,9 @@ noload      Two zones of four 2,048-bit sectors, at 40% and at    NO_LOAD in STI
             and 5 beats) from the beat before the rise of the     INT_ENABLE, the W1C clear, the
             second sector, a capture armed on START_SEL 24        capture running from the event,
             before it, NO_LOAD enabled in the first zone and      every reader in TA over the window,
-            enabled only after the event in the second            the later sectors with sync, no-loss
-                                                                  count and written bits, bit-exact
+            enabled only after the event in the second            the later sectors with sync,
+                                                                  no-loss count and written bits,
+                                                                  bit-exact
 refine      Eighteen 2,048-bit sectors in sixteen zones:          Late cycles of section 6.6.2 and     80 s
             preamble length registers of 112, 116, 128 and 200    the readers left out or dropped as
             bits, every reader delayed by 45 samples or more,     built, the refinement taken or not
