@@ -926,8 +926,8 @@ results of a zone do not depend on the process that ran it.
 
 The tests of section 14.5 were run on both builds with seed 1 (``make
 test-top``) on the sources with the period refinement of section 6.6.2, the
-gain restore of the adaptation section and the NO_LOAD event. Of the 86
-runs, 78 pass, and the eight that fail are listed with their reasons in
+gain restore of the adaptation section and the NO_LOAD event. Of the 90
+runs of 45 tests, 82 pass, and the eight that fail are listed with their reasons in
 ``dv/tests/known_issues.txt``. The block and the model agree
 on every beat, read and interrupt edge of every run, failing or not. The table
 gives the failing runs.
@@ -945,6 +945,8 @@ dstep       Fails: first reading of the 97% case        Passes
 deadfig     Fails: dead sector 5 slips after a          Fails: reader 1 alone at 8 dB loads a
             refinement from reader 1 alone of -0.137%,  period 1,202 ppm off in sector 5, which
             and the 3 held-period sectors after it      finds no sync, and sectors 6 to 8 slip
+deadbest    Fails: dead-zone sector 5 slips 7 times     Passes
+            after a refinement step of +0.042%
 ==========  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
@@ -1061,6 +1063,13 @@ on the RTL of commit f003df3. Refine, lockedge and deadfig were run again after
 the later regrouping of the estimator's declarations (commit 430edd0), and
 refine and lockedge after the change of the TA window's threshold cycle
 (commit 6269f22), with the same results.
+
+On the merged sources, with the period refinement, the gain restore and the
+NO_LOAD event together, ``make test-top TOP_JOBS=4`` ran all 90 runs and 82
+pass. Deadbest on urn_tdmr3, which passed with the gain restore alone, now
+fails: sector 5 of the zone whose reader dies slips after a refinement step
+of +0.042% with the other readers at 8 dB. It is listed and was not traced
+further.
 
 In refine every sector but the one cut by read gate found sync on the written
 bits and reached the corner it was built for. None of the 64 sectors of
