@@ -1114,6 +1114,27 @@ sector starts with its figure known, and it acts only on a home that is away. Th
 with a reader at 0 dB is the first of its zone, where the program's zone entry
 ranks every reader equal and no figure is known.
 
+The reference model of commit e4bf61f also refines the loaded period from a
+late preamble phasor, which the RTL does not have. On that model ``make
+gen-sir`` was run at 500 sectors per case and rate and 200 for the lone reader
+(``SIR_SECTORS=500 SIR_LONE=200 SIR_JOBS=1``). The table gives the sectors
+lost of 1,500 per case and of 200 for the lone reader, beside the same run
+without the refinement.
+
+=============================  ==============  ==============  ==============  ==============
+Case                           urn_tdmr3,      urn_tdmr3,      urn_tdmr2,      urn_tdmr2,
+                               without         with            without         with
+=============================  ==============  ==============  ==============  ==============
+Reader 1 at 0 dB               1, slipped      0               1, no sync      1, no sync
+Reader 1 at 5 dB               0               0               0               0
+Adjacent-track preamble        0               0               0               0
+Every reader clean             0               0               0               0
+Lone reader, 97% + 1%          0               0               0               0
+=============================  ==============  ==============  ==============  ==============
+
+The sector still lost on urn_tdmr2 is again the first of its zone at 97% + 1%,
+where no figure is known. The program does not give its loaded period error.
+
 6.10 Offset tracking
 ====================
 
