@@ -799,7 +799,9 @@ Rate      Slipped or without sync  First, m + 5 s     Largest, m + 5 s
 ========  =======================  =================  =====================
 
 The loaded period errors of the sectors lost at 70% and 96% were -0.116% and
--0.088%. The clean part at full size has not been run on the present sources.
+-0.088%. Without the period refinement described at the end of this section,
+the clean part at full size has not been run on the sources after the
+comparison.
 
 The part with one clean reader was run alone on the sources of commit 113fb8c
 (``make test-gen-lock``, ``LOCK_ARGS='sectors=0 lone=1000'``), on the same
@@ -855,6 +857,50 @@ Rate      Below 0.05%  0.05% to 0.10%  0.10% to 0.15%  0.15% to 0.20%  0.20% to 
 97% + 1%  25 of 1,478  10 of 442       17 of 68        9 of 10         0 of 0          2 of 2
 98%       11 of 1,537  3 of 387        17 of 64        7 of 11         1 of 1          0 of 0
 ========  ===========  ==============  ==============  ==============  ==============  ==============
+
+The reference model of commit e4bf61f refines the loaded period from a late
+phasor of each member, summed from the end of the window to four bits before
+the end of the preamble less the reader's integer delay, and timing recovery
+takes the difference once. The RTL does not have this refinement, so these are
+figures of the model alone, and the RTL runs of the top-level tests are a
+separate check. The full-size run on that commit (``make test-gen-lock``,
+``LOCK_JOBS=3``, ``LOCK_ARGS='sectors=10000 lone=1000'``) fails the margin by
+one sector without sync. The table gives the clean part, errors in bits, with
+the period error after the refinement, which is the one the program records.
+
+========  =======================  ================  ==================  ==========  ==========
+Rate      Slipped or without sync  First, m + 5 s    Largest, m + 5 s    Period RMS  Period max
+========  =======================  ================  ==================  ==========  ==========
+40% - 1%  0 of 10,000              0.181             0.144               0.017%      0.080%
+40% + 1%  0 of 10,000              0.179             0.146               0.017%      0.072%
+70%       1 of 10,000, no sync     0.167             0.201               0.017%      0.082%
+96%       0 of 10,000              0.207             0.236               0.018%      0.077%
+97% - 1%  0 of 10,000              0.203             0.234               0.019%      0.073%
+97% + 1%  0 of 10,000              0.223             0.254               0.019%      0.074%
+98%       0 of 10,000              0.204             0.236               0.018%      0.071%
+========  =======================  ================  ==================  ==========  ==========
+
+The sector without sync at 70% had a period error of -0.001% after the
+refinement. In the sectors of ``make gen-walk`` at 70% that were traced with a
+copy of that program, the refinement reached timing recovery after the sync
+mark had passed the interpolator, so it does not help the sync search there.
+The next table counts the sectors that did not lock or slipped in that run by
+the magnitude of the period error after the refinement, every kind of a rate
+pooled.
+
+========  ===========  ==============  ==============  ==============  ==============
+Rate      Below 0.05%  0.05% to 0.10%  0.10% to 0.15%  0.15% to 0.20%  0.20% to 0.25%
+========  ===========  ==============  ==============  ==============  ==============
+40% - 1%  1 of 10,867  1 of 128        0 of 5          0 of 0          0 of 0
+40% + 1%  0 of 10,876  1 of 119        0 of 5          0 of 0          0 of 0
+70%       1 of 10,850  3 of 137        2 of 13         0 of 0          0 of 0
+96%       1 of 10,814  1 of 167        2 of 18         1 of 1          0 of 0
+97% - 1%  1 of 10,766  2 of 210        3 of 24         0 of 0          0 of 0
+97% + 1%  0 of 10,794  2 of 179        4 of 26         1 of 1          0 of 0
+98%       0 of 10,809  0 of 174        3 of 13         2 of 3          1 of 1
+========  ===========  ==============  ==============  ==============  ==============
+
+No sector had an error of 0.25% or more.
 
 6.9.2 Detector S-curve
 ----------------------
@@ -1000,6 +1046,27 @@ Every failure had a loaded period error of 0.087% or more, and reader 0,
 which meets the condition, did not fail. A lone reader's frequency sum has
 one member, which is where its larger period errors come from.
 
+The full-size run on the model with the period refinement of commit e4bf61f
+(section 6.9.1) gives the sectors that did not lock or slipped over the six
+rates of the range below, beside the counts without the refinement.
+
+=========  ======  ===========  ===========  ===========  ===========
+Build      Reader  Enabled      Enabled      Others in    Others in
+                   alone,       alone,       TA,          TA,
+                   without      with         without      with
+=========  ======  ===========  ===========  ===========  ===========
+urn_tdmr3  0       0 of 500     0 of 500     0 of 500     0 of 500
+urn_tdmr3  1       3 of 500     0 of 500     0 of 500     0 of 500
+urn_tdmr3  2       48 of 500    22 of 500    9 of 500     3 of 500
+urn_tdmr2  0       0 of 750     0 of 750     0 of 768     0 of 768
+urn_tdmr2  1       2 of 750     1 of 750     2 of 732     0 of 732
+=========  ======  ===========  ===========  ===========  ===========
+
+Of the 26 sectors, 19 slipped with period errors of 0.065% to 0.161% in
+magnitude after the refinement, and 7 found no sync at 0.015% to 0.081%.
+Reader 2 of urn_tdmr3 still misses the solver MMSE of -15 dB asked of a lone
+reader, and 25 of the 26 are its sectors.
+
 With the other readers in TA over the window, the lone reader acquires
 correctly. The asperity of the test from preamble bit 10 stays above the TA
 threshold for about four beats and the zone's hang of 8 beats follows it, so
@@ -1020,11 +1087,18 @@ Branch metrics zero on erasure  urn_tdmr3  103           888     9
 Branch metrics zero when empty  urn_tdmr3  0             986     14
 Branch metrics zero on erasure  urn_tdmr2  33            967     0
 Branch metrics zero when empty  urn_tdmr2  0             1,000   0
+Zero when empty, refinement     urn_tdmr3  0             995     5
+Zero when empty, refinement     urn_tdmr2  0             999     1
 ==============================  =========  ============  ======  =======
 
 Every sector that slipped with the present detector had a loaded period
 error of 0.10% or more (2 from 0.10% to 0.15% and 12 from 0.15% to 0.20%),
 which is the lock margin of section 6.9.1.
+
+The rows marked refinement were run on the model with the period refinement of
+commit e4bf61f (section 6.9.1), with the same arguments and ``LOCK_JOBS=4``.
+The sectors that slipped there had period errors after the refinement of
+0.111% to 0.185% on urn_tdmr3, all of reader 2, and +0.192% on urn_tdmr2.
 
 6.9.4 Interference on one reader
 --------------------------------
