@@ -864,9 +864,10 @@ the end of the preamble less the reader's integer delay, and timing recovery
 takes the difference once. The RTL does not have this refinement, so these are
 figures of the model alone, and the RTL runs of the top-level tests are a
 separate check. The full-size run on that commit (``make test-gen-lock``,
-``LOCK_JOBS=3``, ``LOCK_ARGS='sectors=10000 lone=1000'``) fails the margin by
-one sector without sync. The table gives the clean part, errors in bits, with
-the period error after the refinement, which is the one the program records.
+``LOCK_JOBS=3``, ``LOCK_ARGS='sectors=10000 lone=1000'``) fails the margin,
+with one clean sector without sync and the lone-reader sectors of section
+6.9.3. The table gives the clean part, errors in bits, with the period error
+after the refinement, which is the one the program records.
 
 ========  =======================  ================  ==================  ==========  ==========
 Rate      Slipped or without sync  First, m + 5 s    Largest, m + 5 s    Period RMS  Period max
