@@ -1512,8 +1512,15 @@ fall in the alignment estimator, the tracker, timing recovery, the
 interpolator lanes and the register block. Rows M64 to M66 were drawn from
 the lines added since commit 113fb8c in the adaptation step, the estimator and
 the event register. M64 changes the reset value of the PHASE_UNQUAL strobe,
-which no unit test reads, so it runs the top-level smoke test. The table
-gives the result of the 56 rows. The rows of the register, timing and
+which no unit test reads, so it runs the top-level smoke test. Rows M67 to
+M70 were drawn from the lines added since commit 8ecd52d in the gain restore,
+the period refinement, timing recovery, the estimator and the event register.
+Three of them fall in the refinement unit, which no unit test reads, so they
+run the top-level refine test. M70 changes a strict comparison to an inclusive
+one where both arms give a shift of zero at the tie, so it is equivalent, but
+the induction proof of ``make mutants`` gave no verdict on the refinement unit
+within its 900 s, and the row is waived. That makes three waived rows. The
+table gives the result of the 60 rows. The rows of the register, timing and
 tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
 M46 and M47) were run again one at a time after the checks below were added,
 and all were killed.
@@ -1527,7 +1534,9 @@ M52 to M63   12     11      1           0       One row at a time through
                                                 ``scripts/mutants_run.sh``
 M64 to M66   3      3       0           0       The three rows alone through
                                                 ``scripts/mutants_run.sh``
-Total        56     53      1           2
+M67 to M70   4      3       0           1       The four rows alone through
+                                                ``scripts/mutants_run.sh``
+Total        60     56      1           3
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks
