@@ -1411,64 +1411,67 @@ the detector             40% - 1%, so one instant needs a rate below 25%. The de
                          testbench reaches it
 =======================  ===================================================================
 
-The figures below are from the last run (``make coverage``, seed 1), which
-took 1,487 s (about 25 minutes) from a clean build folder, on eight cores with
-a load average of 15 to 20 from other work. The unit builds took about 15 minutes of
-it, the two top-level builds 241 s and 171 s, and the longest top-level run
-was adaptsat (72 s). Every unit testbench and every top-level run built and
-passed, except that capstop, zoneread and apbdrop fail on both builds as the
-known-issues list gives, until the design of sections 2.3, 2.6 and 12.6 is
-merged. The reference model self-test contains no RTL and is not part of the
-run. The top files of both builds and the one-read one-write RAM wrapper
-contain only instances and continuous assignments, which carry no coverage
-points. Every file meets the target. The noload test was added after that
-run and has not taken part in a coverage run.
+The figures below are from the ``make coverage`` run (seed 1) of a
+``.ci/run`` from a clean clone of the sources with the period refinement, the
+gain restore and the NO_LOAD event. It took 1,279 s (about 21 minutes) on
+eight cores shared with an equivalence check and mutant runs of other work. The two top-level
+builds took 361 s and 294 s, and the longest top-level runs were anchorfade
+(728 s on urn_tdmr3 and 405 s on urn_tdmr2). Every unit testbench and every
+top-level run built and passed, except the runs that the known-issues list
+gives, which fail as listed. The reference model self-test contains no RTL
+and is not part of the run. The top files of both builds and the one-read
+one-write RAM wrapper contain only instances and continuous assignments,
+which carry no coverage points. Every file meets the target.
 
-===================  ==========  ============
-File                 Lines       Branches
-===================  ==========  ============
-urn_adapt.sv         99.1%       99.0%
-urn_adapt_grad.sv    100.0%      100.0%
-urn_align.sv         98.8%       98.1%
-urn_align_cordic.sv  100.0%      100.0%
-urn_align_corr.sv    100.0%      100.0%
-urn_align_est.sv     98.2%       98.0%
-urn_align_track.sv   100.0%      100.0%
-urn_comb.sv          98.5%       97.3%
-urn_fe.sv            98.9%       98.2%
-urn_inreg.sv         100.0%      100.0%
-urn_interp.sv        100.0%      100.0%
-urn_interp_bank.sv   100.0%      100.0%
-urn_interp_lane.sv   100.0%      100.0%
-urn_mon.sv           100.0%      100.0%
-urn_mon_cap.sv       100.0%      100.0%
-urn_obuf.sv          100.0%      99.2%
-urn_obuf_pack.sv     100.0%      100.0%
-urn_pdet.sv          100.0%      96.2%
-urn_pdet_acs.sv      98.3%       97.0%
-urn_pdet_block.sv    100.0%      100.0%
-urn_pdet_bm.sv       100.0%      100.0%
-urn_pdet_half.sv     100.0%      100.0%
-urn_pdet_ref.sv      97.5%       95.7%
-urn_ram_1p.sv        100.0%      100.0%
-urn_regs.sv          99.6%       99.3%
-urn_rst_sync.sv      100.0%      100.0%
-urn_seq.sv           100.0%      100.0%
-urn_skew.sv          100.0%      100.0%
-urn_tdmr_core.sv     100.0%      100.0%
-urn_timing.sv        99.1%       97.8%
-urn_zone.sv          98.7%       98.9%
-Total                99.3%       98.9%
-===================  ==========  ============
+=======================  ==========  ============
+File                     Lines       Branches
+=======================  ==========  ============
+urn_adapt.sv             100.0%      100.0%
+urn_adapt_centroid.sv    100.0%      100.0%
+urn_adapt_grad.sv        100.0%      100.0%
+urn_adapt_restore.sv     100.0%      99.4%
+urn_adapt_step.sv        98.8%       98.6%
+urn_align.sv             99.1%       98.5%
+urn_align_cordic.sv      100.0%      100.0%
+urn_align_corr.sv        100.0%      100.0%
+urn_align_est.sv         98.6%       98.4%
+urn_align_qual.sv        100.0%      100.0%
+urn_align_ref.sv         97.2%       97.0%
+urn_align_track.sv       100.0%      100.0%
+urn_align_track_lags.sv  100.0%      100.0%
+urn_comb.sv              99.4%       98.9%
+urn_csa_tree.sv          100.0%      100.0%
+urn_fe.sv                98.9%       98.3%
+urn_inreg.sv             100.0%      100.0%
+urn_interp.sv            100.0%      100.0%
+urn_interp_bank.sv       100.0%      100.0%
+urn_interp_lane.sv       100.0%      100.0%
+urn_mon.sv               100.0%      100.0%
+urn_mon_cap.sv           100.0%      100.0%
+urn_obuf.sv              100.0%      99.2%
+urn_obuf_pack.sv         100.0%      100.0%
+urn_pdet.sv              100.0%      96.7%
+urn_pdet_acs.sv          98.0%       96.6%
+urn_pdet_block.sv        100.0%      100.0%
+urn_pdet_bm.sv           100.0%      100.0%
+urn_pdet_half.sv         100.0%      100.0%
+urn_pdet_ref.sv          100.0%      100.0%
+urn_pdet_ted.sv          100.0%      100.0%
+urn_ram_1p.sv            100.0%      100.0%
+urn_regs.sv              99.5%       99.6%
+urn_regs_coef.sv         100.0%      100.0%
+urn_regs_event.sv        100.0%      100.0%
+urn_rst_sync.sv          100.0%      100.0%
+urn_seq.sv               100.0%      100.0%
+urn_skew.sv              100.0%      100.0%
+urn_tdmr_core.sv         100.0%      100.0%
+urn_timing.sv            97.8%       96.4%
+urn_zone.sv              98.7%       98.9%
+Total                    99.4%       99.1%
+=======================  ==========  ============
 
-Of the 59 cover-point paths, 47 are reached, 9 are excluded and 3 are neither,
-so the target fails. The three are the stop while armed and the wrap then stop
-of the capture buffer and the prefetch waiting for an APB read of the zone
-table, all at the top level. Only capstop and zoneread reach them, and both
-fail on this design, so their data is missing. On the design that follows
-those sections, capstop, zoneread and apbdrop pass and reach both capture
-points, and the prefetch point is gone, because under section 2.6 the
-prefetch never waits for an APB read.
+Of the 65 cover-point paths, 56 are reached and 9 are excluded, so the target
+is met.
 
 ``make coverage`` builds and runs every testbench, merges the results and
 prints the file table, the cover points and a PASS or FAIL line. The merged
