@@ -1413,10 +1413,11 @@ the detector             40% - 1%, so one instant needs a rate below 25%. The de
 
 The figures below are from the ``make coverage`` run (seed 1) of a
 ``.ci/run`` from a clean clone of the sources with the period refinement, the
-gain restore and the NO_LOAD event. It took 1,279 s (about 21 minutes) on
-eight cores shared with an equivalence check and mutant runs of other work. The two top-level
-builds took 361 s and 294 s, and the longest top-level runs were anchorfade
-(728 s on urn_tdmr3 and 405 s on urn_tdmr2). Every unit testbench and every
+gain restore and the NO_LOAD event. It took 807 s (about 13 minutes) on
+eight cores with no other work, and 1,279 s in an earlier run of the same RTL
+on cores shared with other work. The two top-level builds took 243 s and
+202 s, and the longest top-level runs were anchorfade (398 s on urn_tdmr3
+and 258 s on urn_tdmr2). Every unit testbench and every
 top-level run built and passed, except the runs that the known-issues list
 gives, which fail as listed. The reference model self-test contains no RTL
 and is not part of the run. The top files of both builds and the one-read
