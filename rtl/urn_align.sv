@@ -659,12 +659,7 @@ module urn_align
 
       folded = (unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}})
                | (unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
-      length = 0;
-      for (int unsigned b = 0; b < SUM_W; b++) begin
-        if (folded[b]) begin
-          length = b + 1;
-        end
-      end
+      length = bit_length(64'(folded));
       shift = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
       norm_re_q <= norm_t'(sum_re >>> shift);
       norm_im_q <= norm_t'(sum_im >>> shift);

@@ -53,7 +53,6 @@ module urn_align_est
   output logic [23:0] p6_o
 );
 
-  localparam int unsigned SCALE_NARROW = 29959;  // 2^18 / 8.75, and 2^15 for 8
   localparam int unsigned CENTRE_WIDE = 20480;  // bit 80 in 2^-8 bit
   localparam int unsigned CENTRE_NARROW = 22400;  // bit 87.5
   localparam int unsigned APPLY = 7;  // apply beat after the last window beat
@@ -66,11 +65,6 @@ module urn_align_est
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
-
-  // x round(2^18 / C) with C of 8 or 8.75 preamble cycles
-  function automatic logic signed [47:0] per_cycles(input logic signed [47:0] x, input logic wide);
-    return wide ? (x <<< 15) : x * signed'(48'(SCALE_NARROW));
-  endfunction
 
   // ===========================================================================
   // Sector constants

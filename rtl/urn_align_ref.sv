@@ -343,12 +343,7 @@ module urn_align_ref
         end
         folded = (unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}})
                  | (unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
-        length = 0;
-        for (int unsigned b = 0; b < SUM_W; b++) begin
-          if (folded[b]) begin
-            length = b + 1;
-          end
-        end
+        length = bit_length(64'(folded));
         shift = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
         done_q    <= 1'b1;
         any_q     <= use_now != '0;
@@ -440,12 +435,10 @@ module urn_align_ref
 
       if (stage_q[4]) begin
         logic signed [16:0] gap;
-        logic signed [31:0] scaled;
         gap = 17'(e2_q) - 17'(e_q);
         near_q <= gap <= Limit && gap >= -Limit;
         p1_q   <= 22'((42'(signed'({1'b0, p6_i})) * 42'(e2_q)) >>> 16);
-        scaled = wide_i ? (32'(e2_q) <<< 15) : 32'(e2_q) * 32'sd29959;
-        e6_q <= 16'(scaled >>> 18);
+        e6_q   <= 16'(per_cycles(48'(e2_q), wide_i) >>> 18);
       end
 
       if (stage_q[5]) begin

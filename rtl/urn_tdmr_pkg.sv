@@ -115,6 +115,24 @@ package urn_tdmr_pkg;
   localparam int unsigned TRACK_RESP_W = 16;  // R'_r(i), s16
   localparam int unsigned TRACK_STEP_LAT = 21;  // closing beat on deep_i to step_o
 
+  // acquisition: x round(2^18 / C) with C of 8 or 8.75 preamble cycles per
+  // sub-window (align)
+  localparam int unsigned SCALE_NARROW = 29959;  // 2^18 / 8.75, and 2^15 for 8
+
+  function automatic logic signed [47:0] per_cycles(input logic signed [47:0] x, input logic wide);
+    return wide ? (x <<< 15) : x * signed'(48'(SCALE_NARROW));
+  endfunction
+
+  // bit length of a folded magnitude, the highest set bit plus one (align)
+  function automatic int unsigned bit_length(input logic [63:0] folded);
+    bit_length = 0;
+    for (int unsigned b = 0; b < 64; b++) begin
+      if (folded[b]) begin
+        bit_length = b + 1;
+      end
+    end
+  endfunction
+
   // interpolator window: samples WIN_FIRST to WIN_FIRST + WIN_LEN - 1 of the beat
   localparam int WIN_FIRST = -11;
   localparam int unsigned WIN_LEN = 30;
