@@ -14,6 +14,9 @@ module tb_top;
   import urn_tests_trk_pkg::*;
   import urn_tests_rel_pkg::*;
   import urn_tests_ref_pkg::*;
+  import urn_tests_qual_pkg::*;
+  import urn_tests_gain_pkg::*;
+  import urn_tests_lock_pkg::*;
 
 `ifdef URN_TDMR2
   localparam int NumReaders = 2;
@@ -227,6 +230,15 @@ module tb_top;
     end
     if (test == null) begin
       test = urn_ref_test_create(name, env);
+    end
+    if (test == null) begin
+      test = urn_qual_test_create(name, env);
+    end
+    if (test == null) begin
+      test = urn_gain_test_create(name, env);
+    end
+    if (test == null) begin
+      test = urn_lock_test_create(name, env);
     end
     if (test == null) begin
       $display("FAIL %s: no such test", name);

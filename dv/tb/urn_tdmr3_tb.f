@@ -11,4 +11,7 @@ ${URN_ROOT}/dv/tests/urn_tests_rdr_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_trk_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_rel_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_ref_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_qual_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_gain_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_lock_pkg.sv
 ${URN_ROOT}/dv/tb/tb_top.sv

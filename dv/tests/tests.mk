@@ -7,6 +7,16 @@ TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset l
                  dead taone wrap mask trackres capture zoneinv readback drift mixed dstep anchor \
                  ofslimit standin adaptsat deadeach capstop zoneread apbdrop caprearm anchorfade lonereturn \
                  rankout deadfig handback deadbest noload refine lockedge
+
+# qualification, offset clamp and correlator
+TOP_TESTS     +=
+
+# gain restore
+TOP_TESTS     +=
+
+# lock, erased-lane level and weak reader
+TOP_TESTS     +=
+
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
