@@ -64,6 +64,9 @@ export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT    ?= 100
 export SKIP_LAST_GASP     ?= 1
 
+# hold repair without the cap on buffers, after the clock tree
+export POST_CTS_TCL          = $(PNR_HOME)/hold.tcl
+
 # slack per corner and unrouted nets, after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
 
@@ -72,6 +75,10 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
 UTIL_urn_mon  = 25
 UTIL_urn_obuf = 25
 UTIL_urn_zone = 35
+
+# The input register takes the reader samples straight from the block's ports,
+# and the delay buffers that their hold needs outgrow the unit's own cells.
+UTIL_urn_inreg = 20
 
 # The register file brings over 200 pins out on one edge, and the router
 # leaves shorts beside it unless the halo gives it room to fan them out.
