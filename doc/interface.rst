@@ -339,8 +339,9 @@ prefetch and takes the new values. A sector start never takes part of a commit.
 Software can request that the next sector loads its coefficients from the
 presets even though its zone is unchanged, by writing ``CMD.PRESET_REQ``. The
 request is held in ``STATUS.PRESET_PENDING`` and is consumed by the next sector
-start. A request that completes on the cycle of a start is kept for the start
-after it.
+start. A request whose write completes on or before the beat on which the
+input stage decides a start (``start_o``) is taken by that start, and one that
+completes later is kept for the next start.
 
 The active configuration carries ``load_preset``, set when any of the following
 holds on the start cycle: the prefetched copy's zone differs from the zone of
@@ -564,7 +565,9 @@ Master drops ``psel_i`` during a commit burst   The commit completes on cycle c 
                                                 write had completed, without ``pready_o``
 Event and a W1C clear of its bit                The bit stays set
 Event and CLEAR_COUNTERS                        The counter becomes one
-Preset request and a sector start               The request is kept for the next start
+Preset request and a sector start               A request completed on or before the beat
+                                                that decides the start is taken by it, a
+                                                later one is kept for the next start
 Dead event and a clear of DEAD[r]               DEAD[r] stays set, the reader stays masked
 Commit of an entry and a start decided on its   The start takes the valid flag of the ready
 completion cycle                                copy, as it takes its fields (section 2.5)
