@@ -274,7 +274,8 @@ INT_STATUS and read as zero in STICKY. Every bit resets to zero.
 =====  ============  ==============================================================
 Bit    Name          Set by
 =====  ============  ==============================================================
-0      SECTOR_START  A sector start was issued (INT_STATUS only)
+0      SECTOR_START  The sos marker left the input registers, on the cycle after
+                     ``start_o`` (INT_STATUS only)
 1      SYNC_FOUND    The sync mark was found (INT_STATUS only)
 2      SECTOR_DONE   A sector ended after its data count (INT_STATUS only)
 3      MON_DONE      A monitor window completed (INT_STATUS only)
@@ -294,6 +295,10 @@ Bit    Name          Set by
 23     OFS_LIMIT     An active offset came within one sample of the clamp
 24     NO_LOAD       No reader was clean at acquisition, the sector had no load
 =====  ============  ==============================================================
+
+SECTOR_START reads set from the cycle after its event, two cycles after
+``start_o``, and a capture started on it holds the sos beat as its first
+record.
 
 INT_ENABLE has one enable bit at each position of INT_STATUS and resets to
 zero.
