@@ -217,7 +217,8 @@ CMD              3      CLEAR_COUNTERS   0      Clear the five counters
 CMD              4      DISCARD          0      Drop the staged zone words
 CMD              5      CAP_ARM          0      Arm the capture buffer (section 12.6)
 CMD              6      CAP_STOP         0      Stop the capture buffer
-STATUS           2:0    SEQ_STATE        0      Sequencer state, urn_seq_state_e
+STATUS           2:0    SEQ_STATE        0      Sequencer state: 0 IDLE, 1 ACQUIRE,
+                                                2 SYNC_SEARCH, 3 DATA, 4 END
 STATUS           4      ZONE_READY       0      Prefetched copy ready for zone_i
 STATUS           5      COPY_VALID       0      Prefetch of the copy complete
 STATUS           6      RD_GATE          0      Read gate as sampled
