@@ -376,7 +376,9 @@ staged, a write to another entry is refused with an error and changes nothing.
 A commit writes every staged word of the entry to the table, and
 ``CMD.DISCARD`` empties the staging buffer without writing. When a write of
 ``CMD`` sets both, the staged words are discarded and the rest of the commit
-proceeds. Unstaged words of the entry keep their table values.
+proceeds. Unstaged words of the entry keep their table values. After a commit
+or a discard, STAGE_MASK reads zero and STAGE_ZONE still reads the last staged
+entry.
 
 A read of the table returns the committed word from the RAM, with reserved bits
 and the fields of an absent reader read as zero. A staged word is not visible
