@@ -138,8 +138,10 @@ never holds staged words without the commit that empties the staging buffer,
 marks the entry valid and restarts the prefetch.
 
 Reads of ``CMD`` return zero without error. Fields of reader 2 in the build
-``urn_tdmr2`` are mapped. They read as zero and writes to them are ignored
-without error.
+``urn_tdmr2`` are mapped and read as zero. Writes to those in read-write
+registers are ignored without error. A write to a read-only register of reader
+2 (TA_COUNT2, OFFSET2 or a snapshot word of reader 2) ends with an error, as in
+``urn_tdmr3``.
 
 2.4 Register map
 ================
