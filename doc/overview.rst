@@ -127,7 +127,8 @@ below. That beat carries sos and is the first beat of the sector.
 * Read gate is high and servo gate is low on the beat.
 * The zone copy is ready: the prefetch of the entry for the zone index has
   completed and its tag equals the zone index on the beat (section 2).
-* At least PIPE_CLEAR (64) beats have passed since the previous sos was issued.
+* The beat is PIPE_CLEAR (64) or more beats after the previous sos. After an
+  sos on beat q, beat q + 64 is the first that can carry the next sos.
 
 When the zone copy is not ready on the beat of the rise, the ZONE_LATE event is
 raised once for that start, and the start waits as above. The last condition
