@@ -590,9 +590,9 @@ nor ``qual_better_i[o][r]`` is set and r is below o.
 6.6.2 Period refinement
 -----------------------
 
-The window of three sub-windows ends at bit 96 or 105, while a preamble of up
-to 160 bits runs on past it. The lever of the frequency estimate is therefore
-short, and a loaded period can lie outside the pull-in of the timing loop
+The window of three sub-windows ends at bit 96 or 105, while the preamble runs
+on past it. The lever of the frequency estimate is therefore short, and a
+loaded period can lie outside the pull-in of the timing loop
 (section 6.9.1). Each correlator also sums an untapered late phasor over the
 preamble that follows the window, and the angle of that phasor against the
 first two sub-windows, taken over a lever of 2 (S + n) bits, refines the

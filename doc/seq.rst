@@ -81,6 +81,10 @@ sync_window       12     Window length W in bits              0 as 1
 data_len          20     Data length D in bits                below 8 as 8
 ================  =====  ===================================  ====================
 
+The block is specified for a preamble of up to 200 bits. A longer preamble is
+counted as written, but the loops can then leave the output off the target's
+levels after the load.
+
 10.4 Bit positions
 ==================
 
