@@ -75,10 +75,14 @@ Reset does not clear the zone table RAM, but it marks every entry invalid
 through a reset. An entry becomes valid when a commit writes staged words to
 it, and a sector whose zone index selects an invalid entry is refused. After
 power-up software must therefore write all 16 words of every entry that a zone
-index can select and commit them. After a later reset it can keep the stored
-contents and make an entry valid again by writing and committing any one of its
-words. All other registers take the reset values given in section 2.4. After
-reset the block is disabled until software sets ``CTRL.ENABLE`` and commits.
+index can select and commit them. Reset also ends a commit burst in progress,
+and the entry of a burst that it cuts holds the new words written so far and
+the old ones after them. An entry whose commit may have been cut by a reset
+must be written whole before it is committed. Every other entry keeps its
+stored contents through a reset and is made valid again by writing and
+committing any one of its words. All other registers take the reset values
+given in section 2.4. After reset the block is disabled until software sets
+``CTRL.ENABLE`` and commits.
 
 Reset also returns the capture buffer to IDLE and keeps its RAM contents
 (section 12.7). A capture that is armed or running when reset asserts is
@@ -133,9 +137,10 @@ changes nothing. When ``psel_i`` or ``penable_i`` is low on a wait state,
 The exception is a write to ``CMD`` that starts a commit burst. Once the slave
 has decoded it, on cycle d, the commit always completes. Every staged word is
 written, and on cycle c every command bit of the write acts as it does on
-completion (section 2.5), whatever the master has done. The table therefore
-never holds staged words without the commit that empties the staging buffer,
-marks the entry valid and restarts the prefetch.
+completion (section 2.5), whatever the master has done. Unless a reset cuts
+the burst (section 2.2), the table therefore never holds staged words without
+the commit that empties the staging buffer, marks the entry valid and restarts
+the prefetch.
 
 Reads of ``CMD`` return zero without error. Fields of reader 2 in the build
 ``urn_tdmr2`` are mapped and read as zero. Writes to those in read-write
@@ -370,7 +375,8 @@ when a reader returns (section 8.9).
 
 The zone table holds 32 entries of 16 words in a single-port RAM. Entry e,
 word w is at byte offset ``0x800 + 64 e + 4 w``. An entry is written through a
-staging buffer, so that a sector start can never see a half-written entry.
+staging buffer, so that a sector start never sees a half-written entry, except
+one whose commit burst a reset cut (section 2.2).
 
 A write to the table stores the word in the staging buffer, sets bit w of
 ``STAGE.STAGE_MASK`` and sets ``STAGE.STAGE_ZONE`` to e. While any word is
@@ -573,6 +579,9 @@ Zone index change on the cycle of a rise        The start waits, ZONE_LATE (sect
 Snapshot and a coefficient update               Snapshot holds the values before the update
 Master drops ``psel_i`` during a commit burst   The commit completes on cycle c as if the
                                                 write had completed, without ``pready_o``
+Reset during a commit burst                     The burst ends, and its entry is invalid
+                                                and holds new words, then old ones
+                                                (section 2.2)
 Event and a W1C clear of its bit                The bit stays set
 Event and CLEAR_COUNTERS                        The counter becomes one
 Preset request and a sector start               A request completed on or before the beat
