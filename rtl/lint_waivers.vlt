@@ -2,5 +2,6 @@
 // Lint waivers, each with its reason
 `verilator_config
 
-// Assertions use the reset in disable iff, which is not logic.
-lint_off -rule SYNCASYNCNET
+// The synchronizer's stages shift into one another as data, and its last
+// stage is the asynchronous reset of the core.
+lint_off -rule SYNCASYNCNET -file "*/rtl/urn_rst_sync.sv"
