@@ -75,10 +75,14 @@ Reset does not clear the zone table RAM, but it marks every entry invalid
 through a reset. An entry becomes valid when a commit writes staged words to
 it, and a sector whose zone index selects an invalid entry is refused. After
 power-up software must therefore write all 16 words of every entry that a zone
-index can select and commit them. After a later reset it can keep the stored
-contents and make an entry valid again by writing and committing any one of its
-words. All other registers take the reset values given in section 2.4. After
-reset the block is disabled until software sets ``CTRL.ENABLE`` and commits.
+index can select and commit them. Reset also ends a commit burst in progress,
+and the entry of a burst that it cuts holds the new words written so far and
+the old ones after them. An entry whose commit may have been cut by a reset
+must be written whole before it is committed. Every other entry keeps its
+stored contents through a reset and is made valid again by writing and
+committing any one of its words. All other registers take the reset values
+given in section 2.4. After reset the block is disabled until software sets
+``CTRL.ENABLE`` and commits.
 
 Reset also returns the capture buffer to IDLE and keeps its RAM contents
 (section 12.7). A capture that is armed or running when reset asserts is
@@ -133,13 +137,16 @@ changes nothing. When ``psel_i`` or ``penable_i`` is low on a wait state,
 The exception is a write to ``CMD`` that starts a commit burst. Once the slave
 has decoded it, on cycle d, the commit always completes. Every staged word is
 written, and on cycle c every command bit of the write acts as it does on
-completion (section 2.5), whatever the master has done. The table therefore
-never holds staged words without the commit that empties the staging buffer,
-marks the entry valid and restarts the prefetch.
+completion (section 2.5), whatever the master has done. Unless a reset cuts
+the burst (section 2.2), the table therefore never holds staged words without
+the commit that empties the staging buffer, marks the entry valid and restarts
+the prefetch.
 
 Reads of ``CMD`` return zero without error. Fields of reader 2 in the build
-``urn_tdmr2`` are mapped. They read as zero and writes to them are ignored
-without error.
+``urn_tdmr2`` are mapped and read as zero. Writes to those in read-write
+registers are ignored without error. A write to a read-only register of reader
+2 (TA_COUNT2, OFFSET2 or a snapshot word of reader 2) ends with an error, as in
+``urn_tdmr3``.
 
 2.4 Register map
 ================
@@ -217,7 +224,8 @@ CMD              3      CLEAR_COUNTERS   0      Clear the five counters
 CMD              4      DISCARD          0      Drop the staged zone words
 CMD              5      CAP_ARM          0      Arm the capture buffer (section 12.6)
 CMD              6      CAP_STOP         0      Stop the capture buffer
-STATUS           2:0    SEQ_STATE        0      Sequencer state, urn_seq_state_e
+STATUS           2:0    SEQ_STATE        0      Sequencer state: 0 IDLE, 1 ACQUIRE,
+                                                2 SYNC_SEARCH, 3 DATA, 4 END
 STATUS           4      ZONE_READY       0      Prefetched copy ready for zone_i
 STATUS           5      COPY_VALID       0      Prefetch of the copy complete
 STATUS           6      RD_GATE          0      Read gate as sampled
@@ -274,7 +282,8 @@ INT_STATUS and read as zero in STICKY. Every bit resets to zero.
 =====  ============  ==============================================================
 Bit    Name          Set by
 =====  ============  ==============================================================
-0      SECTOR_START  A sector start was issued (INT_STATUS only)
+0      SECTOR_START  The sos marker left the input registers, on the cycle after
+                     ``start_o`` (INT_STATUS only)
 1      SYNC_FOUND    The sync mark was found (INT_STATUS only)
 2      SECTOR_DONE   A sector ended after its data count (INT_STATUS only)
 3      MON_DONE      A monitor window completed (INT_STATUS only)
@@ -294,6 +303,10 @@ Bit    Name          Set by
 23     OFS_LIMIT     An active offset came within one sample of the clamp
 24     NO_LOAD       No reader was clean at acquisition, the sector had no load
 =====  ============  ==============================================================
+
+SECTOR_START reads set from the cycle after its event, two cycles after
+``start_o``, and a capture started on it holds the sos beat as its first
+record.
 
 INT_ENABLE has one enable bit at each position of INT_STATUS and resets to
 zero.
@@ -339,8 +352,9 @@ prefetch and takes the new values. A sector start never takes part of a commit.
 Software can request that the next sector loads its coefficients from the
 presets even though its zone is unchanged, by writing ``CMD.PRESET_REQ``. The
 request is held in ``STATUS.PRESET_PENDING`` and is consumed by the next sector
-start. A request that completes on the cycle of a start is kept for the start
-after it.
+start. A request whose write completes on or before the beat on which the
+input stage decides a start (``start_o``) is taken by that start, and one that
+completes later is kept for the next start.
 
 The active configuration carries ``load_preset``, set when any of the following
 holds on the start cycle: the prefetched copy's zone differs from the zone of
@@ -361,7 +375,8 @@ when a reader returns (section 8.9).
 
 The zone table holds 32 entries of 16 words in a single-port RAM. Entry e,
 word w is at byte offset ``0x800 + 64 e + 4 w``. An entry is written through a
-staging buffer, so that a sector start can never see a half-written entry.
+staging buffer, so that a sector start never sees a half-written entry, except
+one whose commit burst a reset cut (section 2.2).
 
 A write to the table stores the word in the staging buffer, sets bit w of
 ``STAGE.STAGE_MASK`` and sets ``STAGE.STAGE_ZONE`` to e. While any word is
@@ -369,7 +384,9 @@ staged, a write to another entry is refused with an error and changes nothing.
 A commit writes every staged word of the entry to the table, and
 ``CMD.DISCARD`` empties the staging buffer without writing. When a write of
 ``CMD`` sets both, the staged words are discarded and the rest of the commit
-proceeds. Unstaged words of the entry keep their table values.
+proceeds. Unstaged words of the entry keep their table values. After a commit
+or a discard, STAGE_MASK reads zero and STAGE_ZONE still reads the last staged
+entry.
 
 A read of the table returns the committed word from the RAM, with reserved bits
 and the fields of an absent reader read as zero. A staged word is not visible
@@ -562,9 +579,14 @@ Zone index change on the cycle of a rise        The start waits, ZONE_LATE (sect
 Snapshot and a coefficient update               Snapshot holds the values before the update
 Master drops ``psel_i`` during a commit burst   The commit completes on cycle c as if the
                                                 write had completed, without ``pready_o``
+Reset during a commit burst                     The burst ends, and its entry is invalid
+                                                and holds new words, then old ones
+                                                (section 2.2)
 Event and a W1C clear of its bit                The bit stays set
 Event and CLEAR_COUNTERS                        The counter becomes one
-Preset request and a sector start               The request is kept for the next start
+Preset request and a sector start               A request completed on or before the beat
+                                                that decides the start is taken by it, a
+                                                later one is kept for the next start
 Dead event and a clear of DEAD[r]               DEAD[r] stays set, the reader stays masked
 Commit of an entry and a start decided on its   The start takes the valid flag of the ready
 completion cycle                                copy, as it takes its fields (section 2.5)
