@@ -35,7 +35,7 @@ mask_i          in    logic [reader]              Reader enabled and not dead
 step_i          in    ofs_t [reader]              Offset step from tracking, 2^-12 sample
 qual_i          in    logic [reader]              Own-track quality at the threshold (6.10.9)
 qual_back_i     in    logic [reader]              Own-track quality at the hand-back level
-qual_known_i    in    logic [reader]              Quality measured since the last preset load
+qual_known_i    in    logic [reader]              Reader has a quality figure (6.10.9)
 qual_better_i   in    logic [reader][reader]      [r][o]: quality of r above that of o
 period_i        in    period_t                    Period in force in timing recovery, Q2.22
 ofs_o           out   ofs_t [reader]              Reader offset d to the skew buffers, Q7.12
@@ -70,11 +70,12 @@ written, ``>>`` and ``>>>`` are floor shifts of unsigned and signed values, and
 ===================================
 
 On cycle 0 the new offset of every reader is formed. With ``cfg_i.load_preset``
-it is the zone delay, d = ``delay[r]`` << 6 (Q6.6 to Q7.12). Otherwise it is the
-offset the reader has now, the value on ``ofs_o`` on cycle 0. The new offsets
-reach ``ofs_o`` on cycle LAT_FE = 5, which is the cycle the sector-start beat
-reaches the skew buffers, so the tail of the previous sector keeps its own
-offsets.
+it is the zone delay, d = min(``delay[r]`` << 6, 52 x 4096) (Q6.6 to Q7.12).
+The Q6.6 field reaches 63.98 samples, so a zone delay above 52 samples is
+loaded as 52 samples. Otherwise it is the offset the reader has now, the value
+on ``ofs_o`` on cycle 0. The new offsets reach ``ofs_o`` on cycle LAT_FE = 5,
+which is the cycle the sector-start beat reaches the skew buffers, so the tail
+of the previous sector keeps its own offsets.
 
 For each reader the integer window shift and its complement are
 
@@ -85,11 +86,13 @@ Neither clamp acts for offsets from -1 to 52 samples, and c is then the
 complement that the skew buffer uses. D and c of the sector are those of the
 offsets formed on cycle 0.
 
-Every offset is clamped to [-2 x 4096, 52 x 4096] wherever it is written. On
-every cycle from cycle L + 12 (section 6.7), the first cycle on which the
-acquired offsets are on ``ofs_o``, up to and including the cycle before the
-next sector start, each offset takes d = clamp(d + ``step_i[r]``), so the step
-on ``step_i`` in cycle t is on ``ofs_o`` in cycle t + 1. No step is added from
+Every offset is clamped to [-2 x 4096, 52 x 4096] wherever it is written,
+the preset load included, so ``ofs_o`` and the OFFSETr registers hold no value
+outside that range. On every cycle from cycle L + 12 (section 6.7), the first
+cycle on which the acquired offsets are on ``ofs_o``, up to and including the
+cycle before the next sector start, each offset takes d = clamp(d +
+``step_i[r]``), so the step on ``step_i`` in cycle t is on ``ofs_o`` in cycle
+t + 1. No step is added from
 the sector-start cycle until cycle L + 12 of that sector, and none after reset
 until the first sector reaches its cycle L + 12. A sector whose estimator finds
 no clean reader still starts the steps on that cycle.
@@ -236,9 +239,13 @@ near the sub-window centres most, so a clean reader gives P / E of about 0.85
 to 0.9 rather than 1.
 
 The periods that end on beat L are left out, because their products could not
-reach the test before cycle L + 4. The table gives the periods in the test,
-counted from the schedule of section 6.3. Every period but the first adds one
-conjugate product.
+reach the test before cycle L + 4. Their end flags are not raised, so no
+product is formed for them. Before beat L at most two periods end on one beat,
+one even and one odd, because a beat holds 8 samples and a period more than 4.
+Below 79% the window ends at bit 105 and its last period (26) is one bit long,
+so on beat L it can end together with periods 24 and 25. The table gives the
+periods in the test, counted from the schedule of section 6.3. Every period but
+the first adds one conjugate product.
 
 ==========================  =======  ====================
 Zone                        L        Periods in the test
@@ -258,11 +265,11 @@ pipeline of the test is given below, for a period that ends on beat b.
 =====  ==============================================================
 Cycle  Action
 =====  ==============================================================
-b + 1  Period index of each lane, its slot and its end and start flags
+b + 1  Period index of each lane, its slot and its start flags, and
+       its end flags for b below L
 b + 2  Short phasor updated in slot m mod 4 with beat b
 b + 3  Product with the phasor before and square formed, one unit for
-       even and one for odd periods, because two periods can end on
-       one beat
+       even and one for odd periods
 b + 4  Both terms added to the test sum, 4 P - 3 E
 =====  ==============================================================
 
@@ -1395,7 +1402,7 @@ step_o            out   ofs_t [reader]                Offset step, s19 in units 
 anchor_o          out   logic [READER_W]              Tracking anchor a
 qual_o            out   logic [reader]                Quality at the qualification level
 qual_back_o       out   logic [reader]                Quality at the hand-back level
-qual_known_o      out   logic [reader]                Quality measured since the last preset load
+qual_known_o      out   logic [reader]                Reader has a quality figure (6.10.9)
 qual_better_o     out   logic [reader][reader]        [r][o]: quality of r strictly above that of o
 resp_o            out   logic [reader][16][16]        R'_r(i) of the last closed block, s16 per lag
 resp_valid_o      out   logic                         Pulse: ``resp_o`` holds a new block
@@ -1460,7 +1467,8 @@ through the acquisition of the next sector. Nothing is written to any offset at
 a handover, so no offset jumps, and the new anchor keeps the offset it has.
 A reader that was in TA during the preamble keeps its offset through
 acquisition, so its offset may be stale, and the flag keeps it from becoming
-the anchor for the rest of the sector.
+the anchor for the rest of the sector. The own-track quality does not use the
+flag (section 6.10.9).
 
 6.10.4 Correlations and blocks
 ------------------------------
@@ -1594,9 +1602,9 @@ each over two stages.
 Cycle          Action
 =============  ================================================================
 D              Beat on ``deep_i`` and ``x_deep_i`` registered with its lane
-               conditions, anchor, reader enables and sector fields. The
-               history of the previous beat is cleared if this is an ``sos``
-               beat
+               conditions, anchor, reader enables, the readers clean over
+               the block and sector fields. The history of the previous
+               beat is cleared if this is an ``sos`` beat
 D + 1          Block counter, history updated, p_r(i) reduced to two
                carry-save rows and registered
 D + 2          p_r(i) completed and added to the accumulators, R'_r(i)
@@ -1729,9 +1737,18 @@ X_r         u26     sum over the contributing lanes of the block of x_r[k]^2
 M_r         u34     m x X_r
 E_r         u35     sum over i = 1 to 14 of R'_r(i)^2
 s_r         u5      max(0, b - 17), with b the bit length of M_r
-W'_r        u17     M_r >> s_r when r is clean on cycle D (section 6.10.3), else 0
+W'_r        u17     M_r >> s_r when r is clean over the block, else 0
 Q'_r        u20     min((E_r x 256) >> s_r, 2^20 - 1)
 ==========  ======  ==============================================================
+
+Reader r is clean over the block when ``mask_i[r]`` was high and ``ta_i[r]``
+low on each of the 64 cycles D - 63 to D. Cycles before the first clock edge
+after reset count as cycles with ``mask_i`` low. The samples of a block's 31
+beats left the front end between about 57 and 19 cycles before cycle D, so the
+window covers them, and a reader that was in TA for a few beats (a beat with
+``adc_i.valid`` low among them) loses only the blocks whose window holds them.
+The flag of section 6.10.3, which lasts to the end of the sector, serves the
+tracking anchor alone.
 
 For a reader whose response and noise are stationary, Q'_r / W'_r is the part
 of its sample power that the bits of its own track explain. Each reader has a
@@ -1748,6 +1765,14 @@ cancels the steps. An ``sos`` beat with ``cfg_i.load_preset`` set clears Q_r,
 W_r and k_r of every reader, so the figures belong to the zone. After reset
 they are zero. Any other ``sos`` beat leaves them, so they are carried across
 the sectors of a zone.
+
+On every cycle on which ``mask_i[r]`` is low, Q_r, W_r and k_r of reader r are
+cleared and no update is made to them on that cycle. A reader that leaves the
+live set, because the zone entry disables it or it is dead, therefore takes no
+part in the comparisons below, and the live readers are compared only with
+each other. A reader that returns starts without a figure and is not
+qualified while another reader has one (section 6.6.1), until a block update
+gives it a new figure.
 
 The outputs on cycle c are formed from Q_r, W_r and k_r as they stand on cycle
 c - 3, by multiplication alone. With A[r][o] = Q_r W_o (u37) for every pair of

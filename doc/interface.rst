@@ -262,8 +262,10 @@ The meaning of each sector-format field (preamble, sync and data lengths, the
 window and the pattern bit order) is given in section 10, and of each freeze
 bit in the section of the loop it holds. The capture registers are described in
 sections 12.4 to 12.7. OFFSETr reads the offset that the alignment estimator
-drives to the skew buffer of reader r on the decode cycle of the read, and the
-OFFSET2 field reads zero in ``urn_tdmr2``. ``STATUS.RD_GATE`` reads read gate
+drives to the skew buffer of reader r on the decode cycle of the read, which
+always lies within the clamp of -2 to 52 samples (section 6.2), also after a
+preset load of a larger zone delay. The OFFSET2 field reads zero in
+``urn_tdmr2``. ``STATUS.RD_GATE`` reads read gate
 as the input registers sampled it, that is ``rd_gate_i`` on the cycle before
 the decode cycle, and ``STATUS.ZONE_READY`` reads the ready flag of the decode
 cycle itself (section 2.6).
