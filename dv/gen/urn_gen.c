@@ -555,6 +555,7 @@ void urn_gen_init(urn_gen_t *g, int num_readers, int seed)
     g->beat = -1;
     for (int r = 0; r < URN_GEN_READERS; r++) {
         g->weight[r][1] = 1.0;
+        g->noise_scale[r] = 1.0;
     }
     g->ctf.order = URN_GEN_CTF_ORDER;
     g->ctf.cutoff = URN_GEN_CTF_CUTOFF;
@@ -576,6 +577,7 @@ void urn_gen_copy_channel(urn_gen_t *dst, const urn_gen_t *src)
     memcpy(dst->drift, src->drift, sizeof(dst->drift));
     memcpy(dst->weight, src->weight, sizeof(dst->weight));
     memcpy(dst->side_preamble, src->side_preamble, sizeof(dst->side_preamble));
+    memcpy(dst->noise_scale, src->noise_scale, sizeof(dst->noise_scale));
     memcpy(dst->reader_pw50, src->reader_pw50, sizeof(dst->reader_pw50));
     dst->ctf.order = src->ctf.order;
     dst->ctf.cutoff = src->ctf.cutoff;
@@ -668,6 +670,12 @@ void urn_gen_set_delay_step(void *vg, int r, int beat, double step)
     urn_gen_t *g = (urn_gen_t *)vg;
     g->step_beat[r] = beat;
     g->step[r] = step;
+}
+
+void urn_gen_set_reader_noise(void *vg, int r, double scale)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    g->noise_scale[r] = scale;
 }
 
 void urn_gen_set_side_preamble(void *vg, int r, double weight)
@@ -916,7 +924,7 @@ void urn_gen_step(void *vg)
                 v = g->amp * urn_gen_reader_value(g, r, x);
             }
             if (g->sigma != 0.0) {
-                v += g->sigma * noise_next(g, r);
+                v += g->sigma * g->noise_scale[r] * noise_next(g, r);
             }
             v += urn_gen_ta_value(g, r, (double)m);
             long q = lround(v);

@@ -84,6 +84,8 @@ void    urn_gen_set_reader(void *g, int r, double delay, double drift,
 void    urn_gen_set_reader_pw50(void *g, int r, double pw50);
 void    urn_gen_set_reader_sir(void *g, int r, double sir_db);
 void    urn_gen_set_delay_step(void *g, int r, int beat, double step);
+/* reader r: its white noise as a multiple of sigma */
+void    urn_gen_set_reader_noise(void *g, int r, double scale);
 /* reader r: an adjacent-track preamble of the given weight in the slot of
  * every sector's lead-in and preamble, at a random phase per sector, and that
  * phase in bits (0 to 4) behind the centre track's preamble */

@@ -115,6 +115,7 @@ typedef struct {
     double            step[URN_GEN_READERS];         /* delay step from step_beat on */
     double            weight[URN_GEN_READERS][3];
     double            side_preamble[URN_GEN_READERS];  /* adjacent-track preamble weight */
+    double            noise_scale[URN_GEN_READERS];    /* of sigma, 1.0 by default */
     int               dead_beat[URN_GEN_READERS];
     int               dead_mode[URN_GEN_READERS];
     int               ta_count;

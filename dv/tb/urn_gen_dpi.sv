@@ -81,6 +81,11 @@ package urn_gen_dpi_pkg;
     input int     beat,
     input real    step
   );
+  import "DPI-C" function void urn_gen_set_reader_noise(
+    input chandle g,
+    input int     r,
+    input real    scale
+  );
   import "DPI-C" function void urn_gen_set_side_preamble(
     input chandle g,
     input int     r,
