@@ -17,11 +17,362 @@ package urn_tests_qual_pkg;
   import urn_tests_ref_pkg::*;
 
   // ===========================================================================
+  // Base: the acquisition flags of one sector
+  // ===========================================================================
+
+  class urn_qual_test extends urn_rel_test;
+    localparam int LoadFlags = (1 << PeriodHeldBit) | (1 << PhaseUnqualBit);
+
+    int flagged;
+
+    function new(urn_env env);
+      super.new(env);
+    endfunction
+
+    // PERIOD_HELD and PHASE_UNQUAL of a sector must both stay clear. Only
+    // those two bits are cleared afterwards, so DEAD keeps its reader masked.
+    task check_load_flags(string where);
+      logic [31:0] v;
+      longint fig[MaxReaders], w[MaxReaders];
+      int bits = read_figures(fig, w);
+      int all = (1 << num_readers) - 1;
+      rd("STICKY", 0, v);
+      notes.push_back($sformatf("%s: STICKY %08h, figures%s, qualified %0b", where, v,
+                                figure_text(fig, w, (bits >> 8) & all), bits & all));
+      if ((v & LoadFlags) != 0) begin
+        flagged++;
+        log.error($sformatf("%s: STICKY %08h, PERIOD_HELD %0b and PHASE_UNQUAL %0b, expected clear",
+                            where, v, v[PeriodHeldBit], v[PhaseUnqualBit]), 1'b1);
+      end
+      wr("STICKY", 0, LoadFlags);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // deadqual: the cleanest reader dies mid-zone, and the noisier live readers
+  // must stay qualified among themselves
+  // ===========================================================================
+
+  class urn_test_deadqual extends urn_qual_test;
+    localparam int  Sectors    = 6;
+    localparam int  Dies       = 2;
+    localparam int  DeathBit   = 1000;
+    localparam int  DataBits   = 1200;
+    localparam int  Best       = 0;
+    localparam int  DeadLevel  = 8;
+    localparam int  DeadBeats  = 16;
+    localparam real BestScale  = 0.2;
+    localparam real Noise      = 3.5;
+
+    real noise;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = DataBits;
+      noise    = Noise;
+      // +URN_NOISE=LSB sets the live readers' noise for a diagnosis
+      void'($value$plusargs("URN_NOISE=%f", noise));
+    endfunction
+
+    virtual task run();
+      int s[Sectors];
+      int all = (1 << num_readers) - 1;
+      int live = all & ~(1 << Best);
+      logic [31:0] v;
+      bring_up(541, 0);
+      clear_sticky();
+
+      sigma = noise;
+      make_channel(542);
+      urn_gen_set_reader_noise(env.gen, Best, BestScale);
+      program_zone_with(1, 1, '{ZF_DEAD_BEATS, ZF_DEAD_LEVEL}, '{DeadBeats, DeadLevel});
+      enter_zone(1);
+      notes.push_back($sformatf("noise %.1f LSB, reader %0d at %.1f of it and dead from data bit %0d of sector %0d",
+                                sigma, Best, BestScale, DeathBit, Dies));
+      // The tail of the sector with the death carries the lost reader until
+      // the dead event and the gain restore, so its bits are not checked.
+      for (int k = 0; k < Sectors; k++) begin
+        s[k] = k == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone);
+        if (k == Dies) begin
+          no_lock();
+        end
+      end
+      urn_gen_set_dead(env.gen, Best, bit_beat(s[Dies], SEC_DATA, DeathBit), GEN_NO_SIGNAL);
+
+      for (int k = 0; k < Sectors; k++) begin
+        longint fig[MaxReaders], w[MaxReaders];
+        int     bits, known, among;
+
+        // The live readers must be within 7/8 of each other at every sector
+        // start after the death, or the sector does not test the rule.
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 4);
+        bits  = read_figures(fig, w);
+        known = (bits >> 8) & all;
+        among = quality_level(fig, w, known, QualThr, QualShift, live);
+        if (k > Dies && (among & live) != live) begin
+          log.error($sformatf("sector %0d: live readers %0b at the qualification level among themselves, expected %0b",
+                              k, among & live, live), 1'b1);
+        end
+
+        wait_beat(sector_end_beat(s[k]) + 16);
+        check_load_flags($sformatf("sector %0d", k));
+        if (k >= Dies) begin
+          expect_bit("STICKY", 0, bit_of(EV_DEAD, Best), 1'b1, $sformatf("DEAD[%0d]", Best));
+        end
+      end
+      wait_beat(sector_end_beat(s[Sectors-1]) + 100);
+      drain();
+      rd("STICKY", 0, v);
+      if ((v & bit_of(EV_NO_SYNC)) != 0) begin
+        log.error($sformatf("STICKY %08h: NO_SYNC set", v));
+      end
+      notes.push_back($sformatf("%0d of %0d sectors with PERIOD_HELD or PHASE_UNQUAL", flagged,
+                                Sectors));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // validlow: single beats with valid low in the acquisition windows of two
+  // sectors, first on every reader but the last, then on the last
+  // ===========================================================================
+
+  class urn_test_validlow extends urn_qual_test;
+    localparam int FirstBeat  = 3;
+    localparam int SecondBeat = 5;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 4096;
+    endfunction
+
+    // valid low on one generator beat of the given readers
+    task valid_low(int beat, int readers);
+      wait_beat(beat - 1);
+      env.head.valid_low_mask = readers;
+      wait_beat(beat);
+      env.head.valid_low_mask = 0;
+    endtask
+
+    virtual task run();
+      int s[2];
+      int last = num_readers - 1;
+      int others = ((1 << num_readers) - 1) & ~(1 << last);
+      logic [31:0] v;
+      bring_up(551, 0);
+      clear_sticky();
+      make_channel(552);
+      program_zone(1, 1);
+      enter_zone(1);
+      s[0] = add_sector(data_len, OutDone);
+      s[1] = add_sector_after(40, data_len, OutDone);
+
+      // sector 0, the zone's first: the last reader alone is clean
+      valid_low(urn_gen_sector_beat(env.gen, s[0], SEC_RISE) + FirstBeat, others);
+      wait_beat(bit_beat(s[0], SEC_END, -160));
+      check_anchor("sector 0 near its end", last, last);
+      wait_beat(sector_end_beat(s[0]) + 16);
+      check_load_flags("sector 0");
+
+      // sector 1: the anchor alone has a beat with valid low
+      valid_low(urn_gen_sector_beat(env.gen, s[1], SEC_RISE) + SecondBeat, 1 << last);
+      wait_beat(sector_end_beat(s[1]) + 16);
+      check_load_flags("sector 1");
+      wait_beat(sector_end_beat(s[1]) + 100);
+      drain();
+      rd("STICKY", 0, v);
+      if ((v & bit_of(EV_NO_SYNC)) != 0) begin
+        log.error($sformatf("STICKY %08h: NO_SYNC set", v));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // ofsclamp: a zone delay above the upper clamp limit, loaded with the preset
+  // ===========================================================================
+
+  class urn_test_ofsclamp extends urn_qual_test;
+    localparam int  Far         = 0;
+    localparam int  ZoneDelay   = 3398;  // Q6.6, 53.09 samples
+    localparam int  ClampOffset = 52 * 4096;
+    localparam real TrueDelay   = 52.0;
+    localparam real Tolerance   = 0.25;
+    localparam int  Reads       = 16;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 4096;
+    endfunction
+
+    // OFFSET0 from the sector start to the load: the old offset until the
+    // new one reaches the skew buffer on cycle LAT_FE, then the clamped one
+    task watch_offset(int s, int old, int reads);
+      logic [31:0] v;
+      int starts = env.sos_cycle.size();
+      wait_beat(urn_gen_sector_beat(env.gen, s, SEC_RISE) - 2);
+      while (env.sos_cycle.size() == starts) begin
+        @(env.tick);
+      end
+      for (int i = 0; i < reads; i++) begin
+        rd("OFFSET", Far, v);
+        if (v != old && v != ClampOffset) begin
+          log.error($sformatf("sector start + %0d cycles: OFFSET%0d %05h, expected %05h or %05h",
+                              env.cycle - env.sos_cycle[starts], Far, v, old, ClampOffset));
+        end
+      end
+      if (v != ClampOffset) begin
+        log.error($sformatf("OFFSET%0d %05h after %0d reads from the sector start, expected %05h",
+                            Far, v, reads, ClampOffset));
+      end
+    endtask
+
+    task check_clamped(string where);
+      logic [31:0] v;
+      rd("OFFSET", Far, v);
+      if (v != ClampOffset) begin
+        log.error($sformatf("%s: OFFSET%0d %05h, expected %05h", where, Far, v, ClampOffset));
+      end
+    endtask
+
+    // Every other reader tracks to the delay that the skew buffer and the
+    // interpolator give the anchor, so that delay is their offset less the
+    // generator's delay difference.
+    task check_applied(string where);
+      real ofs, applied, worst;
+      worst = 0.0;
+      for (int r = 0; r < num_readers; r++) begin
+        if (r == Far) begin
+          continue;
+        end
+        read_offset(r, ofs);
+        applied = ofs - (urn_gen_delay(env.gen, r) - urn_gen_delay(env.gen, Far));
+        notes.push_back($sformatf("%s: reader %0d places reader %0d at %.4f sample", where, r, Far,
+                                  applied));
+        if ((applied - TrueDelay > Tolerance) || (TrueDelay - applied > Tolerance)) begin
+          log.error($sformatf("%s: reader %0d places reader %0d at %.4f sample, expected %.1f",
+                              where, r, Far, applied, TrueDelay), 1'b1);
+        end
+      end
+    endtask
+
+    virtual task run();
+      int s[2];
+      bit found;
+      logic [31:0] old;
+      bring_up(561, 0);
+      rd("OFFSET", Far, old);
+
+      // the generator's reader 0 at the limit, its zone delay above it
+      delay[Far] = TrueDelay;
+      make_channel(562);
+      program_zone(1, 1);
+      urn_prog_zone_field(1, ZF_DELAY, Far, ZoneDelay);
+      urn_prog_zone_write(1);
+      enter_zone(1);
+      s[0] = add_sector(data_len, OutDone);
+      s[1] = add_sector_after(40, data_len, OutDone);
+
+      watch_offset(s[0], old, Reads);
+      wait_sync(s[0], found);
+      check_clamped("sector 0 at sync");
+      check_anchor("sector 0 at sync", Far, Far);
+      wait_beat(bit_beat(s[0], SEC_END, -160));
+      check_clamped("sector 0 near its end");
+      check_applied("sector 0 near its end");
+      wait_beat(bit_beat(s[1], SEC_END, -160));
+      check_clamped("sector 1 near its end");
+      check_applied("sector 1 near its end");
+      run_sectors();
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // corrpair: zones at rates whose last window beat ends two preamble periods
+  // of one parity
+  // ===========================================================================
+
+  class urn_test_corrpair extends urn_qual_test;
+    localparam int Zones = 5;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+    endfunction
+
+    // Periods of the coherence test that end on the last window beat L
+    // (sections 6.3 and 6.4.1), as a mask
+    function longint ends_on_last(longint rate);
+      longint window = longint'(rate >= 'hca3d71 ? 96 : 105) << 24;
+      longint last = (window - 1) / (8 * rate);
+      longint ends = 0;
+      for (int l = 0; l < Lanes; l++) begin
+        longint beta = 8 * last * rate + ((l * (rate >> 12)) << 12);
+        longint next = l < Lanes - 1 ? 8 * last * rate + (((l + 1) * (rate >> 12)) << 12) :
+            8 * (last + 1) * rate;
+        if (beta < window && (next >= window || (next >> 26) != (beta >> 26))) begin
+          ends |= longint'(1) << (beta >> 26);
+        end
+      end
+      return ends;
+    endfunction
+
+    function bit same_parity(longint ends);
+      return $countones(ends & 64'h5555_5555_5555_5555) > 1 ||
+          $countones(ends & 64'haaaa_aaaa_aaaa_aaaa) > 1;
+    endfunction
+
+    virtual task run();
+      real rates[Zones] = '{real'('hc7e0b5) / 16777216.0, 0.657, 0.694, 0.731, 0.776};
+      bring_up(571, 0);
+      for (int z = 0; z < Zones; z++) begin
+        int     s;
+        longint rate, ends;
+        ratio_nominal = rates[z];
+        make_channel(572 + z);
+        program_zone(1 + z, z % 4);
+        rate = urn_prog_zone_value(1 + z, ZF_RATE, 0);
+        ends = ends_on_last(rate);
+        notes.push_back($sformatf("zone %0d: rate %06h, periods ending on beat L %b", 1 + z, rate,
+                                  ends));
+        if (!same_parity(ends)) begin
+          log.error($sformatf("zone %0d: rate %06h ends no two periods of one parity on beat L",
+                              1 + z, rate), 1'b1);
+        end
+        enter_zone(1 + z);
+        s = add_sector(data_len, OutDone);
+        s = add_sector_after(40, data_len, OutDone);
+        wait_beat(sector_end_beat(s) + 200);
+      end
+      drain();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_qual_test_create(string name, urn_env env);
+    urn_test_deadqual t_deadqual;
+    urn_test_validlow t_validlow;
+    urn_test_ofsclamp t_ofsclamp;
+    urn_test_corrpair t_corrpair;
     case (name)
+      "deadqual": begin
+        t_deadqual = new(env);
+        return t_deadqual;
+      end
+      "validlow": begin
+        t_validlow = new(env);
+        return t_validlow;
+      end
+      "ofsclamp": begin
+        t_ofsclamp = new(env);
+        return t_ofsclamp;
+      end
+      "corrpair": begin
+        t_corrpair = new(env);
+        return t_corrpair;
+      end
       default: return null;
     endcase
   endfunction
