@@ -192,7 +192,7 @@ module urn_align
           shift_q[r] <= shift_t'(((OFS_W + 1)'(offset) + 20'sd4095) >>> OFS_FRAC_W);
           comp_q[r]  <= -frac_t'(offset[OFS_FRAC_W-1:0]);
         end
-        ofs_new_q[r] <= offset;
+        ofs_new_q[r] <= over ? OfsMax : offset;
       end
     end
   end
@@ -338,6 +338,8 @@ module urn_align
   weight_t       [      LANES-1:0][SLOTS-1:0] period_weight_q;
   logic          [      SLOTS-1:0]            fresh_q;
   logic          [      SLOTS-1:0]            closed_q;
+  logic          [     EVENTS-1:0]            event_q;
+  logic          [     EVENTS-1:0]            event_now;
   logic                                       prev_odd_q;
   logic                                       prev_in_q;
 
@@ -407,7 +409,9 @@ module urn_align
   // A period starts on a sample whose period differs from the sample before
   // and ends on one whose next sample differs or leaves the window. Neighbouring
   // samples lie less than one period apart, so the lowest bit of the period
-  // index tells them apart.
+  // index tells them apart. No end is flagged on the last window beat, where
+  // the short last period below 79% can end beside two others and the test no
+  // longer takes products.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q    <= '0;
@@ -433,7 +437,7 @@ module urn_align
         if (in_span[l] && starts) begin
           fresh_q[slot] <= 1'b1;
         end
-        if (in_span[l] && (!in_span[l+1] || odd[l+1] != odd[l])) begin
+        if (in_span[l] && !event_q[1] && (!in_span[l+1] || odd[l+1] != odd[l])) begin
           closed_q[slot] <= 1'b1;
         end
       end
@@ -445,9 +449,6 @@ module urn_align
   // ===========================================================================
   // Pipeline strobes: event[t] is high on cycle L + t
   // ===========================================================================
-
-  logic [EVENTS-1:0] event_q;
-  logic [EVENTS-1:0] event_now;
 
   assign event_now = {event_q[EVENTS-1:1], last_beat && !mark_i.sos};
 

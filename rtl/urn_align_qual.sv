@@ -23,6 +23,7 @@ module urn_align_qual
   input  logic                                              live_i,
   input  logic                                              sos_i,
   input  logic                                              load_preset_i,
+  input  logic           [NUM_READERS-1:0]                  mask_i,
   output logic           [NUM_READERS-1:0]                  qual_o,
   output logic           [NUM_READERS-1:0]                  qual_back_o,
   output logic           [NUM_READERS-1:0]                  qual_known_o,
@@ -197,7 +198,7 @@ module urn_align_qual
     end
   end
 
-  // A reader that was not clean at the close gets a zero weight, which the
+  // A reader that was not clean over the block gets a zero weight, which the
   // update skips.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,9 +225,14 @@ module urn_align_qual
       figure_q <= '0;
       weight_q <= '0;
       known_q  <= '0;
-    end else if (quality_live_q && !sos_i) begin
+    end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (wn_q[r][WN_W-1]) begin
+        // a reader outside the live set is measured afresh on its return
+        if (!mask_i[r]) begin
+          figure_q[r] <= '0;
+          weight_q[r] <= '0;
+          known_q[r]  <= 1'b0;
+        end else if (quality_live_q && !sos_i && wn_q[r][WN_W-1]) begin
           logic signed [EN_W+1:0] figure_gap;
           logic signed [WN_W+1:0] weight_gap;
           figure_gap = $signed({2'b00, en_q[r]}) - $signed({2'b00, figure_q[r]});
@@ -354,5 +360,6 @@ module urn_align_qual
   `URN_ASSERT(back_qualified, (qual_back_o & ~qual_o) == '0)
   `URN_ASSERT_KNOWN(qual_known, qual_o)
   `URN_ASSERT_KNOWN(known_known, qual_known_o)
+  `URN_ASSERT(masked_unknown, (known_q & ~$past(mask_i)) == '0)
 
 endmodule

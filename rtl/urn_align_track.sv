@@ -60,6 +60,7 @@ module urn_align_track
   localparam int unsigned SLOPE_N = TRACK_LAGS - 2;  // lags 1 to 14
   localparam int unsigned ISSUE_W = $clog2(SLOPE_N + 1);
   localparam int unsigned ENERGY_W = 35;  // E_r
+  localparam int unsigned QUIET_W = 6;  // 64 cycles that cover a block's samples
   localparam ofs_t STEP_MAX = ofs_t'(255);
   localparam ofs_t STEP_MIN = ofs_t'(-256);
 
@@ -80,12 +81,14 @@ module urn_align_track
   // Clean readers and the tracking anchor
   // ===========================================================================
 
-  logic    [NUM_READERS-1:0] ta_seen_q;
-  logic    [NUM_READERS-1:0] clean;
-  reader_t                   anchor_q;
-  reader_t                   anchor_d;
-  logic                      anchor_clean;
-  logic                      any_ta;
+  logic    [NUM_READERS-1:0]              ta_seen_q;
+  logic    [NUM_READERS-1:0]              clean;
+  logic    [NUM_READERS-1:0][QUIET_W-1:0] quiet_q;
+  logic    [NUM_READERS-1:0]              block_clean;
+  reader_t                                anchor_q;
+  reader_t                                anchor_d;
+  logic                                   anchor_clean;
+  logic                                   any_ta;
 
   // TA since the sector start, the flags and the marker both as at the
   // front-end output
@@ -101,6 +104,28 @@ module urn_align_track
 
   assign clean  = mask_i & ~ta_i & ~ta_seen_q;
   assign any_ta = |(mask_i & ta_i);
+
+  // Cycles in a row live and out of TA, to 63. The quality takes a block from
+  // a reader that stayed so over the 64 cycles up to the close, which hold the
+  // front-end beats of the block's samples, so a short TA costs a few blocks
+  // and not the rest of the sector.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (!mask_i[r] || ta_i[r]) begin
+          quiet_q[r] <= '0;
+        end else if (quiet_q[r] != '1) begin
+          quiet_q[r] <= quiet_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_block_clean
+    assign block_clean[r] = mask_i[r] && !ta_i[r] && quiet_q[r] == '1;
+  end
 
   always_comb begin
     anchor_clean = 1'b0;
@@ -654,7 +679,8 @@ module urn_align_track
     .lane_on_i    (lane_on_q),
     .close_i      (close),
     .sos_beat_i   (sos1_q),
-    .clean_i      (clean),
+    .clean_i      (block_clean),
+    .mask_i       (mask_i),
     .close2_i     (close2),
     .energy_i     (energy_q),
     .live_i       (block_done),

@@ -1018,6 +1018,42 @@ module tb_track;
     $display("preset load: figures cleared, then known %b and qualified %b", known3, qual3);
 
     // -------------------------------------------------------------------------
+    // A TA of one beat costs only the blocks around it, and a masked reader
+    // loses its figure until a block measures it again
+    // -------------------------------------------------------------------------
+
+    cfg.load_preset = 1'b1;
+    new_sector(ALIGN_MU, 1'b0, 0);
+    cfg.load_preset = 1'b0;
+    ta[1] = 1'b1;
+    run(1);
+    ta[1] = 1'b0;
+    run(200);
+    if (!known3[1] || !known2[1]) begin
+      $error("one-beat TA: reader 1 without a figure in the same sector, known %b and %b",
+             known3, known2);
+      errors++;
+    end
+    mask = 3'b011;
+    run(5);
+    if (known3[2] || qual3 != 3'b011) begin
+      $error("masked reader: known %b, qualified %b", known3, qual3);
+      errors++;
+    end
+    mask = 3'b111;
+    run(5);
+    if (known3[2]) begin
+      $error("returning reader: figure known before a block measured it");
+      errors++;
+    end
+    run(200);
+    if (known3 != '1 || qual3 != '1) begin
+      $error("returning reader: after 200 beats known %b, qualified %b", known3, qual3);
+      errors++;
+    end
+    $display("one-beat TA and masked reader: known %b and qualified %b", known3, qual3);
+
+    // -------------------------------------------------------------------------
     // Common shift of every reader: only delays against the anchor count
     // -------------------------------------------------------------------------
 

@@ -35,6 +35,7 @@
 typedef struct {
   int     readers;
   int     ta_flag;                  /* TA since the sector start, bit per reader */
+  int     quiet[READERS];           /* cycles in a row live and out of TA, to 63 */
   int     anchor;
   int     hist[READERS][HIST];      /* oldest first */
   int64_t acc[READERS][LAGS];
@@ -138,6 +139,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   track_t  nx = *t;
   int      nr = t->readers;
   int      clean[READERS] = {0, 0, 0};
+  int      measured[READERS] = {0, 0, 0};
   int      ta_any = 0;
   int      formed[READERS] = {0, 0, 0};
   int      a = t->anchor;
@@ -155,6 +157,9 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     if (on && in_ta) {
       ta_any = 1;
     }
+    /* live and out of TA on each of the 64 cycles up to this one */
+    measured[r] = on && !in_ta && t->quiet[r] == 63;
+    nx.quiet[r] = (!on || in_ta) ? 0 : (t->quiet[r] < 63 ? t->quiet[r] + 1 : 63);
   }
   nx.ta_flag = fe_sos ? ta : (t->ta_flag | ta);
 
@@ -242,7 +247,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
         }
         sc = (e << 8) >> sh;
         nx.qenergy[0][r] = sc >= (1u << FIGURE_BITS) ? (1 << FIGURE_BITS) - 1 : (int64_t)sc;
-        nx.qweight[0][r] = clean[r] ? (int64_t)(ms >> sh) : 0;
+        nx.qweight[0][r] = measured[r] ? (int64_t)(ms >> sh) : 0;
       }
     }
     if (closes) {
@@ -309,10 +314,16 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     memset(nx.figure, 0, sizeof(nx.figure));
     memset(nx.weight, 0, sizeof(nx.weight));
     memset(nx.known, 0, sizeof(nx.known));
-  } else if (!sos && t->qvalid[QUAL_LAT - 1]) {
+  } else {
     for (int r = 0; r < nr; r++) {
       int64_t e = t->qenergy[QUAL_LAT - 1][r], w = t->qweight[QUAL_LAT - 1][r];
-      if (w < (1 << (WEIGHT_BITS - 1))) {
+      if (!((mask >> r) & 1)) {
+        nx.figure[r] = 0;
+        nx.weight[r] = 0;
+        nx.known[r] = 0;
+        continue;
+      }
+      if (sos || !t->qvalid[QUAL_LAT - 1] || w < (1 << (WEIGHT_BITS - 1))) {
         continue;
       }
       if (t->known[r]) {
