@@ -1875,16 +1875,18 @@ The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
 this section on every cycle, and closes the loop in the testbench on a channel
 with a Lorentzian transition response and on one with an erf transition
-response. With seed 1 it passes on 109,094 cycles with 3,136 step cycles. On
-both channels readers with delay errors of +0.3 and -0.25 sample move by -803
-and +930 offset LSBs (erf) and by -988 and +1,011 (Lorentzian) in their first
-400 beats, which
-confirms the negative sign of section 6.10.5, and the delay errors settle
-within 0.0041 sample mean and 0.0062 sample RMS in every run of the test. A
-reader with six times the noise of the others takes the noise shift in 146
-blocks, the other readers in none, and settles within 0.011 sample mean and
-0.015 sample RMS. That reader is ranked below the other two by
-``qual_better_o`` and, with its figure below 7/8 of theirs, is not qualified.
-A preset load clears every figure, and
-200 beats later every reader is measured and qualified again. An ``sos`` beat
-on cycle D + 1, D + 10 or D + 20 cancels the block's step.
+response. With seed 1 it passes on 109,554 cycles with 3,152 step cycles. On
+both channels readers with delay errors of +0.3 and -0.25 sample move by -808
+and +927 offset LSBs (erf) and by -1,040 and +1,015 (Lorentzian) in their
+first 400 beats, which confirms the negative sign of section 6.10.5, and the
+delay errors settle within 0.0043 sample mean and 0.0060 sample RMS in every
+run of the test. A reader with six times the noise of the others takes the
+noise shift in 146 blocks, the other readers in none, and settles within
+0.0095 sample mean and 0.0127 sample RMS. That reader is ranked below the
+other two by ``qual_better_o`` and, with its figure below 7/8 of theirs, is
+not qualified. A preset load clears every figure, and 200 beats later every
+reader is measured and qualified again. After a preset load and a TA of one
+beat on reader 1, that reader has a figure again 200 beats later. A masked
+reader loses its figure, the other two stay qualified, and 200 beats after its
+return it is measured and qualified again. An ``sos`` beat on cycle D + 1,
+D + 10 or D + 20 cancels the block's step.
