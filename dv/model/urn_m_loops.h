@@ -146,6 +146,7 @@ typedef struct {
     int64_t  acc[MAX_READERS][TRACK_LAGS];     /* R_r(i) of the open block */
     uint8_t  count;                            /* data-phase beats of the block */
     uint8_t  ta_seen[MAX_READERS];             /* TA since the sector start */
+    uint8_t  live_run[MAX_READERS];            /* cycles in the mask out of TA, to 63 */
     uint8_t  anchor;                           /* tracking anchor a */
     uint8_t  align_mu;
     uint8_t  freeze;

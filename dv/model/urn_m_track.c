@@ -22,6 +22,7 @@
 #define BACK_THR        30
 #define NEAR_SHIFT      3
 #define BACK_SHIFT      4
+#define LIVE_RUN        63
 
 void urn_m_track_reset(urn_track_t *t)
 {
@@ -160,7 +161,7 @@ void urn_m_track_cycle(urn_model_t *m)
     uint8_t fe_sos = m->p.fe[0].r[LAT_FE - 1].mark.sos;
     uint8_t sos = deep->ctl.mark.sos;
     uint8_t data = deep->ctl.mark.in_sector && m->p.seq.r[2].state == SEQ_DATA;
-    uint8_t clean[MAX_READERS], any_ta = 0;
+    uint8_t clean[MAX_READERS], block_clean[MAX_READERS], any_ta = 0;
     int32_t step[MAX_READERS];
     int64_t seq[MAX_READERS][TRACK_HIST + LANES];
     int64_t prod[MAX_READERS][TRACK_LAGS];
@@ -171,6 +172,7 @@ void urn_m_track_cycle(urn_model_t *m)
     int r, k, i;
 
     memset(clean, 0, sizeof(clean));
+    memset(block_clean, 0, sizeof(block_clean));
     memset(step, 0, sizeof(step));
 
     /* ---- clean readers and the TA flags ---- */
@@ -181,6 +183,12 @@ void urn_m_track_cycle(urn_model_t *m)
             any_ta = 1;
         clean[r] = on && !ta && !pt->ta_seen[r];
         nt->ta_seen[r] = fe_sos ? ta : (uint8_t)(pt->ta_seen[r] | ta);
+
+        /* live and out of TA on this cycle and the 63 before it */
+        block_clean[r] = on && !ta && pt->live_run[r] == LIVE_RUN;
+        nt->live_run[r] = on && !ta ? (uint8_t)(pt->live_run[r] < LIVE_RUN ? pt->live_run[r] + 1
+                                                                            : LIVE_RUN)
+                                    : 0;
     }
 
     /* ---- sequence of the beat and its lag products ---- */
@@ -249,7 +257,8 @@ void urn_m_track_cycle(urn_model_t *m)
         lanes += pt->lanes;
         if (pt->count + 1 == BLOCK_BEATS) {
             block_close(m, nt, (const int64_t (*)[TRACK_LAGS])sum, a, clean, mask, any_ta, step);
-            block_quality(m, &nt->qpend[0], (const int64_t (*)[TRACK_LAGS])sum, power, lanes, clean);
+            block_quality(m, &nt->qpend[0], (const int64_t (*)[TRACK_LAGS])sum, power, lanes,
+                          block_clean);
             memset(nt->acc, 0, sizeof(nt->acc));
             memset(nt->power, 0, sizeof(nt->power));
             nt->lanes = 0;
@@ -275,7 +284,7 @@ void urn_m_track_cycle(urn_model_t *m)
         memset(nt->qpend, 0, sizeof(nt->qpend));
     }
 
-    /* ---- own-track quality, cleared by a preset load ---- */
+    /* ---- own-track quality, cleared by a preset load and outside the mask ---- */
     memcpy(nt->figure_dly[2], pt->figure_dly[1], sizeof(nt->figure_dly[2]));
     memcpy(nt->weight_dly[2], pt->weight_dly[1], sizeof(nt->weight_dly[2]));
     memcpy(nt->known_dly[2], pt->known_dly[1], sizeof(nt->known_dly[2]));
@@ -302,6 +311,13 @@ void urn_m_track_cycle(urn_model_t *m)
                 nt->weight[r] = q->weight[r];
             }
             nt->known[r] = 1;
+        }
+    }
+    for (r = 0; r < m->readers; r++) {
+        if (!((mask >> r) & 1)) {
+            nt->figure[r] = 0;
+            nt->weight[r] = 0;
+            nt->known[r] = 0;
         }
     }
 
