@@ -1551,7 +1551,7 @@ x_r = 0. The anchor's own noise enters P_r through g(i), so it slows every
 reader that follows a noisy anchor. On the standard channel of the top-level
 tests a clean reader seldom takes a noise shift, and with one reader at 0 dB
 signal-to-interference the worst reader-pair error of the ``mixed`` test is
-0.026 bit on urn_tdmr3 and 0.025 bit on urn_tdmr2
+0.026 bit on urn_tdmr3 and 0.022 bit on urn_tdmr2
 (``make test-top-mixed-urn_tdmr3`` and ``make test-top-mixed-urn_tdmr2``).
 
 Reader r is enabled at a block close when all of the following hold, all on
