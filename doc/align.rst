@@ -1849,11 +1849,11 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               49,922
-Registers           8,275
-Slack at 1,739 ps   +5 ps
+Cells               50,295
+Registers           8,293
+Slack at 1,739 ps   +11 ps
 Slack for speed     592 ps, estimated without loads
-Worst path          Product M_r of the lane count and the block power
+Worst path          Stored curvature U_r to 5 U_r of the noise shift
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
