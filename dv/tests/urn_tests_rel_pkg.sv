@@ -1455,9 +1455,12 @@ package urn_tests_rel_pkg;
             log.error($sformatf("%s sector %0d: mask %0b after the start, the entry gives %0b", name,
                                 k, urn_model_probe(env.model, PROBE_MASK), mask));
           end
-          if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != known) begin
-            log.error($sformatf("%s sector %0d: figures cleared by the start of the same zone", name,
-                                k));
+          // The start of the same zone keeps the figures of the readers in
+          // the mask and the masked reader loses its own.
+          if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != (known & mask)) begin
+            log.error($sformatf("%s sector %0d: figures known %0b after the start, expected %0b",
+                                name, k, (urn_model_probe(env.model, PROBE_QUAL) >> 8) & all,
+                                known & mask));
           end
         end
 
