@@ -65,6 +65,7 @@ package urn_tests_qual_pkg;
     localparam real Noise      = 3.5;
 
     real noise;
+    bit  need_sync;  // the sectors after the death must find sync
 
     function new(urn_env env);
       super.new(env);
@@ -78,7 +79,6 @@ package urn_tests_qual_pkg;
       int s[Sectors];
       int all = (1 << num_readers) - 1;
       int live = all & ~(1 << Best);
-      logic [31:0] v;
       bring_up(541, 0);
       clear_sticky();
 
@@ -89,11 +89,13 @@ package urn_tests_qual_pkg;
       enter_zone(1);
       notes.push_back($sformatf("noise %.1f LSB, reader %0d at %.1f of it and dead from data bit %0d of sector %0d",
                                 sigma, Best, BestScale, DeathBit, Dies));
+
       // The tail of the sector with the death carries the lost reader until
       // the dead event and the gain restore, so its bits are not checked.
       for (int k = 0; k < Sectors; k++) begin
-        s[k] = k == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone);
-        if (k == Dies) begin
+        urn_outcome_e result = k <= Dies || need_sync ? OutDone : OutAny;
+        s[k] = k == 0 ? add_sector(data_len, result) : add_sector_after(40, data_len, result);
+        if (k == Dies || (k > Dies && !need_sync)) begin
           no_lock();
         end
       end
@@ -113,6 +115,10 @@ package urn_tests_qual_pkg;
           log.error($sformatf("sector %0d: live readers %0b at the qualification level among themselves, expected %0b",
                               k, among & live, live), 1'b1);
         end
+        if (k > Dies && (bits & live) != live) begin
+          log.error($sformatf("sector %0d: live readers %0b qualified in the model, expected %0b", k,
+                              bits & live, live), 1'b1);
+        end
 
         wait_beat(sector_end_beat(s[k]) + 16);
         check_load_flags($sformatf("sector %0d", k));
@@ -122,13 +128,41 @@ package urn_tests_qual_pkg;
       end
       wait_beat(sector_end_beat(s[Sectors-1]) + 100);
       drain();
-      rd("STICKY", 0, v);
-      if ((v & bit_of(EV_NO_SYNC)) != 0) begin
-        log.error($sformatf("STICKY %08h: NO_SYNC set", v));
-      end
       notes.push_back($sformatf("%0d of %0d sectors with PERIOD_HELD or PHASE_UNQUAL", flagged,
                                 Sectors));
     endtask
+  endclass
+
+  // ===========================================================================
+  // deadlevel: the channel of deadqual, with sync and the output's level
+  // required in every sector after the death
+  // ===========================================================================
+
+  class urn_test_deadlevel extends urn_test_deadqual;
+    localparam real LevelTolerance = 0.10;
+
+    function new(urn_env env);
+      super.new(env);
+      need_sync = 1'b1;
+    endfunction
+
+    // gain against the written bits, against that of the sector before the death
+    virtual function void finish();
+      int  lag, count;
+      real gain, prior;
+      super.finish();
+      void'(sector_mse(Dies - 1, 32, lag, count, prior));
+      for (int k = Dies + 1; k < Sectors; k++) begin
+        void'(sector_mse(k, 32, lag, count, gain));
+        log.info($sformatf("sector %0d: output gain %.3f, %.3f of the sector before the death",
+                           k, gain, prior > 0.0 ? gain / prior : 0.0));
+        if (prior <= 0.0 || gain < (1.0 - LevelTolerance) * prior ||
+            gain > (1.0 + LevelTolerance) * prior) begin
+          log.error($sformatf("sector %0d: output gain %.3f against %.3f before the death, limit %.2f of it",
+                              k, gain, prior, LevelTolerance), 1'b1);
+        end
+      end
+    endfunction
   endclass
 
   // ===========================================================================
@@ -353,6 +387,7 @@ package urn_tests_qual_pkg;
 
   function automatic urn_test urn_qual_test_create(string name, urn_env env);
     urn_test_deadqual t_deadqual;
+    urn_test_deadlevel t_deadlevel;
     urn_test_validlow t_validlow;
     urn_test_ofsclamp t_ofsclamp;
     urn_test_corrpair t_corrpair;
@@ -360,6 +395,10 @@ package urn_tests_qual_pkg;
       "deadqual": begin
         t_deadqual = new(env);
         return t_deadqual;
+      end
+      "deadlevel": begin
+        t_deadlevel = new(env);
+        return t_deadlevel;
       end
       "validlow": begin
         t_validlow = new(env);
