@@ -12,7 +12,7 @@ TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset l
 TOP_TESTS     +=
 
 # gain restore
-TOP_TESTS     +=
+TOP_TESTS     += freezeloss freezemask twoloss restorelevel
 
 # lock, erased-lane level and weak reader
 TOP_TESTS     +=
