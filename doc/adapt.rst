@@ -409,24 +409,48 @@ branch drops out of the sum and the combined gain falls by that share at
 once. The coefficients adapt only in the data of a sector that found sync
 (section 8.5), so a large loss is not adapted away. The engine therefore
 scales the remaining branches by the gain that left, as soon as the live set
-shrinks, and restarts the acquisition steps. The restore is in
+shrinks and adaptation is allowed, and restarts the acquisition steps. A
+reader that returns takes its share back from the others. The restore is in
 ``urn_adapt_restore``.
 
 8.9.1 Start
 -----------
 
 The engine keeps the set L of readers that the coefficients are scaled for.
-While it is idle, L follows ``mask_i`` on every cycle. A restore starts on a
-cycle on which the engine is idle, ``mask_i`` lacks a reader of L, at least
-one reader of L is still in ``mask_i``, the registered ``freeze.coef``
-(section 8.3) is clear and no preset is loaded. On that cycle O = L and
-K = L AND ``mask_i`` are registered, L becomes K, and a count N starts at 0
-on the next cycle and rises by one per cycle. This covers a dead event, which
-removes the reader from ``mask_i`` (sections 2.5 and 3), and a zone entry
-whose ``reader_en`` drops a reader at a sector start without ``load_preset``.
-A preset load on cycle S stops the engine and sets L to ``mask_i``, because
-the zone's presets are made for its own reader set. A loss while the engine
-runs is handled when it returns to idle, since L still holds the reader.
+L changes only on the cycles given in this section. A preset load on cycle S
+stops the engine, sets L to ``mask_i`` and clears every record of section
+8.9.4, because the zone's presets are made for its own reader set. After
+reset L is empty, the engine is idle and no record is held.
+
+The restore and its undo are gated by F, the bit ``glb.freeze.coef`` of
+``cfg_i`` as it stands on the cycle, not by the copy registered on cycle S
+(section 8.3). The register block changes ``cfg_i`` and ``mask_i`` on the
+same cycle at a sector start (section 2.5), so a change of the mask is
+judged with the freeze bit of the sector in which it happened. While F is
+set, L holds. A reader that leaves or returns under the freeze is therefore
+restored or undone on the first cycle on which F is clear, which is the
+start of the first sector whose configuration clears the freeze.
+
+On every cycle on which the engine is idle, F is clear and no preset is
+loaded, the engine takes the first of the actions below whose condition
+holds.
+
+1. Restore: ``mask_i`` lacks a reader of L, and at least one reader of L is
+   in ``mask_i``. O = L and K = L AND ``mask_i`` are registered, L becomes K,
+   and a count N starts at 0 on the next cycle and rises by one per cycle.
+2. Undo: ``mask_i`` holds a reader that L lacks and that has a record
+   (section 8.9.4). The undo starts for the lowest-numbered such reader.
+3. Otherwise L becomes L OR ``mask_i``. A reader that joins without a record
+   is taken into L with no scaling. A reader of L that has left ``mask_i``
+   stays in L while no reader of L is in ``mask_i``, so its loss is restored
+   as soon as one of them is back.
+
+A restore covers a dead event, which removes the reader from ``mask_i``
+(sections 2.5 and 3), and a zone entry whose ``reader_en`` drops a reader at
+a sector start without ``load_preset``. L does not change while the engine
+runs, so a loss or a return in that time is handled when it is idle again.
+Several readers that return together are undone one after the other, each
+undo starting on the cycle after the previous one ends.
 
 8.9.2 Gain of a branch
 ----------------------
@@ -435,23 +459,39 @@ The gain of branch r against the bits is its coefficients correlated with
 the reader's bit response. The offset tracker gives the response of every
 reader at the 16 lags of the FIR span as R'_r(i) on ``resp_i`` with a pulse on
 ``resp_valid_i`` at the end of every block of 31 data beats (section 6.10.1).
-Lag i is the sample that tap i multiplies, so
+Lag i is the sample that tap i multiplies, so the correlation of the branch
+output with the decisions is its taps weighted with the response, up to a
+factor common to every reader.
 
-   g_r = sum over active taps t of c_r[t] x R'_r(t)
+One block holds 100 to 240 bits, too few for a share within a few percent,
+so the engine averages the blocks. For every reader r and lag i it
+keeps the newest block Q_r(i) (s16) and an average U_r(i) (s19). On a cycle
+with ``resp_valid_i`` high and no preset load, from the values before the
+cycle,
 
-is the correlation of the branch output with the decisions, up to a factor
-common to every reader. The engine keeps the responses of the last two
-blocks. On every pulse the older copy takes the newer one and the newer copy
-takes ``resp_i``. The restore reads the older copy, because the last block of
-a reader that dies can already hold beats after its signal was lost (the dead
-test's second death gave a last block with a response near zero). Both
-copies are zero after reset and carry over across sectors and preset loads.
-After reset and before the second block of data no restore changes the
-gain.
+   U_r(i) = U_r(i) + Q_r(i) - (U_r(i) >>> 3)
+
+   Q_r(i) = ``resp_i[r][i]``
+
+U never leaves the s19 range. The restore uses the response
+
+   Rm_r(i) = U_r(i) >>> 3      (s16)
+
+which weights the blocks by 1/8, 7/64, 49/512 and so on, newest first, but
+takes in a block only on the pulse after its own. The last block of a reader
+that dies can already hold beats after its signal was lost (the dead test's
+second death gave a last block with a response near zero), so it is left
+out. A preset load on cycle S clears Q and U, also when a pulse falls on
+that cycle, because the responses of the previous zone do not fit the new
+presets. Both are zero after reset and carry over across sectors without
+``load_preset``. Until the second pulse after a reset or a preset load, U is
+zero and no restore changes the gain.
 
 Let c_r[t] be the accumulator as read on the cycle on which N = floor(t / 4),
 cut to its upper ten bits (A[23:14], floor), and zero outside the branch's
-active window. With R'_r(t) read from the older copy on the same cycle,
+active window. With Rm_r(t) formed from U as it stands on the same cycle,
+
+   g_r = sum over taps t of c_r[t] x Rm_r(t)      (s30)
 
    P_O = sum over r in O of g_r      P_K = sum over r in K of g_r      (s32)
 
@@ -487,16 +527,39 @@ is not pulled back.
 ----------
 
 A reader that returns, for example when software clears its ``STICKY.DEAD``
-bit, still has the coefficients it had when it left, so the scaling of the
-others must be taken back. The engine keeps K and G of its last restore until
-a preset load. When it is idle, ``mask_i`` holds a reader that L lacks, no
-loss starts a restore, ``freeze.coef`` is clear, no preset is loaded and a
-kept restore is held, it undoes that restore. L becomes ``mask_i``, K becomes
-the kept K AND ``mask_i``, P_O is set to 256 and P_K to the kept G, and N
-starts at 8 on the next cycle, so the rules above scale K by floor(65536 / G)
-/ 256 from N = 22 and clear B on N = 29. An undo is not kept for a later
-undo. A reader that joins with no restore held is taken into L with no
-scaling.
+bit, still has the coefficients it had when it left, so it carries the share
+of the level that it carried then. The branches in L must give that share
+back. The engine therefore keeps a record for every reader that a restore
+took out of L. A record holds a valid flag and two s32 values, V_r and W_r.
+On the cycle on which N = 29 of a restore, every reader r in O and not in K
+gets a valid record with
+
+   V_r = P_O - g_r      W_r = P_O
+
+from the sums of section 8.9.2, so V_r / W_r is the part of the level that
+the rest of O carried when r left.
+
+An undo for reader j (section 8.9.1) registers K = L AND ``mask_i``, clears
+the record of j, and adds j to L. P_O is set to V_j and P_K to W_j, and N
+starts at 8 on the next cycle. The rules of sections 8.9.2 and 8.9.3 then
+scale K by G = floor(256 x V_j / W_j), with the same checks, from N = 22, and
+clear B on N = 29. An undo writes no record.
+
+Every return therefore scales L by one minus the share of the returning
+reader, which gives the target's level back after any sequence of losses
+and returns, in any order, as long as the bit responses hold. With three
+equal readers, the loss of reader 0 scales readers 1 and 2 by 3/2 and that of
+reader 1 scales reader 2 by 2, with V / W of 2/3 and 1/2. When reader 1
+returns first, reader 2 is scaled by 1/2, and the return of reader 0 scales
+readers 1 and 2 by 2/3, so each branch carries 1/3 of the level again. In the
+other order, the return of reader 0 scales reader 2 by 2/3 and that of reader
+1 scales readers 0 and 2 by 1/2. The branches then carry 1/6, 1/2 and 1/3
+of the level, and the LMS shares it out again.
+
+An undo leaves the records of the other readers that are still out held. A
+record is cleared only by the undo of its own reader or by a preset load,
+and it is written again when its reader leaves again. A reader in L never
+has a record.
 
 8.9.5 Pipeline
 --------------
@@ -508,9 +571,10 @@ the start.
 N          Work
 =========  ============================================================
 0 to 3     Taps 4N to 4N + 3 of every branch read, cut and windowed,
-           with their lags of the older response copy
-1 to 4     c_r[t] x R'_r(t) of the four taps
+           with their lags of the averaged response
+1 to 4     c_r[t] x Rm_r(t) of the four taps
 2 to 5     Sums over the four taps, per branch
+3 to 6     g_r accumulated per branch
 3 to 6     Sums over the branches of O and of K
 4 to 7     P_O and P_K accumulated
 8          Checks of P_O and P_K, remainder P_O >>> 4, first cycle of an
@@ -522,13 +586,15 @@ N          Work
 24 to 27   Lower product rounded
 25 to 28   Scaled value summed and clamped
 26 to 29   Four taps written
-29         B cleared, centroid reference taken two cycles later
+29         B cleared, records written, centroid reference taken two
+           cycles later
 =========  ============================================================
 
 The restore takes 30 cycles and an undo 22, so a mask changed at a sector
 start is restored before the sync mark. With three readers it holds 12
 multipliers of 10 x 16 bits for the gains and 24 of 12 x 12 bits for the
-scaling, and the division compares 33-bit values.
+scaling, and the division compares 33-bit values. The averages add 48 sums
+of 19 bits, one per reader and lag, which act only on a pulse.
 
 8.9.6 Results
 -------------

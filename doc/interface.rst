@@ -353,8 +353,10 @@ The reader mask seen by the datapath is the active zone's ``reader_en`` with
 every reader whose ``STICKY.DEAD`` bit is set removed. It changes on the cycle
 after a dead event sets the bit and on the cycle after software clears it. When
 the mask loses a reader without a preset load, the adaptation engine scales
-the remaining branches by the share that left, and it takes the scaling back
-when a reader returns (section 8.9).
+the remaining branches by the share that left, and it gives that share back
+when the reader returns. While ``CTRL.FREEZE_COEF`` is set in the active
+configuration, both wait for a sector whose configuration clears it (section
+8.9).
 
 2.6 Zone table
 ==============
