@@ -82,7 +82,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
     uint8_t start = ahead->ctl.mark.sos;
     uint8_t load = start && cfg->load_preset;
     uint8_t scale_write[MAX_READERS][FIR_TAPS];
-    uint8_t join;
+    uint8_t freeze_now = cfg->glb.freeze.coef;
 
     /* ---- sector start, one cycle before the sos beat enters ---- */
     if (start) {
@@ -213,12 +213,6 @@ void urn_m_adapt_cycle(urn_model_t *m)
         a->leak[j] = a->contributes ? urn_round_half_up(dist, TARGET_LEAK) : 0;
     }
 
-    /* readers that join the live set while the restore is idle */
-    join = 0;
-    if (!pa->rescale_busy && !((pa->live_set & ~mask) && (pa->live_set & mask)) &&
-        !pa->freeze_coef && !load)
-        join = mask & ~pa->live_set;
-
     /* taps written by the gain restore this cycle, in place of their updates */
     memset(scale_write, 0, sizeof(scale_write));
     if (pa->rescale_busy && !load && pa->rescale_count >= RESCALE_READ + RESCALE_WRITE &&
@@ -272,11 +266,15 @@ void urn_m_adapt_cycle(urn_model_t *m)
         }
     }
 
-    /* ---- gain restore after a reader leaves ---- */
+    /* ---- gain restore after a reader leaves, gated by the freeze of cfg_i ---- */
     na->live_set = pa->live_set;
+    na->rec_valid = pa->rec_valid;
     if (!pa->rescale_busy) {
         uint8_t keep = pa->live_set & mask;
-        if ((pa->live_set & ~mask) && keep && !pa->freeze_coef) {
+        uint8_t back = mask & ~pa->live_set & pa->rec_valid;
+        if (freeze_now || load) {
+            /* L holds */
+        } else if ((pa->live_set & ~mask) && keep) {
             na->rescale_busy = 1;
             na->rescale_count = 0;
             na->rescale_old = pa->live_set;
@@ -284,32 +282,40 @@ void urn_m_adapt_cycle(urn_model_t *m)
             na->live_set = keep;
             na->gain_all = 0;
             na->gain_keep = 0;
+            memset(na->gain_branch, 0, sizeof(na->gain_branch));
             na->undo = 0;
+        } else if (back) {
+            /* the lowest returning reader with a record gives its share back */
+            int b = 0;
+            while (!((back >> b) & 1))
+                b++;
+            na->rescale_busy = 1;
+            na->rescale_count = RESCALE_GAIN;
+            na->rescale_keep = keep;
+            na->gain_all = pa->rec_v[b];
+            na->gain_keep = pa->rec_w[b];
+            na->undo = 1;
+            na->rec_valid = (uint8_t)(pa->rec_valid & ~(1u << b));
+            na->live_set = (uint8_t)(pa->live_set | (1u << b));
         } else {
-            /* a reader that joins undoes the last restore */
-            if (join && pa->saved_valid) {
-                na->rescale_busy = 1;
-                na->rescale_count = RESCALE_GAIN;
-                na->rescale_keep = pa->saved_keep & mask;
-                na->gain_all = 1 << RESCALE_FRAC;
-                na->gain_keep = pa->saved_scale;
-                na->undo = 1;
-            }
-            na->live_set = mask;
+            na->live_set = pa->live_set | mask;
         }
     } else {
         int c = pa->rescale_count;
 
-        /* gain of the branches against the bits, from the older block */
+        /* gain of the branches against the bits, from the averaged response */
         if (c < RESCALE_READS) {
             na->gain_all = pa->gain_all;
             na->gain_keep = pa->gain_keep;
+            memcpy(na->gain_branch, pa->gain_branch, sizeof(na->gain_branch));
             for (t = c * RESCALE_GROUP; t < (c + 1) * RESCALE_GROUP; t++) {
                 for (r = 0; r < m->readers; r++) {
                     int64_t v;
                     if (t < pa->first[r] || t > pa->last[r])
                         continue;
-                    v = urn_asr(pa->acc[r][t], COEF_ACC_W - COEF_W + 2) * pa->resp[r][t];
+                    v = urn_asr(pa->acc[r][t], COEF_ACC_W - COEF_W + 2) *
+                        urn_asr(pa->resp_u[r][t], 3);
+                    na->gain_branch[r] += v;
                     if ((pa->rescale_old >> r) & 1)
                         na->gain_all += v;
                     if ((pa->rescale_keep >> r) & 1)
@@ -342,23 +348,31 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 na->acc[r][t] = (int32_t)urn_clamp(v, ACC_MIN, ACC_MAX);
             }
 
-        /* acquisition steps again, centroid reference retaken */
+        /* acquisition steps again, centroid reference retaken, and a record
+           of every reader that a restore took out */
         if (c == RESCALE_DONE) {
             na->rescale_busy = 0;
             na->bits = 0;
-            na->saved_valid = !pa->undo;
-            na->saved_keep = pa->rescale_keep;
-            na->saved_scale = pa->scale;
             for (r = 0; r < MAX_READERS; r++)
                 na->mref[r] = moment(na->acc[r], na->first[r], na->last[r]);
+            if (!pa->undo)
+                for (r = 0; r < m->readers; r++)
+                    if (((pa->rescale_old & ~pa->rescale_keep) >> r) & 1) {
+                        na->rec_valid |= (uint8_t)(1u << r);
+                        na->rec_v[r] = pa->gain_all - pa->gain_branch[r];
+                        na->rec_w[r] = pa->gain_all;
+                    }
         }
         na->rescale_count = (uint8_t)(c + 1);
     }
 
-    /* responses of the last two blocks of the offset tracker */
+    /* responses: the newest block and the average of the blocks before it */
     if (m->p.track.resp_valid[TRACK_RESP_LAT - 1]) {
-        memcpy(na->resp, pa->resp_last, sizeof(na->resp));
-        memcpy(na->resp_last, m->p.track.resp_dly[TRACK_RESP_LAT - 1], sizeof(na->resp_last));
+        for (r = 0; r < MAX_READERS; r++)
+            for (t = 0; t < FIR_TAPS; t++) {
+                na->resp_u[r][t] = pa->resp_u[r][t] + pa->resp_q[r][t] - urn_asr(pa->resp_u[r][t], 3);
+                na->resp_q[r][t] = m->p.track.resp_dly[TRACK_RESP_LAT - 1][r][t];
+            }
     }
 
     /* ---- live copies: the accumulators before this edge, or the preset ---- */
@@ -372,8 +386,10 @@ void urn_m_adapt_cycle(urn_model_t *m)
     if (load) {
         na->bits = 0;
         na->rescale_busy = 0;
-        na->saved_valid = 0;
+        na->rec_valid = 0;
         na->live_set = mask;
+        memset(na->resp_q, 0, sizeof(na->resp_q));
+        memset(na->resp_u, 0, sizeof(na->resp_u));
         for (r = 0; r < MAX_READERS; r++) {
             for (t = 0; t < FIR_TAPS; t++)
                 na->acc[r][t] = (int32_t)m->p.regs.active_preset[r][t] * 4096;

@@ -504,12 +504,13 @@ typedef struct {
     int64_t         gain_keep;
     uint16_t        scale;
     int32_t         scale_in[FIR_TAPS][MAX_READERS];   /* accumulators read for scaling */
-    uint8_t         undo;              /* this restore undoes the last one */
-    uint8_t         saved_valid;       /* last restore, undone when a reader joins */
-    uint8_t         saved_keep;
-    uint16_t        saved_scale;
-    int16_t         resp_last[MAX_READERS][FIR_TAPS];   /* R'_r(i) of the last block */
-    int16_t         resp[MAX_READERS][FIR_TAPS];        /* and of the block before */
+    uint8_t         undo;              /* this pass undoes a restore */
+    int64_t         gain_branch[MAX_READERS];           /* g_r of the pass */
+    uint8_t         rec_valid;         /* readers out with a record */
+    int64_t         rec_v[MAX_READERS];
+    int64_t         rec_w[MAX_READERS];
+    int16_t         resp_q[MAX_READERS][FIR_TAPS];      /* Q_r(i), newest block */
+    int32_t         resp_u[MAX_READERS][FIR_TAPS];      /* U_r(i), average */
 } urn_adapt_t;
 
 /* ============================================================================

@@ -41,14 +41,19 @@ package urn_tests_gain_pkg;
   // ===========================================================================
 
   class urn_gain_test extends urn_rel_test;
-    real ref_err_sum;  // linear error of the reference spans, main tap 1
-    int  ref_spans;
-    int  judged;
-    int  measured;
-    real loss_db[int];  // MMSE loss of the zone's channel by readers out
-    real gain_low;
-    real gain_high;
-    real err_worst;
+    // sectors to judge once the stream is complete, each with its
+    // reference sector, the solver's loss for its readers out and the level
+    int    judge_sector[$];
+    int    judge_ref[$];
+    real   judge_loss[$];
+    real   judge_level[$];
+    string judge_what[$];
+    int    judged;
+    int    measured;
+    real   loss_db[int];  // MMSE loss of the zone's channel by readers out
+    real   gain_low;
+    real   gain_high;
+    real   err_worst;
 
     function new(urn_env env);
       super.new(env);
@@ -67,14 +72,15 @@ package urn_tests_gain_pkg;
     // Least-squares gain of data samples first to last - 1 of sector i
     // against the solver's target on the written bits, at the shift that
     // puts the first data sample on the first data bit. The error is taken
-    // against the target at its own level, as the detector sees it, in dB
-    // of the main tap. Returns the number of samples, zero without sync.
-    function int span_fit(int i, int first, int last, output real gain, output real err_db);
+    // against the target at the level lev, as the detector sees it, in dB of
+    // the main tap. Returns the number of samples, zero without sync.
+    function int span_fit(int i, int first, int last, real lev, output real gain,
+                          output real err_db);
       urn_sector_rec_t rec;
       urn_plan_t       p;
       longint          data_bit;
       int              d0, n;
-      real             oy, yy, ee, lev;
+      real             oy, yy, ee;
       gain   = 0.0;
       err_db = 999.0;
       if (i >= env.sb.sectors.size() || i >= plan.size() || plan[i].gen == null) begin
@@ -87,7 +93,6 @@ package urn_tests_gain_pkg;
       end
       d0       = rec.data_first - rec.first_sample;
       data_bit = urn_gen_sector_bit(p.gen, p.sector, SEC_DATA);
-      lev      = level();
       oy       = 0.0;
       yy       = 0.0;
       ee       = 0.0;
@@ -108,59 +113,87 @@ package urn_tests_gain_pkg;
       return n;
     endfunction
 
-    // first and last spans of a sector with every reader, as the reference
-    function void take_reference(int i);
-      real gain, err_db;
-      int  spans[2][2] = '{'{0, HeadBits}, '{data_len - TailBits, data_len}};
-      foreach (spans[j]) begin
-        if (span_fit(i, spans[j][0], spans[j][1], gain, err_db) == 0) begin
-          log.error($sformatf("reference sector %0d: no sync, so no reference", i), 1'b1);
-          continue;
-        end
-        ref_err_sum += $pow(10.0, err_db / 10.0);
-        ref_spans++;
-        notes.push_back($sformatf("reference sector %0d, bits %0d to %0d: gain %.3f of the target's level, error %.2f dB",
-                                  i, spans[j][0], spans[j][1], gain / level(), err_db));
-      end
-    endfunction
-
-    function real reference_db();
-      return ref_spans == 0 ? 999.0 : 10.0 * $log10(ref_err_sum / ref_spans);
-    endfunction
-
-    // first and last spans of a sector after an event against the limits,
-    // with the readers of gone out of the sector
-    function void judge(int i, int gone, string what);
-      real gain, err_db, ratio_to_level, limit;
-      int  spans[2][2] = '{'{0, HeadBits}, '{data_len - TailBits, data_len}};
-      if (ref_spans == 0 || !loss_db.exists(gone)) begin
-        log.error($sformatf("%s: sector %0d judged with no reference", what, i), 1'b1);
+    // A sector after an event, judged against reference sector ref_sector
+    // with every reader, with the readers of gone out of the sector
+    function void judge(int i, int ref_sector, int gone, string what);
+      if (!loss_db.exists(gone)) begin
+        log.error($sformatf("%s: no solver's loss for readers %0b", what, gone), 1'b1);
         return;
       end
-      limit = reference_db() + loss_db[gone] + ErrMargin;
+      judge_sector.push_back(i);
+      judge_ref.push_back(ref_sector);
+      judge_loss.push_back(loss_db[gone]);
+      judge_level.push_back(level());
+      judge_what.push_back(what);
+    endfunction
+
+    // mean error of the two spans of a reference sector
+    function bit reference(int i, real lev, output real err_db);
+      real gain, span_db, sum;
+      int  spans[2][2] = '{'{0, HeadBits}, '{data_len - TailBits, data_len}};
+      sum = 0.0;
       foreach (spans[j]) begin
-        judged++;
-        if (span_fit(i, spans[j][0], spans[j][1], gain, err_db) == 0) begin
-          log.error($sformatf("%s: sector %0d has no sync, so its gain cannot be taken", what, i),
-                    1'b1);
+        if (span_fit(i, spans[j][0], spans[j][1], lev, gain, span_db) != spans[j][1] - spans[j][0])
+        begin
+          log.error($sformatf("reference sector %0d: bits %0d to %0d not on the stream", i,
+                              spans[j][0], spans[j][1]), 1'b1);
+          return 1'b0;
+        end
+        sum += $pow(10.0, span_db / 10.0);
+        log.info($sformatf("reference sector %0d, bits %0d to %0d: gain %.3f of the target's level, error %.2f dB",
+                           i, spans[j][0], spans[j][1], gain / lev, span_db));
+      end
+      err_db = 10.0 * $log10(sum / 2.0);
+      return 1'b1;
+    endfunction
+
+    // first and last spans of every sector to judge against the limits
+    function void judge_all();
+      int last_ref = -1;
+      real ref_db;
+      bit  ref_ok;
+      foreach (judge_sector[q]) begin
+        real   gain, err_db, ratio_to_level, limit, lev;
+        int    i = judge_sector[q];
+        string what = judge_what[q];
+        int    spans[2][2] = '{'{0, HeadBits}, '{data_len - TailBits, data_len}};
+        lev = judge_level[q];
+        if (judge_ref[q] != last_ref) begin
+          ref_ok   = reference(judge_ref[q], lev, ref_db);
+          last_ref = judge_ref[q];
+        end
+        if (!ref_ok) begin
+          log.error($sformatf("%s: sector %0d has no reference", what, i), 1'b1);
           continue;
         end
-        measured++;
-        ratio_to_level = gain / level();
-        gain_low  = ratio_to_level < gain_low ? ratio_to_level : gain_low;
-        gain_high = ratio_to_level > gain_high ? ratio_to_level : gain_high;
-        err_worst = err_db - limit > err_worst ? err_db - limit : err_worst;
-        notes.push_back($sformatf("%s: sector %0d, bits %0d to %0d: gain %.3f of the target's level, error %.2f dB (reference %.2f dB, solver's loss %.2f dB)",
-                                  what, i, spans[j][0], spans[j][1], ratio_to_level, err_db,
-                                  reference_db(), loss_db[gone]));
-        if (ratio_to_level < 1.0 - GainTol || ratio_to_level > 1.0 + GainTol) begin
-          log.error($sformatf("%s: sector %0d, bits %0d to %0d: gain %.3f of the target's level, outside 1 +- %.2f",
-                              what, i, spans[j][0], spans[j][1], ratio_to_level, GainTol), 1'b1);
-        end
-        if (j == 1 && err_db > limit) begin
-          log.error($sformatf("%s: sector %0d, bits %0d to %0d: error %.2f dB above the limit of %.2f dB (reference %.2f dB, solver's loss %.2f dB)",
-                              what, i, spans[j][0], spans[j][1], err_db, limit,
-                              reference_db(), loss_db[gone]), 1'b1);
+        limit = ref_db + judge_loss[q] + ErrMargin;
+        foreach (spans[j]) begin
+          judged++;
+          if (span_fit(i, spans[j][0], spans[j][1], lev, gain, err_db) != spans[j][1] - spans[j][0])
+          begin
+            log.error($sformatf("%s: sector %0d, bits %0d to %0d not on the stream, so the gain cannot be taken",
+                                what, i, spans[j][0], spans[j][1]), 1'b1);
+            continue;
+          end
+          measured++;
+          ratio_to_level = gain / lev;
+          gain_low  = ratio_to_level < gain_low ? ratio_to_level : gain_low;
+          gain_high = ratio_to_level > gain_high ? ratio_to_level : gain_high;
+          if (j == 1) begin
+            err_worst = err_db - limit > err_worst ? err_db - limit : err_worst;
+          end
+          log.info($sformatf("%s: sector %0d, bits %0d to %0d: gain %.3f of the target's level, error %.2f dB (reference %.2f dB, solver's loss %.2f dB)",
+                             what, i, spans[j][0], spans[j][1], ratio_to_level, err_db, ref_db,
+                             judge_loss[q]));
+          if (ratio_to_level < 1.0 - GainTol || ratio_to_level > 1.0 + GainTol) begin
+            log.error($sformatf("%s: sector %0d, bits %0d to %0d: gain %.3f of the target's level, outside 1 +- %.2f",
+                                what, i, spans[j][0], spans[j][1], ratio_to_level, GainTol), 1'b1);
+          end
+          if (j == 1 && err_db > limit) begin
+            log.error($sformatf("%s: sector %0d, bits %0d to %0d: error %.2f dB above the limit of %.2f dB (reference %.2f dB, solver's loss %.2f dB)",
+                                what, i, spans[j][0], spans[j][1], err_db, limit, ref_db,
+                                judge_loss[q]), 1'b1);
+          end
         end
       end
     endfunction
@@ -215,15 +248,18 @@ package urn_tests_gain_pkg;
       end
     endtask
 
+    // The spans are judged after the final check, which takes the last
+    // beats of a stream judged on the model.
     virtual function void finish();
       super.finish();
+      judge_all();
       if (judged == 0) begin
         log.error("no span was judged", 1'b1);
       end else if (measured != 0) begin
-        log.info($sformatf("%0d spans judged, %0d with sync: gain %.3f to %.3f of the target's level, error up to %.2f dB against its limit",
+        log.info($sformatf("%0d spans judged, %0d on the stream: gain %.3f to %.3f of the target's level, last-span error %.2f dB from its limit at worst",
                            judged, measured, gain_low, gain_high, err_worst));
       end else begin
-        log.info($sformatf("%0d spans judged, none with sync", judged));
+        log.info($sformatf("%0d spans judged, none on the stream", judged));
       end
     endfunction
   endclass
@@ -273,9 +309,8 @@ package urn_tests_gain_pkg;
       drain();
       expect_mask("at the end", all & ~(1 << last));
 
-      take_reference(1);
       for (int k = 3; k < 3 + After; k++) begin
-        judge(k, 1 << last, $sformatf("reader %0d dead, freeze lifted", last));
+        judge(k, 1, 1 << last, $sformatf("reader %0d dead, freeze lifted", last));
       end
     endtask
   endclass
@@ -315,9 +350,8 @@ package urn_tests_gain_pkg;
       run_sectors();
       drain();
 
-      take_reference(1);
       for (int k = 3; k < 3 + After; k++) begin
-        judge(k, 1 << Dropped, $sformatf("reader %0d dropped with the freeze lifted", Dropped));
+        judge(k, 1, 1 << Dropped, $sformatf("reader %0d dropped with the freeze lifted", Dropped));
       end
     endtask
   endclass
@@ -362,9 +396,8 @@ package urn_tests_gain_pkg;
       run_sectors();
       drain();
 
-      take_reference(1);
       for (int k = 3; k < 3 + After; k++) begin
-        judge(k, 0, "both readers back");
+        judge(k, 1, 0, "both readers back");
       end
     endtask
 
@@ -399,10 +432,9 @@ package urn_tests_gain_pkg;
       run_sectors();
       drain();
 
-      take_reference(1);
-      judge(3, 1, "reader 1 back alone");
+      judge(3, 1, 1, "reader 1 back alone");
       for (int k = 4; k < 4 + After; k++) begin
-        judge(k, 0, "both readers back");
+        judge(k, 1, 0, "both readers back");
       end
     endtask
 
@@ -463,13 +495,10 @@ package urn_tests_gain_pkg;
         wait_beat(sector_end_beat(s[1+2*Leaves]) + 100);
         drain();
 
-        ref_err_sum = 0.0;
-        ref_spans   = 0;
-        take_reference(first + 1);
         for (int e = 0; e < Leaves; e++) begin
-          judge(first + 2 * e + 2, 1 << gone[e], $sformatf("zone %0d at %.2f, reader %0d out",
+          judge(first + 2 * e + 2, first + 1, 1 << gone[e], $sformatf("zone %0d at %.2f, reader %0d out",
                                                            1 + z, rates[z], gone[e]));
-          judge(first + 2 * e + 3, 0, $sformatf("zone %0d at %.2f, reader %0d back", 1 + z,
+          judge(first + 2 * e + 3, first + 1, 0, $sformatf("zone %0d at %.2f, reader %0d back", 1 + z,
                                                 rates[z], gone[e]));
         end
       end
