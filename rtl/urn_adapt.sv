@@ -321,7 +321,7 @@ module urn_adapt
     .rst_ni       (rst_ni),
     .mask_i       (mask_i),
     .load_i       (load),
-    .freeze_coef_i(freeze_coef_q),
+    .freeze_coef_i(cfg_i.glb.freeze.coef),
     .tap_en_i     (tap_en_q),
     .acc_i        ($unsigned(coef_acc_q)),
     .resp_i       (resp_i),

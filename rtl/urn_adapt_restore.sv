@@ -40,6 +40,8 @@ module urn_adapt_restore
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned LOW_W = ACC_FRAC_W + SCALE_W;
   localparam int unsigned HIGH_W = COEF_W + SCALE_W + 1;
+  localparam int unsigned AVG_SHIFT = 3;
+  localparam int unsigned AVG_W = TRACK_RESP_W + AVG_SHIFT;
 
   typedef logic signed [COEF_ACC_W-1:0] coef_acc_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -52,11 +54,14 @@ module urn_adapt_restore
   typedef logic [LOW_W-1:0] low_t;
   typedef logic [LOW_W-SCALE_FRAC-1:0] low_round_t;
   typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [AVG_W-1:0] avg_t;
 
   localparam scaled_t ScaledMax = scaled_t'((1 << (COEF_ACC_W - 1)) - 1);
   localparam scaled_t ScaledMin = scaled_t'(-(1 << (COEF_ACC_W - 1)));
   localparam scale_t ScaleOne = scale_t'(1 << SCALE_FRAC);
   localparam scale_t ScaleMax = '1;
+  localparam count_t BranchFirst = count_t'(3);
+  localparam count_t BranchDone = count_t'(7);
   localparam count_t GainFirst = count_t'(4);
   localparam count_t GainDone = count_t'(8);
   localparam count_t ScaleRead = count_t'(22);
@@ -73,23 +78,33 @@ module urn_adapt_restore
   logic                     busy_q;
   count_t                   count_q;
   logic                     undo_q;
-  logic                     saved_valid_q;
-  logic   [NUM_READERS-1:0] saved_keep_q;
-  scale_t                   saved_scale_q;
+  logic   [NUM_READERS-1:0] record_valid_q;
+  gain_t  [NUM_READERS-1:0] record_num_q;
+  gain_t  [NUM_READERS-1:0] record_den_q;
+  gain_t  [NUM_READERS-1:0] branch_gain_q;
+  gain_t                    gain_all_q;
+  gain_t                    gain_keep_q;
   scale_t                   scale_q;
+  logic                     loss;
+  logic   [NUM_READERS-1:0] join_record;
+  logic   [NUM_READERS-1:0] undo_pick;
   logic                     restore_start;
   logic                     undo_start;
 
-  assign restore_start = !busy_q && |(live_set_q & ~mask_i) && |(live_set_q & mask_i)
-                         && !freeze_coef_i;
+  // The freeze bit comes from the active configuration, which changes on the
+  // same cycle as the mask at a sector start. The copy registered on the
+  // start cycle would judge a mask change with the previous sector's freeze.
+  assign loss          = |(live_set_q & ~mask_i) && |(live_set_q & mask_i);
+  assign restore_start = !busy_q && loss && !freeze_coef_i;
   // A preset load takes precedence where the write and the done flag are
   // used, so neither carries a term for it. That keeps the load, with its
   // fanout into every accumulator, off the outputs of this unit.
-  assign done_o = busy_q && (count_q == ScaleDone);
+  assign done_o        = busy_q && (count_q == ScaleDone);
 
-  // a reader that joins undoes the last restore
-  assign undo_start = !busy_q && !restore_start && !freeze_coef_i && !load_i && saved_valid_q
-                      && |(mask_i & ~live_set_q);
+  // a returning reader with a record, the lowest first
+  assign join_record = mask_i & ~live_set_q & record_valid_q;
+  assign undo_pick   = join_record & (~join_record + NUM_READERS'(1));
+  assign undo_start  = !busy_q && !loss && !freeze_coef_i && !load_i && |join_record;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,8 +125,8 @@ module urn_adapt_restore
       count_q    <= '0;
       undo_q     <= 1'b0;
     end else if (undo_start) begin
-      live_set_q <= mask_i;
-      keep_set_q <= saved_keep_q & mask_i;
+      live_set_q <= live_set_q | undo_pick;
+      keep_set_q <= live_set_q & mask_i;
       busy_q     <= 1'b1;
       count_q    <= GainDone;
       undo_q     <= 1'b1;
@@ -120,46 +135,57 @@ module urn_adapt_restore
       if (count_q == ScaleDone) begin
         busy_q <= 1'b0;
       end
-    end else begin
-      live_set_q <= mask_i;
+    end else if (!freeze_coef_i) begin
+      live_set_q <= live_set_q | mask_i;
     end
   end
 
-  // last restore, kept until a preset load
+  // share of the level that the rest carried when each reader left
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      saved_valid_q <= 1'b0;
-      saved_keep_q  <= '0;
-      saved_scale_q <= '0;
+      record_valid_q <= '0;
+      record_num_q   <= '0;
+      record_den_q   <= '0;
     end else if (load_i) begin
-      saved_valid_q <= 1'b0;
-    end else if (done_o) begin
-      saved_valid_q <= !undo_q;
-      saved_keep_q  <= keep_set_q;
-      saved_scale_q <= scale_q;
+      record_valid_q <= '0;
+    end else if (undo_start) begin
+      record_valid_q <= record_valid_q & ~undo_pick;
+    end else if (done_o && !undo_q) begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        if (old_set_q[r] && !keep_set_q[r]) begin
+          record_valid_q[r] <= 1'b1;
+          record_num_q[r]   <= gain_all_q - branch_gain_q[r];
+          record_den_q[r]   <= gain_all_q;
+        end
+      end
     end
   end
 
   // ===========================================================================
-  // Bit responses of the last two blocks
+  // Bit responses averaged over the blocks
   // ===========================================================================
 
-  // The share is read from the older block, because the last block of a
-  // reader that dies can already hold the beats after its signal was lost.
+  // A block enters the average only on the pulse after its own, because the
+  // last block of a reader that dies can already hold the beats after its
+  // signal was lost.
   resp_t [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_last_q;
-  resp_t [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_q;
+  avg_t  [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_avg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_last_q <= '0;
-      resp_q      <= '0;
+      resp_avg_q  <= '0;
+    end else if (load_i) begin
+      resp_last_q <= '0;
+      resp_avg_q  <= '0;
     end else if (resp_valid_i) begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
           resp_last_q[r][lag] <= $signed(resp_i[r][lag]);
+          resp_avg_q[r][lag] <= resp_avg_q[r][lag] + avg_t'(resp_last_q[r][lag])
+            - (resp_avg_q[r][lag] >>> AVG_SHIFT);
         end
       end
-      resp_q <= resp_last_q;
     end
   end
 
@@ -174,13 +200,19 @@ module urn_adapt_restore
   gain_t [NUM_READERS-1:0]            branch_q;
   gain_t                              group_all_q;
   gain_t                              group_keep_q;
-  gain_t                              gain_all_q;
-  gain_t                              gain_keep_q;
   gain_t [NUM_READERS-1:0]            branch;
   gain_t                              group_all;
   gain_t                              group_keep;
+  gain_t                              record_num;
+  gain_t                              record_den;
 
   always_comb begin
+    record_num = '0;
+    record_den = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      record_num = record_num | (undo_pick[r] ? record_num_q[r] : '0);
+      record_den = record_den | (undo_pick[r] ? record_den_q[r] : '0);
+    end
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       branch[r] = '0;
       for (int unsigned k = 0; k < GROUP; k++) begin
@@ -201,21 +233,22 @@ module urn_adapt_restore
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_q       <= '0;
-      resp_part_q  <= '0;
-      prod_q       <= '0;
-      branch_q     <= '0;
-      group_all_q  <= '0;
-      group_keep_q <= '0;
-      gain_all_q   <= '0;
-      gain_keep_q  <= '0;
+      part_q        <= '0;
+      resp_part_q   <= '0;
+      prod_q        <= '0;
+      branch_q      <= '0;
+      branch_gain_q <= '0;
+      group_all_q   <= '0;
+      group_keep_q  <= '0;
+      gain_all_q    <= '0;
+      gain_keep_q   <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned k = 0; k < GROUP; k++) begin
           logic [3:0] t;
           t = {count_q[1:0], 2'(k)};
           part_q[r][k] <= tap_en_i[r][t] ? part_t'(acc_i[r][t][COEF_ACC_W-1-:PART_W]) : part_t'(0);
-          resp_part_q[r][k] <= resp_q[r][t];
+          resp_part_q[r][k] <= resp_t'(resp_avg_q[r][t] >>> AVG_SHIFT);
           prod_q[r][k] <= prod_t'(part_q[r][k]) * prod_t'(resp_part_q[r][k]);
         end
       end
@@ -226,11 +259,18 @@ module urn_adapt_restore
         gain_all_q  <= '0;
         gain_keep_q <= '0;
       end else if (undo_start) begin
-        gain_all_q  <= gain_t'(ScaleOne);
-        gain_keep_q <= gain_t'(saved_scale_q);
+        gain_all_q  <= record_num;
+        gain_keep_q <= record_den;
       end else if (busy_q && count_q >= GainFirst && count_q < GainDone) begin
         gain_all_q  <= gain_all_q + group_all_q;
         gain_keep_q <= gain_keep_q + group_keep_q;
+      end
+      if (restore_start) begin
+        branch_gain_q <= '0;
+      end else if (busy_q && count_q >= BranchFirst && count_q < BranchDone) begin
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          branch_gain_q[r] <= branch_gain_q[r] + branch_q[r];
+        end
       end
     end
   end
@@ -358,6 +398,8 @@ module urn_adapt_restore
 
   `URN_COVER(gain_restore_c, done_o && !undo_q)
   `URN_COVER(gain_undo_c, done_o && undo_q)
+  `URN_COVER(gain_undo_held_c, done_o && undo_q && |record_valid_q)
+  `URN_ASSERT(record_out_of_live_a, !(|(live_set_q & record_valid_q)))
   `URN_STATIC_ASSERT(group_taps_a, GROUP * 4 == FIR_TAPS)
 
 endmodule

@@ -79,10 +79,11 @@ static int64_t corr[READERS][TAPS];
 
 /* gain restore after a reader leaves */
 static int live_set, old_set, keep_set, busy, count, ref_take[2];
-static int undo, saved_valid, saved_keep, saved_scale;
+static int undo, record_valid;
+static int64_t record_num[READERS], record_den[READERS], branch_gain[READERS];
 static int64_t gain_all, gain_keep, scale;
 static int64_t scale_in[TAPS][READERS];
-static int64_t resp_last[READERS][TAPS], resp[READERS][TAPS];
+static int64_t resp_last[READERS][TAPS], resp_avg[READERS][TAPS];
 
 /* registered outputs */
 static int out_err[LANES], out_sample[LANES], out_erase[LANES];
@@ -132,12 +133,15 @@ void adapt_model_reset(void)
     memset(moment_diff, 0, sizeof(moment_diff));
     memset(corr, 0, sizeof(corr));
     live_set = old_set = keep_set = busy = count = 0;
-    undo = saved_valid = saved_keep = saved_scale = 0;
+    undo = record_valid = 0;
+    memset(record_num, 0, sizeof(record_num));
+    memset(record_den, 0, sizeof(record_den));
+    memset(branch_gain, 0, sizeof(branch_gain));
     ref_take[0] = ref_take[1] = 0;
     gain_all = gain_keep = scale = 0;
     memset(scale_in, 0, sizeof(scale_in));
     memset(resp_last, 0, sizeof(resp_last));
-    memset(resp, 0, sizeof(resp));
+    memset(resp_avg, 0, sizeof(resp_avg));
     memset(out_err, 0, sizeof(out_err));
     memset(out_sample, 0, sizeof(out_sample));
     memset(out_erase, 0, sizeof(out_erase));
@@ -335,32 +339,44 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     int scale_wr[READERS][TAPS], done = 0;
     memset(scale_wr, 0, sizeof(scale_wr));
     if (!busy) {
-        if ((live_set & ~mask) && (live_set & mask) && !freeze_coef) {
+        /* the freeze bit of the active configuration, not the registered one */
+        int loss = (live_set & ~mask) && (live_set & mask);
+        int join = mask & ~live_set & record_valid;
+        if (fcoef) {
+            /* the live set holds under the freeze */
+        } else if (loss) {
             busy = 1;
             count = 0;
             old_set = live_set;
             keep_set = live_set & mask;
             live_set = keep_set;
             gain_all = gain_keep = 0;
+            memset(branch_gain, 0, sizeof(branch_gain));
             undo = 0;
-        } else {
-            /* a reader that joins undoes the last restore */
-            if ((mask & ~live_set) && saved_valid && !freeze_coef && !load) {
-                busy = 1;
-                count = 8;
-                keep_set = saved_keep & mask;
-                gain_all = 256;
-                gain_keep = saved_scale;
-                undo = 1;
+        } else if (join && !load) {
+            /* a returning reader with a record, the lowest first */
+            int j = 0;
+            while (!((join >> j) & 1)) {
+                j++;
             }
-            live_set = mask;
+            busy = 1;
+            count = 8;
+            keep_set = live_set & mask;
+            live_set |= 1 << j;
+            record_valid &= ~(1 << j);
+            gain_all = record_num[j];
+            gain_keep = record_den[j];
+            undo = 1;
+        } else {
+            live_set |= mask;
         }
     } else {
         for (int t = 4 * count; count < 4 && t < 4 * count + 4; t++) {
             for (int r = 0; r < READERS; r++) {
-                int64_t v = tap_en[r][t] ? asr(acc[r][t], 14) * resp[r][t] : 0;
+                int64_t v = tap_en[r][t] ? asr(acc[r][t], 14) * asr(resp_avg[r][t], 3) : 0;
                 gain_all += ((old_set >> r) & 1) ? v : 0;
                 gain_keep += ((keep_set >> r) & 1) ? v : 0;
+                branch_gain[r] += v;
             }
         }
         if (count == 21) {
@@ -384,27 +400,32 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
             }
         }
         done = count == 29 && !load;
-        if (done) {
-            saved_valid = !undo;
-            saved_keep = keep_set;
-            saved_scale = (int)scale;
+        for (int r = 0; done && !undo && r < READERS; r++) {
+            if (((old_set & ~keep_set) >> r) & 1) {
+                record_valid |= 1 << r;
+                record_num[r] = gain_all - branch_gain[r];
+                record_den[r] = gain_all;
+            }
         }
         busy = count != 29;
         count++;
     }
     if (load) {
         busy = 0;
-        saved_valid = 0;
+        record_valid = 0;
         live_set = mask;
     }
     ref_take[1] = ref_take[0];
     ref_take[0] = load || done;
 
-    /* bit responses of the last two blocks */
-    if (in_resp_valid) {
-        memcpy(resp, resp_last, sizeof(resp));
+    /* bit responses, the newest block and the average of the older ones */
+    if (load) {
+        memset(resp_last, 0, sizeof(resp_last));
+        memset(resp_avg, 0, sizeof(resp_avg));
+    } else if (in_resp_valid) {
         for (int r = 0; r < READERS; r++) {
             for (int t = 0; t < TAPS; t++) {
+                resp_avg[r][t] += resp_last[r][t] - asr(resp_avg[r][t], 3);
                 resp_last[r][t] = in_resp[r][t];
             }
         }

@@ -101,6 +101,7 @@ module tb_adapt;
   logic                                            clk;
   logic                                            rst_n;
   urn_sector_cfg_t                                 cfg;
+  urn_sector_cfg_t                                 cfg_live;
   coef_t           [    Readers-1:0][FIR_TAPS-1:0] preset;
   logic            [    Readers-1:0]               mask;
   logic            [    Readers-1:0]               mask_next;
@@ -128,7 +129,7 @@ module tb_adapt;
   ) u_comb (
     .clk_i   (clk),
     .rst_ni  (rst_n),
-    .cfg_i   (cfg),
+    .cfg_i   (cfg_live),
     .ctl_i   (interp_ctl),
     .sample_i(interp),
     .erase_i (interp_erase),
@@ -144,7 +145,7 @@ module tb_adapt;
   ) u_dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
-    .cfg_i         (cfg),
+    .cfg_i         (cfg_live),
     .preset_coef_i (preset),
     .mask_i        (mask),
     .win_mark_i    (win_mark),
@@ -225,6 +226,9 @@ module tb_adapt;
   int                               switches;
   int                               gain_restores;
   int                               gain_undos;
+  int                               frozen_restores;
+  int                               held_undos;
+  bit                               loss_frozen;
   int                               restarts;
   int                               carried_tracking;
   int                               saturated;
@@ -411,8 +415,10 @@ module tb_adapt;
     checked++;
   endtask
 
-  // sample the adaptation engine's inputs of this cycle into the model
+  // Sample the engine's inputs of this cycle into the model. The sector loop
+  // changes cfg between cycles, so the DUT takes it here with the model.
   task automatic model_cycle();
+    cfg_live = cfg;
     for (int r = 0; r < Readers; r++) begin
       for (int k = 0; k < LANES; k++) begin
         adapt_model_set_x(r, k, int'(interp[r][k]));
@@ -481,6 +487,17 @@ module tb_adapt;
     if (adapt_model_tracking() == 1 && last_tracking == 0 && cur_beat > 2) switches++;
     if (u_dut.u_restore.done_o && !u_dut.u_restore.undo_q) gain_restores++;
     if (u_dut.u_restore.done_o && u_dut.u_restore.undo_q) gain_undos++;
+
+    // losses held by the freeze, and undos that leave another record held
+    if (cfg_live.glb.freeze.coef && |(u_dut.u_restore.live_set_q & ~mask)) loss_frozen = 1'b1;
+    if (u_dut.load) loss_frozen = 1'b0;
+    if (u_dut.u_restore.done_o && !u_dut.u_restore.undo_q && loss_frozen) begin
+      frozen_restores++;
+      loss_frozen = 1'b0;
+    end
+    if (u_dut.u_restore.done_o && u_dut.u_restore.undo_q && |u_dut.u_restore.record_valid_q) begin
+      held_undos++;
+    end
     if (adapt_model_tracking() == 0 && last_tracking == 1) restarts++;
     if (cur_beat == 4 && !cfg.load_preset && adapt_model_tracking() == 1) carried_tracking++;
     last_tracking = adapt_model_tracking();
@@ -598,6 +615,9 @@ module tb_adapt;
     switches         = 0;
     gain_restores    = 0;
     gain_undos       = 0;
+    frozen_restores  = 0;
+    held_undos       = 0;
+    loss_frozen      = 1'b0;
     resp             = '0;
     resp_valid       = 1'b0;
     resp_gap         = 31;
@@ -614,6 +634,7 @@ module tb_adapt;
     bits_ahead       = '0;
     win_mark         = '0;
     cfg          = '0;
+    cfg_live     = '0;
     mask         = '1;
     mask_next    = '1;
     preset       = '0;
@@ -759,13 +780,15 @@ module tb_adapt;
     $display("tb_adapt: %0d switches, %0d restarts, %0d carried, %0d saturated cycles",
              switches, restarts, carried_tracking, saturated);
     $display("tb_adapt: %0d gain restores, %0d undone", gain_restores, gain_undos);
+    $display("tb_adapt: %0d restores of a loss under the freeze, %0d undos with a record left held",
+             frozen_restores, held_undos);
     $display("tb_adapt: centroid drift %0.4f tap per sector, excursion %0.4f tap", centroid_rate,
              centroid_max);
     $display("tb_adapt: update delay %0d cycles from the decisions to coef_o and target_o, worst of %0d loads, outputs one cycle behind the accumulators on %0d cycles",
              delay_worst, delays_measured, live_checked);
     if (errors == 0 && delays_measured >= 4 && live_checked > 0 && coef_sats > 0 && target_sats > 0
         && mse_last * 20.0 < mse_first && max_drift <= MaxDrift && switches >= 3
-        && restarts >= 1 && carried_tracking >= 2 && gain_restores >= 1 && gain_undos >= 1 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
+        && restarts >= 1 && carried_tracking >= 2 && gain_restores >= 1 && gain_undos >= 1 && frozen_restores >= 1 && held_undos >= 1 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
           "PASS tb_adapt: %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
           checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
