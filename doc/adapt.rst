@@ -754,7 +754,8 @@ block of bit responses on ``resp_i``, each reader's pulse at the decision
 delay times 12 with noise of up to 8 LSB. Besides the comparisons, the run
 fails unless it sees at least three switches to the tracking steps, one
 restart by a preset load, two carry-over sector starts that keep the tracking
-steps, a saturated count, a gain restore and an undo.
+steps, a saturated count, a gain restore, an undo, a restore of a loss held
+by the freeze and an undo that leaves another record held.
 
 The target adapts far enough from the zone's taps that the leak of section
 8.6 acts, and the run fails against a model whose leak shift is 15.
@@ -779,7 +780,7 @@ the moment in coefficient LSB x taps, in the simulator (``make
 test-unit-adapt-seeds``) and in the coverage run's simulator
 (``dv/coverage/run_coverage.sh`` with ``COV_SEED`` set). The simulator's
 figures are from the sources with the gain restore of section 8.9, where every
-seed made 2 to 7 restores and 2 to 6 undos. The coverage run's figures are
+seed made 6 to 11 restores and 3 to 9 undos. The coverage run's figures are
 from the sources before it and were not measured again. Every run measured
 five loads, each with the update on the outputs nine cycles after D.
 
