@@ -167,7 +167,8 @@ module urn_adapt_restore
 
   // A block enters the average only on the pulse after its own, because the
   // last block of a reader that dies can already hold the beats after its
-  // signal was lost.
+  // signal was lost. A reader out of the mask holds both, so a restore held
+  // by the freeze still reads its response from before the loss.
   resp_t [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_last_q;
   avg_t  [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_avg_q;
 
@@ -181,9 +182,11 @@ module urn_adapt_restore
     end else if (resp_valid_i) begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
-          resp_last_q[r][lag] <= $signed(resp_i[r][lag]);
-          resp_avg_q[r][lag] <= resp_avg_q[r][lag] + avg_t'(resp_last_q[r][lag])
-            - (resp_avg_q[r][lag] >>> AVG_SHIFT);
+          if (mask_i[r]) begin
+            resp_last_q[r][lag] <= $signed(resp_i[r][lag]);
+            resp_avg_q[r][lag] <= resp_avg_q[r][lag] + avg_t'(resp_last_q[r][lag])
+              - (resp_avg_q[r][lag] >>> AVG_SHIFT);
+          end
         end
       end
     end

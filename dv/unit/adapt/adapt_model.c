@@ -424,7 +424,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
         memset(resp_avg, 0, sizeof(resp_avg));
     } else if (in_resp_valid) {
         for (int r = 0; r < READERS; r++) {
-            for (int t = 0; t < TAPS; t++) {
+            for (int t = 0; t < TAPS && ((mask >> r) & 1); t++) {
                 resp_avg[r][t] += resp_last[r][t] - asr(resp_avg[r][t], 3);
                 resp_last[r][t] = in_resp[r][t];
             }
