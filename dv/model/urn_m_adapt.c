@@ -366,13 +366,17 @@ void urn_m_adapt_cycle(urn_model_t *m)
         na->rescale_count = (uint8_t)(c + 1);
     }
 
-    /* responses: the newest block and the average of the blocks before it */
+    /* responses: the newest block and the average of the blocks before it,
+       held for a reader out of the mask */
     if (m->p.track.resp_valid[TRACK_RESP_LAT - 1]) {
-        for (r = 0; r < MAX_READERS; r++)
+        for (r = 0; r < MAX_READERS; r++) {
+            if (!((mask >> r) & 1))
+                continue;
             for (t = 0; t < FIR_TAPS; t++) {
                 na->resp_u[r][t] = pa->resp_u[r][t] + pa->resp_q[r][t] - urn_asr(pa->resp_u[r][t], 3);
                 na->resp_q[r][t] = m->p.track.resp_dly[TRACK_RESP_LAT - 1][r][t];
             }
+        }
     }
 
     /* ---- live copies: the accumulators before this edge, or the preset ---- */
