@@ -659,15 +659,15 @@ Before the gain restore the unit had 198,881 cells and 27,498 registers, with
 ``deep_i`` port into the error (stage E).
 
 The gain restore synthesized alone (``make syn-unit UNIT=urn_adapt_restore``)
-has 21,263 cells and 4,021 registers and meets 1,739 ps with 5 ps to spare.
-At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) every
-path between its registers meets the clock, the worst being the product with
-G at +6 ps and the product of a coefficient with its response at +19 ps. Only
-the path from ``tap_en_i`` to ``write_o`` misses, by 11 ps, because the port
-delays of the unit leave it 20% of the period. In ``urn_adapt`` that path runs
-from the window register through one gate into the accumulator select. The
-division forms one quotient bit per cycle, so its longest path is one 33-bit
-subtraction.
+has 25,619 cells and 4,440 registers and meets 1,739 ps with 28 ps to spare.
+At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) the
+paths between its registers come within 2 ps of the clock, the product with
+G at -1.5 ps, the product of a coefficient with its response at -1.2 ps and
+the sum of a branch's gain at +0.3 ps. The path from ``tap_en_i`` to
+``write_o`` misses by 11 ps, because the port delays of the unit leave it 20%
+of the period. In ``urn_adapt`` that path runs from the window register
+through one gate into the accumulator select. The division forms one
+quotient bit per cycle, so its longest path is one 33-bit subtraction.
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured with the
