@@ -466,8 +466,8 @@ factor common to every reader.
 One block holds 100 to 240 bits, too few for a share within a few percent,
 so the engine averages the blocks. For every reader r and lag i it
 keeps the newest block Q_r(i) (s16) and an average U_r(i) (s19). On a cycle
-with ``resp_valid_i`` high, no preset load and ``mask_i[r]`` high, from the
-values before the cycle,
+with ``resp_valid_i`` high, no preset load, ``mask_i[r]`` high and every reader
+of L in ``mask_i``, from the values before the cycle,
 
    U_r(i) = U_r(i) + Q_r(i) - (U_r(i) >>> 3)
 
@@ -481,9 +481,12 @@ which weights the blocks by 1/8, 7/64, 49/512 and so on, newest first, but
 takes in a block only on the pulse after its own. The last block of a reader
 that dies can already hold beats after its signal was lost (the dead test's
 second death gave a last block with a response near zero), so it is left
-out. Q and U of a reader hold while it is out of ``mask_i``, so a restore
-held by the freeze and the later restores of a returned reader read its
-response from before the loss. A preset load on cycle S clears Q and U, also when a pulse falls on
+out. Q and U of a reader hold while it is out of ``mask_i``, so the later
+restores of a returned reader read its response from before the loss. Q and
+U of every reader hold while a reader of L is out of ``mask_i``, which is the
+case while a loss waits for the freeze to clear. The decisions of that time
+come from an output that lacks the lost branch, and the restore must read
+the responses from before the loss. A preset load on cycle S clears Q and U, also when a pulse falls on
 that cycle, because the responses of the previous zone do not fit the new
 presets. Both are zero after reset and carry over across sectors without
 ``load_preset``. Until the second pulse after a reset or a preset load, U is
