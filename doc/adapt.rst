@@ -466,8 +466,8 @@ factor common to every reader.
 One block holds 100 to 240 bits, too few for a share within a few percent,
 so the engine averages the blocks. For every reader r and lag i it
 keeps the newest block Q_r(i) (s16) and an average U_r(i) (s19). On a cycle
-with ``resp_valid_i`` high, no preset load and ``mask_i[r]`` high, from the
-values before the cycle,
+with ``resp_valid_i`` high, no preset load, ``mask_i[r]`` high and every reader
+of L in ``mask_i``, from the values before the cycle,
 
    U_r(i) = U_r(i) + Q_r(i) - (U_r(i) >>> 3)
 
@@ -481,9 +481,12 @@ which weights the blocks by 1/8, 7/64, 49/512 and so on, newest first, but
 takes in a block only on the pulse after its own. The last block of a reader
 that dies can already hold beats after its signal was lost (the dead test's
 second death gave a last block with a response near zero), so it is left
-out. Q and U of a reader hold while it is out of ``mask_i``, so a restore
-held by the freeze and the later restores of a returned reader read its
-response from before the loss. A preset load on cycle S clears Q and U, also when a pulse falls on
+out. Q and U of a reader hold while it is out of ``mask_i``, so the later
+restores of a returned reader read its response from before the loss. Q and
+U of every reader hold while a reader of L is out of ``mask_i``, which is the
+case while a loss waits for the freeze to clear. The decisions of that time
+come from an output that lacks the lost branch, and the restore must read
+the responses from before the loss. A preset load on cycle S clears Q and U, also when a pulse falls on
 that cycle, because the responses of the previous zone do not fit the new
 presets. Both are zero after reset and carry over across sectors without
 ``load_preset``. Until the second pulse after a reset or a preset load, U is
@@ -659,15 +662,15 @@ Before the gain restore the unit had 198,881 cells and 27,498 registers, with
 ``deep_i`` port into the error (stage E).
 
 The gain restore synthesized alone (``make syn-unit UNIT=urn_adapt_restore``)
-has 21,263 cells and 4,021 registers and meets 1,739 ps with 5 ps to spare.
-At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) every
-path between its registers meets the clock, the worst being the product with
-G at +6 ps and the product of a coefficient with its response at +19 ps. Only
-the path from ``tap_en_i`` to ``write_o`` misses, by 11 ps, because the port
-delays of the unit leave it 20% of the period. In ``urn_adapt`` that path runs
-from the window register through one gate into the accumulator select. The
-division forms one quotient bit per cycle, so its longest path is one 33-bit
-subtraction.
+has 25,619 cells and 4,440 registers and meets 1,739 ps with 28 ps to spare.
+At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) the
+paths between its registers come within 2 ps of the clock, the product with
+G at -1.5 ps, the product of a coefficient with its response at -1.2 ps and
+the sum of a branch's gain at +0.3 ps. The path from ``tap_en_i`` to
+``write_o`` misses by 11 ps, because the port delays of the unit leave it 20%
+of the period. In ``urn_adapt`` that path runs from the window register
+through one gate into the accumulator select. The division forms one
+quotient bit per cycle, so its longest path is one 33-bit subtraction.
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured with the
