@@ -367,8 +367,9 @@ void urn_m_adapt_cycle(urn_model_t *m)
     }
 
     /* responses: the newest block and the average of the blocks before it,
-       held for a reader out of the mask */
-    if (m->p.track.resp_valid[TRACK_RESP_LAT - 1]) {
+       held for a reader out of the mask and for every reader while a loss
+       waits for its restore */
+    if (m->p.track.resp_valid[TRACK_RESP_LAT - 1] && !(pa->live_set & ~mask)) {
         for (r = 0; r < MAX_READERS; r++) {
             if (!((mask >> r) & 1))
                 continue;
