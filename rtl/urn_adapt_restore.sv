@@ -167,10 +167,14 @@ module urn_adapt_restore
 
   // A block enters the average only on the pulse after its own, because the
   // last block of a reader that dies can already hold the beats after its
-  // signal was lost. A reader out of the mask holds both, so a restore held
-  // by the freeze still reads its response from before the loss.
+  // signal was lost. A reader out of the mask holds both. Every reader holds
+  // while a loss waits for the freeze, because the decisions of that time
+  // come from an output short of the lost branch.
   resp_t [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_last_q;
   avg_t  [NUM_READERS-1:0][TRACK_LAGS-1:0] resp_avg_q;
+  logic                                    loss_waits;
+
+  assign loss_waits = |(live_set_q & ~mask_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +183,7 @@ module urn_adapt_restore
     end else if (load_i) begin
       resp_last_q <= '0;
       resp_avg_q  <= '0;
-    end else if (resp_valid_i) begin
+    end else if (resp_valid_i && !loss_waits) begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
           if (mask_i[r]) begin

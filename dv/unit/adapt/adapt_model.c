@@ -338,6 +338,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     /* gain restore, from the accumulators before this edge */
     int scale_wr[READERS][TAPS], done = 0;
     memset(scale_wr, 0, sizeof(scale_wr));
+    int live_before = live_set;
     if (!busy) {
         /* the freeze bit of the active configuration, not the registered one */
         int loss = (live_set & ~mask) && (live_set & mask);
@@ -422,7 +423,7 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     if (load) {
         memset(resp_last, 0, sizeof(resp_last));
         memset(resp_avg, 0, sizeof(resp_avg));
-    } else if (in_resp_valid) {
+    } else if (in_resp_valid && !(live_before & ~mask)) {
         for (int r = 0; r < READERS; r++) {
             for (int t = 0; t < TAPS && ((mask >> r) & 1); t++) {
                 resp_avg[r][t] += resp_last[r][t] - asr(resp_avg[r][t], 3);
