@@ -622,22 +622,48 @@ others at 20 dB). The reader dies at data bit 1,000 of sector 2.
 =====================================  ========  ========
 Run                                    Sector 1  Sector 2
 =====================================  ========  ========
-``make test-top-deadfig-urn_tdmr3``    23.4      23.2
+``make test-top-deadfig-urn_tdmr3``    23.4      23.3
 ``make test-top-deadfig-urn_tdmr2``    23.6      22.7
 ``make test-top-deadbest-urn_tdmr3``   23.5      22.7
-``make test-top-deadbest-urn_tdmr2``   23.8      22.5
+``make test-top-deadbest-urn_tdmr2``   23.8      22.3
 =====================================  ========  ========
 
-No sector 2 slips. The zone whose entry masks a reader keeps sync in every
-sector of ``deadfig`` on both builds and of ``deadbest`` on ``urn_tdmr2``. In
-``deadbest`` on ``urn_tdmr3`` two sectors find no sync, the first of each zone
-with the interference at 8 dB: sector 4 with a loaded period 1,122 ppm off
-the tracked one, and sector 7 of the masked zone with no qualified reader in
-the mask. The test does not require sync, so it passes. In ``deadeach`` the sector in which reader 0 dies
-at data bit 1,400 shows an output of 0.5 dB against the true bits on
-``urn_tdmr3`` (-2.4 dB with the projection), because the scale of the weak
-branches raises their noise with their gain. Its data are not judged, and the
-returning reader undoes the scale before the next sector.
+No sector 2 slips. Later sectors of ``deadfig`` on both builds and of
+``deadbest`` on ``urn_tdmr3`` slip after a period load, at the lock margin of
+section 6.9.1. In ``deadeach`` the sector in which reader 0 dies at data bit
+1,400 shows an output of -0.1 dB against the true bits on ``urn_tdmr3``
+(-2.4 dB with the projection), because the scale of the weak branches raises
+their noise with their gain. Its data are not judged, and the returning
+reader gives its share back before the next sector.
+
+The gain restore tests run readers of equal level at 0.5 LSB noise in a
+carry-over zone and fit the output to the target over the first 300 and the
+last 500 data bits of every sector after an event. In ``freezeloss`` the last
+reader dies under the freeze, in ``freezemask`` one commit lifts the freeze
+and drops a reader, in ``twoloss`` two readers leave and return, and in
+``restorelevel`` a reader leaves for one sector, twice in each of three zones
+at 45%, 70% and 95%. The table gives the output's gain against the target's
+level over those spans (seed 1).
+
+=========================================  ================
+Run                                        Gain
+=========================================  ================
+``make test-top-freezeloss-urn_tdmr3``     0.988 to 1.000
+``make test-top-freezeloss-urn_tdmr2``     0.992 to 0.996
+``make test-top-freezemask-urn_tdmr3``     0.992 to 1.003
+``make test-top-freezemask-urn_tdmr2``     1.000 to 1.009
+``make test-top-twoloss-urn_tdmr3``        0.988 to 0.995
+``make test-top-twoloss-urn_tdmr2``        0.987 to 1.002
+``make test-top-restorelevel-urn_tdmr3``   0.971 to 1.015
+``make test-top-restorelevel-urn_tdmr2``   0.848 to 1.006
+=========================================  ================
+
+The restore misses on ``urn_tdmr2`` at 95%. Its shares are right, a scale of
+2.0 for the kept reader, but that branch's main tap of 1,225 would become
+2,450 and clamps at 2,047 (COEF_SAT is raised). The output then gives 0.848
+to 0.862 of the level while the reader is out, and 0.898 to 0.929 after its
+return, because the undo halves the clamped tap. The zones at 45% and 70%
+give 0.983 to 1.006 on that build.
 
 8.10 Synthesis and verification
 ===============================
