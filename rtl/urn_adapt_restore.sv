@@ -84,7 +84,9 @@ module urn_adapt_restore
   gain_t  [NUM_READERS-1:0] branch_gain_q;
   gain_t                    gain_all_q;
   gain_t                    gain_keep_q;
-  scale_t                   scale_q;
+  // Every branch has its own copy of the scale, because one register fanned
+  // out to all 24 products and set the unit's longest path.
+  (* keep *)scale_t [NUM_READERS-1:0] scale_q;
   logic                     loss;
   logic   [NUM_READERS-1:0] join_record;
   logic   [NUM_READERS-1:0] undo_pick;
@@ -320,7 +322,9 @@ module urn_adapt_restore
         num_q  <= num_q << 1;
         quot_q <= {quot_q[SCALE_W-2:0], !trial[GAIN_W]};
       end else if (count_q == ScaleRead - count_t'(1)) begin
-        scale_q <= keep_none_q ? ScaleOne : (scale_high_q ? ScaleMax : quot_q);
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          scale_q[r] <= keep_none_q ? ScaleOne : (scale_high_q ? ScaleMax : quot_q);
+        end
       end
     end
   end
@@ -341,15 +345,19 @@ module urn_adapt_restore
   high_t      [NUM_READERS-1:0][GROUP-1:0] read_high;
   low_t       [NUM_READERS-1:0][GROUP-1:0] low_sum;
   scaled_t    [NUM_READERS-1:0][GROUP-1:0] scaled;
-  high_t                                   scale_signed;
+  high_t      [NUM_READERS-1:0]            scale_signed;
   logic       [            1:0]            scale_read;
   logic       [            1:0]            scale_group;
   logic                                    scale_on;
 
-  assign scale_read   = count_q[1:0] - 2'(ScaleRead);
-  assign scale_group  = count_q[1:0] - 2'(ScaleWrite);
-  assign scale_on     = busy_q && count_q >= ScaleWrite && count_q <= ScaleDone;
-  assign scale_signed = high_t'(scale_q);
+  assign scale_read  = count_q[1:0] - 2'(ScaleRead);
+  assign scale_group = count_q[1:0] - 2'(ScaleWrite);
+  assign scale_on    = busy_q && count_q >= ScaleWrite && count_q <= ScaleDone;
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      scale_signed[r] = high_t'(scale_q[r]);
+    end
+  end
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -374,10 +382,10 @@ module urn_adapt_restore
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         for (int unsigned k = 0; k < GROUP; k++) begin
-          read_q[r][k]       <= coef_acc_t'(acc_i[r][{scale_read, 2'(k)}]);
-          low_q[r][k]        <= low_t'($unsigned(read_q[r][k][ACC_FRAC_W-1:0])) * low_t'(scale_q);
-          high_q[r][k]       <= read_high[r][k] * scale_signed;
-          low_round_q[r][k]  <= low_sum[r][k][LOW_W-1:SCALE_FRAC];
+          read_q[r][k] <= coef_acc_t'(acc_i[r][{scale_read, 2'(k)}]);
+          low_q[r][k] <= low_t'($unsigned(read_q[r][k][ACC_FRAC_W-1:0])) * low_t'(scale_q[r]);
+          high_q[r][k] <= read_high[r][k] * scale_signed[r];
+          low_round_q[r][k] <= low_sum[r][k][LOW_W-1:SCALE_FRAC];
           high_delay_q[r][k] <= high_q[r][k];
           if (scaled[r][k] > ScaledMax) begin
             value_o[r][k] <= $unsigned(coef_acc_t'(ScaledMax));
@@ -405,6 +413,16 @@ module urn_adapt_restore
 
   `URN_COVER(gain_restore_c, done_o && !undo_q)
   `URN_COVER(gain_undo_c, done_o && undo_q)
+  logic scale_split;
+
+  always_comb begin
+    scale_split = 1'b0;
+    for (int unsigned r = 1; r < NUM_READERS; r++) begin
+      scale_split = scale_split || (scale_q[r] != scale_q[0]);
+    end
+  end
+
+  `URN_ASSERT(scale_copies_a, !scale_split)
   `URN_COVER(gain_undo_held_c, done_o && undo_q && |record_valid_q)
   `URN_ASSERT(record_out_of_live_a, !(|(live_set_q & record_valid_q)))
   `URN_STATIC_ASSERT(group_taps_a, GROUP * 4 == FIR_TAPS)
