@@ -16,12 +16,257 @@ package urn_tests_lock_pkg;
   import urn_tests_rel_pkg::*;
   import urn_tests_ref_pkg::*;
 
+  localparam int OneTap  = 8;   // centre of every tap window
+  localparam int ProbeTa = 17;  // readers with ta_o set at the front-end output
+
+  // ===========================================================================
+  // Base: one-tap presets and erased spans
+  // ===========================================================================
+
+  class urn_lock_test extends urn_rel_test;
+    real target[5];
+    int  one_tap_coef;
+
+    function new(urn_env env);
+      super.new(env);
+    endfunction
+
+    // mean absolute target output over every bit pattern, main tap 1
+    function real target_mean_abs(int len);
+      real sum = 0.0;
+      for (int p = 0; p < (1 << len); p++) begin
+        real y = 0.0;
+        for (int j = 0; j < len; j++) begin
+          y += target[j] * (((p >> j) & 1) != 0 ? 1.0 : -1.0);
+        end
+        sum += y < 0.0 ? -y : y;
+      end
+      return sum / (1 << len);
+    endfunction
+
+    // Zone entry with the gain target of the solver, a fixed target of
+    // target_len taps and every branch on tap 8 alone at one level. The
+    // level puts the mean absolute output on that of the target for ADC
+    // samples at the solver's mean absolute level. With use_solver set the
+    // target is the solver's.
+    function void program_one_tap(int zone, int preset_set, int target_len, bit use_solver);
+      real mse, mean_abs;
+      int  main_tap;
+      urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_delay(zone, r, delay[r] + delay_error[r]);
+        urn_prog_zone_field(zone, ZF_READER_RANK, r, reader_rank[r]);
+      end
+      mse      = urn_gen_solve(env.gen, 16, target_len, 6000);
+      mean_abs = urn_gen_solve_mean_abs(env.gen);
+      fe_gain  = 4.0;
+      urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(fe_gain * mean_abs + 0.5)));
+      if (use_solver) begin
+        foreach (target[j]) begin
+          target[j] = j < target_len ? urn_gen_solve_target(env.gen, j) : 0.0;
+        end
+      end
+      main_tap = urn_prog_zone_value(zone, ZF_TARGET, 0);
+      urn_prog_zone_field(zone, ZF_TARGET_LEN, 0, target_len);
+      for (int j = 1; j < 5; j++) begin
+        urn_prog_zone_field(zone, ZF_TARGET, j, int'($floor(main_tap * target[j] + 0.5)));
+      end
+      one_tap_coef = int'($floor(128.0 * main_tap * target_mean_abs(target_len) /
+                                 (fe_gain * num_readers * mean_abs) + 0.5));
+      for (int r = 0; r < MaxReaders; r++) begin
+        for (int t = 0; t < 16; t++) begin
+          urn_prog_preset(preset_set, r, t, t == OneTap && r < num_readers ? one_tap_coef : 0);
+        end
+      end
+      urn_prog_zone_field(zone, ZF_PRESET_SEL, 0, preset_set);
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(preset_set);
+      cur_preset = preset_set;
+      log.info($sformatf("zone %0d: ratio %.4f, target %.3f %.3f %.3f, one-tap coefficient %0d, solver %.2f dB",
+                         zone, ratio(), target[0], target[1], target[2], one_tap_coef,
+                         10.0 * $log10(mse)));
+    endfunction
+
+    // the sector just added is judged on the zone's target and tap 8
+    function void plan_one_tap();
+      urn_plan_t p = plan[$];
+      p.taps   = target;
+      p.centre = OneTap;
+      plan[$]  = p;
+    endfunction
+
+    // first and last erased sample of stream sector i, -1 when none
+    function void erased_span(int i, output int first, output int last);
+      urn_sector_rec_t rec = env.sb.sectors[i];
+      int              pos = 0;
+      first = -1;
+      last  = -1;
+      for (int k = 0; k < rec.beats; k++) begin
+        urn_beat_t beat = env.sb.beat_q[rec.first_beat+k];
+        int        n = $countones(beat.tkeep);
+        if (beat.tuser[2] && !beat.tlast) begin
+          if (first < 0) begin
+            first = pos;
+          end
+          last = pos + n - 1;
+        end
+        pos += n;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // tatwo: one reader clipped in TA over the sync mark, the others clean
+  // ===========================================================================
+
+  // Every sector must find its mark from the clean readers alone, deliver
+  // the written bits and flag the lanes of the mark as erased.
+
+  class urn_test_tatwo extends urn_lock_test;
+    localparam int  TaReader = 0;
+    localparam int  Sectors  = 6;
+    localparam int  TaLead   = 4;
+    localparam real TaTau    = 16.0;
+    localparam int  TaSumOff = 1023;
+
+    int ta_rise[$];
+    int ta_fall[$];
+    bit clipped[int];
+
+    // A single tap fits a 1 + D target only on a step response, so the
+    // channel has the erf transition.
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+      shape    = GEN_ERF;
+      covers.push_back("erased_beat");
+    endfunction
+
+    // Beats of the asperity reader that clip, and those on which it enters
+    // and leaves TA. The front end shows the TA flag of a beat LAT_FE cycles
+    // after the head has driven the beat that follows it.
+    task watch_ta();
+      bit was = 1'b0;
+      forever begin
+        bit now;
+        @(env.tick);
+        if (env.head.overload[TaReader]) begin
+          clipped[int'(env.head.beat)] = 1'b1;
+        end
+        now = ((urn_model_probe(env.model, ProbeTa) >> TaReader) & 1) != 0;
+        if (now && !was) begin
+          ta_rise.push_back(int'(env.head.beat) - int'(LAT_FE));
+        end
+        if (was && !now) begin
+          ta_fall.push_back(int'(env.head.beat) - int'(LAT_FE));
+        end
+        was = now;
+      end
+    endtask
+
+    virtual task run();
+      int          s[$];
+      int          mark_first[$];
+      int          mark_last[$];
+      logic [31:0] v;
+      real         ta_amp = 40.0;
+      // +URN_TA_AMP changes the bump for a diagnosis
+      void'($value$plusargs("URN_TA_AMP=%f", ta_amp));
+      fork
+        watch_ta();
+      join_none
+      bring_up(901, 0);
+
+      // 1 + D target, clean readers on one tap each. The long runs of the
+      // erf channel carry a level that the beat-sum threshold would take for
+      // an asperity, so that threshold is set out of reach and the overload
+      // count alone finds the bump.
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      make_channel(902);
+      program_one_tap(1, 1, 2, 1'b0);
+      urn_prog_zone_field(1, ZF_TA_SUM_THR, 0, TaSumOff);
+      urn_prog_zone_field(1, ZF_TA_OVL_THR, 0, 2);
+      urn_prog_zone_field(1, ZF_TA_HANG, 0, 4);
+      urn_prog_zone_write(1);
+      enter_zone(1);
+      clear_sticky();
+
+      // The bump clips the reader from four beats before the first mark bit
+      // and decays slowly enough to keep it clipping past the last one.
+      for (int i = 0; i < Sectors; i++) begin
+        s.push_back(i == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone));
+        plan_one_tap();
+        mark_first.push_back(bit_beat(s[i], SEC_SYNC));
+        mark_last.push_back(bit_beat(s[i], SEC_SYNC, sync_len - 1));
+        urn_gen_add_ta(env.gen, TaReader, mark_first[i] - TaLead, ta_amp, TaTau);
+      end
+      run_sectors();
+      drain();
+
+      // the asperity must hold the reader in TA over the whole mark
+      if (ta_rise.size() != Sectors || ta_fall.size() != Sectors) begin
+        log.error($sformatf("reader %0d entered TA %0d times and left it %0d times in %0d sectors",
+                            TaReader, ta_rise.size(), ta_fall.size(), Sectors), 1'b1);
+      end
+      for (int i = 0; i < Sectors && i < ta_rise.size() && i < ta_fall.size(); i++) begin
+        int clip_first = -1, clip_last = -1, gaps = 0;
+        for (int b = mark_first[i] - 2 * TaLead; b < ta_fall[i]; b++) begin
+          if (clipped.exists(b)) begin
+            clip_first = clip_first < 0 ? b : clip_first;
+            clip_last  = b;
+          end else if (b >= mark_first[i] - TaLead && b <= mark_last[i]) begin
+            gaps++;
+          end
+        end
+        notes.push_back($sformatf("sector %0d: reader %0d clips on beats %0d to %0d, in TA on beats %0d to %0d, mark on beats %0d to %0d",
+                                  i, TaReader, clip_first, clip_last, ta_rise[i], ta_fall[i] - 1,
+                                  mark_first[i], mark_last[i]));
+        if (gaps != 0) begin
+          log.error($sformatf("sector %0d: %0d beats without overload between beats %0d and %0d",
+                              i, gaps, mark_first[i] - TaLead, mark_last[i]), 1'b1);
+        end
+        if (ta_rise[i] > mark_first[i] || ta_fall[i] <= mark_last[i]) begin
+          log.error($sformatf("sector %0d: TA on beats %0d to %0d does not cover the mark on beats %0d to %0d",
+                              i, ta_rise[i], ta_fall[i] - 1, mark_first[i], mark_last[i]), 1'b1);
+        end
+      end
+
+      // the mark's samples are erased, and only on the asperity reader
+      for (int i = 0; i < env.sb.sectors.size() && i < Sectors; i++) begin
+        urn_sector_rec_t rec = env.sb.sectors[i];
+        int first, last, sync_at;
+        erased_span(i, first, last);
+        sync_at = rec.data_first >= 0 ? rec.data_first - rec.first_sample : -1;
+        notes.push_back($sformatf("sector %0d: samples %0d to %0d erased, data from %0d", i, first,
+                                  last, sync_at));
+        if (first < 0) begin
+          log.error($sformatf("sector %0d: no erased beat during the asperity", i));
+        end else if (sync_at >= 0 && (first > sync_at - sync_len || last < sync_at - 1)) begin
+          log.error($sformatf("sector %0d: erasure on samples %0d to %0d, mark on %0d to %0d", i,
+                              first, last, sync_at - sync_len, sync_at - 1));
+        end
+      end
+      for (int r = 0; r < MaxReaders; r++) begin
+        rd("TA_COUNT", r, v);
+        if (v != (r == TaReader ? Sectors : 0)) begin
+          log.error($sformatf("TA_COUNT%0d %0d, expected %0d", r, v, r == TaReader ? Sectors : 0));
+        end
+      end
+      expect_sticky(EV_NO_SYNC, 1'b0);
+    endtask
+  endclass
+
   // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_lock_test_create(string name, urn_env env);
+    urn_test_tatwo t_tatwo;
     case (name)
+      "tatwo": begin
+        t_tatwo = new(env);
+        return t_tatwo;
+      end
       default: return null;
     endcase
   endfunction
