@@ -16,6 +16,7 @@ void urn_m_comb_cycle(urn_model_t *m)
     int16_t coef[MAX_READERS][FIR_TAPS];
     urn_comb_out_t o;
     int r, k, t, n = in->ctl.n > LANES ? LANES : in->ctl.n;
+    int masked = 0, clean = 0;
     uint8_t first[MAX_READERS], last[MAX_READERS];
 
     urn_m_adapt_coef(m, coef);
@@ -34,6 +35,14 @@ void urn_m_comb_cycle(urn_model_t *m)
         } else {
             first[r] = pc->first_q[r];
             last[r] = pc->last_q[r];
+        }
+    }
+
+    /* readers in the mask, and those of them that contribute */
+    for (r = 0; r < m->readers; r++) {
+        if ((mask >> r) & 1) {
+            masked++;
+            clean += !in->erase[r];
         }
     }
 
@@ -63,7 +72,13 @@ void urn_m_comb_cycle(urn_model_t *m)
                 er |= in->erase[r];
         }
         {
-            int64_t c = urn_asr(total + 256, 9);
+            int64_t c;
+            if (clean == 1 && masked > 1)
+                c = urn_asr(masked * total + 256, 9);
+            else if (clean == 2 && masked == 3)
+                c = urn_asr(3 * total + 512, 10);
+            else
+                c = urn_asr(total + 256, 9);
             int64_t cs = urn_sat(c, COMB_W);
             sat |= (cs != c);
             o.beat.sample[k] = (int16_t)cs;
