@@ -64,14 +64,28 @@ Value        Format  Definition
 product      s22     c_r[t] x x_r[k - t], exact
 S_r          s26     sum of the 16 products of the branch, exact
 C            s28     sum of S_r over the contributing readers, exact
-combined     s12     sat_12((C + 256) >>> 9)
+C_s          s30     C scaled to the level of the live readers, exact
+combined     s12     sat_12((C_s + 256) >>> 9), or as given below
 ===========  ======  =============================================================
 
-Rounding is to nearest with ties toward plus infinity. The combined sample is
-rounded once from the exact sum of the branches.
+A reader is live when its ``mask_i`` is high, and it contributes to C when it
+is live and its ``erase_i`` is low, both on the cycle the beat enters. Let N be
+the number of live readers and K the number of contributing readers. When only
+some of the live readers contribute, C is scaled by N / K so that an erased lane
+keeps the level of the target. The table gives the scaled sum and the combined
+sample for each case.
 
-A reader contributes to C when its ``mask_i`` is high and its ``erase_i`` is
-low on the cycle the beat enters.
+==================  =========  ==========================================
+Readers             C_s        Combined sample
+==================  =========  ==========================================
+K = 0 or K = N      C          sat_12((C_s + 256) >>> 9)
+K = 1, N = 2 or 3   N x C      sat_12((C_s + 256) >>> 9)
+K = 2, N = 3        3 x C      sat_12((C_s + 512) >>> 10)
+==================  =========  ==========================================
+
+In the last row the combined sample is 3/2 x C rounded with the rule of the
+other rows. Rounding is to nearest with ties toward plus infinity. The combined
+sample is rounded once from the exact scaled sum C_s.
 
 7.4 Output beat
 ===============
@@ -81,10 +95,11 @@ For lanes k below n, ``comb_o.sample[k]`` is the combined sample and
 ``mask_i[r]`` high on the cycle the beat entered. ``empty_o[k]`` is high when
 ``comb_o.erase[k]`` is high and no reader contributes to C, which is when every
 reader with ``mask_i[r]`` high had ``erase_i[r]`` high. A lane that is erased
-but not empty still holds the sum of the clean readers' branches. For lanes at
-or above n the sample, erasure flag and empty flag are zero. ``sat_o`` is high for one
-cycle with a beat on ``comb_o`` in which at least one lane below n saturated,
-so the register block counts saturated beats, not samples.
+but not empty holds the clean readers' branches scaled to the level of the live
+readers (section 7.3). For lanes at or above n the sample, erasure flag and
+empty flag are zero. ``sat_o`` is high for one cycle with a beat on ``comb_o``
+in which at least one lane below n saturated, so the register block counts
+saturated beats, not samples.
 
 7.5 Output sample rounding
 ==========================

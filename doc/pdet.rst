@@ -125,7 +125,8 @@ lane therefore adds nothing to any path, and its bit is decided from the
 neighbouring lanes through the target.
 
 A lane that is erased but not empty keeps its branch metrics, because its
-sample then holds the clean readers' branches alone (section 7.4). While some
+sample then holds the clean readers' branches scaled to the level of the live
+readers (section 7.3), which matches the target levels. While some
 readers are in TA the decisions follow the bits, and a sync mark under such an
 asperity can still be found (section 10.5). The erasure flags pass to
 ``fast_o`` and ``deep_o`` unchanged, so adaptation, timing recovery and the
