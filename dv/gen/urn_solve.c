@@ -151,8 +151,12 @@ double urn_gen_solve_bits(void *vg, int64_t first_bit, int nbits, int taps, int 
     return urn_gen_solve_custom(vg, first_bit, nbits, taps, target_len, sinc_sample, vg);
 }
 
-double urn_gen_solve_custom(void *vg, int64_t first_bit, int nbits, int taps, int target_len,
-                            urn_gen_sample_fn sample, void *ctx)
+/*
+ * With a fixed target of target_len taps the regression predicts the target's
+ * output on the bits from the samples alone, so no bit is a regressor.
+ */
+static double solve_span(void *vg, int64_t first_bit, int nbits, int taps, int target_len,
+                         const double *fixed, urn_gen_sample_fn sample, void *ctx)
 {
     urn_gen_t *g = (urn_gen_t *)vg;
     int nr = g->num_readers;
@@ -181,9 +185,24 @@ double urn_gen_solve_custom(void *vg, int64_t first_bit, int nbits, int taps, in
     }
 
     double best = 0.0;
-    if (complete) {
+    if (complete && fixed != NULL) {
+        double *y = (double *)malloc(sizeof(double) * (size_t)total);
+        for (int64_t i = 0; i < total; i++) {
+            y[i] = 0.0;
+            for (int tap = 0; tap < target_len && tap <= i; tap++) {
+                y[i] += fixed[tap] * a[i - tap];
+            }
+        }
+        best = regress(x, y, nr, total, margin, nbits, taps, 1, &sol);
+        sol.target_len = target_len;
+        for (int tap = 0; tap < target_len; tap++) {
+            sol.target[tap] = fixed[tap];
+        }
+        free(y);
+    } else if (complete) {
         best = regress(x, a, nr, total, margin, nbits, taps, target_len, &sol);
-
+    }
+    if (complete) {
         /* mean absolute ADC sample over the span, which the gain loop sees */
         int64_t m0 = (int64_t)ceil(urn_gen_instant(g, first_bit));
         int64_t m1 = (int64_t)floor(urn_gen_instant(g, first_bit + nbits));
@@ -199,6 +218,25 @@ double urn_gen_solve_custom(void *vg, int64_t first_bit, int nbits, int taps, in
     free(x);
     free(a);
     return best;
+}
+
+double urn_gen_solve_custom(void *vg, int64_t first_bit, int nbits, int taps, int target_len,
+                            urn_gen_sample_fn sample, void *ctx)
+{
+    return solve_span(vg, first_bit, nbits, taps, target_len, NULL, sample, ctx);
+}
+
+double urn_gen_solve_sector_fixed(void *vg, int sector, int taps, double t1, double t2)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    const double fixed[3] = {1.0, t1, t2};
+    if (sector < 0 || sector >= g->sector_count) {
+        return 0.0;
+    }
+    int64_t data = g->sector[sector].bit[URN_GEN_SEC_DATA];
+    int64_t end = g->sector[sector].bit[URN_GEN_SEC_END];
+    int64_t first = data + (end - data) / 2;
+    return solve_span(g, first, (int)(end - first), taps, 3, fixed, sinc_sample, g);
 }
 
 double urn_gen_solve_sector(void *vg, int sector, int taps, int target_len)
