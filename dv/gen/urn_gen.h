@@ -161,7 +161,8 @@ double  urn_gen_solve_bits(void *g, int64_t first_bit, int nbits, int taps, int 
 typedef double (*urn_gen_sample_fn)(void *ctx, int r, double m);
 double  urn_gen_solve_custom(void *g, int64_t first_bit, int nbits, int taps, int target_len,
                              urn_gen_sample_fn sample, void *ctx);
-/* as urn_gen_solve_sector for the fixed target 1, t1, t2 */
+/* as urn_gen_solve and urn_gen_solve_sector for the fixed target 1, t1, t2 */
+double  urn_gen_solve_fixed(void *g, int taps, int nbits, double t1, double t2);
 double  urn_gen_solve_sector_fixed(void *g, int sector, int taps, double t1, double t2);
 double  urn_gen_solve_coef(void *g, int r, int tap);
 double  urn_gen_solve_target(void *g, int tap);

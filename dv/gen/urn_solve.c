@@ -252,7 +252,7 @@ double urn_gen_solve_sector(void *vg, int sector, int taps, int target_len)
 }
 
 /* a private stream of the same channel, with its own bits and noise */
-double urn_gen_solve(void *vg, int taps, int target_len, int nbits)
+static double solve_private(void *vg, int taps, int target_len, int nbits, const double *fixed)
 {
     urn_gen_t *src = (urn_gen_t *)vg;
     urn_gen_t *g = (urn_gen_t *)malloc(sizeof(*g));
@@ -276,10 +276,21 @@ double urn_gen_solve(void *vg, int taps, int target_len, int nbits)
     while ((double)(urn_gen_beat(g) * URN_GEN_LANES) < need + URN_GEN_SINC_TAPS + 16) {
         urn_gen_step(g);
     }
-    double best = urn_gen_solve_bits(g, first, nbits, taps, target_len);
+    double best = solve_span(g, first, nbits, taps, target_len, fixed, sinc_sample, g);
     src->solution = g->solution;
     urn_gen_free(g);
     return best;
+}
+
+double urn_gen_solve(void *vg, int taps, int target_len, int nbits)
+{
+    return solve_private(vg, taps, target_len, nbits, NULL);
+}
+
+double urn_gen_solve_fixed(void *vg, int taps, int nbits, double t1, double t2)
+{
+    const double fixed[3] = {1.0, t1, t2};
+    return solve_private(vg, taps, 3, nbits, fixed);
 }
 
 double urn_gen_solve_coef(void *vg, int r, int tap)

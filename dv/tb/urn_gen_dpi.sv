@@ -201,6 +201,13 @@ package urn_gen_dpi_pkg;
     input int     taps,
     input int     target_len
   );
+  import "DPI-C" function real urn_gen_solve_fixed(
+    input chandle g,
+    input int     taps,
+    input int     nbits,
+    input real    t1,
+    input real    t2
+  );
   import "DPI-C" function real urn_gen_solve_sector_fixed(
     input chandle g,
     input int     sector,
