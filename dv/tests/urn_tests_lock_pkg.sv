@@ -16,8 +16,9 @@ package urn_tests_lock_pkg;
   import urn_tests_rel_pkg::*;
   import urn_tests_ref_pkg::*;
 
-  localparam int OneTap  = 8;   // centre of every tap window
-  localparam int ProbeTa = 17;  // readers with ta_o set at the front-end output
+  localparam int OneTap   = 8;     // centre of every tap window
+  localparam int ProbeTa  = 17;    // readers with ta_o set at the front-end output
+  localparam int TaSumOff = 1023;  // largest ta_sum_thr
 
   // ===========================================================================
   // Base: one-tap presets and erased spans
@@ -26,9 +27,14 @@ package urn_tests_lock_pkg;
   class urn_lock_test extends urn_rel_test;
     real target[5];
     int  one_tap_coef;
+    int  decision_delay;
 
+    // A single tap fits a 1 + D target only on a step response, so the
+    // channel has the erf transition.
     function new(urn_env env);
       super.new(env);
+      shape          = GEN_ERF;
+      decision_delay = OneTap;
     endfunction
 
     // mean absolute target output over every bit pattern, main tap 1
@@ -44,11 +50,13 @@ package urn_tests_lock_pkg;
       return sum / (1 << len);
     endfunction
 
-    // Zone entry with the gain target of the solver, a fixed target of
-    // target_len taps and every branch on tap 8 alone at one level. The
-    // level puts the mean absolute output on that of the target for ADC
-    // samples at the solver's mean absolute level. With use_solver set the
-    // target is the solver's.
+    // Zone entry with the gain target of the solver, a target of target_len
+    // taps and every branch on tap 8 alone at one level. The level puts the
+    // mean absolute output on that of the target for ADC samples at the
+    // solver's mean absolute level. With use_solver set the target is the
+    // solver's. The long runs of the erf channel carry a level that the
+    // beat-sum threshold would take for an asperity, so that threshold is set
+    // out of reach and the overload count alone finds one.
     function void program_one_tap(int zone, int preset_set, int target_len, bit use_solver);
       real mse, mean_abs;
       int  main_tap;
@@ -79,6 +87,7 @@ package urn_tests_lock_pkg;
         end
       end
       urn_prog_zone_field(zone, ZF_PRESET_SEL, 0, preset_set);
+      urn_prog_zone_field(zone, ZF_TA_SUM_THR, 0, TaSumOff);
       urn_prog_zone_write(zone);
       urn_prog_preset_write(preset_set);
       cur_preset = preset_set;
@@ -87,11 +96,11 @@ package urn_tests_lock_pkg;
                          10.0 * $log10(mse)));
     endfunction
 
-    // the sector just added is judged on the zone's target and tap 8
+    // the sector just added is judged on the zone's target and presets
     function void plan_one_tap();
       urn_plan_t p = plan[$];
       p.taps   = target;
-      p.centre = OneTap;
+      p.centre = decision_delay;
       plan[$]  = p;
     endfunction
 
@@ -127,18 +136,14 @@ package urn_tests_lock_pkg;
     localparam int  Sectors  = 6;
     localparam int  TaLead   = 4;
     localparam real TaTau    = 16.0;
-    localparam int  TaSumOff = 1023;
 
     int ta_rise[$];
     int ta_fall[$];
     bit clipped[int];
 
-    // A single tap fits a 1 + D target only on a step response, so the
-    // channel has the erf transition.
     function new(urn_env env);
       super.new(env);
       data_len = 2048;
-      shape    = GEN_ERF;
       covers.push_back("erased_beat");
     endfunction
 
@@ -177,14 +182,10 @@ package urn_tests_lock_pkg;
       join_none
       bring_up(901, 0);
 
-      // 1 + D target, clean readers on one tap each. The long runs of the
-      // erf channel carry a level that the beat-sum threshold would take for
-      // an asperity, so that threshold is set out of reach and the overload
-      // count alone finds the bump.
+      // 1 + D target, clean readers on one tap each
       target = '{1.0, 1.0, 0.0, 0.0, 0.0};
       make_channel(902);
       program_one_tap(1, 1, 2, 1'b0);
-      urn_prog_zone_field(1, ZF_TA_SUM_THR, 0, TaSumOff);
       urn_prog_zone_field(1, ZF_TA_OVL_THR, 0, 2);
       urn_prog_zone_field(1, ZF_TA_HANG, 0, 4);
       urn_prog_zone_write(1);
@@ -257,15 +258,144 @@ package urn_tests_lock_pkg;
   endclass
 
   // ===========================================================================
+  // weakrdr: one reader with a strong adjacent track, and the output against
+  // the MMSE combination over four sectors of one zone
+  // ===========================================================================
+
+  class urn_test_weakrdr extends urn_lock_test;
+    localparam int  Weak      = 0;
+    localparam int  Sectors   = 4;
+    localparam int  DataBits  = 4000;
+    localparam real SideLevel = 0.9;
+    localparam int  CoefMu    = 9;
+    localparam int  CoefMuTrk = 12;
+    localparam int  MuSwitch  = 2000;
+    localparam real GapLimit  = 3.0;
+
+    string table_rows[$];
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = DataBits;
+    endfunction
+
+    // energy of a branch in coefficient LSB squared
+    function real block_energy(int r);
+      real e = 0.0;
+      for (int t = 0; t < 16; t++) begin
+        e += real'(snap[r][t]) * real'(snap[r][t]);
+      end
+      return e;
+    endfunction
+
+    // the solver's branch in the same units, after its last solution
+    function real solver_energy(int r);
+      real e = 0.0;
+      real scale = 128.0 * urn_prog_zone_value(cur_zone, ZF_TARGET, 0) / fe_gain;
+      for (int t = 0; t < 16; t++) begin
+        real c = scale * urn_gen_solve_coef(env.gen, r, t);
+        e += c * c;
+      end
+      return e;
+    endfunction
+
+    virtual task run();
+      int  s[Sectors];
+      real energy[Sectors];
+      real preset_energy;
+      int  lag, count;
+      real gain, mse, ideal, free_ideal;
+      real side = SideLevel;
+      bring_up(911, 0);
+
+      // Reader 0 sees an adjacent track at 0.9 of its own level. Both tracks
+      // are scaled down to keep its peak inside the ADC range, because a
+      // clipping reader would be erased as a TA. +URN_SIDE_LEVEL changes the
+      // adjacent track for a diagnosis.
+      void'($value$plusargs("URN_SIDE_LEVEL=%f", side));
+      make_channel(912);
+      urn_gen_set_reader(env.gen, Weak, delay[Weak], 0.0, side / (1.0 + side), 1.0 / (1.0 + side),
+                         0.0);
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      program_one_tap(1, 1, 2, 1'b0);
+      urn_prog_zone_field(1, ZF_COEF_MU, 0, CoefMu);
+      urn_prog_zone_field(1, ZF_COEF_MU_TRK, 0, CoefMuTrk);
+      urn_prog_zone_field(1, ZF_MU_SWITCH, 0, MuSwitch);
+      urn_prog_zone_write(1);
+
+      // +URN_MMSE_PRESETS starts from the solver's combiner for the zone's
+      // target instead, for a diagnosis
+      if ($test$plusargs("URN_MMSE_PRESETS")) begin
+        void'(urn_gen_solve_fixed(env.gen, 16, 6000, target[1], target[2]));
+        urn_prog_preset_from_solver(env.gen, 1, 1, fe_gain);
+        urn_prog_zone_write(1);
+        urn_prog_preset_write(1);
+        decision_delay = urn_gen_solve_centre(env.gen);
+      end
+      urn_prog_ctrl(1, FREEZE_TARGET, 8);
+      enter_zone(1);
+      preset_energy = real'(one_tap_coef) * real'(one_tap_coef);
+
+      for (int i = 0; i < Sectors; i++) begin
+        s[i] = i == 0 ? add_sector(DataBits, OutDone) : add_sector_after(40, DataBits, OutDone);
+        plan_one_tap();
+      end
+      for (int i = 0; i < Sectors; i++) begin
+        wait_beat(sector_end_beat(s[i]) + 100);
+        read_snapshot();
+        energy[i] = block_energy(Weak);
+      end
+      drain();
+
+      // second half of every sector against the solver on the same samples
+      for (int i = 0; i < Sectors; i++) begin
+        mse   = 999.0;
+        count = 0;
+        if (i < env.sb.sectors.size() && env.sb.sectors[i].sync_found &&
+            env.sb.sectors[i].data_samples == DataBits) begin
+          mse = sector_mse(i, env.sb.sectors[i].samples - DataBits / 2, lag, count, gain);
+        end
+        free_ideal = 10.0 * $log10(urn_gen_solve_sector(env.gen, s[i], 16, 3));
+        ideal = 10.0 * $log10(urn_gen_solve_sector_fixed(env.gen, s[i], 16, target[1], target[2]));
+        table_rows.push_back($sformatf("WEAKRDR  %6d  %7.2f  %7.2f  %6.2f  %9.4f  %9.4f  %7.2f",
+                                       i, mse, ideal, mse - ideal, energy[i] / preset_energy,
+                                       solver_energy(Weak) / preset_energy, free_ideal));
+        if (i == Sectors - 1 && (count == 0 || mse > ideal + GapLimit)) begin
+          log.error($sformatf("sector %0d: output MSE %.2f dB, solver %.2f dB, limit +%.1f dB", i,
+                              mse, ideal, GapLimit), 1'b1);
+        end
+      end
+    endtask
+
+    // The solver column takes the zone's target and the free column a monic
+    // 3-tap target of its own. Reader 0's branch energy is given against its
+    // preset.
+    virtual function void finish();
+      super.finish();
+      $display("WEAKRDR  urn_tdmr%0d, second half of %0d data bits, dB; reader %0d energy / preset",
+               num_readers, DataBits, Weak);
+      $display("WEAKRDR  sector   output   solver     gap      block     solver     free");
+      foreach (table_rows[i]) begin
+        $display("%s", table_rows[i]);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_lock_test_create(string name, urn_env env);
-    urn_test_tatwo t_tatwo;
+    urn_test_tatwo   t_tatwo;
+    urn_test_weakrdr t_weakrdr;
     case (name)
       "tatwo": begin
         t_tatwo = new(env);
         return t_tatwo;
+      end
+      "weakrdr": begin
+        t_weakrdr = new(env);
+        return t_weakrdr;
       end
       default: return null;
     endcase
