@@ -24,6 +24,10 @@ case $unit in
             'products=u_ted.*product_q*/D'
             'decisions=u_acs.*_o*/D,u_acs.fast_*/D'
             'ted=u_ted.ted_o*/D,u_ted.last_window_q*/D') ;;
+  urn_comb)
+    stages=('products=prod_q*/D'
+            'tree=sum_q*/D'
+            'combined=comb_o*/D,empty_o*/D,sat_o*/D') ;;
   urn_timing)
     stages=('products=diff_q*/D'
             'terms=cand_*_q*/D,i_pair_q*/D'
