@@ -124,11 +124,12 @@ Stage  Cycle      Work
                   sample, 384 products with coef_i of cycle c as two
                   carry-save words each, products outside the tap window or
                   before the sector start set to their bias as they are
-                  registered
+                  registered, scale of the contributing readers from N and K
 2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
-3      c+2        Carry-propagate add of the sum over the readers,
-                  rounding, saturation, erasure, empty and saturation flags
+3      c+2        Carry-save sum of the scaled branches and the rounding
+                  bit, carry-propagate add, rounding shift, saturation,
+                  erasure, empty and saturation flags
 =====  =========  ==========================================================
 
 Each product is formed from the five radix-4 Booth digits of its sample. Row
@@ -138,11 +139,16 @@ digit takes the complement of its multiple and a +1 in a sixth word. The six
 words of a product, row i shifted by 2i, are reduced by 3:2 compressors to two
 positive 22-bit words, whose sum is the product plus the bias 2^12 x 341. A
 product outside the window is registered as the bias alone. Stage 2 adds the
-32 words of a branch with 4:2 compressors modulo 2^28, removes the sixteen
+32 words of a branch with 4:2 compressors modulo 2^30, removes the sixteen
 biases with one 3:2 level and registers the result as two words whose sum is
-S_r. Stage 3 merges the readers' words with one compressor level per further
-reader and adds the result once for the combined sum. Every value stays exact,
-so the results of section 7.3 are unchanged.
+S_r. The two spare bits above S_r keep the words exact when stage 3 doubles
+them. Stage 3 takes the two words of every contributing reader once, doubled
+or both, which gives C, 2 x C or 3 x C, adds the rounding bit (256, or 512
+with the longer shift) as one more word and reduces the 13 words (9 with two
+readers) with a tree of five levels of 3:2 compressors (four with two
+readers). One carry-propagate add and a shift by 9 or 10 bits then give the
+sample. Every value stays exact, so the results of section 7.3 are
+unchanged.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -189,8 +195,9 @@ readers.
 The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
 written from this section, with random lane counts from 0 to 8, coefficients
 changing on every beat, random tap windows including counts outside 8 to 16,
-sector starts 64 to 300 beats apart, random masks and erasures, stretches with
-full-scale samples and coefficients that saturate, and a reset in mid-traffic.
+sector starts 64 to 300 beats apart, random masks and erasures that cover
+every scale of section 7.3, stretches with full-scale samples and coefficients
+that saturate, and a reset in mid-traffic.
 Every output lane, erasure flag and ``sat_o`` is compared on every beat. A
 second instance built for two readers takes readers 0 and 1 of the same
 stimulus, and its combined beat is compared on the beats on which reader 2 is

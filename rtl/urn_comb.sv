@@ -37,11 +37,13 @@ module urn_comb
   localparam int unsigned ROW_W = COEF_W + 1;
   localparam int unsigned PROD_W = COEF_W + INTERP_W;
   localparam int unsigned SUM_W = PROD_W + 4;
-  localparam int unsigned TOTAL_W = SUM_W + 2;
+  localparam int unsigned TOTAL_W = SUM_W + 4;
+  localparam int unsigned COUNT_W = $clog2(NUM_READERS + 1);
 
   typedef logic [PROD_W-1:0] part_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic [FIR_TAPS-1:0] tap_mask_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   // a value held as the sum of two words, modulo 2^TOTAL_W
   typedef struct packed {
@@ -59,6 +61,14 @@ module urn_comb
 
   typedef booth_t [DIGITS-1:0] digits_t;
 
+  // Each contributing reader enters the stage-3 sum as S_r, 2 S_r or both,
+  // and the sum of two contributors of three is shifted one bit further.
+  typedef struct packed {
+    logic [NUM_READERS-1:0] once;
+    logic [NUM_READERS-1:0] twice;
+    logic                   extra_shift;
+  } weight_t;
+
   // a product held as two words whose sum is the product plus ProdBias
   typedef struct packed {
     part_t sum;
@@ -74,20 +84,48 @@ module urn_comb
   localparam total_t CombMin = total_t'(-(1 << (COMB_W - 1)));
   localparam total_t RoundBit = total_t'(1 << (COEF_FRAC_W - 1));
 
+  // stage-3 operands: S_r and 2 S_r of every reader and the rounding bit
+  localparam int unsigned OPERANDS = 4 * NUM_READERS + 1;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
 
-  // round half up after the coefficient fraction, saturate to 12 bits
+  // words left after a level of 3:2 compressors on count words
+  function automatic int unsigned csa_count(input int unsigned count);
+    csa_count = 2 * (count / 3) + count % 3;
+  endfunction
+
+  function automatic int unsigned csa_words(input int unsigned count, input int unsigned levels);
+    csa_words = count;
+    for (int unsigned level = 0; level < levels; level++) begin
+      csa_words = csa_count(csa_words);
+    end
+  endfunction
+
+  function automatic int unsigned csa_levels(input int unsigned count);
+    int unsigned words;
+    csa_levels = 0;
+    words      = count;
+    while (words > 2) begin
+      words      = csa_count(words);
+      csa_levels = csa_levels + 1;
+    end
+  endfunction
+
+  // drop the coefficient fraction, and one more bit for a 3/2 scale, from a
+  // sum that already holds its rounding bit
+  function automatic total_t round_shift(input total_t value, input logic extra_shift);
+    round_shift = extra_shift ? value >>> (COEF_FRAC_W + 1) : value >>> COEF_FRAC_W;
+  endfunction
+
   function automatic comb_sample_t round_sat(input total_t value);
-    total_t rounded;
-    rounded = (value + RoundBit) >>> COEF_FRAC_W;
-    if (rounded > CombMax) begin
+    if (value > CombMax) begin
       round_sat = comb_sample_t'(CombMax);
-    end else if (rounded < CombMin) begin
+    end else if (value < CombMin) begin
       round_sat = comb_sample_t'(CombMin);
     end else begin
-      round_sat = comb_sample_t'(rounded);
+      round_sat = comb_sample_t'(value);
     end
   endfunction
 
@@ -158,9 +196,7 @@ module urn_comb
   endfunction
 
   function automatic logic saturates(input total_t value);
-    total_t rounded;
-    rounded   = (value + RoundBit) >>> COEF_FRAC_W;
-    saturates = (rounded > CombMax) || (rounded < CombMin);
+    saturates = (value > CombMax) || (value < CombMin);
   endfunction
 
   // ===========================================================================
@@ -236,7 +272,11 @@ module urn_comb
   digits_t       [NUM_READERS-1:0][SEQ_LEN-1:0]               seq_digits;
   tap_mask_t     [NUM_READERS-1:0][  LANES-1:0]               term_en_d;
   urn_baud_ctl_t                                              ctl_s1_q;
-  logic          [NUM_READERS-1:0]                            contrib_s1_q;
+  logic          [NUM_READERS-1:0]                            contrib;
+  count_t                                                     live_count;
+  count_t                                                     clean_count;
+  weight_t                                                    weight_d;
+  weight_t                                                    weight_s1_q;
   logic                                                       erase_s1_q;
 
   // tap window and empty history of a first beat
@@ -271,15 +311,35 @@ module urn_comb
     end
   end
 
+  // scale of the contributing branches
+  always_comb begin
+    contrib     = mask_i & ~erase_i;
+    live_count  = '0;
+    clean_count = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      live_count  = live_count + count_t'(mask_i[r]);
+      clean_count = clean_count + count_t'(contrib[r]);
+    end
+
+    weight_d = '{once: contrib, twice: '0, extra_shift: 1'b0};
+    if ((clean_count == count_t'(1)) && (live_count > count_t'(1))) begin
+      weight_d.once  = (live_count == count_t'(3)) ? contrib : '0;
+      weight_d.twice = contrib;
+    end else if ((clean_count == count_t'(2)) && (live_count == count_t'(3))) begin
+      weight_d.twice       = contrib;
+      weight_d.extra_shift = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_s1_q     <= '0;
-      contrib_s1_q <= '0;
-      erase_s1_q   <= 1'b0;
+      ctl_s1_q    <= '0;
+      weight_s1_q <= '0;
+      erase_s1_q  <= 1'b0;
     end else begin
-      ctl_s1_q     <= ctl_i;
-      contrib_s1_q <= mask_i & ~erase_i;
-      erase_s1_q   <= |(mask_i & erase_i);
+      ctl_s1_q    <= ctl_i;
+      weight_s1_q <= weight_d;
+      erase_s1_q  <= |(mask_i & erase_i);
     end
   end
 
@@ -293,7 +353,7 @@ module urn_comb
   redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_q;
   redundant_t    [  TREE_LEVELS:0][FIR_TAPS-1:0] node;
   urn_baud_ctl_t                                 ctl_s2_q;
-  logic          [NUM_READERS-1:0]               contrib_s2_q;
+  weight_t                                       weight_s2_q;
   logic                                          erase_s2_q;
 
   // The two words of a product start as one redundant pair, and pairs are
@@ -324,13 +384,13 @@ module urn_comb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_s2_q     <= '0;
-      contrib_s2_q <= '0;
-      erase_s2_q   <= 1'b0;
+      ctl_s2_q    <= '0;
+      weight_s2_q <= '0;
+      erase_s2_q  <= 1'b0;
     end else begin
-      ctl_s2_q     <= ctl_s1_q;
-      contrib_s2_q <= contrib_s1_q;
-      erase_s2_q   <= erase_s1_q;
+      ctl_s2_q    <= ctl_s1_q;
+      weight_s2_q <= weight_s1_q;
+      erase_s2_q  <= erase_s1_q;
     end
   end
 
@@ -338,30 +398,65 @@ module urn_comb
   // Stage 3: combined sum
   // ===========================================================================
 
-  redundant_t     [LANES-1:0] merged;
-  total_t         [LANES-1:0] total;
-  logic           [LANES-1:0] lane_valid;
-  urn_comb_beat_t             comb_d;
-  logic           [LANES-1:0] empty_d;
-  logic                       sat_d;
+  localparam int unsigned CSA_LEVELS = csa_levels(OPERANDS);
 
+  total_t         [CSA_LEVELS:0][OPERANDS-1:0] tree_word;
+  redundant_t                                  pair;
+  total_t         [   LANES-1:0]               total;
+  total_t         [   LANES-1:0]               rounded;
+  logic           [   LANES-1:0]               lane_valid;
+  urn_comb_beat_t                              comb_d;
+  logic           [   LANES-1:0]               empty_d;
+  logic                                        sat_d;
+  int unsigned                                 groups;
+
+  // The scale enters the carry-save sum as operand selects, and a Wallace
+  // tree of 3:2 compressors reduces the words, so the stage keeps a single
+  // carry-propagate add.
   always_comb begin
     comb_d     = '0;
     empty_d    = '0;
     sat_d      = 1'b0;
+    tree_word  = '0;
+    pair       = '0;
+    groups     = 0;
     comb_d.ctl = ctl_s2_q;
     for (int unsigned k = 0; k < LANES; k++) begin
       lane_valid[k] = cnt_t'(k) < ctl_s2_q.n;
-      merged[k]     = contrib_s2_q[0] ? sum_q[0][k] : redundant_t'(0);
-      for (int unsigned r = 1; r < NUM_READERS; r++) begin
-        merged[k] = add4(merged[k], contrib_s2_q[r] ? sum_q[r][k] : redundant_t'(0));
+
+      // operands
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        tree_word[0][4*r]   = weight_s2_q.once[r] ? sum_q[r][k].sum : total_t'(0);
+        tree_word[0][4*r+1] = weight_s2_q.once[r] ? sum_q[r][k].carry : total_t'(0);
+        tree_word[0][4*r+2] = weight_s2_q.twice[r] ? sum_q[r][k].sum <<< 1 : total_t'(0);
+        tree_word[0][4*r+3] = weight_s2_q.twice[r] ? sum_q[r][k].carry <<< 1 : total_t'(0);
       end
-      total[k] = merged[k].sum + merged[k].carry;
+      tree_word[0][OPERANDS-1] = weight_s2_q.extra_shift ? RoundBit <<< 1 : RoundBit;
+
+      // compressor levels, leftover words passed down
+      for (int unsigned level = 0; level < CSA_LEVELS; level++) begin
+        groups = csa_words(OPERANDS, level) / 3;
+        for (int unsigned i = 0; i < OPERANDS / 3; i++) begin
+          if (i < groups) begin
+            pair = add3(tree_word[level][3*i], tree_word[level][3*i+1], tree_word[level][3*i+2]);
+            tree_word[level+1][2*i] = pair.sum;
+            tree_word[level+1][2*i+1] = pair.carry;
+          end
+        end
+        for (int unsigned i = 0; i < OPERANDS; i++) begin
+          if ((i >= 3 * groups) && (i < csa_words(OPERANDS, level))) begin
+            tree_word[level+1][i-groups] = tree_word[level][i];
+          end
+        end
+      end
+
+      total[k]   = tree_word[CSA_LEVELS][0] + tree_word[CSA_LEVELS][1];
+      rounded[k] = round_shift(total[k], weight_s2_q.extra_shift);
       if (lane_valid[k]) begin
-        comb_d.sample[k] = round_sat(total[k]);
+        comb_d.sample[k] = round_sat(rounded[k]);
         comb_d.erase[k]  = erase_s2_q;
-        empty_d[k]       = erase_s2_q && !(|contrib_s2_q);
-        sat_d            = sat_d | saturates(total[k]);
+        empty_d[k]       = erase_s2_q && !(|(weight_s2_q.once | weight_s2_q.twice));
+        sat_d            = sat_d | saturates(rounded[k]);
       end
     end
   end
@@ -402,5 +497,7 @@ module urn_comb
   `URN_ASSERT(empty_is_erased_a, (empty_o & ~comb_o.erase) == '0)
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
+  `URN_STATIC_ASSERT(readers_scaled_a, NUM_READERS <= 3)
+  `URN_ASSERT_IMPLY(scale_needs_erase_a, weight_s2_q.twice != '0, erase_s2_q)
 
 endmodule

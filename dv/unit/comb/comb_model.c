@@ -32,9 +32,9 @@ static int64_t floor_shift(int64_t value, int shift)
     return q;
 }
 
-static int round_sat12(int64_t value, int *sat)
+static int round_sat12(int64_t value, int shift, int *sat)
 {
-    int64_t r = floor_shift(value + (1 << (COEF_FRAC - 1)), COEF_FRAC);
+    int64_t r = floor_shift(value + ((int64_t)1 << (shift - 1)), shift);
     if (r > 2047) {
         *sat = 1;
         return 2047;
@@ -78,6 +78,8 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
         }
     }
 
+    int live = 0;
+    int clean = 0;
     out_sat = 0;
     out_erase = 0;
     out_empty = 1;
@@ -87,9 +89,23 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
         }
         if (((mask >> r) & 1) && !((erase >> r) & 1)) {
             out_empty = 0;
+            clean++;
+        }
+        if ((mask >> r) & 1) {
+            live++;
         }
     }
     out_empty &= out_erase;
+
+    /* erased lane scaled by live / clean */
+    int scale = 1;
+    int shift = COEF_FRAC;
+    if (clean == 1 && live > 1) {
+        scale = live;
+    } else if (clean == 2 && live == 3) {
+        scale = 3;
+        shift = COEF_FRAC + 1;
+    }
 
     for (int k = 0; k < LANES; k++) {
         out_comb[k] = 0;
@@ -111,7 +127,7 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
                 total += sum;
             }
         }
-        out_comb[k] = round_sat12(total, &out_sat);
+        out_comb[k] = round_sat12(total * scale, shift, &out_sat);
     }
     for (int r = 0; r < READERS; r++) {
         count[r] += n;

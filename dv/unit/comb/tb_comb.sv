@@ -116,6 +116,7 @@ module tb_comb;
   int      sat_beats;
   int      erase_beats;
   int      empty_beats;
+  int      scaled_beats     [3];
   int      sectors;
   int      checked2;
 
@@ -193,6 +194,7 @@ module tb_comb;
     sat_beats         = 0;
     erase_beats       = 0;
     empty_beats       = 0;
+    scaled_beats      = '{0, 0, 0};
     sectors           = 0;
     first_after_reset = 0;
     cfg               = '0;
@@ -278,6 +280,11 @@ module tb_comb;
       if ($urandom_range(0, 15) == 0) mask = 3'($urandom_range(0, 7));
       erase = ($urandom_range(0, 7) == 0) ? 3'($urandom_range(0, 7)) : '0;
 
+      // scaled cases: one of two, one of three, two of three
+      if ($countones(mask & ~erase) == 1 && $countones(mask) == 2) scaled_beats[0]++;
+      if ($countones(mask & ~erase) == 1 && $countones(mask) == 3) scaled_beats[1]++;
+      if ($countones(mask & ~erase) == 2 && $countones(mask) == 3) scaled_beats[2]++;
+
       comb_model_step(int'(ctl.mark.sos), int'(ctl.n), int'(taps[0]), int'(taps[1]), int'(taps[2]),
                       int'(mask), int'(erase));
       expected[beat].ctl   = ctl;
@@ -296,10 +303,13 @@ module tb_comb;
 
     if (errors == 0 && sat_beats > 0 && erase_beats > 0 && empty_beats > 0 &&
         empty_beats < erase_beats && checked > Beats - 10
-        && checked2 > Beats / 4) begin
+        && checked2 > Beats / 4 && scaled_beats[0] > 0 && scaled_beats[1] > 0
+        && scaled_beats[2] > 0) begin
       $display(
           "PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased, %0d empty, %0d sums of the two-reader build",
           checked, sectors, sat_beats, erase_beats, empty_beats, checked2);
+      $display("PASS tb_comb: scaled beats %0d one of two, %0d one of three, %0d two of three",
+               scaled_beats[0], scaled_beats[1], scaled_beats[2]);
     end else begin
       $display("FAIL tb_comb: %0d errors in %0d beats, %0d saturated, %0d erased, %0d empty",
                errors, checked, sat_beats, erase_beats, empty_beats);
