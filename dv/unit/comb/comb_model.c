@@ -78,11 +78,11 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
         }
     }
 
-    int live = 0;
-    int clean = 0;
     out_sat = 0;
     out_erase = 0;
     out_empty = 1;
+    int masked = 0;
+    int clean = 0;
     for (int r = 0; r < READERS; r++) {
         if (((mask >> r) & 1) && ((erase >> r) & 1)) {
             out_erase = 1;
@@ -91,18 +91,16 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
             out_empty = 0;
             clean++;
         }
-        if ((mask >> r) & 1) {
-            live++;
-        }
+        masked += (mask >> r) & 1;
     }
     out_empty &= out_erase;
 
-    /* erased lane scaled by live / clean */
-    int scale = 1;
+    /* an erased lane with clean readers is scaled up to the level of all */
+    int64_t scale = 1;
     int shift = COEF_FRAC;
-    if (clean == 1 && live > 1) {
-        scale = live;
-    } else if (clean == 2 && live == 3) {
+    if (clean == 1 && masked > 1) {
+        scale = masked;
+    } else if (clean == 2 && masked == 3) {
         scale = 3;
         shift = COEF_FRAC + 1;
     }
@@ -127,7 +125,7 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
                 total += sum;
             }
         }
-        out_comb[k] = round_sat12(total * scale, shift, &out_sat);
+        out_comb[k] = round_sat12(scale * total, shift, &out_sat);
     }
     for (int r = 0; r < READERS; r++) {
         count[r] += n;
