@@ -357,8 +357,10 @@ package urn_tests_lock_pkg;
         end
         free_ideal = 10.0 * $log10(urn_gen_solve_sector(env.gen, s[i], 16, 3));
         ideal = 10.0 * $log10(urn_gen_solve_sector_fixed(env.gen, s[i], 16, target[1], target[2]));
-        table_rows.push_back($sformatf("WEAKRDR  %6d  %7.2f  %7.2f  %6.2f  %9.4f  %9.4f  %7.2f",
-                                       i, mse, ideal, mse - ideal, energy[i] / preset_energy,
+        table_rows.push_back($sformatf("WEAKRDR  %6d  %7s  %7.2f  %6s  %9.4f  %9.4f  %7.2f", i,
+                                       count != 0 ? $sformatf("%.2f", mse) : "no sync", ideal,
+                                       count != 0 ? $sformatf("%.2f", mse - ideal) : "-",
+                                       energy[i] / preset_energy,
                                        solver_energy(Weak) / preset_energy, free_ideal));
         if (i == Sectors - 1 && (count == 0 || mse > ideal + GapLimit)) begin
           log.error($sformatf("sector %0d: output MSE %.2f dB, solver %.2f dB, limit +%.1f dB", i,
