@@ -53,11 +53,10 @@ package urn_tests_lock_pkg;
     // Zone entry with the gain target of the solver, a target of target_len
     // taps and every branch on tap 8 alone at one level. The level puts the
     // mean absolute output on that of the target for ADC samples at the
-    // solver's mean absolute level. With use_solver set the target is the
-    // solver's. The long runs of the erf channel carry a level that the
+    // solver's mean absolute level. The long runs of the erf channel carry a level that the
     // beat-sum threshold would take for an asperity, so that threshold is set
     // out of reach and the overload count alone finds one.
-    function void program_one_tap(int zone, int preset_set, int target_len, bit use_solver);
+    function void program_one_tap(int zone, int preset_set, int target_len);
       real mse, mean_abs;
       int  main_tap;
       urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
@@ -69,11 +68,6 @@ package urn_tests_lock_pkg;
       mean_abs = urn_gen_solve_mean_abs(env.gen);
       fe_gain  = 4.0;
       urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(fe_gain * mean_abs + 0.5)));
-      if (use_solver) begin
-        foreach (target[j]) begin
-          target[j] = j < target_len ? urn_gen_solve_target(env.gen, j) : 0.0;
-        end
-      end
       main_tap = urn_prog_zone_value(zone, ZF_TARGET, 0);
       urn_prog_zone_field(zone, ZF_TARGET_LEN, 0, target_len);
       for (int j = 1; j < 5; j++) begin
@@ -185,7 +179,7 @@ package urn_tests_lock_pkg;
       // 1 + D target, clean readers on one tap each
       target = '{1.0, 1.0, 0.0, 0.0, 0.0};
       make_channel(902);
-      program_one_tap(1, 1, 2, 1'b0);
+      program_one_tap(1, 1, 2);
       urn_prog_zone_field(1, ZF_TA_OVL_THR, 0, 2);
       urn_prog_zone_field(1, ZF_TA_HANG, 0, 4);
       urn_prog_zone_write(1);
@@ -317,7 +311,7 @@ package urn_tests_lock_pkg;
       urn_gen_set_reader(env.gen, Weak, delay[Weak], 0.0, side / (1.0 + side), 1.0 / (1.0 + side),
                          0.0);
       target = '{1.0, 1.0, 0.0, 0.0, 0.0};
-      program_one_tap(1, 1, 2, 1'b0);
+      program_one_tap(1, 1, 2);
       urn_prog_zone_field(1, ZF_COEF_MU, 0, CoefMu);
       urn_prog_zone_field(1, ZF_COEF_MU_TRK, 0, CoefMuTrk);
       urn_prog_zone_field(1, ZF_MU_SWITCH, 0, MuSwitch);
