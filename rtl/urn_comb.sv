@@ -37,7 +37,7 @@ module urn_comb
   localparam int unsigned ROW_W = COEF_W + 1;
   localparam int unsigned PROD_W = COEF_W + INTERP_W;
   localparam int unsigned SUM_W = PROD_W + 4;
-  localparam int unsigned TOTAL_W = SUM_W + 4;
+  localparam int unsigned TOTAL_W = SUM_W + 5;
   localparam int unsigned COUNT_W = $clog2(NUM_READERS + 1);
 
   typedef logic [PROD_W-1:0] part_t;
@@ -61,12 +61,14 @@ module urn_comb
 
   typedef booth_t [DIGITS-1:0] digits_t;
 
-  // Each contributing reader enters the stage-3 sum as S_r, 2 S_r or both,
-  // and the sum of two contributors of three is shifted one bit further.
+  // Stage 3 forms twice the scaled sum, so that every case drops the same
+  // ten bits. A contributing reader enters as 2 S_r (unscaled), 4 S_r (one
+  // of two), 2 S_r + 4 S_r (one of three) or S_r + 2 S_r (two of three).
   typedef struct packed {
-    logic [NUM_READERS-1:0] once;
-    logic [NUM_READERS-1:0] twice;
-    logic                   extra_shift;
+    logic [NUM_READERS-1:0] first_x1;
+    logic [NUM_READERS-1:0] first_x2;
+    logic [NUM_READERS-1:0] second_x2;
+    logic [NUM_READERS-1:0] second_x4;
   } weight_t;
 
   // a product held as two words whose sum is the product plus ProdBias
@@ -84,7 +86,7 @@ module urn_comb
   localparam total_t CombMin = total_t'(-(1 << (COMB_W - 1)));
   localparam total_t RoundBit = total_t'(1 << (COEF_FRAC_W - 1));
 
-  // stage-3 operands: S_r and 2 S_r of every reader and the rounding bit
+  // stage-3 operands: two scaled pairs of every reader and the rounding bit
   localparam int unsigned OPERANDS = 4 * NUM_READERS + 1;
 
   // ===========================================================================
@@ -113,10 +115,9 @@ module urn_comb
     end
   endfunction
 
-  // drop the coefficient fraction, and one more bit for a 3/2 scale, from a
-  // sum that already holds its rounding bit
-  function automatic total_t round_shift(input total_t value, input logic extra_shift);
-    round_shift = extra_shift ? value >>> (COEF_FRAC_W + 1) : value >>> COEF_FRAC_W;
+  // value, twice the value or zero, as an AND-OR of two selects
+  function automatic total_t pick(input total_t value, input logic once, input logic twice);
+    pick = (once ? value : total_t'(0)) | (twice ? value <<< 1 : total_t'(0));
   endfunction
 
   function automatic comb_sample_t round_sat(input total_t value);
@@ -321,13 +322,14 @@ module urn_comb
       clean_count = clean_count + count_t'(contrib[r]);
     end
 
-    weight_d = '{once: contrib, twice: '0, extra_shift: 1'b0};
+    weight_d = '{first_x1: '0, first_x2: contrib, second_x2: '0, second_x4: '0};
     if ((clean_count == count_t'(1)) && (live_count > count_t'(1))) begin
-      weight_d.once  = (live_count == count_t'(3)) ? contrib : '0;
-      weight_d.twice = contrib;
+      weight_d.first_x2  = (live_count == count_t'(3)) ? contrib : '0;
+      weight_d.second_x4 = contrib;
     end else if ((clean_count == count_t'(2)) && (live_count == count_t'(3))) begin
-      weight_d.twice       = contrib;
-      weight_d.extra_shift = 1'b1;
+      weight_d.first_x1  = contrib;
+      weight_d.first_x2  = '0;
+      weight_d.second_x2 = contrib;
     end
   end
 
@@ -412,7 +414,7 @@ module urn_comb
 
   // The scale enters the carry-save sum as operand selects, and a Wallace
   // tree of 3:2 compressors reduces the words, so the stage keeps a single
-  // carry-propagate add.
+  // carry-propagate add and a fixed shift.
   always_comb begin
     comb_d     = '0;
     empty_d    = '0;
@@ -426,12 +428,15 @@ module urn_comb
 
       // operands
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        tree_word[0][4*r]   = weight_s2_q.once[r] ? sum_q[r][k].sum : total_t'(0);
-        tree_word[0][4*r+1] = weight_s2_q.once[r] ? sum_q[r][k].carry : total_t'(0);
-        tree_word[0][4*r+2] = weight_s2_q.twice[r] ? sum_q[r][k].sum <<< 1 : total_t'(0);
-        tree_word[0][4*r+3] = weight_s2_q.twice[r] ? sum_q[r][k].carry <<< 1 : total_t'(0);
+        tree_word[0][4*r] = pick(sum_q[r][k].sum, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
+        tree_word[0][4*r+1] =
+          pick(sum_q[r][k].carry, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
+        tree_word[0][4*r+2] =
+          pick(sum_q[r][k].sum <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
+        tree_word[0][4*r+3] =
+          pick(sum_q[r][k].carry <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
       end
-      tree_word[0][OPERANDS-1] = weight_s2_q.extra_shift ? RoundBit <<< 1 : RoundBit;
+      tree_word[0][OPERANDS-1] = RoundBit <<< 1;
 
       // compressor levels, leftover words passed down
       for (int unsigned level = 0; level < CSA_LEVELS; level++) begin
@@ -451,11 +456,11 @@ module urn_comb
       end
 
       total[k]   = tree_word[CSA_LEVELS][0] + tree_word[CSA_LEVELS][1];
-      rounded[k] = round_shift(total[k], weight_s2_q.extra_shift);
+      rounded[k] = total[k] >>> (COEF_FRAC_W + 1);
       if (lane_valid[k]) begin
         comb_d.sample[k] = round_sat(rounded[k]);
         comb_d.erase[k]  = erase_s2_q;
-        empty_d[k]       = erase_s2_q && !(|(weight_s2_q.once | weight_s2_q.twice));
+        empty_d[k]       = erase_s2_q && (weight_s2_q == '0);
         sat_d            = sat_d | saturates(rounded[k]);
       end
     end
@@ -498,6 +503,8 @@ module urn_comb
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
   `URN_STATIC_ASSERT(readers_scaled_a, NUM_READERS <= 3)
-  `URN_ASSERT_IMPLY(scale_needs_erase_a, weight_s2_q.twice != '0, erase_s2_q)
+  `URN_ASSERT_IMPLY(scale_needs_erase_a,
+                    (weight_s2_q.first_x1 | weight_s2_q.second_x2 | weight_s2_q.second_x4) != '0,
+                    erase_s2_q)
 
 endmodule
