@@ -128,8 +128,8 @@ Stage  Cycle      Work
 2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
 3      c+2        Carry-save sum of the scaled branches and the rounding
-                  bit, carry-propagate add, rounding shift, saturation,
-                  erasure, empty and saturation flags
+                  bit, carry-propagate add, saturation, erasure, empty and
+                  saturation flags
 =====  =========  ==========================================================
 
 Each product is formed from the five radix-4 Booth digits of its sample. Row
@@ -139,16 +139,26 @@ digit takes the complement of its multiple and a +1 in a sixth word. The six
 words of a product, row i shifted by 2i, are reduced by 3:2 compressors to two
 positive 22-bit words, whose sum is the product plus the bias 2^12 x 341. A
 product outside the window is registered as the bias alone. Stage 2 adds the
-32 words of a branch with 4:2 compressors modulo 2^30, removes the sixteen
+32 words of a branch with 4:2 compressors modulo 2^31, removes the sixteen
 biases with one 3:2 level and registers the result as two words whose sum is
-S_r. The two spare bits above S_r keep the words exact when stage 3 doubles
-them. Stage 3 takes the two words of every contributing reader once, doubled
-or both, which gives C, 2 x C or 3 x C, adds the rounding bit (256, or 512
-with the longer shift) as one more word and reduces the 13 words (9 with two
-readers) with a tree of five levels of 3:2 compressors (four with two
-readers). One carry-propagate add and a shift by 9 or 10 bits then give the
-sample. Every value stays exact, so the results of section 7.3 are
-unchanged.
+S_r. Stage 3 forms 2 x C_s, so that every case drops ten bits. The table gives
+the two word pairs that each contributing reader adds, selected by AND-OR
+gates from flags decoded in stage 1.
+
+==================  ==============  ==============
+Readers             First pair      Second pair
+==================  ==============  ==============
+K = 0 or K = N      2 x S_r         zero
+K = 1, N = 2        zero            4 x S_r
+K = 1, N = 3        2 x S_r         4 x S_r
+K = 2, N = 3        S_r             2 x S_r
+==================  ==============  ==============
+
+The rounding bit 512 is a constant word. A tree of five levels of 3:2
+compressors (four with two readers) reduces the 13 words (9) to two, and one
+carry-propagate add and a fixed shift by 10 bits give the sample. The words
+carry three bits above S_r, so every value stays exact and the results of
+section 7.3 are unchanged.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -175,17 +185,18 @@ as estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           148,883
-Registers                       16,743
-Slack at 1,739 ps               +22 ps
-Slack at 1,539 ps               +39 ps
-Worst path                      contributing readers to ``sat_o``
+Cells                           153,854
+Registers                       16,763
+Slack at 1,739 ps               +5 ps
+Slack at 1,539 ps               +15 ps
+Worst path                      stage-3 scale flags to ``sat_o``
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
-target with the clock shortened by 200 ps in a copy of the constraints, the
-port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. The
+unit with the clock shortened by 200 ps and the port delays kept at 40% of
+1,739 ps (``make syn-stages UNIT=urn_comb PERIOD=1539``), so the margin is
+more than 200 ps. The
 carry-save products add 1,800 registers to the unit against the two registered
 parts of each product, and take the carry-propagate add out of stage 1. The
 combiner has no branch outputs, because the offset tracking works on the deep
