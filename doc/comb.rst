@@ -64,14 +64,28 @@ Value        Format  Definition
 product      s22     c_r[t] x x_r[k - t], exact
 S_r          s26     sum of the 16 products of the branch, exact
 C            s28     sum of S_r over the contributing readers, exact
-combined     s12     sat_12((C + 256) >>> 9)
+C_s          s30     C scaled to the level of the live readers, exact
+combined     s12     sat_12((C_s + 256) >>> 9), or as given below
 ===========  ======  =============================================================
 
-Rounding is to nearest with ties toward plus infinity. The combined sample is
-rounded once from the exact sum of the branches.
+A reader is live when its ``mask_i`` is high, and it contributes to C when it
+is live and its ``erase_i`` is low, both on the cycle the beat enters. Let N be
+the number of live readers and K the number of contributing readers. When only
+some of the live readers contribute, C is scaled by N / K so that an erased lane
+keeps the level of the target. The table gives the scaled sum and the combined
+sample for each case.
 
-A reader contributes to C when its ``mask_i`` is high and its ``erase_i`` is
-low on the cycle the beat enters.
+==================  =========  ==========================================
+Readers             C_s        Combined sample
+==================  =========  ==========================================
+K = 0 or K = N      C          sat_12((C_s + 256) >>> 9)
+K = 1, N = 2 or 3   N x C      sat_12((C_s + 256) >>> 9)
+K = 2, N = 3        3 x C      sat_12((C_s + 512) >>> 10)
+==================  =========  ==========================================
+
+In the last row the combined sample is 3/2 x C rounded with the rule of the
+other rows. Rounding is to nearest with ties toward plus infinity. The combined
+sample is rounded once from the exact scaled sum C_s.
 
 7.4 Output beat
 ===============
@@ -81,10 +95,11 @@ For lanes k below n, ``comb_o.sample[k]`` is the combined sample and
 ``mask_i[r]`` high on the cycle the beat entered. ``empty_o[k]`` is high when
 ``comb_o.erase[k]`` is high and no reader contributes to C, which is when every
 reader with ``mask_i[r]`` high had ``erase_i[r]`` high. A lane that is erased
-but not empty still holds the sum of the clean readers' branches. For lanes at
-or above n the sample, erasure flag and empty flag are zero. ``sat_o`` is high for one
-cycle with a beat on ``comb_o`` in which at least one lane below n saturated,
-so the register block counts saturated beats, not samples.
+but not empty holds the clean readers' branches scaled to the level of the live
+readers (section 7.3). For lanes at or above n the sample, erasure flag and
+empty flag are zero. ``sat_o`` is high for one cycle with a beat on ``comb_o``
+in which at least one lane below n saturated, so the register block counts
+saturated beats, not samples.
 
 7.5 Output sample rounding
 ==========================
@@ -109,11 +124,12 @@ Stage  Cycle      Work
                   sample, 384 products with coef_i of cycle c as two
                   carry-save words each, products outside the tap window or
                   before the sector start set to their bias as they are
-                  registered
+                  registered, scale of the contributing readers from N and K
 2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
-3      c+2        Carry-propagate add of the sum over the readers,
-                  rounding, saturation, erasure, empty and saturation flags
+3      c+2        Carry-save sum of the scaled branches and the rounding
+                  bit, carry-propagate add, saturation, erasure, empty and
+                  saturation flags
 =====  =========  ==========================================================
 
 Each product is formed from the five radix-4 Booth digits of its sample. Row
@@ -123,11 +139,26 @@ digit takes the complement of its multiple and a +1 in a sixth word. The six
 words of a product, row i shifted by 2i, are reduced by 3:2 compressors to two
 positive 22-bit words, whose sum is the product plus the bias 2^12 x 341. A
 product outside the window is registered as the bias alone. Stage 2 adds the
-32 words of a branch with 4:2 compressors modulo 2^28, removes the sixteen
+32 words of a branch with 4:2 compressors modulo 2^31, removes the sixteen
 biases with one 3:2 level and registers the result as two words whose sum is
-S_r. Stage 3 merges the readers' words with one compressor level per further
-reader and adds the result once for the combined sum. Every value stays exact,
-so the results of section 7.3 are unchanged.
+S_r. Stage 3 forms 2 x C_s, so that every case drops ten bits. The table gives
+the two word pairs that each contributing reader adds, selected by AND-OR
+gates from flags decoded in stage 1.
+
+==================  ==============  ==============
+Readers             First pair      Second pair
+==================  ==============  ==============
+K = 0 or K = N      2 x S_r         zero
+K = 1, N = 2        zero            4 x S_r
+K = 1, N = 3        2 x S_r         4 x S_r
+K = 2, N = 3        S_r             2 x S_r
+==================  ==============  ==============
+
+The rounding bit 512 is a constant word. A tree of five levels of 3:2
+compressors (four with two readers) reduces the 13 words (9) to two, and one
+carry-propagate add and a fixed shift by 10 bits give the sample. The words
+carry three bits above S_r, so every value stays exact and the results of
+section 7.3 are unchanged.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -154,17 +185,18 @@ as estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           148,883
-Registers                       16,743
-Slack at 1,739 ps               +22 ps
-Slack at 1,539 ps               +39 ps
-Worst path                      contributing readers to ``sat_o``
+Cells                           153,854
+Registers                       16,763
+Slack at 1,739 ps               +5 ps
+Slack at 1,539 ps               +15 ps
+Worst path                      stage-3 scale flags to ``sat_o``
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
-target with the clock shortened by 200 ps in a copy of the constraints, the
-port delays kept at 40% of 1,739 ps, so the margin is more than 200 ps. The
+unit with the clock shortened by 200 ps and the port delays kept at 40% of
+1,739 ps (``make syn-stages UNIT=urn_comb PERIOD=1539``), so the margin is
+more than 200 ps. The
 carry-save products add 1,800 registers to the unit against the two registered
 parts of each product, and take the carry-propagate add out of stage 1. The
 combiner has no branch outputs, because the offset tracking works on the deep
@@ -174,8 +206,9 @@ readers.
 The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
 written from this section, with random lane counts from 0 to 8, coefficients
 changing on every beat, random tap windows including counts outside 8 to 16,
-sector starts 64 to 300 beats apart, random masks and erasures, stretches with
-full-scale samples and coefficients that saturate, and a reset in mid-traffic.
+sector starts 64 to 300 beats apart, random masks and erasures that cover
+every scale of section 7.3, stretches with full-scale samples and coefficients
+that saturate, and a reset in mid-traffic.
 Every output lane, erasure flag and ``sat_o`` is compared on every beat. A
 second instance built for two readers takes readers 0 and 1 of the same
 stimulus, and its combined beat is compared on the beats on which reader 2 is

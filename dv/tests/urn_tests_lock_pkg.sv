@@ -16,12 +16,383 @@ package urn_tests_lock_pkg;
   import urn_tests_rel_pkg::*;
   import urn_tests_ref_pkg::*;
 
+  localparam int OneTap   = 8;     // centre of every tap window
+  localparam int ProbeTa  = 17;    // readers with ta_o set at the front-end output
+  localparam int TaSumOff = 1023;  // largest ta_sum_thr
+
+  // ===========================================================================
+  // Base: one-tap presets and erased spans
+  // ===========================================================================
+
+  class urn_lock_test extends urn_rel_test;
+    real target[5];
+    int  one_tap_coef;
+    int  decision_delay;
+
+    // A single tap fits a 1 + D target only on a step response, so the
+    // channel has the erf transition.
+    function new(urn_env env);
+      super.new(env);
+      shape          = GEN_ERF;
+      decision_delay = OneTap;
+    endfunction
+
+    // mean absolute target output over every bit pattern, main tap 1
+    function real target_mean_abs(int len);
+      real sum = 0.0;
+      for (int p = 0; p < (1 << len); p++) begin
+        real y = 0.0;
+        for (int j = 0; j < len; j++) begin
+          y += target[j] * (((p >> j) & 1) != 0 ? 1.0 : -1.0);
+        end
+        sum += y < 0.0 ? -y : y;
+      end
+      return sum / (1 << len);
+    endfunction
+
+    // Zone entry with the gain target of the solver, a target of target_len
+    // taps and every branch on tap 8 alone at one level. The level puts the
+    // mean absolute output on that of the target for ADC samples at the
+    // solver's mean absolute level. The long runs of the erf channel carry a level that the
+    // beat-sum threshold would take for an asperity, so that threshold is set
+    // out of reach and the overload count alone finds one.
+    function void program_one_tap(int zone, int preset_set, int target_len);
+      real mse, mean_abs;
+      int  main_tap;
+      urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_delay(zone, r, delay[r] + delay_error[r]);
+        urn_prog_zone_field(zone, ZF_READER_RANK, r, reader_rank[r]);
+      end
+      mse      = urn_gen_solve(env.gen, 16, target_len, 6000);
+      mean_abs = urn_gen_solve_mean_abs(env.gen);
+      fe_gain  = 4.0;
+      urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(fe_gain * mean_abs + 0.5)));
+      main_tap = urn_prog_zone_value(zone, ZF_TARGET, 0);
+      urn_prog_zone_field(zone, ZF_TARGET_LEN, 0, target_len);
+      for (int j = 1; j < 5; j++) begin
+        urn_prog_zone_field(zone, ZF_TARGET, j, int'($floor(main_tap * target[j] + 0.5)));
+      end
+      one_tap_coef = int'($floor(128.0 * main_tap * target_mean_abs(target_len) /
+                                 (fe_gain * num_readers * mean_abs) + 0.5));
+      for (int r = 0; r < MaxReaders; r++) begin
+        for (int t = 0; t < 16; t++) begin
+          urn_prog_preset(preset_set, r, t, t == OneTap && r < num_readers ? one_tap_coef : 0);
+        end
+      end
+      urn_prog_zone_field(zone, ZF_PRESET_SEL, 0, preset_set);
+      urn_prog_zone_field(zone, ZF_TA_SUM_THR, 0, TaSumOff);
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(preset_set);
+      cur_preset = preset_set;
+      log.info($sformatf("zone %0d: ratio %.4f, target %.3f %.3f %.3f, one-tap coefficient %0d, solver %.2f dB",
+                         zone, ratio(), target[0], target[1], target[2], one_tap_coef,
+                         10.0 * $log10(mse)));
+    endfunction
+
+    // the sector just added is judged on the zone's target and presets
+    function void plan_one_tap();
+      urn_plan_t p = plan[$];
+      p.taps   = target;
+      p.centre = decision_delay;
+      plan[$]  = p;
+    endfunction
+
+    // first and last erased sample of stream sector i, -1 when none
+    function void erased_span(int i, output int first, output int last);
+      urn_sector_rec_t rec = env.sb.sectors[i];
+      int              pos = 0;
+      first = -1;
+      last  = -1;
+      for (int k = 0; k < rec.beats; k++) begin
+        urn_beat_t beat = env.sb.beat_q[rec.first_beat+k];
+        int        n = $countones(beat.tkeep);
+        if (beat.tuser[2] && !beat.tlast) begin
+          if (first < 0) begin
+            first = pos;
+          end
+          last = pos + n - 1;
+        end
+        pos += n;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // tatwo: one reader clipped in TA over the sync mark, the others clean
+  // ===========================================================================
+
+  // Every sector must find its mark from the clean readers alone, deliver
+  // the written bits and flag the lanes of the mark as erased.
+
+  class urn_test_tatwo extends urn_lock_test;
+    localparam int  TaReader = 0;
+    localparam int  Sectors  = 6;
+    localparam int  TaLead   = 4;
+    localparam real TaTau    = 16.0;
+
+    int ta_rise[$];
+    int ta_fall[$];
+    bit clipped[int];
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 2048;
+      covers.push_back("erased_beat");
+    endfunction
+
+    // Beats of the asperity reader that clip, and those on which it enters
+    // and leaves TA. The front end shows the TA flag of a beat LAT_FE cycles
+    // after the head has driven the beat that follows it.
+    task watch_ta();
+      bit was = 1'b0;
+      forever begin
+        bit now;
+        @(env.tick);
+        if (env.head.overload[TaReader]) begin
+          clipped[int'(env.head.beat)] = 1'b1;
+        end
+        now = ((urn_model_probe(env.model, ProbeTa) >> TaReader) & 1) != 0;
+        if (now && !was) begin
+          ta_rise.push_back(int'(env.head.beat) - int'(LAT_FE));
+        end
+        if (was && !now) begin
+          ta_fall.push_back(int'(env.head.beat) - int'(LAT_FE));
+        end
+        was = now;
+      end
+    endtask
+
+    virtual task run();
+      int          s[$];
+      int          mark_first[$];
+      int          mark_last[$];
+      logic [31:0] v;
+      real         ta_amp = 40.0;
+      // +URN_TA_AMP changes the bump for a diagnosis
+      void'($value$plusargs("URN_TA_AMP=%f", ta_amp));
+      fork
+        watch_ta();
+      join_none
+      bring_up(901, 0);
+
+      // 1 + D target, clean readers on one tap each
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      make_channel(902);
+      program_one_tap(1, 1, 2);
+      urn_prog_zone_field(1, ZF_TA_OVL_THR, 0, 2);
+      urn_prog_zone_field(1, ZF_TA_HANG, 0, 4);
+      urn_prog_zone_write(1);
+      enter_zone(1);
+      clear_sticky();
+
+      // The bump clips the reader from four beats before the first mark bit
+      // and decays slowly enough to keep it clipping past the last one.
+      for (int i = 0; i < Sectors; i++) begin
+        s.push_back(i == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone));
+        plan_one_tap();
+        mark_first.push_back(bit_beat(s[i], SEC_SYNC));
+        mark_last.push_back(bit_beat(s[i], SEC_SYNC, sync_len - 1));
+        urn_gen_add_ta(env.gen, TaReader, mark_first[i] - TaLead, ta_amp, TaTau);
+      end
+      run_sectors();
+      drain();
+
+      // the asperity must hold the reader in TA over the whole mark
+      if (ta_rise.size() != Sectors || ta_fall.size() != Sectors) begin
+        log.error($sformatf("reader %0d entered TA %0d times and left it %0d times in %0d sectors",
+                            TaReader, ta_rise.size(), ta_fall.size(), Sectors), 1'b1);
+      end
+      for (int i = 0; i < Sectors && i < ta_rise.size() && i < ta_fall.size(); i++) begin
+        int clip_first = -1, clip_last = -1, gaps = 0;
+        for (int b = mark_first[i] - 2 * TaLead; b < ta_fall[i]; b++) begin
+          if (clipped.exists(b)) begin
+            clip_first = clip_first < 0 ? b : clip_first;
+            clip_last  = b;
+          end else if (b >= mark_first[i] - TaLead && b <= mark_last[i]) begin
+            gaps++;
+          end
+        end
+        notes.push_back($sformatf("sector %0d: reader %0d clips on beats %0d to %0d, in TA on beats %0d to %0d, mark on beats %0d to %0d",
+                                  i, TaReader, clip_first, clip_last, ta_rise[i], ta_fall[i] - 1,
+                                  mark_first[i], mark_last[i]));
+        if (gaps != 0) begin
+          log.error($sformatf("sector %0d: %0d beats without overload between beats %0d and %0d",
+                              i, gaps, mark_first[i] - TaLead, mark_last[i]), 1'b1);
+        end
+        if (ta_rise[i] > mark_first[i] || ta_fall[i] <= mark_last[i]) begin
+          log.error($sformatf("sector %0d: TA on beats %0d to %0d does not cover the mark on beats %0d to %0d",
+                              i, ta_rise[i], ta_fall[i] - 1, mark_first[i], mark_last[i]), 1'b1);
+        end
+      end
+
+      // the mark's samples are erased, and only on the asperity reader
+      for (int i = 0; i < env.sb.sectors.size() && i < Sectors; i++) begin
+        urn_sector_rec_t rec = env.sb.sectors[i];
+        int first, last, sync_at;
+        erased_span(i, first, last);
+        sync_at = rec.data_first >= 0 ? rec.data_first - rec.first_sample : -1;
+        notes.push_back($sformatf("sector %0d: samples %0d to %0d erased, data from %0d", i, first,
+                                  last, sync_at));
+        if (first < 0) begin
+          log.error($sformatf("sector %0d: no erased beat during the asperity", i));
+        end else if (sync_at >= 0 && (first > sync_at - sync_len || last < sync_at - 1)) begin
+          log.error($sformatf("sector %0d: erasure on samples %0d to %0d, mark on %0d to %0d", i,
+                              first, last, sync_at - sync_len, sync_at - 1));
+        end
+      end
+      for (int r = 0; r < MaxReaders; r++) begin
+        rd("TA_COUNT", r, v);
+        if (v != (r == TaReader ? Sectors : 0)) begin
+          log.error($sformatf("TA_COUNT%0d %0d, expected %0d", r, v, r == TaReader ? Sectors : 0));
+        end
+      end
+      expect_sticky(EV_NO_SYNC, 1'b0);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // weakrdr: one reader with a strong adjacent track, and the output against
+  // the MMSE combination over four sectors of one zone
+  // ===========================================================================
+
+  class urn_test_weakrdr extends urn_lock_test;
+    localparam int  Weak      = 0;
+    localparam int  Sectors   = 4;
+    localparam int  DataBits  = 4000;
+    localparam real SideLevel = 0.9;
+    localparam int  CoefMu    = 9;
+    localparam int  CoefMuTrk = 12;
+    localparam int  MuSwitch  = 2000;
+    localparam real GapLimit  = 3.0;
+
+    string table_rows[$];
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = DataBits;
+    endfunction
+
+    // energy of a branch in coefficient LSB squared
+    function real block_energy(int r);
+      real e = 0.0;
+      for (int t = 0; t < 16; t++) begin
+        e += real'(snap[r][t]) * real'(snap[r][t]);
+      end
+      return e;
+    endfunction
+
+    // the solver's branch in the same units, after its last solution
+    function real solver_energy(int r);
+      real e = 0.0;
+      real scale = 128.0 * urn_prog_zone_value(cur_zone, ZF_TARGET, 0) / fe_gain;
+      for (int t = 0; t < 16; t++) begin
+        real c = scale * urn_gen_solve_coef(env.gen, r, t);
+        e += c * c;
+      end
+      return e;
+    endfunction
+
+    virtual task run();
+      int  s[Sectors];
+      real energy[Sectors];
+      real preset_energy;
+      int  lag, count;
+      real gain, mse, ideal, free_ideal;
+      real side = SideLevel;
+      bring_up(911, 0);
+
+      // Reader 0 sees an adjacent track at 0.9 of its own level. Both tracks
+      // are scaled down to keep its peak inside the ADC range, because a
+      // clipping reader would be erased as a TA. +URN_SIDE_LEVEL changes the
+      // adjacent track for a diagnosis.
+      void'($value$plusargs("URN_SIDE_LEVEL=%f", side));
+      make_channel(912);
+      urn_gen_set_reader(env.gen, Weak, delay[Weak], 0.0, side / (1.0 + side), 1.0 / (1.0 + side),
+                         0.0);
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      program_one_tap(1, 1, 2);
+      urn_prog_zone_field(1, ZF_COEF_MU, 0, CoefMu);
+      urn_prog_zone_field(1, ZF_COEF_MU_TRK, 0, CoefMuTrk);
+      urn_prog_zone_field(1, ZF_MU_SWITCH, 0, MuSwitch);
+      urn_prog_zone_write(1);
+
+      // +URN_MMSE_PRESETS starts from the solver's combiner for the zone's
+      // target instead, for a diagnosis
+      if ($test$plusargs("URN_MMSE_PRESETS")) begin
+        void'(urn_gen_solve_fixed(env.gen, 16, 6000, target[1], target[2]));
+        urn_prog_preset_from_solver(env.gen, 1, 1, fe_gain);
+        urn_prog_zone_write(1);
+        urn_prog_preset_write(1);
+        decision_delay = urn_gen_solve_centre(env.gen);
+      end
+      urn_prog_ctrl(1, FREEZE_TARGET, 8);
+      enter_zone(1);
+      preset_energy = real'(one_tap_coef) * real'(one_tap_coef);
+
+      for (int i = 0; i < Sectors; i++) begin
+        s[i] = i == 0 ? add_sector(DataBits, OutDone) : add_sector_after(40, DataBits, OutDone);
+        plan_one_tap();
+      end
+      for (int i = 0; i < Sectors; i++) begin
+        wait_beat(sector_end_beat(s[i]) + 100);
+        read_snapshot();
+        energy[i] = block_energy(Weak);
+      end
+      drain();
+
+      // second half of every sector against the solver on the same samples
+      for (int i = 0; i < Sectors; i++) begin
+        mse   = 999.0;
+        count = 0;
+        if (i < env.sb.sectors.size() && env.sb.sectors[i].sync_found &&
+            env.sb.sectors[i].data_samples == DataBits) begin
+          mse = sector_mse(i, env.sb.sectors[i].samples - DataBits / 2, lag, count, gain);
+        end
+        free_ideal = 10.0 * $log10(urn_gen_solve_sector(env.gen, s[i], 16, 3));
+        ideal = 10.0 * $log10(urn_gen_solve_sector_fixed(env.gen, s[i], 16, target[1], target[2]));
+        table_rows.push_back($sformatf("WEAKRDR  %6d  %7s  %7.2f  %6s  %9.4f  %9.4f  %7.2f", i,
+                                       count != 0 ? $sformatf("%.2f", mse) : "no sync", ideal,
+                                       count != 0 ? $sformatf("%.2f", mse - ideal) : "-",
+                                       energy[i] / preset_energy,
+                                       solver_energy(Weak) / preset_energy, free_ideal));
+        if (i == Sectors - 1 && (count == 0 || mse > ideal + GapLimit)) begin
+          log.error($sformatf("sector %0d: output MSE %.2f dB, solver %.2f dB, limit +%.1f dB", i,
+                              mse, ideal, GapLimit), 1'b1);
+        end
+      end
+    endtask
+
+    // The solver column takes the zone's target and the free column a monic
+    // 3-tap target of its own. Reader 0's branch energy is given against its
+    // preset.
+    virtual function void finish();
+      super.finish();
+      $display("WEAKRDR  urn_tdmr%0d, second half of %0d data bits, dB; reader %0d energy / preset",
+               num_readers, DataBits, Weak);
+      $display("WEAKRDR  sector   output   solver     gap      block     solver     free");
+      foreach (table_rows[i]) begin
+        $display("%s", table_rows[i]);
+      end
+    endfunction
+  endclass
+
   // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_lock_test_create(string name, urn_env env);
+    urn_test_tatwo   t_tatwo;
+    urn_test_weakrdr t_weakrdr;
     case (name)
+      "tatwo": begin
+        t_tatwo = new(env);
+        return t_tatwo;
+      end
+      "weakrdr": begin
+        t_weakrdr = new(env);
+        return t_weakrdr;
+      end
       default: return null;
     endcase
   endfunction
