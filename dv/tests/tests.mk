@@ -21,7 +21,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade \
+.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade gen-weak \
         test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
@@ -96,6 +96,18 @@ gen-fade:
 	$(BUILD)/gen/urn_fade readers=3 $(FADE_ARGS); three=$$?; \
 	  $(BUILD)/gen/urn_fade readers=2 $(FADE_ARGS); two=$$?; \
 	  test $$three -eq 0 && test $$two -eq 0
+
+# The weakrdr test's zone on the model alone, outside the test target: the
+# coefficient update of the datasheet against the solver, its eigenmodes and
+# the reference model at the same steps, both builds
+WEAK_ARGS ?=
+
+gen-weak:
+	$(call model_prog,urn_weak)
+	$(BUILD)/gen/urn_weak readers=3 $(WEAK_ARGS)
+	$(BUILD)/gen/urn_weak readers=3 model=1 $(WEAK_ARGS)
+	$(BUILD)/gen/urn_weak readers=2 $(WEAK_ARGS)
+	$(BUILD)/gen/urn_weak readers=2 model=1 $(WEAK_ARGS)
 
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
