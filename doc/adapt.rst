@@ -676,11 +676,11 @@ layout.
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           223,095
-Registers                       31,536
-Slack at 1,739 ps               +21 ps
-Slack at 1,539 ps               +5 ps
-Worst path at 1,539 ps          Stage 1 of the gradients
+Cells                           227,473
+Registers                       31,979
+Slack at 1,739 ps               +12 ps
+Slack at 1,539 ps               +21 ps
+Worst path at 1,539 ps          Window register into the moment tree
 ==============================  =======================================
 
 Before the gain restore the unit had 198,881 cells and 27,498 registers, with
@@ -688,20 +688,20 @@ Before the gain restore the unit had 198,881 cells and 27,498 registers, with
 ``deep_i`` port into the error (stage E).
 
 The gain restore synthesized alone (``make syn-unit UNIT=urn_adapt_restore``)
-has 25,619 cells and 4,440 registers and meets 1,739 ps with 28 ps to spare.
-At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) the
-paths between its registers come within 2 ps of the clock, the product with
-G at -1.5 ps, the product of a coefficient with its response at -1.2 ps and
-the sum of a branch's gain at +0.3 ps. The path from ``tap_en_i`` to
-``write_o`` misses by 11 ps, because the port delays of the unit leave it 20%
-of the period. In ``urn_adapt`` that path runs from the window register
+has 25,817 cells and 4,464 registers and meets 1,739 ps with 8 ps to spare.
+At 1,539 ps (``make syn-stages UNIT=urn_adapt_restore PERIOD=1539``) every
+path between its registers meets the clock, the worst being the product with
+G at +20 ps. Every branch has its own copy of G, because with one register,
+which fanned out to all 24 products, that path missed the shortened clock of
+``urn_adapt`` by 13 ps. The path from ``tap_en_i`` to ``write_o`` misses by
+11 ps, because the port delays of the unit leave it 20% of the period. In ``urn_adapt`` that path runs from the window register
 through one gate into the accumulator select. The division forms one
 quotient bit per cycle, so its longest path is one 33-bit subtraction.
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured with the
 clock shortened by 200 ps, the port delays kept at 40% of 1,739 ps (``make
-syn-stages UNIT=urn_adapt PERIOD=1539``). The unit met that clock with 3 ps
+syn-stages UNIT=urn_adapt PERIOD=1539``). The unit met that clock with 21 ps
 to spare, so its margin at 1,739 ps is about 200 ps. Before stage 6 of
 section 8.7 it missed the shortened clock by 15 ps in stage 2 of the
 gradients, with 183,851 cells and 25,965 registers. Before the live copies
@@ -754,7 +754,7 @@ The step's own moment of section 8.8 follows the same rules. Stage 5 sums it
 in a carry-save tree of the weights' power-of-two terms per branch, which ends
 in a carry-select sum, and stage 6 subtracts up to two shifted terms of the
 rounded quotient through one carry-save level and a carry-select sum. At
-1,739 ps the latest path of the unit runs from the window register into the
+1,539 ps the latest path of the unit runs from the window register into the
 moment tree of stage 5. Stage 6 and the moment trees cost about 1,530
 registers and 15,000 cells.
 
