@@ -463,11 +463,11 @@ Lag i is the sample that tap i multiplies, so the correlation of the branch
 output with the decisions is its taps weighted with the response, up to a
 factor common to every reader.
 
-One block holds 100 to 240 bits, too few for a share within a few percent,
-so the engine averages the blocks. For every reader r and lag i it
-keeps the newest block Q_r(i) (s16) and an average U_r(i) (s19). On a cycle
-with ``resp_valid_i`` high, no preset load, ``mask_i[r]`` high and every reader
-of L in ``mask_i``, from the values before the cycle,
+One block holds 100 to 240 bits, too few for a share within a few percent, so
+the engine averages the blocks. For every reader r and lag i it keeps the
+newest block Q_r(i) (s16) and an average U_r(i) (s19). On a cycle with
+``resp_valid_i`` high, no preset load, ``mask_i[r]`` high and every reader of
+L in ``mask_i``, from the values before the cycle,
 
    U_r(i) = U_r(i) + Q_r(i) - (U_r(i) >>> 3)
 
@@ -480,17 +480,17 @@ U never leaves the s19 range. The restore uses the response
 which weights the blocks by 1/8, 7/64, 49/512 and so on, newest first, but
 takes in a block only on the pulse after its own. The last block of a reader
 that dies can already hold beats after its signal was lost (the dead test's
-second death gave a last block with a response near zero), so it is left
-out. Q and U of a reader hold while it is out of ``mask_i``, so the later
-restores of a returned reader read its response from before the loss. Q and
-U of every reader hold while a reader of L is out of ``mask_i``, which is the
-case while a loss waits for the freeze to clear. The decisions of that time
-come from an output that lacks the lost branch, and the restore must read
-the responses from before the loss. A preset load on cycle S clears Q and U, also when a pulse falls on
-that cycle, because the responses of the previous zone do not fit the new
-presets. Both are zero after reset and carry over across sectors without
-``load_preset``. Until the second pulse after a reset or a preset load, U is
-zero and no restore changes the gain.
+second death gave a last block with a response near zero), so it is left out.
+Q and U of a reader hold while it is out of ``mask_i``, so the later restores
+of a returned reader read its response from before the loss. Q and U of every
+reader hold while a reader of L is out of ``mask_i``, which is the case while
+a loss waits for the freeze to clear. The decisions of that time come from an
+output that lacks the lost branch, and the restore must read the responses
+from before the loss. A preset load on cycle S clears Q and U, also when a
+pulse falls on that cycle, because the responses of the previous zone do not
+fit the new presets. Both are zero after reset and carry over across sectors
+without ``load_preset``. Until the second pulse after a reset or a preset
+load, U is zero and no restore changes the gain.
 
 Let c_r[t] be the accumulator as read on the cycle on which N = floor(t / 4),
 cut to its upper ten bits (A[23:14], floor), and zero outside the branch's
