@@ -318,214 +318,273 @@ and the residual is given in dB relative to the main tap.
 
 The table lists the top-level tests. Each runs on both builds, is selected by
 ``+URN_TEST=name``, and prints a line beginning with PASS or FAIL. Run times
-are for one build on the RTL of the last run, with eight runs sharing the
-machine. The run times of dstep and anchor were not recorded.
+are for one build, on the RTL of the run that timed each test, with eight runs
+sharing the machine unless the text after the table says otherwise. The run
+times of dstep and anchor were not recorded.
 
-==========  ====================================================  ===================================  =======
-Test        What it does                                          Target                               Time
-==========  ====================================================  ===================================  =======
-clean       One 1,024-bit sector at 70% with no noise,            Sync, data count, bit-exact          4 s
-            interference or skew (``+URN_CLEAN_DELAYS`` and
-            ``+URN_CLEAN_NOISE`` add reader delays or noise)
-smoke       One 1,024-bit sector at 70% with noise, jitter,       Sync, data count, bit-exact          4 s
-            interference and three reader delays
-rates       A 2,048-bit sector at 40% - 1%, 70% and 97% + 1%,     Sync, data count, bit-exact,         5 s
-            one zone each                                         no-loss count and written bits
-long        A 64 kbit sector at 40% and at 97%, each at - 1%      No OVERFLOW, no sample lost or       19 s
-            and + 1%, with 64-beat stalls 4,000 cycles apart      duplicated (exact count, written
-                                                                  bits), data count, bit-exact
-b2b         Two sectors 12 beats apart at 97% + 1%, then a        Both tails and heads intact,         6 s
-            sector cut by read gate and one started at once       ABORT, bit-exact
-gate        Read gate dropped in idle, preamble, sync search,     ABORT closes with erasure, normal    8 s
-            data and after the data, servo gate in the data,      close after the data, SERVO, an
-            and a first sector at 50% cut on its beat 8           empty closing beat after 32 samples
-sync        A decoy mark with tolerance + 1 errors before the     Sync on the true mark, then          6 s
-            true mark, then a sector without a mark               NO_SYNC
-stall       A 64-beat stall at 97% + 1% in a 16 kbit sector,      No OVERFLOW, then OVERFLOW,          8 s
-            then ready 40% of the time                            DROP_COUNT, closing beat
-cfg         A format write and a commit completing from 3         Old or new format whole,             8 s
-            cycles before to 3 after a rise, then a zone change   bit-exact, ZONE_LATE
-            on the rise beat
-align       Four sets of delays from 0 to 47.6 samples, the       Residual delay at the move to        10 s
-            programmed delay off by up to 0.4 sample, at          DATA under 1/16 bit RMS
-            97% + 1% and 40% - 1%, the last reader with an
-            adjacent-track preamble of 0.3
-ta          An asperity on one reader in the preamble (from bit   Sync and data count, erasure flag,   7 s
-            10, in TA up to about bit 125) and one in the data    TA[r] set
-reset       Reset in mid-sector, an APB read held through         INFO read, PSLVERR where due, no     7 s
-            reset, a read-gate rise on the first cycle after,     sector while disabled, next sector
-            and accesses that must answer with an error           bit-exact
-latency     One sector at 40% - 1% and one at 97% + 1% with       ADC to output at most 48 cycles,     7 s
-            tready high, then the timing-loop probe below         timing loop at most 14
-accuracy    An 8,192-bit sector at 40%, 70% and 97% for each of   Output MSE over the second half of   23 s
-            five skews from 0 to 47.5 samples, a table of the     the data within 0.5 dB of the
-            15 figures                                            solver for the same sector
-zonestep    Seven zones at 97% + 1% whose reader delays differ    Every sector finds sync and          5 s
-            by up to 2 bits from the zone before, each followed   completes, no-loss count and
-            at once by a 1,024-bit sector                         written bits
-tastrong    Two sectors at 97% + 1% with a 28-LSB asperity on     Sync, reader 0 keeps its offset,     3 s
-            reader 0 (the strongest) from preamble bit 10, in     clean readers within 1/16 bit of
-            TA over the estimation window up to about bit 125     the true delay between them
-dead        Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and the mask, coefficients   11 s
-            in the data of the first of three sectors in one      of the dead branch held and the
-            zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
-            DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
-taone       Asperities on reader 1 alone, one that ends in the    Sync in every sector, data on the    9 s
-            preamble before the mark, one in the data of the      written bits, NO_SYNC clear,
-            next sector and one over the mark of the third        TA_COUNT1 of 3 and the others 0,
-                                                                  TA[1] alone,
-                                                                  erasure before the mark, in the
-                                                                  data and in the window, reader 1's
-                                                                  offset at sync as loaded, the
-                                                                  model's offsets unchanged on every
-                                                                  data cycle after six cycles with an
-                                                                  active reader in TA
-wrap        Reader 1 drifts by 0.5 sample per 1,000 beats and     OFFSET1 crosses the integer, offset  9 s
-            crosses 14 samples halfway through an 8,192-bit       residual under 1/16 bit RMS, output
-            sector at 70%                                         error across the crossing within
-                                                                  1 dB, bit-exact
-mask        Two zones whose reader_en leaves out one reader       Model mask equals reader_en in the   9 s
-            (reader 1 then reader 0 in ``urn_tdmr3``, reader 0    sector, no DEAD, sectors complete,
-            then reader 1 in ``urn_tdmr2``), which carries        OFFSETr every 40 cycles, bit-exact
-            noise alone so that the solver's presets suit the
-            others
-trackres    One sector at each of 40%, 70% and 97%, plus and      OFFSETr against the true delays,     14 s
-            minus 1%, six delay sets from 0 to 47.6 samples,      under 1/16 bit RMS at the move to
-            readers drifting by 0.4 and -0.3 sample per 1,000     DATA and through the data
-            beats
-capture     Input side from the arm, output side from a sector    Every stored beat read back over     59 s
-            start wrapping to its end, input side from sync       APB equals the model's, COUNT and
-            found, output side from an asperity to a stop         WRAPPED, data reads refused while
-            command, re-arms, a stop while armed, a reset in      armed or running, IDLE and the RAM
-            mid-capture with reads on the first cycle after it,   word after reset, the input records
-            and one sector start to the next                      of the first capture against the
-                                                                  driven ports
-zoneinv     Read-gate rises on entries never committed since      No sector and ZONE_INVALID on a      11 s
-            reset, one selected two beats before the rise,        refused entry, ZONE_LATE as well
-            before and after a reset that keeps the table, and    for the late one, an entry accepted
-            an entry made valid by one word                       after its commit
-readback    Two 4,096-bit sectors with reads of the status,       Every read equals the model,         13 s
-            counters, monitor and offsets, and snapshots, in      MON_DONE, MON_MSE not zero
-            and after the data, with two monitor windows
-drift       Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and d_r / T of every    8 s
-            noise, interference and delays of 0, 13.4 and 29.8    branch with C_r of 128 or more
-            samples, no skew drift, the preset loaded by the      moving under 0.02 tap per sector
-            first sector alone and the tracking step of the       and 0.25 tap in all, OFFSETr -
-            coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
-            and OFFSETr read at every sector end                  true delay, a coefficient moving
-                                                                  after the first sector, bit-exact
-mixed       Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader pair under 1/16 bit     65 s
-            PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
-            to 10 dB and one reader 5 dB down, one change at a    bit-exact
-            time and then all at once, the last reader with an
-            adjacent-track preamble of 0.3 in every case, that
-            reader and the 0 dB reader ranked 3 in the zone
-            entry, the model's anchor checked against them,
-            PHASE_UNQUAL against the anchor's rank, and the
-            data of a sector with PHASE_UNQUAL not judged
-dstep       One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
-            one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
-            reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
-                                                                  1/16 bit, bit-exact
-anchor      200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
-            reader 1 strongest and first in the zone entry's      name reader 1, every pair under
-            reader order, the others 1.5 dB down, only the        1/16 bit, no OFS_LIMIT, bit-exact
-            anchor's zone delay exact
-ofslimit    The last reader at 51.5 samples in zone 1, with       OFS_LIMIT set again after every      28 s
-            OFS_LIMIT cleared at sync, in the data and after the  clear in zone 1 and clear after
-            sector, then zone 2 with every delay inside, then     every clear in zones 2 and 3,
-            zone 3 with the last reader at 51.5 samples and left  OFFSETr above 51 samples, bit-exact
-            out of reader_en
-standin     Three 2,048-bit sectors at 70% in one zone with       STATUS.ANCHOR 1 throughout,          32 s
-            reader 1 strongest and first in the zone entry's      TRACK_ANCHOR the next reader in the
-            reader order, and an asperity on reader 1 over the    second sector and 1 in the third,
-            estimation window of the second                       every pair under 1/16 bit,
-                                                                  bit-exact
-adaptsat    Two 36,000-bit sectors in one zone with mu_switch     The adapted-bit count saturates,     50 s
-            65,535, then a sector of a zone whose four step       TARGET_SAT and COEF_SAT[r] of every
-            shifts are zero                                       branch, bit-exact
-deadeach    An asperity at data bit 400 and a death at data bit   TA[r] and DEAD[r] of every reader,   26 s
-            1,400 on each reader in turn, the reader revived and  the reader out of the mask after
-            its bits cleared before the next sector               its death and back after the clear,
-                                                                  bit-exact
-capstop     Captures armed to start on SECTOR_START and stopped   COUNT 0 up to the start and then     22 s
-            by CAP_STOP writes one cycle apart, from 6 cycles     1, 2, 3 and so on, STOPPED after
-            before to 6 after the model's sector start            every stop, bit-exact
-zoneread    Zone changes 14 to 21 cycles before a rise, each      2 wait states with the prefetch      26 s
-            once alone and once with a zone-table read decoded    idle and 19 - j on r + j, ZONE_LATE
-            on cycle r + j of the prefetch                        for a rise before r + 18 with or
-                                                                  without the read, bit-exact
-apbdrop     A write abandoned after its setup cycle, a write      Neither change acts, the bursts      19 s
-            whose data and strobes change after it, and three     complete on c without pready_o and
-            commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
-            or 17                                                 sector completes, bit-exact
-caprearm    A full capture, then a capture re-armed after 300     The five addresses around each       133 s
-            beats and one ended by a reset after 500 beats,       dropped beat hold the beats of the
-            each followed by reads around the address of the      driven ports that section 12.6
-            beat that it drops                                    gives, bit-exact
-anchorfade  500 sectors of 2,048 bits at 70% in one zone whose    STATUS.ANCHOR 1 in sector 0, then    150 s
-            reader_rank puts reader 1 first, reader 1's           moved off reader 1 and never back,
-            interference rising from 20 dB to 0 dB in even        every sector with sync, no-loss
-            steps from sector to sector, on two generators of     count and written bits, bit-exact
-            250 sectors each
-lonereturn  Four zones at 97% + 1% with delays of up to 47.6      Every sector with sync, no-loss      22 s
-            samples, each with as many 2,048-bit sectors as the   count and written bits, TA falling
-            generator holds asperities (4 and 8), reader 0        -1 to 3 cycles ahead of the edge
-            clean and every other reader in TA from preamble bit  that takes in the first sync bit's
-            10 (28 LSB, decay of 2 beats)                         beat, TA_COUNTr, PERIOD_HELD and
-                                                                  NO_SYNC clear, bit-exact
-rankout     Four zones at 70% of ten 4,096-bit sectors, reader 0  The model's anchor and               49 s
-            at 0 dB with an adjacent-track preamble of 0.3 and    STATUS.ANCHOR reader 1 in sector 0
-            ranked 3 in sectors 0 to 3 and on its own track from  and never reader 0 at 0 dB, OFFSET0
-            sector 4, its delay moved by 0.2 sample on every      kept at the loads of sectors 0 to 4
-            other sector                                          and moved by 0.1 sample or more at
-                                                                  those of sectors 6 to 9, every
-                                                                  sector with sync, no-loss count and
-                                                                  written bits, bit-exact
-deadfig     Two zones of nine 4,096-bit sectors at 70% + 0.3%     Qualified readers of section         73 s
-            with every reader at 20 dB. In the first, reader 0    6.10.9 from the model's figures,
-            is ranked first and dies in the data of sector 2. In  PERIOD_HELD and the tracked period
-            the second, the last reader is ranked first and       loaded when none is in the mask,
-            masked by a zone entry rewritten in sector 2. The     offsets of unqualified readers kept
-            other readers go to 8 dB from sector 4                at the load, ANCHOR and
-                                                                  TRACK_ANCHOR, the mask from the
-                                                                  next start, NO_SYNC for every
-                                                                  sector without sync, no-loss count
-                                                                  and written bits, bit-exact
-handback    Twelve 4,096-bit sectors at 70% + 0.3% in one zone,   STATUS.ANCHOR and TRACK_ANCHOR by    52 s
-            reader 1 ranked first and at 5 dB of interference in  section 6.6 on the model's figures,
-            sectors 2 to 4, 10 dB in sectors 5 to 7 and 20 dB     the handover, the anchor kept away
-            otherwise, the other readers at 20 dB                 while qualified below the hand-back
-                                                                  level, the hand-back, every sector
-                                                                  with sync, no-loss count and
-                                                                  written bits, bit-exact
-deadbest    As deadfig, with the reader that dies or is masked    As deadfig                           50 s
-            at 30 dB and the others at 20 dB
-noload      Two zones of four 2,048-bit sectors, at 40% and at    NO_LOAD in STICKY and INT_STATUS     55 s
-            97% + 1%, every reader in TA (28 LSB, decay of 16     after that sector alone, irq_o by
-            and 5 beats) from the beat before the rise of the     INT_ENABLE, the W1C clear, the
-            second sector, a capture armed on START_SEL 24        capture running from the event,
-            before it, NO_LOAD enabled in the first zone and      every reader in TA over the window,
-            enabled only after the event in the second            the later sectors with sync,
-                                                                  no-loss count and written bits,
-                                                                  bit-exact
-refine      Eighteen 2,048-bit sectors in sixteen zones:          Late cycles of section 6.6.2 and     80 s
-            preamble length registers of 112, 116, 128 and 200    the readers left out or dropped as
-            bits, every reader delayed by 45 samples or more,     built, the refinement taken or not
-            readers that their delays leave out of the late       as built, every sector but the one
-            phasor, a TA on its only candidate and on one of      cut by read gate with sync and
-            several, the last reader declared dead inside it, a   written bits, the no-loss count but
-            one-sample delay step of every reader that puts the   after the step, bit-exact
-            refinement beyond its limit, read gate low from beat
-            40 to 63 of a 40% sector, 40% - 1%, 97% + 1%, 98%
-            and written rates 0.6% off the zone's with one
-            reader at 5 dB
-lockedge    64 sectors of 2,048 bits, 16 per case, at 97% + 1%    No sector slipped or without sync,   150 s
-            and 98%: reader 0 alone with the others in TA from    no-loss count and written bits,
-            preamble bit 10 to the mark, and readers 0 and 1      bit-exact, a count per case
-            with reader 1 at 5 dB, the third reader of urn_tdmr3
-            left out of reader_en
-==========  ====================================================  ===================================  =======
+============  ====================================================  ===================================  =======
+Test          What it does                                          Target                               Time
+============  ====================================================  ===================================  =======
+clean         One 1,024-bit sector at 70% with no noise,            Sync, data count, bit-exact          4 s
+              interference or skew (``+URN_CLEAN_DELAYS`` and
+              ``+URN_CLEAN_NOISE`` add reader delays or noise)
+smoke         One 1,024-bit sector at 70% with noise, jitter,       Sync, data count, bit-exact          4 s
+              interference and three reader delays
+rates         A 2,048-bit sector at 40% - 1%, 70% and 97% + 1%,     Sync, data count, bit-exact,         5 s
+              one zone each                                         no-loss count and written bits
+long          A 64 kbit sector at 40% and at 97%, each at - 1%      No OVERFLOW, no sample lost or       19 s
+              and + 1%, with 64-beat stalls 4,000 cycles apart      duplicated (exact count, written
+                                                                    bits), data count, bit-exact
+b2b           Two sectors 12 beats apart at 97% + 1%, then a        Both tails and heads intact,         6 s
+              sector cut by read gate and one started at once       ABORT, bit-exact
+gate          Read gate dropped in idle, preamble, sync search,     ABORT closes with erasure, normal    8 s
+              data and after the data, servo gate in the data,      close after the data, SERVO, an
+              and a first sector at 50% cut on its beat 8           empty closing beat after 32 samples
+sync          A decoy mark with tolerance + 1 errors before the     Sync on the true mark, then          6 s
+              true mark, then a sector without a mark               NO_SYNC
+stall         A 64-beat stall at 97% + 1% in a 16 kbit sector,      No OVERFLOW, then OVERFLOW,          8 s
+              then ready 40% of the time                            DROP_COUNT, closing beat
+cfg           A format write and a commit completing from 3         Old or new format whole,             8 s
+              cycles before to 3 after a rise, then a zone change   bit-exact, ZONE_LATE
+              on the rise beat
+align         Four sets of delays from 0 to 47.6 samples, the       Residual delay at the move to        10 s
+              programmed delay off by up to 0.4 sample, at          DATA under 1/16 bit RMS
+              97% + 1% and 40% - 1%, the last reader with an
+              adjacent-track preamble of 0.3
+ta            An asperity on one reader in the preamble (from bit   Sync and data count, erasure flag,   7 s
+              10, in TA up to about bit 125) and one in the data    TA[r] set
+reset         Reset in mid-sector, an APB read held through         INFO read, PSLVERR where due, no     7 s
+              reset, a read-gate rise on the first cycle after,     sector while disabled, next sector
+              and accesses that must answer with an error           bit-exact
+latency       One sector at 40% - 1% and one at 97% + 1% with       ADC to output at most 48 cycles,     7 s
+              tready high, then the timing-loop probe below         timing loop at most 14
+accuracy      An 8,192-bit sector at 40%, 70% and 97% for each of   Output MSE over the second half of   23 s
+              five skews from 0 to 47.5 samples, a table of the     the data within 0.5 dB of the
+              15 figures                                            solver for the same sector
+zonestep      Seven zones at 97% + 1% whose reader delays differ    Every sector finds sync and          5 s
+              by up to 2 bits from the zone before, each followed   completes, no-loss count and
+              at once by a 1,024-bit sector                         written bits
+tastrong      Two sectors at 97% + 1% with a 28-LSB asperity on     Sync, reader 0 keeps its offset,     3 s
+              reader 0 (the strongest) from preamble bit 10, in     clean readers within 1/16 bit of
+              TA over the estimation window up to about bit 125     the true delay between them
+dead          Reader 2 (reader 1 in ``urn_tdmr2``) falls to noise   DEAD[r] and the mask, coefficients   11 s
+              in the data of the first of three sectors in one      of the dead branch held and the
+              zone (dead after 24 beats under 1.5 ADC LSB), then    others moving, sectors complete,
+              DEAD[r] is cleared before the third                   DEAD[r] set again, bit-exact
+taone         Asperities on reader 1 alone, one that ends in the    Sync in every sector, data on the    9 s
+              preamble before the mark, one in the data of the      written bits, NO_SYNC clear,
+              next sector and one over the mark of the third        TA_COUNT1 of 3 and the others 0,
+                                                                    TA[1] alone,
+                                                                    erasure before the mark, in the
+                                                                    data and in the window, reader 1's
+                                                                    offset at sync as loaded, the
+                                                                    model's offsets unchanged on every
+                                                                    data cycle after six cycles with an
+                                                                    active reader in TA
+wrap          Reader 1 drifts by 0.5 sample per 1,000 beats and     OFFSET1 crosses the integer, offset  9 s
+              crosses 14 samples halfway through an 8,192-bit       residual under 1/16 bit RMS, output
+              sector at 70%                                         error across the crossing within
+                                                                    1 dB, bit-exact
+mask          Two zones whose reader_en leaves out one reader       Model mask equals reader_en in the   9 s
+              (reader 1 then reader 0 in ``urn_tdmr3``, reader 0    sector, no DEAD, sectors complete,
+              then reader 1 in ``urn_tdmr2``), which carries        OFFSETr every 40 cycles, bit-exact
+              noise alone so that the solver's presets suit the
+              others
+trackres      One sector at each of 40%, 70% and 97%, plus and      OFFSETr against the true delays,     14 s
+              minus 1%, six delay sets from 0 to 47.6 samples,      under 1/16 bit RMS at the move to
+              readers drifting by 0.4 and -0.3 sample per 1,000     DATA and through the data
+              beats
+capture       Input side from the arm, output side from a sector    Every stored beat read back over     59 s
+              start wrapping to its end, input side from sync       APB equals the model's, COUNT and
+              found, output side from an asperity to a stop         WRAPPED, data reads refused while
+              command, re-arms, a stop while armed, a reset in      armed or running, IDLE and the RAM
+              mid-capture with reads on the first cycle after it,   word after reset, the input records
+              and one sector start to the next                      of the first capture against the
+                                                                    driven ports
+zoneinv       Read-gate rises on entries never committed since      No sector and ZONE_INVALID on a      11 s
+              reset, one selected two beats before the rise,        refused entry, ZONE_LATE as well
+              before and after a reset that keeps the table, and    for the late one, an entry accepted
+              an entry made valid by one word                       after its commit
+readback      Two 4,096-bit sectors with reads of the status,       Every read equals the model,         13 s
+              counters, monitor and offsets, and snapshots, in      MON_DONE, MON_MSE not zero
+              and after the data, with two monitor windows
+drift         Eleven 2,048-bit sectors at 70% in one zone with      Centroid P_r and d_r / T of every    8 s
+              noise, interference and delays of 0, 13.4 and 29.8    branch with C_r of 128 or more
+              samples, no skew drift, the preset loaded by the      moving under 0.02 tap per sector
+              first sector alone and the tracking step of the       and 0.25 tap in all, OFFSETr -
+              coefficients at the acquisition step, a snapshot      OFFSET0 under 1/16 bit RMS of the
+              and OFFSETr read at every sector end                  true delay, a coefficient moving
+                                                                    after the first sector, bit-exact
+mixed         Five 64 kbit sectors at 40%, 70% and 97%, readers of  Every reader pair under 1/16 bit     65 s
+              PW50 0.94 to 1.18 bit, side-track interference of 0   at 16 points of the data,
+              to 10 dB and one reader 5 dB down, one change at a    bit-exact
+              time and then all at once, the last reader with an
+              adjacent-track preamble of 0.3 in every case, that
+              reader and the 0 dB reader ranked 3 in the zone
+              entry, the model's anchor checked against them,
+              PHASE_UNQUAL against the anchor's rank, and the
+              data of a sector with PHASE_UNQUAL not judged
+dstep         One 16 kbit sector at 70% with a 3-tap target and     Every pair under 1/16 bit before     n/a
+              one at 97% with a 5-tap target, reader 1 and then     the step and at the end of the
+              reader 0 stepping by 0.2 bit a quarter into the data  field, the offsets back within
+                                                                    1/16 bit, bit-exact
+anchor        200 sectors of 1,024 bits at 70% in one zone with     STATUS.ANCHOR and TRACK_ANCHOR       n/a
+              reader 1 strongest and first in the zone entry's      name reader 1, every pair under
+              reader order, the others 1.5 dB down, only the        1/16 bit, no OFS_LIMIT, bit-exact
+              anchor's zone delay exact
+ofslimit      The last reader at 51.5 samples in zone 1, with       OFS_LIMIT set again after every      28 s
+              OFS_LIMIT cleared at sync, in the data and after the  clear in zone 1 and clear after
+              sector, then zone 2 with every delay inside, then     every clear in zones 2 and 3,
+              zone 3 with the last reader at 51.5 samples and left  OFFSETr above 51 samples, bit-exact
+              out of reader_en
+standin       Three 2,048-bit sectors at 70% in one zone with       STATUS.ANCHOR 1 throughout,          32 s
+              reader 1 strongest and first in the zone entry's      TRACK_ANCHOR the next reader in the
+              reader order, and an asperity on reader 1 over the    second sector and 1 in the third,
+              estimation window of the second                       every pair under 1/16 bit,
+                                                                    bit-exact
+adaptsat      Two 36,000-bit sectors in one zone with mu_switch     The adapted-bit count saturates,     50 s
+              65,535, then a sector of a zone whose four step       TARGET_SAT and COEF_SAT[r] of every
+              shifts are zero                                       branch, bit-exact
+deadeach      An asperity at data bit 400 and a death at data bit   TA[r] and DEAD[r] of every reader,   26 s
+              1,400 on each reader in turn, the reader revived and  the reader out of the mask after
+              its bits cleared before the next sector               its death and back after the clear,
+                                                                    bit-exact
+capstop       Captures armed to start on SECTOR_START and stopped   COUNT 0 up to the start and then     22 s
+              by CAP_STOP writes one cycle apart, from 6 cycles     1, 2, 3 and so on, STOPPED after
+              before to 6 after the model's sector start            every stop, bit-exact
+zoneread      Zone changes 14 to 21 cycles before a rise, each      2 wait states with the prefetch      26 s
+              once alone and once with a zone-table read decoded    idle and 19 - j on r + j, ZONE_LATE
+              on cycle r + j of the prefetch                        for a rise before r + 18 with or
+                                                                    without the read, bit-exact
+apbdrop       A write abandoned after its setup cycle, a write      Neither change acts, the bursts      19 s
+              whose data and strobes change after it, and three     complete on c without pready_o and
+              commit bursts whose psel_i falls on wait state 3, 9   leave their entries valid, the next
+              or 17                                                 sector completes, bit-exact
+caprearm      A full capture, then a capture re-armed after 300     The five addresses around each       133 s
+              beats and one ended by a reset after 500 beats,       dropped beat hold the beats of the
+              each followed by reads around the address of the      driven ports that section 12.6
+              beat that it drops                                    gives, bit-exact
+anchorfade    500 sectors of 2,048 bits at 70% in one zone whose    STATUS.ANCHOR 1 in sector 0, then    150 s
+              reader_rank puts reader 1 first, reader 1's           moved off reader 1 and never back,
+              interference rising from 20 dB to 0 dB in even        every sector with sync, no-loss
+              steps from sector to sector, on two generators of     count and written bits, bit-exact
+              250 sectors each
+lonereturn    Four zones at 97% + 1% with delays of up to 47.6      Every sector with sync, no-loss      22 s
+              samples, each with as many 2,048-bit sectors as the   count and written bits, TA falling
+              generator holds asperities (4 and 8), reader 0        -1 to 3 cycles ahead of the edge
+              clean and every other reader in TA from preamble bit  that takes in the first sync bit's
+              10 (28 LSB, decay of 2 beats)                         beat, TA_COUNTr, PERIOD_HELD and
+                                                                    NO_SYNC clear, bit-exact
+rankout       Four zones at 70% of ten 4,096-bit sectors, reader 0  The model's anchor and               49 s
+              at 0 dB with an adjacent-track preamble of 0.3 and    STATUS.ANCHOR reader 1 in sector 0
+              ranked 3 in sectors 0 to 3 and on its own track from  and never reader 0 at 0 dB, OFFSET0
+              sector 4, its delay moved by 0.2 sample on every      kept at the loads of sectors 0 to 4
+              other sector                                          and moved by 0.1 sample or more at
+                                                                    those of sectors 6 to 9, every
+                                                                    sector with sync, no-loss count and
+                                                                    written bits, bit-exact
+deadfig       Two zones of nine 4,096-bit sectors at 70% + 0.3%     Qualified readers of section 6.10.9  73 s
+              with every reader at 20 dB. In the first, reader 0    from the model's figures, the
+              is ranked first and dies in the data of sector 2. In  masked reader without a figure from
+              the second, the last reader is ranked first and       the next start, PERIOD_HELD set
+              masked by a zone entry rewritten in sector 2. The     when and only when no reader in the
+              other readers go to 8 dB from sector 4                mask is qualified, offsets of
+                                                                    unqualified readers kept at the
+                                                                    load, ANCHOR and TRACK_ANCHOR, the
+                                                                    mask from the next start, NO_SYNC
+                                                                    for every sector without sync,
+                                                                    no-loss count and written bits,
+                                                                    bit-exact
+handback      Twelve 4,096-bit sectors at 70% + 0.3% in one zone,   STATUS.ANCHOR and TRACK_ANCHOR by    52 s
+              reader 1 ranked first and at 5 dB of interference in  section 6.6 on the model's figures,
+              sectors 2 to 4, 10 dB in sectors 5 to 7 and 20 dB     the handover, the anchor kept away
+              otherwise, the other readers at 20 dB                 while qualified below the hand-back
+                                                                    level, the hand-back, every sector
+                                                                    with sync, no-loss count and
+                                                                    written bits, bit-exact
+deadbest      As deadfig, with the reader that dies or is masked    As deadfig                           50 s
+              at 30 dB and the others at 20 dB
+noload        Two zones of four 2,048-bit sectors, at 40% and at    NO_LOAD in STICKY and INT_STATUS     55 s
+              97% + 1%, every reader in TA (28 LSB, decay of 16     after that sector alone, irq_o by
+              and 5 beats) from the beat before the rise of the     INT_ENABLE, the W1C clear, the
+              second sector, a capture armed on START_SEL 24        capture running from the event,
+              before it, NO_LOAD enabled in the first zone and      every reader in TA over the window,
+              enabled only after the event in the second            the later sectors with sync,
+                                                                    no-loss count and written bits,
+                                                                    bit-exact
+refine        Eighteen 2,048-bit sectors in sixteen zones:          Late cycles of section 6.6.2 and     80 s
+              preamble length registers of 112, 116, 128 and 200    the readers left out or dropped as
+              bits, every reader delayed by 45 samples or more,     built, the refinement taken or not
+              readers that their delays leave out of the late       as built, every sector but the one
+              phasor, a TA on its only candidate and on one of      cut by read gate with sync and
+              several, the last reader declared dead inside it, a   written bits, the no-loss count but
+              one-sample delay step of every reader that puts the   after the step, bit-exact
+              refinement beyond its limit, read gate low from beat
+              40 to 63 of a 40% sector, 40% - 1%, 97% + 1%, 98%
+              and written rates 0.6% off the zone's with one
+              reader at 5 dB
+lockedge      64 sectors of 2,048 bits, 16 per case, at 97% + 1%    No sector slipped or without sync,   150 s
+              and 98%: reader 0 alone with the others in TA from    no-loss count and written bits,
+              preamble bit 10 to the mark, and readers 0 and 1      bit-exact, a count per case
+              with reader 1 at 5 dB, the third reader of urn_tdmr3
+              left out of reader_en
+deadqual      Six 1,200-bit sectors at 70% in one zone, the live    The live readers within 7/8 of each  6 s
+              readers at 3.5 LSB of noise and reader 0 at 0.2 of    other and qualified in the model at
+              it, reader 0 dead from data bit 1,000 of sector 2     every start after the death,
+              (``dead_level`` 8, ``dead_beats`` 16)                 PERIOD_HELD and PHASE_UNQUAL clear
+                                                                    in every sector, DEAD[0], bit-exact
+deadlevel     As deadqual                                           Sync and data count in every         5 s
+                                                                    sector, no-loss count and written
+                                                                    bits in all but the sector of the
+                                                                    death, output gain of sectors 3 to
+                                                                    5 within 10% of that of sector 1,
+                                                                    the checks of deadqual
+validlow      Two 4,096-bit sectors at 70%, the first of a zone     ANCHOR and TRACK_ANCHOR the last     4 s
+              with valid low on beat 3 of every reader but the      reader in the first sector,
+              last, the next with valid low on beat 5 of the last   PERIOD_HELD and PHASE_UNQUAL clear
+              reader alone                                          in both, NO_SYNC clear, bit-exact
+ofsclamp      Two 4,096-bit sectors at 70% with reader 0 at 52      OFFSET0 at its old value or 0x34000  6 s
+              samples and its zone delay at 53.09 samples (3398),   from the sector start and 0x34000
+              loaded with the preset                                after 16 reads, at sync and near
+                                                                    both sector ends, ANCHOR and
+                                                                    TRACK_ANCHOR reader 0 at sync, the
+                                                                    other readers placing it within
+                                                                    0.25 sample of 52, bit-exact
+corrpair      Two 2,048-bit sectors in each of five zones at        Periods 24 to 26 ending on beat L    6 s
+              78.08% (rate 0xC7E0B5), 65.7%, 69.4%, 73.1% and       at every rate, sectors complete, no
+              77.6%                                                 assertion
+                                                                    (``one_period_per_unit``),
+                                                                    bit-exact
+freezeloss    Six 2,048-bit sectors at 70% in one zone, readers of  The mask without the dead reader,    6 s
+              equal level at 0.5 LSB of noise, the coefficients     DEAD set, output gain within 3% of
+              frozen from sector 2, the last reader dead from data  the target's level and last-span
+              bit 300 of sector 2 (``dead_level`` 8,                error within its limit in sectors 3
+              ``dead_beats`` 16) and the freeze lifted from sector  to 5, bit-exact
+              3
+freezemask    Five sectors of the freezeloss channel, the           The mask without reader 0 in sector  4 s
+              coefficients frozen from sector 2, and in sector 2    3, the gain and error limits of
+              one commit that lifts the freeze and drops reader 0   freezeloss in sectors 3 and 4,
+              from ``reader_en``                                    bit-exact
+twoloss       The freezeloss channel at 48%, reader 0 out of        The mask at every step, the gain     6 s
+              ``reader_en`` from sector 2, reader 1 dead from data  and error limits of freezeloss in
+              bit 700 of it, DEAD[1] cleared after it and reader 0  the sectors after the returns,
+              back, in ``urn_tdmr2`` with reader 1 alone for a      bit-exact
+              sector before reader 0 returns
+restorelevel  Zones at 45%, 70% and 95% of six 2,048-bit sectors    The mask, the gain and error limits  7 s
+              of the freezeloss channel, a random reader out of     of freezeloss in sectors 2 to 5 of
+              ``reader_en`` in sectors 2 and 4 and back in sectors  every zone, bit-exact
+              3 and 5
+tatwo         Six 2,048-bit sectors at 70% with the erf transition  Reader 0 clipped and in TA over the  5 s
+              response, every reader on one tap of a 1 + D target,  whole mark, sync and written bits
+              reader 0 clipped in TA (40 LSB, decay of 16 beats,    in every sector, the mark's samples
+              ``ta_ovl_thr`` 2, ``ta_hang`` 4) from four beats      erased, TA_COUNT0 of 6 and the
+              before the sync mark to past its last bit             others 0, NO_SYNC clear, bit-exact
+weakrdr       Four 4,000-bit sectors at 70% with the erf            Every sector complete, output MSE    4 s
+              transition response, reader 0 with an adjacent track  over the second half of the last
+              at 0.9 of its level, equal one-tap presets, the       within 3 dB of the solver's with
+              target frozen at 1 + D, ``coef_mu`` 9 and             the same target on the same
+              ``coef_mu_trk`` 12 after 2,000 bits                   samples, bit-exact
+============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
 at once on a loaded machine, compilation included. Refine and lockedge were timed with
@@ -534,7 +593,10 @@ model of section 6.6.2 before its RTL was merged. Rankout was timed on
 urn_tdmr3 beside a two-process run of ``make test-gen-lock``. Deadfig and
 handback were timed with two runs at once, compilation included, and deadbest
 within ``make test``. Noload was timed on urn_tdmr3 with two or three runs
-at once, compilation included.
+at once, compilation included. The eleven tests from deadqual to weakrdr were
+timed in the run of section 14.9 (Status), three runs at once, from the start
+to the end of each log with compilation included, and the table gives the
+longer of the two builds.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -599,6 +661,52 @@ Lockedge prints, per case, the sectors that slipped (written bits or no-loss
 count) and those without sync, in lines beginning with LOCKEDGE, and passes
 only with none. Its 64 sectors stand for the corner and are far fewer than
 the lock-margin run of section 6.9.1.
+
+Deadqual and deadlevel give the live readers 3.5 LSB of noise. Their
+own-track figures then lie between 0.78 and 0.90, above the threshold of 24/32
+and below 7/8 of the figure of reader 0 before its death (1.02 to 1.06). The
+sectors after the death therefore show whether the live readers are still
+compared with the dead reader's figure (section 6.10.9, Own-track quality).
+Deadqual judges the load flags and the qualification alone, and its sectors
+after the death need not find sync. Deadlevel also requires sync in them and
+an output gain within 10% of that of the sector before the death.
+``+URN_NOISE=LSB`` changes the live readers' noise for a diagnosis.
+
+The valid-low beat of the first sector of validlow keeps every reader but the
+last out of that sector's acquisition, so the last reader becomes the anchor,
+and the valid-low beat of the second sector falls on that anchor. Neither
+sector may raise PERIOD_HELD or PHASE_UNQUAL. Ofsclamp reads OFFSET0 16 times
+from the sector start. It must read the old offset until the new one reaches
+the skew buffer and 0x34000 (52 samples) from then on, and because the
+generator places reader 0 at 52 samples, the other readers track to it only
+when the skew buffer applies the clamped delay. Corrpair computes from each
+zone's rate the preamble periods that end on the last window beat L (section
+6.3, Schedule in bits) and fails unless two of them have one parity, so every
+zone meets the case of section 6.4.1 (Short phasors and coherence). The
+correlator's assertion, which every test checks, is then its target.
+
+The gain restore tests (freezeloss, freezemask, twoloss and restorelevel) give
+every reader the same level and no side track, so every branch carries an
+equal share of the gain. They fit the output to the solver's target on the
+written bits over the first 300 and the last 500 data bits of every sector
+after an event. The gain must lie within 3% of the target's level (the main
+tap over 16, section 7.5, Output sample rounding), and the error of the last
+span may exceed the mean of a sector with every reader by at most the solver's
+loss for the readers out plus 4 dB. The first span is judged on its gain
+alone, because a restore restarts the acquisition steps (section 8.9.3,
+Scaling).
+
+Tatwo and weakrdr program every branch as one tap at the centre of its window
+with a 1 + D target. One tap fits that target only on a step response, so
+both use the erf transition response. Both set ``ta_sum_thr`` to 1,023,
+because the long runs of that channel would otherwise start TAs from the beat
+sum, and the overload count finds the asperity of tatwo. Weakrdr scales
+reader 0's own and adjacent tracks by 1/1.9, so that the reader does not clip
+and is not erased as a TA. It compares the output with the solver for the
+zone's fixed target on the same quantized samples and prints the four sectors
+in lines beginning with WEAKRDR. ``+URN_SIDE_LEVEL`` sets the adjacent
+track's level and ``+URN_MMSE_PRESETS`` starts from the solver's presets, for
+a diagnosis.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -702,7 +810,8 @@ close_with_erasure           A beat with tlast and erasure is accepted         g
                                                                                stall
 close_empty_beat             A closing beat with tkeep zero is accepted        gate
 lost_sector_marker           A marker beat of a lost sector is accepted        none
-erased_beat                  A beat with erasure and no tlast is accepted      ta, tastrong
+erased_beat                  A beat with erasure and no tlast is accepted      ta, tastrong,
+                                                                               tatwo
 apb_done                     An APB transfer completes without PSLVERR         all
 apb_error                    An APB transfer completes with PSLVERR            reset
 apb_wait_cycles              An access phase waits with pready low             all
@@ -738,10 +847,10 @@ CAP_STOP on each cycle around the start event         capstop
 Zone-table read decoded during a prefetch             zoneread
 psel_i dropped during a commit burst                  apbdrop
 Capture beat dropped by a re-arm and by a reset       caprearm
-No reader qualified at acquisition, period held       deadfig
 No reader clean at acquisition, no load               noload
 Reader masked by a zone entry rewritten in its zone   deadfig
 Gain restored and undone as readers leave and return  deadeach, deadfig, deadbest
+Undo leaving a record held (``gain_undo_held_c``)     twoloss (3-reader)
 Anchor away on its figure and handed back             handback
 Late phasor of 0, 4 and 16 preamble cycles            refine
 Member left out of the late phasor by its delay       refine
@@ -771,7 +880,7 @@ sector count, the late cycles, dT, dphi and the NCO period.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 90 runs of the tests in section
+and ends with a count of each. It covers the 112 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -924,30 +1033,43 @@ results of a zone do not depend on the process that ran it.
 14.9 Status
 ===========
 
-The tests of section 14.5 were run on both builds with seed 1 (``make
-test-top``) on the sources with the period refinement of section 6.6.2, the
-gain restore of the adaptation section and the NO_LOAD event. Of the 90
-runs of 45 tests, 82 pass, and the eight that fail are listed with their reasons in
-``dv/tests/known_issues.txt``. The block and the model agree
-on every beat, read and interrupt edge of every run, failing or not. The table
-gives the failing runs.
+The tests of section 14.5 were last run on both builds with seed 1 by ``make
+test-top``, three runs at once, on commit 0303dda. Of the 112 runs of 56
+tests, 98 pass, and the 14 that fail are listed with their reasons in
+``dv/tests/known_issues.txt``, so none fails unlisted. The block and the model
+agree on every beat, read and interrupt edge of every run, failing or not.
+The table gives the failing runs.
 
-==========  ==========================================  ==========================================
-Test        urn_tdmr3                                   urn_tdmr2
-==========  ==========================================  ==========================================
-anchorfade  Fails: handover to reader 2 in sector 289   Fails: handover to reader 0 in sector 288
-            (8.4 dB) and none back, 1 of 500 sectors    (8.5 dB) and none back, 1 of 500 sectors
-            lost, sector 467 (1.3 dB) without sync      lost, sector 486 (0.5 dB) without sync
-align       Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
-            adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
-dstep       Fails: first reading of the 97% case        Passes
-            0.0728 bit against 1/16
-deadfig     Fails: dead sector 5 slips after a          Fails: reader 1 alone at 8 dB loads a
-            refinement from reader 1 alone of -0.137%,  period 1,202 ppm off in sector 5, which
-            and the 3 held-period sectors after it      finds no sync, and sectors 6 to 8 slip
-deadbest    Fails: dead-zone sector 5 slips 7 times     Passes
-            after a refinement step of +0.042%
-==========  ==========================================  ==========================================
+============  ==========================================  ==========================================
+Test          urn_tdmr3                                   urn_tdmr2
+============  ==========================================  ==========================================
+anchorfade    Fails: handover to reader 2 in sector 289   Fails: handover to reader 0 in sector 288
+              (8.4 dB) and none back, 1 of 500 sectors    (8.5 dB) and none back, 1 of 500 sectors
+              lost, sector 467 (1.3 dB) without sync      lost, sector 486 (0.5 dB) without sync
+align         Fails: 0.105 bit RMS, the reader with the   Fails: 0.145 bit RMS, the reader with the
+              adjacent-track preamble 0.146 bit RMS       adjacent-track preamble 0.145 bit RMS
+dstep         Fails: first reading of the 97% case        Passes
+              0.0728 bit against 1/16
+deadfig       Fails: readers 1 and 2 at 8 dB, sector 4    Fails: reader 1 alone at 8 dB, sector 5
+              without sync after a load 1,115 ppm off     without sync after a load 1,202 ppm off,
+              the tracked period, sector 5 slipping 6     sector 6 slipping 5 times from sample 1551
+              times from sample 1013
+deadbest      Fails: dead-zone sector 4 without sync      Fails: reader 1 alone at 8 dB, dead-zone
+              after a load 1,122 ppm off, sector 5        sectors 5 and 6 slipping 3 times each from
+              slipping 3 times from sample 805,           samples 1883 and 1535 after loads 1,124
+              masked-zone sector 6 slipping 6 times from  and 26 ppm off
+              sample 1102
+deadlevel     Fails: sectors 3 to 5 without sync after    Fails: as on urn_tdmr3, output gain 0.24
+              reader 0 dies, output gain 0.03 to 0.04 of  to 0.31 of that before the death
+              that before the death
+restorelevel  Passes                                      Fails: at 95% the kept reader's main tap
+                                                          clamps, 0.848 to 0.862 of the target's
+                                                          level with reader 1 out and 0.898 to 0.929
+                                                          after its return
+weakrdr       Fails: -6.03 dB in the last sector against  Fails: -4.85 dB in the last sector against
+              -16.90 dB for the solver, a gap of 10.3 to  -12.77 dB, a gap of 7.9 dB, sector 2
+              11.0 dB in every sector                     without sync
+============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
 7/8 of the others'. The sector still lost lies near 1 dB, where that reader
@@ -993,6 +1115,38 @@ reader is not clean. That sector repeated a bit 586 times (section 6.6.1).
 It now raises PHASE_UNQUAL, which the test requires, and its data are not
 judged (``make test-top-mixed-urn_tdmr2``).
 
+In deadfig and deadbest a dead or masked reader's own-track figure is cleared
+while it is out of the mask (section 6.10.9, Own-track quality), so the live
+readers are compared only with each other, and no sector of either test holds
+its period. The one or two readers left set every later load. With their
+interference at 8 dB, the sectors without sync loaded periods 1,115 to 1,202
+ppm off the tracked one, and the slipping sectors loaded periods 26 to 1,124
+ppm off it. These losses are taken for the lock margin of section 6.9.1 (Lock
+margin), and those of deadbest on urn_tdmr3 were not traced further. The
+output's gain over the sector of the death is given in section 8.9.6
+(Results).
+
+Deadlevel fails on both builds. On urn_tdmr3 the gain restore starts at the
+death, but the dead reader carried 880 to 1,480 times the coefficient energy
+of each kept branch, and a probe of the restore read shares of +1.7% and -2.5%
+of the level for the kept branches. Their sum is negative, so the scale stays
+at 1.0 (section 8.9.2, Gain of a branch), and no scale of those branches gives
+the target's level. New coefficients for the kept readers, from presets or a
+new acquisition, would be needed. Restorelevel fails on urn_tdmr2 at 95%,
+where the scale of 2.0 clamps the kept reader's main tap (section 8.9.6,
+Results).
+
+Weakrdr fails on both builds. From equal one-tap presets at ``coef_mu`` 9 and
+``coef_mu_trk`` 12 the coefficients do not converge within the 16,000 bits of
+the test. With reader 0 clean (``+URN_SIDE_LEVEL=0``) the gap to the solver is
+still 9.5 dB on urn_tdmr2 and 10.5 dB on urn_tdmr3, and from the solver's
+presets (``+URN_MMSE_PRESETS``) it is 0.1 to 0.4 dB and 0.5 to 1.8 dB. The
+eigenmodes of the reader inputs that carry the presets' excess error settle in
+45,000 to several million adapted bits at these steps. A plain
+double-precision LMS with the same steps on the same samples leaves the same
+gap within 0.02 dB in the replica of ``make gen-weak``, so no rule of section
+8 (Adaptation engine) holds the coefficients away from the solution.
+
 After the merge of rank 3 (section 6.6.1) only mixed and rankout were run
 again, on both builds with seed 1 (``make test-top-mixed``, ``make
 test-top-rankout``). Rankout passes on both builds. Its reader of rank 3
@@ -1004,7 +1158,7 @@ the model's probes, so rankout infers it from the offset correction, which a
 load makes only for a clean and qualified reader. After the removal of each
 LMS step's own first moment (section 8.8), smoke, rates, long, latency,
 accuracy and drift were run again on both builds with seed 1, and every one
-passed. The accuracy figures below are from those runs.
+passed.
 
 Deadfig and handback were added after that and run on both builds with seed 1
 (``make test-top-deadfig``, ``make test-top-handback``), together with smoke,
@@ -1015,69 +1169,17 @@ others', stays away for three sectors in which it is qualified but below the
 hand-back level (0.91 to 0.92 of the others'), and is handed back at
 sector 9.
 
-Deadfig passes on urn_tdmr3 and fails on urn_tdmr2. A dead or masked reader
-keeps its last figure and its known flag until a preset load, and the others
-are still compared with it (section 6.10.9). On urn_tdmr3 the two live readers
-at 8 dB fall to 0.78 to 0.84 of the dead reader's last figure, so no reader is
-qualified at the starts of sectors 6 to 8, although the two are within 1/8 of
-each other and above the threshold of 24/32. Those sectors raise PERIOD_HELD,
-load the period tracked before their start, move no offset at the load, and
-keep sync and the written bits. Three of the 18 sectors find no sync (the
-first at 8 dB in each zone and sector 7 of the second), and NO_SYNC reports
-each of them. On urn_tdmr2 the reader left alone cannot carry the zone. The
-coefficients carry over without a preset load, the output's gain against the
-true bits falls to half or less, and the sectors after the death slip or find
-no sync. When the reader is masked by the rewritten zone entry instead, no
-later sector of the zone finds sync, because the coefficients adapt only in
-the data of a sector with sync (section 8.5).
-
-The gain restore of section 8.9 was added after that. With it, dead, deadeach,
-deadfig, deadbest, mask, standin, adaptsat, smoke and accuracy were run on
-both builds with seed 1 (``make test-top-NAME-BUILD``), together with ``make
-test-unit-adapt`` and ``make test-unit-adapt-seeds``. Deadbest now passes on
-both builds, with a gain of 22.5 to 22.7 over the sector of the death, and the
-masked zone of deadfig keeps sync on both builds. Deadfig still fails on
-urn_tdmr2 once reader 1 is alone at 8 dB, where sector 5 loads a period 1,202
-ppm off the tracked one and finds no sync and sectors 6 to 8 slip. Neither
-test requires sync of a sector, and on urn_tdmr3 deadbest passes with its
-sectors 4 and 16 without sync.
-``make test-top TOP_JOBS=2`` was then run on the sources with the restore,
-and 76 of the 84 runs pass, the eight others listed.
-
-Refine and lockedge were added with the period refinement of section 6.6.2
-and first run on its model before its RTL was merged, with the sectors judged
-on the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). After the merge,
-refine, lockedge, lonereturn, mixed, rates, sync and ta were run on both
-builds with seed 1 (``make test-top-NAME``), and all 14 runs pass with the
-block equal to the model on every beat. Mixed passed for the first time and
-left the known-issues list. Because the testbench changed with the two tests,
-clean, smoke, b2b, gate, stall, cfg, taone, dead, mask, zonestep, tastrong,
-latency and reset were run as well, and all 26 runs pass. The remaining 24
-tests were then run in the same way, so that every test of section 14.5 ran
-on both builds, two runs at a time rather than through ``make test-top``. Of
-the 88 runs 80 pass. Align, dstep, deadbest, anchorfade and deadfig on
-urn_tdmr2 fail as the known-issues list gives, with the same sectors and
-figures, and the one change is deadfig on urn_tdmr3, which now fails (below).
-The block and the model agree on every beat of every run. These runs were made
-on the RTL of commit f003df3. Refine, lockedge and deadfig were run again after
-the later regrouping of the estimator's declarations (commit 430edd0), and
-refine and lockedge after the change of the TA window's threshold cycle
-(commit 6269f22), with the same results.
-
-On the merged sources, with the period refinement, the gain restore and the
-NO_LOAD event together, ``make test-top TOP_JOBS=4`` ran all 90 runs and 82
-pass. Deadbest on urn_tdmr3, which passed with the gain restore alone, now
-fails: sector 5 of the zone whose reader dies slips after a refinement step
-of +0.042% with the other readers at 8 dB. It is listed and was not traced
-further.
-
-In refine every sector but the one cut by read gate found sync on the written
-bits and reached the corner it was built for. None of the 64 sectors of
-lockedge slipped or missed sync on either build. There the NCO period on the
-cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13% (urn_tdmr2) from the
-written rate, and within 0.05% after it. In the two sectors of refine whose
-written rate lies 0.6% off the zone's, it lay only 0.016% and 0.025% off
-before the step on urn_tdmr3, so those sectors do not show a large load error.
+Refine and lockedge were added with the period refinement of section 6.6.2 and
+first run on its model before its RTL was merged, with the sectors judged on
+the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). In refine every sector
+but the one cut by read gate found sync on the written bits and reached the
+corner it was built for. None of the 64 sectors of lockedge slipped or missed
+sync on either build. In the first runs after the merge of its RTL, the NCO
+period on the cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13%
+(urn_tdmr2) from the written rate, and within 0.05% after it. In the two
+sectors of refine whose written rate lies 0.6% off the zone's, it lay only
+0.016% and 0.025% off before the step on urn_tdmr3, so those sectors do not
+show a large load error.
 
 Refine and lockedge were also run with seed 2 (``SIM_SEED=2``). Lockedge
 passes on both builds and refine on urn_tdmr3. On urn_tdmr2 sector 16 of
@@ -1089,17 +1191,6 @@ acts about 12 beats after the apply beat, near sector bit 198, and at 40% near
 bit 177, within the sync mark, so it comes too late for a sector whose loaded
 period has already carried the phase away.
 
-Deadfig on urn_tdmr3 loses sectors 5 to 8 of its first zone with the
-refinement, the block and the model equal. In sector 5 reader 0 is dead and
-readers 1 and 2 are at 8 dB, and reader 1 alone sets a late span of 10
-cycles. Its refinement steps the period by -0.137%, from 0.030% above the
-written rate to 0.107% below it, past the lock margin of section 6.9.1, and
-the sector slips from data sample 512. Its wrong decisions pull the figures
-of readers 1 and 2 down to 0.74 and 0.66, so sectors 6 to 8 hold the period
-(PERIOD_HELD) and slip as well. A copy of the model that drops every
-refinement keeps the written bits in all four, judged on its own stream.
-``+URN_REF_TRACE`` printed the step (section 14.7).
-
 While refine was built, a sector at 97% + 1% with a TA on reader 0 from beat
 14 through the sync mark, and readers 1 and 2 clean, found no sync on both
 builds. It did so on the model with reader 0 as the anchor and with reader 0
@@ -1107,9 +1198,8 @@ ranked behind reader 1, and on the block in the first of these runs. Its cause
 was not traced, and refine now ends that TA before the mark.
 
 The figures measured by the passing runs are listed below, each with the
-target that measured it. The latency, no-loss and tracking rows were measured
-again on the sources with the period refinement and did not change, and the
-accuracy row and table are from those sources.
+target that measured it. They are from the run on commit 0303dda and equal
+those measured on the sources with the period refinement.
 
 =====================================  ===============  ===============  ==========================================
 Measure                                urn_tdmr3        urn_tdmr2        Target
