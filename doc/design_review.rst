@@ -11,14 +11,18 @@ and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
 failing mixed and align tests rather than from a review, and row C6, the
-NO_LOAD event, from the known-issues list. The table keeps each
-finding with its severity, the fix or the reason for none, and the test or
-run that covers it. For the C rows the last column says which of those were
+NO_LOAD event, from the known-issues list. Rows D1 to D11 came from a list of
+defects found in runs after those reviews, not from a review. The table keeps
+each finding with its severity, the fix or the reason for none, and the test
+or run that covers it. For the C rows the last column says which of those were
 run on the sources with rank 3 and at what size, all with seed 1.
 ``test-unit-timing`` and the 10,000-sector run of ``test-gen-lock`` were made
-before the 7/8 comparison of the figures, the other runs after it. The
-results of the tests are in the README, whose known-issues list names every
-one that fails.
+before the 7/8 comparison of the figures, the other runs after it. For the D
+rows the top-level verdicts and figures are those of the run of section 14.9
+(Status), the figures before a fix come from the sources without it, and the
+unit, layout and lint runs were made on the sources of each fix before it was
+merged, all with seed 1. The results of the tests are in the README, whose
+known-issues list names every one that fails.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -397,3 +401,182 @@ one that fails.
        ``make test-top`` with the check that the model raises no NO_LOAD in
        a sector planned with a clean reader (77 of 86 runs pass, the nine
        that fail are listed, and none fails on the check).
+   * - D1
+     - In ``urn_tdmr2`` with both readers on equal one-tap presets and a 1 + D
+       target, a TA on reader 0 over the sync mark left every sector without
+       sync. The combiner summed the clean branch of an erased lane without
+       rescaling, so the lane carried half the level, where the levels of a
+       1 + D target tie.
+     - Serious
+     - When only K of the N live readers contribute to a lane, their sum is
+       scaled by N / K, so an erased lane keeps the target's level (section
+       7.3, Word lengths and rounding, and section 7.6, Pipeline).
+     - ``test-top-tatwo`` on both builds (sync and the written bits in six of
+       six sectors, the mark's lanes erased, passes, and on the sources before
+       the fix no sync in six of six sectors on ``urn_tdmr2`` and two of six
+       on ``urn_tdmr3``), ``test-unit-comb`` (scaled beats of one of two, one
+       of three and two of three readers, passes).
+   * - D2
+     - A reader lost while ``CTRL.FREEZE_COEF`` held the coefficients was
+       never restored, also when one commit lifted the freeze and dropped the
+       reader, because the restore's live set followed the mask while the
+       freeze held the restore off. The output stayed at 0.65 to 0.72 of the
+       target's level on ``urn_tdmr3``, and ``urn_tdmr2`` lost sync in most
+       later sectors.
+     - Serious
+     - The restore is gated by the freeze bit of the active configuration, and
+       its live set holds while that bit is set, so a loss or return under the
+       freeze is restored or undone at the start of the first sector whose
+       configuration clears it (section 8.9.1, Start, and section 2.5, Shadow,
+       committed and active copies).
+     - ``test-top-freezeloss`` and ``test-top-freezemask`` on both builds
+       (0.988 to 1.009 of the target's level, pass, and on the sources before
+       the fix 0.645 to 0.660 on ``urn_tdmr3`` and 0.109 to 0.503 or no sync
+       on ``urn_tdmr2``),
+       ``test-unit-adapt-seeds`` (seeds 1 to 8, each with a restore of a loss
+       held by the freeze, pass).
+   * - D3
+     - With three equal readers, one reader removed from the zone entry, a
+       second that died in the next sector and both returned left the branches
+       at 1/3 + 1/2 + 1/2 of the level, an output gain of 1.31 and an error of
+       -10 dB against about -27 dB. Only the last restore was kept, and its
+       undo consumed it.
+     - Serious
+     - Every reader that a restore takes out keeps a record of the share that
+       the rest carried when it left, and its return scales the live set by
+       that share. An undo leaves the records of the other readers held
+       (section 8.9.4, Undo).
+     - ``test-top-twoloss`` on both builds (0.987 to 1.002 of the target's
+       level, passes, and on the sources before the fix 1.324 to 1.333 on
+       ``urn_tdmr3`` and no sync on ``urn_tdmr2``), ``test-unit-adapt-seeds``
+       (each seed with an undo that leaves another record held, passes).
+   * - D4
+     - A random reader leaving and returning six times at 45% to 95% gave
+       output gains of 0.86 to 1.11 of the target's level on ``urn_tdmr2`` and
+       0.93 to 1.05 on ``urn_tdmr3``, with errors up to -16.6 dB against -27
+       to -30 dB. Each share came from the bit response of one block of 31
+       data beats, about 200 bits.
+     - Serious
+     - The shares come from an average of the tracker's bit responses with a
+       weight of 1/8 per block, held while the reader is out or a loss waits
+       and cleared by a preset load (section 8.9.2, Gain of a branch).
+     - ``test-top-restorelevel`` on both builds (passes on ``urn_tdmr3`` with
+       0.971 to 1.015 of the level, and fails on ``urn_tdmr2``, listed, where
+       at 95% the scale of 2.0 clamps the kept reader's main tap of 1,225 at
+       2,047 and gives 0.848 to 0.862 of the level, a miss within the 12-bit
+       coefficient range, while 45% and 70% give 0.983 to 1.006).
+   * - D5
+     - When the cleanest reader died mid-zone, the later sectors raised
+       PERIOD_HELD and PHASE_UNQUAL until a preset load, although the live
+       readers were clean and within 7/8 of each other. The dead reader kept
+       its own-track figure, and every reader was compared with it.
+     - Serious
+     - The figure, weight and known flag of a reader are cleared on every
+       cycle on which its mask is low, so the live readers are compared only
+       with each other and a returning reader starts without a figure (section
+       6.10.9, Own-track quality). A reader that a zone entry drops at a
+       sector start loses its figure on cycle 0, but the acquisition takes the
+       quality outputs of cycle 0, which show cycle -3, so that one sector
+       still compares the live readers with its figure.
+     - ``test-top-deadqual`` on both builds (no flag in six sectors, passes,
+       and on the sources before the fix both flags in the three sectors after
+       the death), ``test-unit-track`` (masked and returning reader, passes).
+       ``test-top-deadlevel`` on the same channel fails on both builds,
+       listed, because no scale of the kept branches gives the level (section
+       14.9, Status).
+   * - D6
+     - A single beat with valid low kept a reader unclean for the rest of its
+       sector, so it got no own-track figure, and a sector after one such beat
+       on every reader but the anchor and then one on the anchor raised
+       PERIOD_HELD and PHASE_UNQUAL.
+     - Serious
+     - A block gives a reader a figure when its mask was high and its TA flag
+       low on the 64 cycles that hold the block's samples, and the flag that
+       lasts to the end of the sector serves only the tracking anchor (section
+       6.10.9, Own-track quality, and section 6.10.3, Tracking anchor).
+     - ``test-top-validlow`` on both builds (neither flag, passes, and on the
+       sources before the fix both flags in the second sector),
+       ``test-unit-track`` (one-beat TA, passes).
+   * - D7
+     - With reader 0 at about 1 dB signal-to-interference and equal one-tap
+       presets, the output stayed 7.9 dB (``urn_tdmr2``) and 10.3 to 11.0 dB
+       (``urn_tdmr3``) above the MMSE combiner of the same samples over four
+       4,000-bit sectors, against 3 dB, and reader 0's branch kept 98.2% to
+       99.7% of its preset energy.
+     - Serious
+     - None, a miss. The gap remains with reader 0 clean (9.5 and 10.5 dB)
+       and falls to 0.1 to 1.8 dB from the solver's presets. At ``coef_mu`` 9 and
+       ``coef_mu_trk`` 12 the eigenmodes of the reader inputs that carry the
+       presets' excess error settle in 45,000 to several million adapted bits,
+       and a plain double-precision LMS with the same steps on the same
+       samples leaves the same gap within 0.02 dB. Convergence within a few
+       sectors from one-tap presets would need a new update rule (section 8.6,
+       Updates) with its own stability limit (section 8.7, Pipeline and update
+       latency), which was not tried.
+     - ``test-top-weakrdr`` on both builds (fails, listed), ``make gen-weak``
+       (the update replicated on the solver's samples and the eigenmodes of
+       the test's channel), and a copy of the model with each rule of the
+       adaptation engine switched off in turn, which moved the gap by at most
+       0.01 dB and was not kept.
+   * - D8
+     - With an adjacent track at 0.3 of the last reader's level, written with
+       the same preamble 0.25 to 0.75 bit away, the offsets acquired on the
+       first sector of a zone lay 0.061 to 0.099 bit RMS from the true delays
+       on ``urn_tdmr3`` and 0.087 to 0.134 bit RMS on ``urn_tdmr2``, against
+       1/16 bit.
+     - Serious
+     - None, a miss. The adjacent preamble lies at the frequency of the
+       sector's preamble, so it turns that reader's phasor by a fixed angle
+       that acquisition takes for delay, and on a zone's first sector no
+       quality figure is known to keep the reader out (section 6.6.1,
+       Qualification and reader order).
+     - ``test-top-align`` on both builds (0.1045 bit RMS on ``urn_tdmr3`` and
+       0.1448 bit RMS on ``urn_tdmr2``, the reader with the adjacent preamble
+       0.146 and 0.145 bit RMS, fails, listed).
+   * - D9
+     - A zone delay above 52 samples (3398, 53.09 samples) was loaded without
+       the offset clamp, so OFFSET0 read 0x35180, the skew buffer's assertion
+       ``ofs_in_range`` fired, and the reader was delayed by 51.09 samples
+       instead of 52.
+     - Minor
+     - A preset load writes d = min(``delay[r]`` << 6, 52 x 4096), and the
+       offset, OFFSETr, the window shift and its complement all take the
+       clamped value (section 6.2, Offsets, sector start and steps).
+     - ``test-top-ofsclamp`` on both builds (OFFSET0 0x34000, reader 0 placed
+       at 51.995 to 52.014 samples by the others, no assertion, passes, and on
+       the sources before the fix ``ofs_in_range`` fired).
+   * - D10
+     - At rates below 79% such as 0xC7E0B5 (78.08%), the one-bit last period
+       26 ended on beat L together with periods 24 and 25, two of one parity,
+       and the correlator's assertion ``one_period_per_unit`` fired on cycle
+       L + 4, although no result was wrong.
+     - Minor
+     - No period end is flagged on beat L, so the correlator units never see
+       two period ends of one parity, and the periods that end on beat L stay
+       out of the test as before (section 6.4.1, Short phasors and coherence).
+     - ``test-top-corrpair`` on both builds (five such rates, each checked to
+       end periods 24 to 26 on beat L, passes, and on the sources before the
+       fix the assertion fired 60 times on ``urn_tdmr3`` and 40 on
+       ``urn_tdmr2``).
+   * - D11
+     - The unit constraints false-pathed ``rst_ni``, which is a register
+       output on ``clk_i`` in every unit, so recovery and removal were not
+       timed, and hold at the block's own input ports was closed against an
+       early input delay of 100 ps and a hold uncertainty of 10 ps where the
+       block gives 20 ps and 50 ps. The lint waiver of SYNCASYNCNET was global
+       and gave a false reason.
+     - Serious
+     - Every unit times ``rst_ni`` as a register output (100 ps late, 35 ps
+       early), the block's input ports take 20 ps and 50 ps through a virtual
+       clock, and hold repair after clock-tree synthesis runs without a cap on
+       added buffers. The waiver covers only the reset synchronizer, whose
+       stages shift into one another as data while the last one drives the
+       core's asynchronous reset. No datasheet section changes.
+     - Layout and equivalence of ``urn_inreg``, ``urn_zone``, ``urn_obuf``,
+       ``urn_fe``, ``urn_seq``, ``urn_skew``, ``urn_interp``, ``urn_mon`` and
+       ``urn_pdet`` on the new constraints (both corners met, a recovery and a
+       removal check at every reset pin at both corners, every routed netlist
+       proved equal). Not laid out on them: ``urn_align``,
+       ``urn_align_track``, ``urn_adapt``, ``urn_comb``, ``urn_regs`` and
+       ``urn_timing``. ``make lint`` passes, and without the waiver lint
+       reports one SYNCASYNCNET, on the synchronizer's register.
