@@ -838,7 +838,8 @@ first correction meets the loaded phase error plus the period error times the
 samples of 14 beats. From then on the proportional path must hold the drift of
 the remaining period error while the integrator removes it, and the detector
 loses its bit if the error reaches half a bit. The lock margin is measured on
-the reference model against these limits, and the RTL is bit-exact with it.
+the reference model against these limits, and the RTL is bit-exact with it. A
+sector that keeps slipping or loses lock raises SLIP (section 12.10).
 
 ``make test-gen-lock`` runs the model with the readback generator's standard
 channel (Lorentzian pulse of PW50 1 bit, the analog low-pass filter, 0.8 LSB of

@@ -7,9 +7,11 @@ mean signal power over a programmable window of baud samples, and forms an SNR
 estimate in dB from the two. It reads the error beat of the adaptation engine
 (``urn_err_beat_t``), which carries for each lane the combined sample and its
 error against the target applied to the deep decisions. The results are read
-from the registers MON_MSE, MON_POWER and MON_SNR (section 2.4). The monitor
-also holds the capture buffer, which records 2,048 beats of the input or of the
-output side for software (sections 12.4 to 12.7).
+from the registers MON_MSE, MON_POWER and MON_SNR (section 2.4). From the same
+errors the monitor checks every sector for a slip of its baud instants and
+raises the SLIP event (section 12.10). The monitor also holds the capture
+buffer, which records 2,048 beats of the input or of the output side for
+software (sections 12.4 to 12.7).
 
 12.1 Window
 ===========
@@ -289,3 +291,101 @@ small. The margin is measured by the same target with the clock shortened by
 The unit met that clock, so its margin is more than 200 ps. Every output
 leaves a register or a capture macro. OLDEST is registered from the next
 address and wrap flag, so it changes on the same cycle as before.
+
+12.10 Slip check
+================
+
+A sector whose baud instants slip against the written bits loses or repeats a
+bit at every slip, so its data are not sound even when it finds sync and closes
+with the exact data count. While the timing error passes through half a bit
+the deep decisions follow the wrong instants, and the error of the equalized
+stream grows toward the level of the signal. A sector whose loop holds a
+period outside its pull-in range slips again and again, and its error stays
+high. The monitor therefore sums the squared error of every sector in blocks
+and raises SLIP when two blocks in a row exceed a fixed fraction of the
+target's level. The check has no configuration and does not depend on
+``CTRL.MON_WINDOW``.
+
+The check counts the same samples as the window (section 12.1), in the same
+time order. When the sos marker reaches the monitor, the check restarts and
+takes the main tap M (``target[0]`` of the zone entry, signed, in combined
+LSBs) from the sector's configuration as W is taken. The samples of the sos
+beat are the first of block 0.
+
+A block holds 1,024 counted samples. It can end inside a beat, and the counted
+samples of that beat after its last one are the first of the next block.
+Blocks end at multiples of 1,024 counted samples from the sos beat, so a beat
+holds one block end at most. The table gives the state of the check and its
+value after the sos beat. Every sum is exact.
+
+=====  =====  ============================================  ==================
+Value  Bits   Definition                                    At sos
+=====  =====  ============================================  ==================
+M2     u19    M x M                                         From M
+L      u26    M2 x 128, the limit of a block                From M2
+E      u35    Sum of e squared over the block's samples,    0
+              e the 13-bit error of the lane
+C      u10    Counted samples of the block so far           0
+B      u1     Block 0 has completed                         0
+V      u1     The last block after block 0 exceeded L       0
+R      u1     SLIP has been raised in the sector            0
+=====  =====  ============================================  ==================
+
+A block exceeds the limit when E > L, that is, when its mean squared error is
+above M2 / 8, 9 dB below the main tap squared. When a block completes:
+
+* it raises SLIP when V is set, it exceeds the limit and R is clear, and R is
+  then set,
+* V is set when B is set and the block exceeds the limit, and cleared
+  otherwise,
+* B is set, and E and C restart from zero with the next counted sample.
+
+Block 0 holds the lead-in, the preamble, the load of timing recovery (section
+5.6) and the transient that follows it, so it neither raises the event nor
+counts as the block before. A burst of decision errors in a locked sector
+raises the error of one block, and the event needs two. A sector raises SLIP
+once at most and no earlier than at the end of block 2, so a sector of fewer
+than 3,072 counted samples is never flagged. A block that has not completed
+when the next sector starts is dropped, and between sectors no sample is
+counted.
+
+The event leaves the monitor on ``slip_o``, high for one cycle, 10 cycles
+after the error beat that holds the last sample of the block is at the
+monitor's input (cycle 0 of section 12.3). It is the cycle on which
+``result_o.valid`` would be high for a window that the same beat completes,
+and STICKY.SLIP and INT_STATUS.SLIP are set on the following cycle (section
+2.8).
+
+The check flags a sector that keeps slipping or has lost lock. A single slip
+from which the loop locks again raises the error of a few tens of samples,
+well under the limit of a block, so it is not flagged.
+
+The limit was set on the reference model (``make gen-slip``, 600 sectors of
+8,192 data bits per point in zones of eight, urn_tdmr3). The channel is the
+readback generator's standard channel of section 6.9.1, at reader delays of 0,
+6.3 and 12.7 samples or, for the lock-margin points, at random delays of 0 to
+48 samples new in every zone. Point 40% at -16 dB carries noise of 1.2 LSB,
+for an MMSE combiner error of -16.2 dB. The last three points force the loaded
+period off the written one by the given error, which lies beyond the pull-in
+range of section 5.9. The pair figure is the lower mean squared error of two
+blocks in a row after block 0, at its largest in the sector, against M2.
+
+=====================  =======  ======  ====  =======  ====  =======  ====  ===========  ===========
+Point                  Sectors  Locked  SLIP  Slipped  SLIP  No sync  SLIP  Pair, lock   Pair, slip
+=====================  =======  ======  ====  =======  ====  =======  ====  ===========  ===========
+40%, -16 dB            600      600     0     0        0     0        0     -15.5 dB     none
+40%                    600      600     0     0        0     0        0     -16.6 dB     none
+70%                    600      600     0     0        0     0        0     -16.0 dB     none
+97% + 1%               600      600     0     0        0     0        0     -14.7 dB     none
+40% - 1%, random       600      600     0     0        0     0        0     -16.4 dB     none
+70%, random            600      600     0     0        0     0        0     -16.0 dB     none
+96%, random            600      600     0     0        0     0        0     -14.7 dB     none
+97% + 1%, random       600      600     0     0        0     0        0     -14.5 dB     none
+40%, 0.70% off         600      0       0     52       52    548      548   none         -5.7 dB
+70%, 0.45% off         600      0       0     173      173   427      427   none         -5.6 dB
+97% + 1%, 0.30% off    600      0       0     489      489   111      111   none         -6.2 dB
+=====================  =======  ======  ====  =======  ====  =======  ====  ===========  ===========
+
+No locked sector raised SLIP, and every sector that slipped after sync, or
+found no sync, raised it. The largest pair figure of a locked sector lies
+5.5 dB under the limit and the smallest of a slipped sector 2.8 dB over it.

@@ -114,6 +114,7 @@ EVENTS = [
     ("TA", 22, 20),
     ("OFS_LIMIT", 23, 23),
     ("NO_LOAD", 24, 24),
+    ("SLIP", 25, 25),
 ]
 
 RANGES = [

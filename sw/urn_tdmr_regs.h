@@ -244,6 +244,8 @@
 #define URN_EV_OFS_LIMIT_MASK                        0x00800000u
 #define URN_EV_NO_LOAD_SHIFT                         24u
 #define URN_EV_NO_LOAD_MASK                          0x01000000u
+#define URN_EV_SLIP_SHIFT                            25u
+#define URN_EV_SLIP_MASK                             0x02000000u
 
 /* ==========================================================================
  * Coefficient pair words (PRESET, COEF_SNAP, TARGET_SNAP)
