@@ -656,6 +656,14 @@ typedef struct {
     uint32_t mse;
     uint32_t power;
     int32_t  snr;
+    uint32_t slip_limit;             /* slip check, section 12.10: L */
+    uint16_t slip_count;             /* C */
+    uint8_t  slip_checked;           /* B */
+    uint8_t  slip_over;              /* V */
+    uint8_t  slip_raised;            /* R */
+    uint64_t slip_se;                /* E */
+    uint32_t slip_sectors;           /* sos markers seen, for the probe */
+    uint8_t  slip_dly[10];
 } urn_mon_t;
 
 /* ============================================================================

@@ -8,6 +8,9 @@
 
 #define MON_DLY         10
 
+#define SLIP_BLOCK      1024
+#define SLIP_SHIFT      7       /* L = M2 x 1024 / 8 */
+
 /* piecewise-linear log2 in Q.8 */
 static int32_t plog2(uint64_t x)
 {
@@ -30,7 +33,7 @@ void urn_m_mon_cycle(urn_model_t *m)
     urn_mon_t *nm = &m->s.mon;
     const urn_err_beat_t *eb = &m->p.adapt.err_q;
     int n = eb->ctl.n > LANES ? LANES : eb->ctl.n;
-    uint8_t done = 0;
+    uint8_t done = 0, slip = 0;
     uint32_t mse = 0, pw = 0;
     int32_t snr = 0;
     int k;
@@ -41,6 +44,14 @@ void urn_m_mon_cycle(urn_model_t *m)
         nm->count = 0;
         nm->se = 0;
         nm->sp = 0;
+        int32_t main_tap = m->p.regs.active.zone.target[0];
+        nm->slip_limit = (uint32_t)(main_tap * main_tap) << SLIP_SHIFT;
+        nm->slip_count = 0;
+        nm->slip_checked = 0;
+        nm->slip_over = 0;
+        nm->slip_raised = 0;
+        nm->slip_se = 0;
+        nm->slip_sectors++;
     }
     if (eb->ctl.mark.in_sector) {
         for (k = 0; k < n; k++) {
@@ -59,6 +70,21 @@ void urn_m_mon_cycle(urn_model_t *m)
                 nm->se = 0;
                 nm->sp = 0;
             }
+
+            /* slip check blocks */
+            nm->slip_se += (uint64_t)((int64_t)eb->err[k] * eb->err[k]);
+            nm->slip_count++;
+            if (nm->slip_count == SLIP_BLOCK) {
+                uint8_t over = nm->slip_se > nm->slip_limit;
+                if (nm->slip_over && over && !nm->slip_raised) {
+                    slip = 1;
+                    nm->slip_raised = 1;
+                }
+                nm->slip_over = nm->slip_checked && over;
+                nm->slip_checked = 1;
+                nm->slip_count = 0;
+                nm->slip_se = 0;
+            }
         }
     }
 
@@ -68,8 +94,10 @@ void urn_m_mon_cycle(urn_model_t *m)
         nm->mse_dly[k] = pm->mse_dly[k - 1];
         nm->pow_dly[k] = pm->pow_dly[k - 1];
         nm->snr_dly[k] = pm->snr_dly[k - 1];
+        nm->slip_dly[k] = pm->slip_dly[k - 1];
     }
     nm->valid_dly[0] = done;
+    nm->slip_dly[0] = slip;
     nm->mse_dly[0] = mse;
     nm->pow_dly[0] = pw;
     nm->snr_dly[0] = snr;

@@ -47,9 +47,9 @@
 #define CAP_CTRL_MASK   0x009F9F73u
 #define CAP_ADDR_MASK   0x000007FFu
 #define FMT_MASK        0x1F3F0FFFu
-#define INT_MASK        0x01FFFFFFu
+#define INT_MASK        0x03FFFFFFu
 #define INT_R2_BITS     0x00444000u
-#define STICKY_MASK     0x01FFFFF0u
+#define STICKY_MASK     0x03FFFFF0u
 
 #define ST_ABORT        (1u << 4)
 #define ST_SERVO        (1u << 5)
@@ -66,6 +66,7 @@
 #define ST_TA(r)        (1u << (20 + (r)))
 #define ST_OFS_LIMIT    (1u << 23)
 #define ST_NO_LOAD      (1u << 24)
+#define ST_SLIP         (1u << 25)
 
 #define BURST_CYCLES    16
 
@@ -404,6 +405,8 @@ void urn_m_regs_cycle(urn_model_t *m)
     }
     if (m->p.mon.valid_dly[9])
         ev_bits |= 1u << 3;
+    if (m->p.mon.slip_dly[9])
+        ev_bits |= ST_SLIP;
     if (ev->drop)
         n->drop_count = sat_inc(n->drop_count, 0xFFFFFFFFu);
     if (ev->comb_sat)

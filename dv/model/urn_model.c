@@ -402,6 +402,8 @@ int64_t urn_model_probe(void *h, int what)
         return s->timing.ref_period;
     case URN_PROBE_REF_PHASE:
         return s->timing.ref_phase;
+    case URN_PROBE_SLIP:
+        return ((int64_t)s->mon.slip_sectors << 1) | s->mon.slip_raised;
     default:
         return 0;
     }

@@ -74,7 +74,9 @@ enum urn_probe_e {
                                      mask in the late phasor 14:12, members 18:16, pulse to
                                      timing recovery 20, step taken by it 21 */
     URN_PROBE_REF_PERIOD    = 24, /* period difference of the last step taken, Q2.22 */
-    URN_PROBE_REF_PHASE     = 25  /* phase step of the last step taken, Q5.22 */
+    URN_PROBE_REF_PHASE     = 25, /* phase step of the last step taken, Q5.22 */
+    URN_PROBE_SLIP          = 26  /* slip check: its sector starts since reset in bits 31:1,
+                                     SLIP raised in the current one in bit 0 */
 };
 
 /* ============================================================================

@@ -491,7 +491,7 @@ static void readback_checks(int *errors)
            ie_2);
     check("zone word 15 keeps 31:16, 12:8 and 4:0", w15_3 == 0xFFFF1F1Fu && w15_2 == 0xFFFF1F1Fu,
           errors);
-    check("INT_ENABLE drops reader 2 in two readers", ie_3 == 0x01FFFFFFu && ie_2 == 0x01BBBFFFu,
+    check("INT_ENABLE drops reader 2 in two readers", ie_3 == 0x03FFFFFFu && ie_2 == 0x03BBBFFFu,
           errors);
 }
 

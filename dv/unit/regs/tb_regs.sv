@@ -349,7 +349,7 @@ module tb_regs;
     model_bits[hdr("SYNC_PATTERN")] = 32'hFFFF_FFFF;
     model_bits[hdr("SYNC_WINDOW")]  = 32'h0000_0FFF;
     model_bits[hdr("DATA_LEN")]     = 32'h000F_FFFF;
-    model_bits[hdr("INT_ENABLE")]   = 32'h01FF_FFFF;
+    model_bits[hdr("INT_ENABLE")]   = 32'h03FF_FFFF;
     model_bits[hdr("CAP_CTRL")]     = 32'h009F_9F73;
     model_bits[hdr("CAP_ADDR")]     = 32'h0000_07FF;
     foreach (model_bits[a]) begin
