@@ -273,6 +273,10 @@ Every test applies the checks below. A test that cannot build or run fails.
   no preamble, and the sectors of noload with every reader in TA are planned
   without one. The block's bit is compared with the model's on every read of
   STICKY and INT_STATUS, and every test that drains the stream reads STICKY.
+* The model's slip check must not raise SLIP in a sector that holds lock on
+  the written bits, that is, a sector that the test plans to hold lock and
+  whose no-loss count and data blocks pass. A sector that slipped without
+  SLIP is listed in the notes, because the slip has failed the test already.
 * Every APB read is compared with the model. The model returns the register,
   snapshot, table or capture word as it holds it on the read's setup cycle,
   and its error response, and both must equal the block's.
@@ -525,6 +529,12 @@ lockedge    64 sectors of 2,048 bits, 16 per case, at 97% + 1%    No sector slip
             preamble bit 10 to the mark, and readers 0 and 1      bit-exact, a count per case
             with reader 1 at 5 dB, the third reader of urn_tdmr3
             left out of reader_en
+slipflag    Four 8,192-bit sectors in one zone at 40%, delays 0,  SLIP in STICKY, INT_STATUS and       7 s
+            6.3 and 12.7 samples, noise of 1.2 LSB (MMSE          irq_o after the third sector alone,
+            -16.2 dB), sync distance 4, a delay step of 0.8       the W1C clear, the model's SLIP in
+            sample on every reader at preamble bit 64 of the      that sector only, that sector off
+            third sector, which loads a period 0.33% off and      the written bits after sync, the
+            slips                                                 others locked, bit-exact
 ==========  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs

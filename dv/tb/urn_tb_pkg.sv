@@ -13,6 +13,7 @@ package urn_tb_pkg;
   localparam int Lanes      = 8;
   localparam int MaxErrors  = 20;
   localparam int NoLoadBit  = 24;  // STICKY and INT_STATUS
+  localparam int SlipBit    = 25;
 
   // cycles from a read-gate edge on the ports to the model's sequencer state
   // of the beat it marks
@@ -683,6 +684,9 @@ package urn_tb_pkg;
     bit                   no_load_last;
     int                   no_load_cycle[$];  // rises of the model's STICKY.NO_LOAD
     int                   no_load_sos[$];  // index of the model's sector start before it
+    longint               slip_seen;  // slip check's sector count at its last raise
+    int                   slip_sector[$];  // sectors in which the model raised SLIP
+    int                   slip_cycle[$];
     bit                   ref_trace;  // +URN_REF_TRACE prints every refinement step
 
     function new(string test_name, int seed, int num_readers);
@@ -740,6 +744,7 @@ package urn_tb_pkg;
       int     valid_mask = 0;
       int     overload_mask = 0;
       longint count;
+      longint slip;
       cycle++;
       log.cycle = cycle;
 
@@ -748,6 +753,7 @@ package urn_tb_pkg;
         seq_at_reset = urn_model_probe(model, PROBE_SEQ_STATE);
         urn_model_reset(model);
         apb.reset();
+        slip_seen = 0;
         if (rst_seen) begin
           sb.flush();
         end
@@ -834,6 +840,15 @@ package urn_tb_pkg;
           no_load_last = 1'b1;
         end else begin
           no_load_last = 1'b0;
+        end
+
+        // SLIP as the model's slip check raises it. The check counts its own
+        // sector starts, which trail the input stage's by the pipeline.
+        slip = urn_model_probe(model, PROBE_SLIP);
+        if (slip[0] && (slip >> 1) != slip_seen) begin
+          slip_seen = slip >> 1;
+          slip_sector.push_back(sos_cycle.size() - 1 - int'(sectors_model - (slip >> 1)));
+          slip_cycle.push_back(cycle);
         end
       end
       cover_step();

@@ -15,7 +15,7 @@ TOP_TESTS     +=
 TOP_TESTS     +=
 
 # lock, erased-lane level and weak reader
-TOP_TESTS     +=
+TOP_TESTS     += slipflag
 
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
@@ -178,6 +178,20 @@ test-gen-lock:
 	$(call model_prog,urn_lock)
 	nice $(BUILD)/gen/urn_lock jobs=$(LOCK_JOBS) $(LOCK_ARGS) | tee $(BUILD)/gen/urn_lock.log
 	@grep -q '^PASS' $(BUILD)/gen/urn_lock.log
+
+# =============================================================================
+# Slip event against the written bits on the model alone, outside make test
+# (about 20 minutes on two processes with the defaults)
+# =============================================================================
+
+SLIP_JOBS ?= 2
+SLIP_ARGS ?= sectors=600
+
+.PHONY: gen-slip
+gen-slip:
+	$(call model_prog,urn_slip)
+	nice $(BUILD)/gen/urn_slip jobs=$(SLIP_JOBS) $(SLIP_ARGS) | tee $(BUILD)/gen/urn_slip.log
+	@grep -q '^PASS' $(BUILD)/gen/urn_slip.log
 
 # =============================================================================
 # Preamble acquisition against interference, model only

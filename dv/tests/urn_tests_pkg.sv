@@ -817,12 +817,43 @@ package urn_tests_pkg;
       end
     endfunction
 
+    // A sector that holds lock on the written bits must not raise SLIP on
+    // the model. A slipped sector that raised none is noted, because the
+    // slip itself has failed the test already.
+    function void check_slip();
+      foreach (env.slip_sector[k]) begin
+        int  s = env.slip_sector[k];
+        bit  lost = 1'b0;
+        foreach (slipped[j]) begin
+          lost |= slipped[j] == s;
+        end
+        if (s >= 0 && s < plan.size() && !plan[s].lock) begin
+          lost = 1'b1;
+        end
+        notes.push_back($sformatf("model SLIP on cycle %0d in sector %0d", env.slip_cycle[k], s));
+        if (!lost) begin
+          log.error($sformatf("SLIP set in sector %0d (cycle %0d), which holds lock on the written bits",
+                              s, env.slip_cycle[k]));
+        end
+      end
+      foreach (slipped[j]) begin
+        bit raised = 1'b0;
+        foreach (env.slip_sector[k]) begin
+          raised |= env.slip_sector[k] == slipped[j];
+        end
+        if (!raised) begin
+          notes.push_back($sformatf("sector %0d slipped without SLIP on the model", slipped[j]));
+        end
+      end
+    endfunction
+
     virtual function void finish();
       env.cover_report();
       env.cover_require(covers);
       env.sb.final_check();
       check_sectors();
       check_no_load();
+      check_slip();
       if (env.latency_report() != 0) begin
         log.info($sformatf("sector-start latency at the ports: %0d cycles (max)", env.latency_max));
       end
