@@ -363,12 +363,15 @@ well under the limit of a block, so it is not flagged.
 The limit was set on the reference model (``make gen-slip``, 600 sectors of
 8,192 data bits per point in zones of eight, urn_tdmr3). The channel is the
 readback generator's standard channel of section 6.9.1, at reader delays of 0,
-6.3 and 12.7 samples or, for the lock-margin points, at random delays of 0 to
+6.3 and 12.7 samples or, for the points marked random, at random delays of 0 to
 48 samples new in every zone. Point 40% at -16 dB carries noise of 1.2 LSB,
-for an MMSE combiner error of -16.2 dB. The last three points force the loaded
-period off the written one by the given error, which lies beyond the pull-in
-range of section 5.9. The pair figure is the lower mean squared error of two
-blocks in a row after block 0, at its largest in the sector, against M2.
+for an MMSE combiner error of -16.2 dB. The last six points force the loaded
+period off the written one by the given error, alternating in sign, three of
+them well beyond the pull-in range of section 5.9 and three near its edge.
+A sector is locked when it finds sync, closes with the exact data count and
+its instants keep the written bits. The pair figure is the lower mean squared
+error of two blocks in a row after block 0, at its largest in the sector,
+against M2.
 
 =====================  =======  ======  ====  =======  ====  =======  ====  ===========  ===========
 Point                  Sectors  Locked  SLIP  Slipped  SLIP  No sync  SLIP  Pair, lock   Pair, slip
@@ -384,8 +387,16 @@ Point                  Sectors  Locked  SLIP  Slipped  SLIP  No sync  SLIP  Pair
 40%, 0.70% off         600      0       0     52       52    548      548   none         -5.7 dB
 70%, 0.45% off         600      0       0     173      173   427      427   none         -5.6 dB
 97% + 1%, 0.30% off    600      0       0     489      489   111      111   none         -6.2 dB
+40%, 0.50% off         600      0       0     17       17    583      583   none         -5.3 dB
+70%, 0.35% off         600      0       0     298      296   302      302   none         -15.8 dB
+97% + 1%, 0.24% off    600      0       0     590      590   10       10    none         -6.3 dB
 =====================  =======  ======  ====  =======  ====  =======  ====  ===========  ===========
 
-No locked sector raised SLIP, and every sector that slipped after sync, or
-found no sync, raised it. The largest pair figure of a locked sector lies
-5.5 dB under the limit and the smallest of a slipped sector 2.8 dB over it.
+No locked sector raised SLIP. Every sector that found no sync raised it, and
+all but two of the 1,619 sectors that slipped after sync. The largest pair
+figure of a locked sector lies 5.5 dB under the limit. The two sectors without
+SLIP, at 70% with the period 0.35% off, slipped three times and twice. Both
+left the lock point by more than a bit in the first 512 instants after the
+load, and their pair figures were -10.9 dB and -15.8 dB. Their data are off
+the written bits, and the check misses them. No sector of the run slipped
+exactly once.

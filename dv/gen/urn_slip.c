@@ -52,6 +52,9 @@ static const point_t points[] = {
     {0.40, 0.00, 0, 1.2, 0.0070, 78.0, 8192, 8, "40%, 0.70% off"},
     {0.70, 0.00, 0, 0.8, 0.0045, 65.0, 8192, 8, "70%, 0.45% off"},
     {0.97, 0.01, 0, 0.8, 0.0030, 57.0, 8192, 8, "97% + 1%, 0.30% off"},
+    {0.40, 0.00, 0, 1.2, 0.0050, 78.0, 8192, 8, "40%, 0.50% off"},
+    {0.70, 0.00, 0, 0.8, 0.0035, 65.0, 8192, 8, "70%, 0.35% off"},
+    {0.97, 0.01, 0, 0.8, 0.0024, 57.0, 8192, 8, "97% + 1%, 0.24% off"},
 };
 
 #define POINTS ((int)(sizeof(points) / sizeof(points[0])))
@@ -68,6 +71,7 @@ typedef struct {
     uint8_t locked;
     uint8_t slipped;
     uint8_t event;        /* SLIP raised in the sector */
+    int     slips;        /* whole-bit steps of the instants against the bits */
     double  period_err;
     double  e_max;
     double  mse_db;       /* whole sector, against the main tap squared */
@@ -232,8 +236,26 @@ static void score_sector(const zone_t *z, urn_run_t *rn, int s, sector_res_t *re
     if (res->e_max >= 0.5) {
         res->slipped = 1;
     }
-}
 
+    /* Slips from the apply beat to the last sample: the error of each
+     * instant steps a level by a whole bit when it leaves the current level
+     * by 0.75 bit, so that noise about half a bit counts once. */
+    double level = 0.0;
+    for (int k = i_apply; k <= end && k < n; k++) {
+        double e = (pos[k] - t0) / baud - theta - (m_apply + (k - i_apply));
+        while (e - level > 0.75) {
+            level += 1.0;
+            res->slips++;
+        }
+        while (level - e > 0.75) {
+            level -= 1.0;
+            res->slips++;
+        }
+    }
+    if (res->slips) {
+        res->slipped = 1;
+    }
+}
 
 /* Error of the sector and the figure that the slip check compares: the
  * lower mean squared error of two blocks in a row, block 0 left out, at its
@@ -424,6 +446,7 @@ int main(int argc, char **argv)
      * and without, and their events */
     int run[POINTS] = {0}, locked[POINTS] = {0}, false_ev[POINTS] = {0};
     int slipped[POINTS] = {0}, caught[POINTS] = {0}, lost[POINTS] = {0}, lost_ev[POINTS] = {0};
+    int few[POINTS][2] = {{0}}, few_ev[POINTS][2] = {{0}};
     double lock_top[POINTS], slip_low[POINTS];
     int missing = 0;
     for (int p = 0; p < POINTS; p++) {
@@ -450,6 +473,10 @@ int main(int argc, char **argv)
             } else if (r->locked) {
                 slipped[p]++;
                 caught[p] += r->event;
+                if (r->slips == 1 || r->slips == 2) {
+                    few[p][r->slips - 1]++;
+                    few_ev[p][r->slips - 1] += r->event;
+                }
                 if (!isnan(r->pair_db)) {
                     slip_low[p] = fmin(slip_low[p], r->pair_db);
                 }
@@ -459,10 +486,10 @@ int main(int argc, char **argv)
             }
             if (dump || !good || r->event) {
                 printf("  %-20s seed %6d sector %2d: %s%s, load %d, period error %+.3f%%, "
-                       "largest %.3f bit, error %+.1f dB, pair %+.1f dB, SLIP %d\n",
+                       "largest %.3f bit, %d slips, error %+.1f dB, pair %+.1f dB, SLIP %d\n",
                        points[p].name, j->run.seed, s, r->locked ? "sync and close" : "no sync",
                        r->slipped ? ", slipped" : "", r->loaded, 100.0 * r->period_err,
-                       r->e_max, r->mse_db, r->pair_db, r->event);
+                       r->e_max, r->slips, r->mse_db, r->pair_db, r->event);
             }
         }
     }
@@ -470,17 +497,19 @@ int main(int argc, char **argv)
     printf("\nSLIP on the model, urn_tdmr%d. Pair: the lower error of two blocks in a row after\n"
            "block 0 at its largest, against M2 in dB (limit -9.0), the largest of the locked\n"
            "sectors and the smallest of the slipped ones\n", readers);
-    printf("%-20s %7s %7s %7s %7s %7s %7s %7s %9s %9s\n", "Point", "Sectors", "Locked", "SLIP",
-           "Slipped", "SLIP", "No sync", "SLIP", "Pair lock", "Pair slip");
+    printf("%-20s %7s %7s %7s %7s %7s %7s %7s %9s %9s %7s %7s\n", "Point", "Sectors", "Locked",
+           "SLIP", "Slipped", "SLIP", "No sync", "SLIP", "Pair lock", "Pair slip", "1 slip",
+           "2 slips");
     int failures = missing + pool.failed;
     for (int p = 0; p < POINTS; p++) {
         if (!run[p]) {
             continue;
         }
         int bad = false_ev[p] != 0 || caught[p] != slipped[p];
-        printf("%-20s %7d %7d %7d %7d %7d %7d %7d %9.1f %9.1f%s\n", points[p].name, run[p],
-               locked[p], false_ev[p], slipped[p], caught[p], lost[p], lost_ev[p], lock_top[p],
-               slip_low[p], bad ? "  FAIL" : "");
+        printf("%-20s %7d %7d %7d %7d %7d %7d %7d %9.1f %9.1f %3d/%-3d %3d/%-3d%s\n",
+               points[p].name, run[p], locked[p], false_ev[p], slipped[p], caught[p], lost[p],
+               lost_ev[p], lock_top[p], slip_low[p], few_ev[p][0], few[p][0], few_ev[p][1],
+               few[p][1], bad ? "  FAIL" : "");
         failures += bad;
     }
     printf("\n%d sectors in %.0f s of wall time with %d processes\n", pool.sectors, pool.wall,
