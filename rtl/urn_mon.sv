@@ -15,6 +15,7 @@ module urn_mon
   input  urn_sector_cfg_t cfg_i,
   input  urn_err_beat_t   err_i,
   output urn_mon_result_t result_o,
+  output logic            slip_o,
 
   // capture buffer
   input  urn_adc_beat_t   [NUM_READERS-1:0] adc_i,
@@ -37,6 +38,13 @@ module urn_mon
   localparam int unsigned RankW = 4;
   localparam logic [15:0] CountOne = 16'd1;
 
+  // slip check: blocks of 1,024 counted samples, limit M^2 x 128
+  localparam int unsigned BlockW = 10;
+  localparam int unsigned BlockSumW = 35;
+  localparam int unsigned LimitW = 26;
+  localparam int unsigned LimitShift = 7;
+  localparam logic [BlockW:0] BlockLen = (BlockW + 1)'(1 << BlockW);
+
   // ===========================================================================
   // Input stage and window size
   // ===========================================================================
@@ -47,16 +55,18 @@ module urn_mon
   logic                     sos_q;
   logic         [ WinW-1:0] win_q;
   logic         [ WinW-1:0] win_new;
+  tap_t                     main_tap_q;
 
   assign win_new = (cfg_i.glb.mon_window < WinW'(MinWin)) ? WinW'(MinWin) : cfg_i.glb.mon_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q   <= '0;
-      err_q    <= '0;
-      sample_q <= '0;
-      sos_q    <= 1'b0;
-      win_q    <= WinW'(MinWin);
+      take_q     <= '0;
+      err_q      <= '0;
+      sample_q   <= '0;
+      sos_q      <= 1'b0;
+      win_q      <= WinW'(MinWin);
+      main_tap_q <= '0;
     end else begin
       for (int unsigned k = 0; k < LANES; k++) begin
         take_q[k] <= (CNT_W'(k) < err_i.ctl.n) && !err_i.erase[k] && err_i.ctl.mark.in_sector;
@@ -65,7 +75,8 @@ module urn_mon
       sample_q <= err_i.sample;
       sos_q    <= err_i.ctl.mark.sos;
       if (err_i.ctl.mark.sos) begin
-        win_q <= win_new;
+        win_q      <= win_new;
+        main_tap_q <= cfg_i.zone.target[0];
       end
     end
   end
@@ -306,6 +317,143 @@ module urn_mon
   end
 
   // ===========================================================================
+  // Slip check: block count and split of the beat
+  // ===========================================================================
+
+  logic [BlockW-1:0] block_count_q;
+  logic [BlockW-1:0] block_base;
+  logic [  BlockW:0] block_room;
+  logic [  BlockW:0] block_count_sum;
+  logic              block_end;
+  logic [ LANES-1:0] block_cur_q;
+  logic [ LANES-1:0] block_next_q;
+  logic              block_end_q     [4];
+
+  assign block_base      = sos_q ? '0 : block_count_q;
+  assign block_room      = BlockLen - (BlockW + 1)'(block_base);
+  assign block_count_sum = (BlockW + 1)'(block_base) + (BlockW + 1)'(taken);
+  assign block_end       = (BlockW + 1)'(taken) >= block_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_count_q <= '0;
+      block_cur_q   <= '0;
+      block_next_q  <= '0;
+      block_end_q   <= '{default: '0};
+    end else begin
+      block_count_q <= block_end ? BlockW'(block_count_sum - BlockLen) : BlockW'(block_count_sum);
+      for (int unsigned k = 0; k < LANES; k++) begin
+        block_cur_q[k]  <= take_q[k] && ((BlockW + 1)'(rank[k]) < block_room);
+        block_next_q[k] <= take_q[k] && ((BlockW + 1)'(rank[k]) >= block_room);
+      end
+      block_end_q[0] <= block_end;
+      for (int unsigned i = 1; i < 4; i++) begin
+        block_end_q[i] <= block_end_q[i-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slip check: block sums
+  // ===========================================================================
+
+  // part 0 closes the current block, part 1 opens the next
+  logic [        SqW:0] block_level1_q[2] [LANES/2];
+  logic [      SqW+1:0] block_level2_q[2] [LANES/4];
+  logic [      SqW+2:0] block_level3_q[2];
+  logic [BlockSumW-1:0] block_acc_q;
+  logic [BlockSumW-1:0] block_total;
+  logic [BlockSumW-1:0] block_sum_q;
+  logic                 block_done_q;
+  logic                 check_sos_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < LANES / 2; i++) begin
+      block_level1_q[0][i] <= pick(
+        block_cur_q[2*i], sq_err_q[2*i]
+      ) + pick(
+        block_cur_q[2*i+1], sq_err_q[2*i+1]
+      );
+      block_level1_q[1][i] <= pick(
+        block_next_q[2*i], sq_err_q[2*i]
+      ) + pick(
+        block_next_q[2*i+1], sq_err_q[2*i+1]
+      );
+    end
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned i = 0; i < LANES / 4; i++) begin
+        block_level2_q[s][i] <= (SqW + 2)'(block_level1_q[s][2*i])
+                              + (SqW + 2)'(block_level1_q[s][2*i+1]);
+      end
+      block_level3_q[s] <= (SqW + 3)'(block_level2_q[s][0]) + (SqW + 3)'(block_level2_q[s][1]);
+    end
+  end
+
+  assign block_total = (sos_pipe_q[3] ? '0 : block_acc_q) + BlockSumW'(block_level3_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_acc_q  <= '0;
+      block_sum_q  <= '0;
+      block_done_q <= 1'b0;
+      check_sos_q  <= 1'b0;
+    end else begin
+      block_done_q <= block_end_q[3];
+      check_sos_q  <= sos_pipe_q[3];
+      if (block_end_q[3]) begin
+        block_acc_q <= BlockSumW'(block_level3_q[1]);
+        block_sum_q <= block_total;
+      end else begin
+        block_acc_q <= block_total;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slip check: limit and event
+  // ===========================================================================
+
+  logic signed [2*TAP_W-1:0] main_square;
+  logic        [ LimitW-1:0] limit_q;
+  logic                      block_over;
+  logic                      first_done_q;
+  logic                      last_over_q;
+  logic                      raised_q;
+  logic                      raise_q;
+  logic        [        1:0] slip_pipe_q;
+
+  assign main_square = main_tap_q * main_tap_q;
+  assign block_over  = block_sum_q > BlockSumW'(limit_q);
+
+  // Block 0 holds the acquisition transient, so it only arms the check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q      <= '0;
+      first_done_q <= 1'b0;
+      last_over_q  <= 1'b0;
+      raised_q     <= 1'b0;
+      raise_q      <= 1'b0;
+      slip_pipe_q  <= '0;
+      slip_o       <= 1'b0;
+    end else begin
+      raise_q <= 1'b0;
+      if (check_sos_q) begin
+        limit_q      <= LimitW'($unsigned(main_square)) << LimitShift;
+        first_done_q <= 1'b0;
+        last_over_q  <= 1'b0;
+        raised_q     <= 1'b0;
+      end else if (block_done_q) begin
+        raise_q      <= last_over_q && block_over && !raised_q;
+        raised_q     <= raised_q || (last_over_q && block_over);
+        last_over_q  <= first_done_q && block_over;
+        first_done_q <= 1'b1;
+      end
+      slip_pipe_q <= {slip_pipe_q[0], raise_q};
+      slip_o      <= slip_pipe_q[1];
+    end
+  end
+
+  // ===========================================================================
   // Capture buffer
   // ===========================================================================
 
@@ -333,6 +481,10 @@ module urn_mon
   `URN_ASSERT(next_only_at_end, (next_q != '0) |-> end_q[0])
   `URN_ASSERT(window_min, win_q >= WinW'(MinWin))
   `URN_ASSERT_KNOWN(valid_known, result_o.valid)
+  `URN_ASSERT(block_split_disjoint, (block_cur_q & block_next_q) == '0)
+  `URN_ASSERT(block_next_only_at_end, (block_next_q != '0) |-> block_end_q[0])
+  `URN_ASSERT(block_end_not_at_sos, !(block_done_q && check_sos_q))
+  `URN_ASSERT_KNOWN(slip_known, slip_o)
 
   // unused configuration
   logic unused_cfg;

@@ -53,7 +53,8 @@ module urn_regs_event
   localparam int unsigned EvTa = 20;
   localparam int unsigned EvOfsLimit = 23;
   localparam int unsigned EvNoLoad = 24;
-  localparam int unsigned EvW = 25;
+  localparam int unsigned EvSlip = 25;
+  localparam int unsigned EvW = 26;
 
   localparam logic [NUM_READERS-1:0] AllReaders = '1;
   localparam logic [EvW-1:0] ReaderBits = EvW'(AllReaders);
@@ -62,7 +63,8 @@ module urn_regs_event
                                           | (EvW'(1'b1) << EvOfsLimit)
                                           | (EvW'(1'b1) << EvPeriodHeld)
                                           | (EvW'(1'b1) << EvPhaseUnqual)
-                                          | (EvW'(1'b1) << EvNoLoad);
+                                          | (EvW'(1'b1) << EvNoLoad)
+                                          | (EvW'(1'b1) << EvSlip);
   localparam logic [EvW-1:0] StickyMask = IntMask & ~EvW'(4'hF);
 
   localparam int unsigned TaCountW = 16;
@@ -95,6 +97,7 @@ module urn_regs_event
     event_bits[EvPeriodHeld]           = events_i.period_held;
     event_bits[EvPhaseUnqual]          = events_i.phase_unqual;
     event_bits[EvNoLoad]               = events_i.no_load;
+    event_bits[EvSlip]                 = events_i.slip;
   end
 
   assign events_o = event_bits;

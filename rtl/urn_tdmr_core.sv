@@ -71,6 +71,7 @@ module urn_tdmr_core
   coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] preset_coef;
   urn_event_t                                      events;
   urn_mon_result_t                                 mon_result;
+  logic                                            mon_slip;
   urn_cap_ctl_t                                    cap_ctl;
   urn_cap_status_t                                 cap_status;
   logic            [      CAP_W-1:0]               cap_rdata;
@@ -186,6 +187,7 @@ module urn_tdmr_core
     events.period_held               = period_held;
     events.phase_unqual              = phase_unqual;
     events.no_load                   = no_load;
+    events.slip                      = mon_slip;
   end
 
   urn_regs #(
@@ -467,6 +469,7 @@ module urn_tdmr_core
     .cfg_i       (sector_cfg),
     .err_i       (err_beat),
     .result_o    (mon_result),
+    .slip_o      (mon_slip),
     .adc_i       (adc_q),
     .rd_gate_i   (rd_gate_i),
     .servo_gate_i(servo_gate_i),

@@ -399,6 +399,7 @@ package urn_tdmr_pkg;
     logic                   period_held;   // no qualified reader at acquisition
     logic                   phase_unqual;  // zero phase from an unqualified reader
     logic                   no_load;       // no clean reader at acquisition
+    logic                   slip;          // two blocks in a row over the slip limit
   } urn_event_t;
 
   // monitor results
@@ -417,7 +418,7 @@ package urn_tdmr_pkg;
   localparam int unsigned CAP_ADDR_W = 11;
   localparam int unsigned CAP_W = 156;  // four 39-bit macros side by side
   localparam int unsigned CAP_SEL_W = 5;
-  localparam int unsigned EVENT_W = 25;  // bits of STICKY and INT_STATUS
+  localparam int unsigned EVENT_W = 26;  // bits of STICKY and INT_STATUS
 
   typedef enum logic [1:0] {
     CAP_IDLE    = 2'd0,

@@ -349,7 +349,7 @@ module tb_regs;
     model_bits[hdr("SYNC_PATTERN")] = 32'hFFFF_FFFF;
     model_bits[hdr("SYNC_WINDOW")]  = 32'h0000_0FFF;
     model_bits[hdr("DATA_LEN")]     = 32'h000F_FFFF;
-    model_bits[hdr("INT_ENABLE")]   = 32'h01FF_FFFF;
+    model_bits[hdr("INT_ENABLE")]   = 32'h03FF_FFFF;
     model_bits[hdr("CAP_CTRL")]     = 32'h009F_9F73;
     model_bits[hdr("CAP_ADDR")]     = 32'h0000_07FF;
     foreach (model_bits[a]) begin
@@ -1369,6 +1369,29 @@ module tb_regs;
     rd_check(hdr("INT_STATUS"), 32'h0, "NO_LOAD interrupt cleared");
   endtask
 
+  // the monitor's slip pulse
+  task automatic test_slip_event();
+    urn_event_t  ev;
+    logic [31:0] bit25;
+    bit25   = 32'h1 << urn_hdr("EV_SLIP_SHIFT");
+    ev      = '0;
+    ev.slip = 1'b1;
+    @(negedge clk);
+    event_drive = ev;
+    @(negedge clk);
+    event_drive = '0;
+    rd_check(hdr("STICKY"), bit25, "SLIP sticky");
+    rd_check(hdr("INT_STATUS"), bit25, "SLIP interrupt status");
+    wr(hdr("INT_ENABLE"), bit25);
+    repeat (2) @(posedge clk);
+    check(irq, "irq raised for SLIP");
+    wr(hdr("INT_ENABLE"), 32'h0);
+    wr(hdr("STICKY"), bit25);
+    wr(hdr("INT_STATUS"), bit25);
+    rd_check(hdr("STICKY"), 32'h0, "SLIP cleared");
+    rd_check(hdr("INT_STATUS"), 32'h0, "SLIP interrupt cleared");
+  endtask
+
   // after a later reset the table keeps its words and every flag is clear
   task automatic test_zone_invalid_after_reset();
     wait_copy(5'd3);
@@ -1792,7 +1815,7 @@ module tb_regs;
     event_drive = '0;
     rd_check(hdr("STICKY"), 32'h3 << urn_hdr("EV_DEAD_SHIFT"), "DEAD of readers 0 and 1 only");
     wr(hdr("INT_ENABLE"), 32'hFFFF_FFFF);
-    rd_check(hdr("INT_ENABLE"), 32'h01BB_BFFF, "interrupt enables of two readers");
+    rd_check(hdr("INT_ENABLE"), 32'h03BB_BFFF, "interrupt enables of two readers");
     target_two = 1'b0;
   endtask
 
@@ -1832,6 +1855,7 @@ module tb_regs;
     test_zone_invalid_at_start();
     test_zone_invalid_event();
     test_no_load_event();
+    test_slip_event();
     test_strobes();
     test_errors();
     test_zone_table();
