@@ -68,15 +68,18 @@ which an error beat is at its input (cycle 0).
 =====  ==============================================================
 Cycle  Work
 =====  ==============================================================
-0      Lane selection, W taken on an sos beat
-1      Window count, split of the beat at the window end, squares
-2-4    Masked adder trees of the two parts, three levels
-5      Window sums, accumulator restarted with the second part
-6      Means by right shift, leading-one positions
+0      Lane selection, W and M taken on an sos beat
+1      Window and block counts, split of the beat at the window end and
+       at the block end, squares
+2-4    Masked adder trees of the two parts of the window and of the block,
+       three levels
+5      Window and block sums, accumulators restarted with the second part
+6      Means by right shift, leading-one positions, block sum against L,
+       slip state, L formed from M on an sos beat
 7      Mantissas, L(Se) and L(Sp)
 8      Difference D
 9      Product by 3083, shift, results registered
-10     ``result_o`` valid
+10     ``result_o`` valid, ``slip_o``
 =====  ==============================================================
 
 12.4 Capture buffer
@@ -278,16 +281,16 @@ result as estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           9,576
-Registers                       2,147
-Slack at 1,739 ps               +19 ps
-Slack at 1,539 ps               +13 ps
-Worst path                      adder tree, level 1 to level 2
+Cells                           11,392
+Registers                       2,653
+Slack at 1,739 ps               +31 ps
+Slack at 1,539 ps               +10 ps
+Worst path                      window split to adder tree level 1
 ==============================  ==================================
 
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
-small. The margin is measured by the same target with the clock shortened by
-200 ps in a copy of the constraints, the port delays kept at 40% of 1,739 ps.
+small. The margin is measured with the clock shortened by 200 ps, the port
+delays kept at 40% of 1,739 ps (``make syn-stages UNIT=urn_mon PERIOD=1539``).
 The unit met that clock, so its margin is more than 200 ps. Every output
 leaves a register or a capture macro. OLDEST is registered from the next
 address and wrap flag, so it changes on the same cycle as before.
