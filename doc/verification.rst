@@ -273,6 +273,11 @@ Every test applies the checks below. A test that cannot build or run fails.
   no preamble, and the sectors of noload with every reader in TA are planned
   without one. The block's bit is compared with the model's on every read of
   STICKY and INT_STATUS, and every test that drains the stream reads STICKY.
+* A sector that the written-bit check or the no-loss count finds slipping
+  must raise SLIP on the model, or it fails as a silent slip. A SLIP in a
+  locked sector is noted and not judged, because a locked sector whose error
+  stays above the limit raises it (section 12.10). The block's bit is compared
+  with the model's on every read of STICKY and INT_STATUS and on irq_o.
 * Every APB read is compared with the model. The model returns the register,
   snapshot, table or capture word as it holds it on the read's setup cycle,
   and its error response, and both must equal the block's.
@@ -584,6 +589,12 @@ weakrdr       Four 4,000-bit sectors at 70% with the erf            Every sector
               at 0.9 of its level, equal one-tap presets, the       within 3 dB of the solver's with
               target frozen at 1 + D, ``coef_mu`` 9 and             the same target on the same
               ``coef_mu_trk`` 12 after 2,000 bits                   samples, bit-exact
+slipflag      Four 8,192-bit sectors in one zone at 40%, delays 0,  SLIP in STICKY, INT_STATUS and       7 s
+              6.3 and 12.7 samples, noise of 1.2 LSB (MMSE          irq_o after the third sector alone,
+              -16.2 dB), sync distance 4, a delay step of 0.8       the W1C clear, the model's SLIP in
+              sample on every reader at preamble bit 64 of the      that sector only, that sector off
+              third sector, which loads a period 0.33% off and      the written bits after sync, the
+              slips                                                 others locked, bit-exact
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
