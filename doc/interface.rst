@@ -293,7 +293,7 @@ Bit    Name          Set by
 22:20  TA[r]         A thermal asperity started on reader r
 23     OFS_LIMIT     An active offset came within one sample of the clamp
 24     NO_LOAD       No reader was clean at acquisition, the sector had no load
-25     SLIP          The error of a block exceeded the slip limit (section 12.10)
+25     SLIP          Two blocks in a row exceeded the slip limit (section 12.10)
 =====  ============  ==============================================================
 
 INT_ENABLE has one enable bit at each position of INT_STATUS and resets to
@@ -610,7 +610,9 @@ Offset within one sample of the clamp          Flag only, the offsets keep track
 Zero phase from a reader not qualified         Flag only, the data are not known to be sound    PHASE_UNQUAL
 No reader clean at acquisition                 No load, flag only, the data are not known to    NO_LOAD
                                                be sound
-Timing slipped or lost lock in a sector        Flag only, the data are not known to be sound    SLIP
+Error above the slip limit in a sector: the    Flag only, the data are not known to be sound    SLIP
+timing slipped or lost lock, or the error of
+a locked sector stays high
 Zone copy stale or late at read-gate rise      Sector start waits for the prefetch              ZONE_LATE
 Entry never committed since reset              Sector start refused until the next rise         ZONE_INVALID
 APB unmapped address or read-only write        ``pslverr_o``, no state change                   none

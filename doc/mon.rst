@@ -309,6 +309,13 @@ and raises SLIP when two blocks in a row exceed a fixed fraction of the
 target's level. The check has no configuration and does not depend on
 ``CTRL.MON_WINDOW``.
 
+SLIP marks a sector whose data are not known to be sound. It is raised by a
+sector that keeps slipping or has lost lock, and also by a locked sector whose
+error stays above the limit, about 9 dB below the main tap squared, for
+example under strong interference. A single slip from which the loop locks
+again raises the error of a few tens of samples, well under the limit of a
+block, so it is not flagged.
+
 The check counts the same samples as the window (section 12.1), in the same
 time order. When the sos marker reaches the monitor, the check restarts and
 takes the main tap M (``target[0]`` of the zone entry, signed, in combined
@@ -359,10 +366,6 @@ monitor's input (cycle 0 of section 12.3). It is the cycle on which
 and STICKY.SLIP and INT_STATUS.SLIP are set on the following cycle (section
 2.8).
 
-The check flags a sector that keeps slipping or has lost lock. A single slip
-from which the loop locks again raises the error of a few tens of samples,
-well under the limit of a block, so it is not flagged.
-
 The limit was set on the reference model (``make gen-slip``, 600 sectors of
 8,192 data bits per point in zones of eight, urn_tdmr3). The channel is the
 readback generator's standard channel of section 6.9.1, at reader delays of 0,
@@ -395,11 +398,39 @@ Point                  Sectors  Locked  SLIP  Slipped  SLIP  No sync  SLIP  Pair
 97% + 1%, 0.24% off    600      0       0     590      590   10       10    none         -6.3 dB
 =====================  =======  ======  ====  =======  ====  =======  ====  ===========  ===========
 
-No locked sector raised SLIP. Every sector that found no sync raised it, and
-all but two of the 1,619 sectors that slipped after sync. The largest pair
-figure of a locked sector lies 5.5 dB under the limit. The two sectors without
-SLIP, at 70% with the period 0.35% off, slipped three times and twice. Both
-left the lock point by more than a bit in the first 512 instants after the
-load, and their pair figures were -10.9 dB and -15.8 dB. Their data are off
-the written bits, and the check misses them. No sector of the run slipped
-exactly once.
+No locked sector of these channels raised SLIP. Every sector that found no
+sync raised it, and all but two of the 1,619 sectors that slipped after sync.
+The largest pair figure of a locked sector lies 5.5 dB under the limit. The
+two sectors without SLIP, at 70% with the period 0.35% off, slipped three
+times and twice. Both left the lock point by more than a bit in the first 512
+instants after the load, and their pair figures were -10.9 dB and -15.8 dB.
+Their data are off the written bits, and the check misses them. No sector of
+the run slipped exactly once.
+
+In the top-level tests, locked sectors whose error stays near or above the
+limit raise SLIP as well. The table gives every test of those run with seed 1
+that raises SLIP outside slipflag. Block and model agree on every event. The
+output is that of the locked sectors with SLIP against the written bits,
+relative to the main tap.
+
+==========  =========  ==================  ==================  ==================  ===============
+Test        Build      Sectors with SLIP   Slipped or no sync  Locked with SLIP    Output
+==========  =========  ==================  ==================  ==================  ===============
+deadfig     urn_tdmr3  4 to 8, 13 to 17    4 to 8              13 to 17            -6.2 to -5.0 dB
+deadfig     urn_tdmr2  4 to 8, 13 to 17    5 to 8              4, 13 to 17         -5.6 to -4.2 dB
+deadbest    urn_tdmr3  4 to 8, 13 to 17    4, 5, 16            6 to 8, 13 to 15,   -5.9 to -4.2 dB
+                                                               17
+deadbest    urn_tdmr2  4 to 8, 13 to 17    none                4 to 8, 13 to 17    -4.8 to -3.0 dB
+handback    urn_tdmr2  2 to 4              none                2 to 4              -7.6 to -6.5 dB
+mixed       urn_tdmr3  4                   none                4                   -9.3 dB
+mixed       urn_tdmr2  3, 4                3 (not judged)      4                   -8.5 dB
+dstep       urn_tdmr3  1                   none                1                   -9.5 dB
+dstep       urn_tdmr2  0, 1                none                0, 1                -8.7 to -8.6 dB
+==========  =========  ==================  ==================  ==================  ===============
+
+The sectors of deadfig and deadbest carry 8 dB of interference after a
+reader's death, and every sector of theirs that slipped raised SLIP. Sector 3
+of mixed on urn_tdmr2 loads its zero phase from a reader that is not
+qualified, so its data are not judged. Locked sectors with an output of
+-9.7 dB (dstep, urn_tdmr3, sector 0) and -9.0 dB (handback, urn_tdmr2, sector
+6) raised no SLIP.
