@@ -273,10 +273,11 @@ Every test applies the checks below. A test that cannot build or run fails.
   no preamble, and the sectors of noload with every reader in TA are planned
   without one. The block's bit is compared with the model's on every read of
   STICKY and INT_STATUS, and every test that drains the stream reads STICKY.
-* The model's slip check must not raise SLIP in a sector that holds lock on
-  the written bits, that is, a sector that the test plans to hold lock and
-  whose no-loss count and data blocks pass. A sector that slipped without
-  SLIP is listed in the notes, because the slip has failed the test already.
+* A sector that the written-bit check or the no-loss count finds slipping
+  must raise SLIP on the model, or it fails as a silent slip. A SLIP in a
+  locked sector is noted and not judged, because a locked sector whose error
+  stays above the limit raises it (section 12.10). The block's bit is compared
+  with the model's on every read of STICKY and INT_STATUS and on irq_o.
 * Every APB read is compared with the model. The model returns the register,
   snapshot, table or capture word as it holds it on the read's setup cycle,
   and its error response, and both must equal the block's.

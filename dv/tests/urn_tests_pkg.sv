@@ -817,32 +817,27 @@ package urn_tests_pkg;
       end
     endfunction
 
-    // A sector that holds lock on the written bits must not raise SLIP on
-    // the model. A slipped sector that raised none is noted, because the
-    // slip itself has failed the test already.
+    // A sector that the written-bit checks find slipping must raise SLIP on
+    // the model, or it is a silent slip. A locked sector whose error stays
+    // above the limit raises SLIP too, so an event alone is only noted.
     function void check_slip();
+      bit seen[int];
       foreach (env.slip_sector[k]) begin
-        int  s = env.slip_sector[k];
-        bit  lost = 1'b0;
-        foreach (slipped[j]) begin
-          lost |= slipped[j] == s;
-        end
-        if (s >= 0 && s < plan.size() && !plan[s].lock) begin
-          lost = 1'b1;
-        end
-        notes.push_back($sformatf("model SLIP on cycle %0d in sector %0d", env.slip_cycle[k], s));
-        if (!lost) begin
-          log.error($sformatf("SLIP set in sector %0d (cycle %0d), which holds lock on the written bits",
-                              s, env.slip_cycle[k]));
-        end
+        notes.push_back($sformatf("model SLIP on cycle %0d in sector %0d", env.slip_cycle[k],
+                                  env.slip_sector[k]));
       end
       foreach (slipped[j]) begin
         bit raised = 1'b0;
+        if (seen.exists(slipped[j])) begin
+          continue;
+        end
+        seen[slipped[j]] = 1'b1;
         foreach (env.slip_sector[k]) begin
           raised |= env.slip_sector[k] == slipped[j];
         end
         if (!raised) begin
-          notes.push_back($sformatf("sector %0d slipped without SLIP on the model", slipped[j]));
+          log.error($sformatf("sector %0d slips against the written bits without SLIP on the model",
+                              slipped[j]));
         end
       end
     endfunction
