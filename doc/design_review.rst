@@ -11,7 +11,7 @@ and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
 failing mixed and align tests rather than from a review, and row C6, the
-NO_LOAD event, from the known-issues list. Rows D1 to D11 came from a list of
+NO_LOAD event, from the known-issues list. Rows D1 to D12 came from a list of
 defects found in runs after those reviews, not from a review. The table keeps
 each finding with its severity, the fix or the reason for none, and the test
 or run that covers it. For the C rows the last column says which of those were
@@ -580,3 +580,23 @@ known-issues list names every one that fails.
        ``urn_align_track``, ``urn_adapt``, ``urn_comb``, ``urn_regs`` and
        ``urn_timing``. ``make lint`` passes, and without the waiver lint
        reports one SYNCASYNCNET, on the synchronizer's register.
+   * - D12
+     - A sector whose loaded period lay outside the timing loop's pull-in
+       (40%, three clean readers, about 1 sector in 600) held a static phase
+       error through the preamble and then slipped repeatedly, while the
+       status showed SYNC_FOUND and SECTOR_DONE with the exact data count and
+       no error.
+     - Serious
+     - The monitor checks every sector in blocks of 1,024 samples and raises
+       SLIP (STICKY and INT_STATUS bit 25) when two blocks in a row after the
+       first have a mean squared error above one eighth of the main tap
+       squared (section 12.10, Slip check). The loop is not made to lock, so
+       the data of such a sector are reported, not kept. A sector that slips
+       a few times and locks again is not flagged.
+     - ``test-top-slipflag`` on both builds (SLIP in the slipping sector
+       alone, which a delay step in its preamble forces, passes), the
+       testbench's check in every top-level test that a sector slipping
+       against the written bits raises SLIP (no silent slip in the run of
+       section 14.9), and ``make gen-slip`` on the model (0 of 4,800 locked
+       sectors, 1,617 of 1,619 slipped and 1,981 of 1,981 without sync
+       raised SLIP).
