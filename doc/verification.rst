@@ -1045,11 +1045,14 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were last run on both builds with seed 1 by ``make
-test-top``, three runs at once, on commit 0303dda. Of the 112 runs of 56
-tests, 98 pass, and the 14 that fail are listed with their reasons in
-``dv/tests/known_issues.txt``, so none fails unlisted. The block and the model
-agree on every beat, read and interrupt edge of every run, failing or not.
-The table gives the failing runs.
+test-top``, four runs at once, on commit 53c878a, which adds the SLIP event
+to the sources of an earlier run on commit 0303dda (98 of 112 runs passed,
+the same 14 failed). Of the 114 runs of 57 tests, 100 pass, and the 14 that
+fail are listed with their reasons in ``dv/tests/known_issues.txt``, so none
+fails unlisted. The block and the model agree on every beat, read and
+interrupt edge of every run, failing or not. Every sector that slipped
+against the written bits raised SLIP, so no run reports a silent slip. The
+table gives the failing runs.
 
 ============  ==========================================  ==========================================
 Test          urn_tdmr3                                   urn_tdmr2
