@@ -1036,7 +1036,7 @@ module tb_track;
     end
     mask = 3'b011;
     run(5);
-    if (known3[2] || qual3 != 3'b011) begin
+    if (known3 != 3'b011 || qual3[2]) begin
       $error("masked reader: known %b, qualified %b", known3, qual3);
       errors++;
     end
