@@ -1516,16 +1516,15 @@ the detector             40% - 1%, so one instant needs a rate below 25%. The de
 =======================  ===================================================================
 
 The figures below are from the ``make coverage`` run (seed 1) of a
-``.ci/run`` from a clean clone of the sources with the period refinement, the
-gain restore and the NO_LOAD event. It took 807 s (about 13 minutes) on
-eight cores with no other work, and 1,279 s in an earlier run of the same RTL
-on cores shared with other work. The two top-level builds took 243 s and
-202 s, and the longest top-level runs were anchorfade (398 s on urn_tdmr3
-and 258 s on urn_tdmr2). Every unit testbench and every
-top-level run built and passed, except the runs that the known-issues list
-gives, which fail as listed. The reference model self-test contains no RTL
-and is not part of the run. The top files of both builds and the one-read
-one-write RAM wrapper contain only instances and continuous assignments,
+``.ci/run`` from a clean clone of the present sources, with the SLIP event and
+the mended alignment, gain restore and combiner. It took 491 s on eight cores
+with no other work. The two top-level builds took 129 s and 103 s, and the
+longest top-level runs were anchorfade (198 s on urn_tdmr3 and 134 s on
+urn_tdmr2). Every unit testbench and every top-level run built and passed,
+except the runs that the known-issues list gives, which fail as listed. The
+reference model self-test contains no RTL and is not part of the run. The top
+files of both builds and the one-read one-write RAM wrapper contain only
+instances and continuous assignments,
 which carry no coverage points. Every file meets the target.
 
 =======================  ==========  ============
@@ -1534,17 +1533,17 @@ File                     Lines       Branches
 urn_adapt.sv             100.0%      100.0%
 urn_adapt_centroid.sv    100.0%      100.0%
 urn_adapt_grad.sv        100.0%      100.0%
-urn_adapt_restore.sv     100.0%      99.4%
+urn_adapt_restore.sv     100.0%      100.0%
 urn_adapt_step.sv        98.8%       98.6%
-urn_align.sv             99.1%       98.5%
+urn_align.sv             100.0%      99.8%
 urn_align_cordic.sv      100.0%      100.0%
 urn_align_corr.sv        100.0%      100.0%
 urn_align_est.sv         98.6%       98.4%
 urn_align_qual.sv        100.0%      100.0%
-urn_align_ref.sv         97.2%       97.0%
+urn_align_ref.sv         98.1%       97.7%
 urn_align_track.sv       100.0%      100.0%
 urn_align_track_lags.sv  100.0%      100.0%
-urn_comb.sv              99.4%       98.9%
+urn_comb.sv              96.2%       96.1%
 urn_csa_tree.sv          100.0%      100.0%
 urn_fe.sv                98.9%       98.3%
 urn_inreg.sv             100.0%      100.0%
@@ -1575,7 +1574,7 @@ urn_zone.sv              98.7%       98.9%
 Total                    99.4%       99.1%
 =======================  ==========  ============
 
-Of the 65 cover-point paths, 56 are reached and 9 are excluded, so the target
+Of the 67 cover-point paths, 58 are reached and 9 are excluded, so the target
 is met.
 
 ``make coverage`` builds and runs every testbench, merges the results and
