@@ -98,6 +98,7 @@ module urn_mon
   logic [  SqW-1:0] sq_err_q   [LANES];
   logic [  SqW-1:0] sq_sample_q[LANES];
   logic             end_q      [    4];
+  logic             block_end_q[    4];
   logic             sos_pipe_q [    4];
   logic [ WinW-1:0] win_pipe_q [    4];
 
@@ -137,13 +138,47 @@ module urn_mon
   end
 
   // ===========================================================================
+  // Slip check: block count and split of the beat
+  // ===========================================================================
+
+  logic [BlockW-1:0] block_count_q;
+  logic [BlockW-1:0] block_base;
+  logic [  BlockW:0] block_room;
+  logic [  BlockW:0] block_count_sum;
+  logic              block_end;
+  logic [ LANES-1:0] block_cur_q;
+  logic [ LANES-1:0] block_next_q;
+
+  assign block_base      = sos_q ? '0 : block_count_q;
+  assign block_room      = BlockLen - (BlockW + 1)'(block_base);
+  assign block_count_sum = (BlockW + 1)'(block_base) + (BlockW + 1)'(taken);
+  assign block_end       = (BlockW + 1)'(taken) >= block_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_count_q <= '0;
+      block_cur_q   <= '0;
+      block_next_q  <= '0;
+    end else begin
+      block_count_q <= block_end ? BlockW'(block_count_sum - BlockLen) : BlockW'(block_count_sum);
+      for (int unsigned k = 0; k < LANES; k++) begin
+        block_cur_q[k]  <= take_q[k] && ((BlockW + 1)'(rank[k]) < block_room);
+        block_next_q[k] <= take_q[k] && ((BlockW + 1)'(rank[k]) >= block_room);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Adder trees for the two parts of the beat
   // ===========================================================================
 
-  // part 0 closes the current window, part 1 opens the next
-  logic [  SqW:0] level1_q[4] [LANES/2];
-  logic [SqW+1:0] level2_q[4] [LANES/4];
-  logic [SqW+2:0] level3_q[4];
+  // Parts 0 and 2 close the current window, 1 and 3 open the next, and parts
+  // 4 and 5 do the same for the slip check's block.
+  localparam int unsigned Parts = 6;
+
+  logic [  SqW:0] level1_q[Parts] [LANES/2];
+  logic [SqW+1:0] level2_q[Parts] [LANES/4];
+  logic [SqW+2:0] level3_q[Parts];
 
   function automatic logic [SqW:0] pick(input logic sel, input logic [SqW-1:0] value);
     return sel ? (SqW + 1)'(value) : '0;
@@ -159,8 +194,18 @@ module urn_mon
       ) + pick(
         next_q[2*i+1], sq_sample_q[2*i+1]
       );
+      level1_q[4][i] <= pick(
+        block_cur_q[2*i], sq_err_q[2*i]
+      ) + pick(
+        block_cur_q[2*i+1], sq_err_q[2*i+1]
+      );
+      level1_q[5][i] <= pick(
+        block_next_q[2*i], sq_err_q[2*i]
+      ) + pick(
+        block_next_q[2*i+1], sq_err_q[2*i+1]
+      );
     end
-    for (int unsigned s = 0; s < 4; s++) begin
+    for (int unsigned s = 0; s < Parts; s++) begin
       for (int unsigned i = 0; i < LANES / 4; i++) begin
         level2_q[s][i] <= (SqW + 2)'(level1_q[s][2*i]) + (SqW + 2)'(level1_q[s][2*i+1]);
       end
@@ -168,20 +213,23 @@ module urn_mon
     end
   end
 
-  // window end, start and size follow the tree
+  // window and block ends, start and size follow the tree
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      end_q      <= '{default: '0};
-      sos_pipe_q <= '{default: '0};
-      win_pipe_q <= '{default: WinW'(MinWin)};
+      end_q       <= '{default: '0};
+      block_end_q <= '{default: '0};
+      sos_pipe_q  <= '{default: '0};
+      win_pipe_q  <= '{default: WinW'(MinWin)};
     end else begin
-      end_q[0]      <= window_end;
-      sos_pipe_q[0] <= sos_q;
-      win_pipe_q[0] <= win_q;
+      end_q[0]       <= window_end;
+      block_end_q[0] <= block_end;
+      sos_pipe_q[0]  <= sos_q;
+      win_pipe_q[0]  <= win_q;
       for (int unsigned i = 1; i < 4; i++) begin
-        end_q[i]      <= end_q[i-1];
-        sos_pipe_q[i] <= sos_pipe_q[i-1];
-        win_pipe_q[i] <= win_pipe_q[i-1];
+        end_q[i]       <= end_q[i-1];
+        block_end_q[i] <= block_end_q[i-1];
+        sos_pipe_q[i]  <= sos_pipe_q[i-1];
+        win_pipe_q[i]  <= win_pipe_q[i-1];
       end
     end
   end
@@ -317,79 +365,16 @@ module urn_mon
   end
 
   // ===========================================================================
-  // Slip check: block count and split of the beat
-  // ===========================================================================
-
-  logic [BlockW-1:0] block_count_q;
-  logic [BlockW-1:0] block_base;
-  logic [  BlockW:0] block_room;
-  logic [  BlockW:0] block_count_sum;
-  logic              block_end;
-  logic [ LANES-1:0] block_cur_q;
-  logic [ LANES-1:0] block_next_q;
-  logic              block_end_q     [4];
-
-  assign block_base      = sos_q ? '0 : block_count_q;
-  assign block_room      = BlockLen - (BlockW + 1)'(block_base);
-  assign block_count_sum = (BlockW + 1)'(block_base) + (BlockW + 1)'(taken);
-  assign block_end       = (BlockW + 1)'(taken) >= block_room;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_count_q <= '0;
-      block_cur_q   <= '0;
-      block_next_q  <= '0;
-      block_end_q   <= '{default: '0};
-    end else begin
-      block_count_q <= block_end ? BlockW'(block_count_sum - BlockLen) : BlockW'(block_count_sum);
-      for (int unsigned k = 0; k < LANES; k++) begin
-        block_cur_q[k]  <= take_q[k] && ((BlockW + 1)'(rank[k]) < block_room);
-        block_next_q[k] <= take_q[k] && ((BlockW + 1)'(rank[k]) >= block_room);
-      end
-      block_end_q[0] <= block_end;
-      for (int unsigned i = 1; i < 4; i++) begin
-        block_end_q[i] <= block_end_q[i-1];
-      end
-    end
-  end
-
-  // ===========================================================================
   // Slip check: block sums
   // ===========================================================================
 
-  // part 0 closes the current block, part 1 opens the next
-  logic [        SqW:0] block_level1_q[2] [LANES/2];
-  logic [      SqW+1:0] block_level2_q[2] [LANES/4];
-  logic [      SqW+2:0] block_level3_q[2];
   logic [BlockSumW-1:0] block_acc_q;
   logic [BlockSumW-1:0] block_total;
   logic [BlockSumW-1:0] block_sum_q;
   logic                 block_done_q;
   logic                 check_sos_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < LANES / 2; i++) begin
-      block_level1_q[0][i] <= pick(
-        block_cur_q[2*i], sq_err_q[2*i]
-      ) + pick(
-        block_cur_q[2*i+1], sq_err_q[2*i+1]
-      );
-      block_level1_q[1][i] <= pick(
-        block_next_q[2*i], sq_err_q[2*i]
-      ) + pick(
-        block_next_q[2*i+1], sq_err_q[2*i+1]
-      );
-    end
-    for (int unsigned s = 0; s < 2; s++) begin
-      for (int unsigned i = 0; i < LANES / 4; i++) begin
-        block_level2_q[s][i] <= (SqW + 2)'(block_level1_q[s][2*i])
-                              + (SqW + 2)'(block_level1_q[s][2*i+1]);
-      end
-      block_level3_q[s] <= (SqW + 3)'(block_level2_q[s][0]) + (SqW + 3)'(block_level2_q[s][1]);
-    end
-  end
-
-  assign block_total = (sos_pipe_q[3] ? '0 : block_acc_q) + BlockSumW'(block_level3_q[0]);
+  assign block_total = (sos_pipe_q[3] ? '0 : block_acc_q) + BlockSumW'(level3_q[4]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,7 +386,7 @@ module urn_mon
       block_done_q <= block_end_q[3];
       check_sos_q  <= sos_pipe_q[3];
       if (block_end_q[3]) begin
-        block_acc_q <= BlockSumW'(block_level3_q[1]);
+        block_acc_q <= BlockSumW'(level3_q[5]);
         block_sum_q <= block_total;
       end else begin
         block_acc_q <= block_total;
