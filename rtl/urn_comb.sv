@@ -93,28 +93,6 @@ module urn_comb
   // Helpers
   // ===========================================================================
 
-  // words left after a level of 3:2 compressors on count words
-  function automatic int unsigned csa_count(input int unsigned count);
-    csa_count = 2 * (count / 3) + count % 3;
-  endfunction
-
-  function automatic int unsigned csa_words(input int unsigned count, input int unsigned levels);
-    csa_words = count;
-    for (int unsigned level = 0; level < levels; level++) begin
-      csa_words = csa_count(csa_words);
-    end
-  endfunction
-
-  function automatic int unsigned csa_levels(input int unsigned count);
-    int unsigned words;
-    csa_levels = 0;
-    words      = count;
-    while (words > 2) begin
-      words      = csa_count(words);
-      csa_levels = csa_levels + 1;
-    end
-  endfunction
-
   // value, twice the value or zero, as an AND-OR of two selects
   function automatic total_t pick(input total_t value, input logic once, input logic twice);
     pick = (once ? value : total_t'(0)) | (twice ? value <<< 1 : total_t'(0));
@@ -400,63 +378,55 @@ module urn_comb
   // Stage 3: combined sum
   // ===========================================================================
 
-  localparam int unsigned CSA_LEVELS = csa_levels(OPERANDS);
+  typedef logic [TOTAL_W-1:0] word_t;
 
-  total_t         [CSA_LEVELS:0][OPERANDS-1:0] tree_word;
-  redundant_t                                  pair;
-  total_t         [   LANES-1:0]               total;
-  total_t         [   LANES-1:0]               rounded;
-  logic           [   LANES-1:0]               lane_valid;
-  urn_comb_beat_t                              comb_d;
-  logic           [   LANES-1:0]               empty_d;
-  logic                                        sat_d;
-  int unsigned                                 groups;
+  word_t          [LANES-1:0][OPERANDS-1:0] operand;
+  word_t          [LANES-1:0][         1:0] operand_pair;
+  total_t         [LANES-1:0]               total;
+  total_t         [LANES-1:0]               rounded;
+  logic           [LANES-1:0]               lane_valid;
+  urn_comb_beat_t                           comb_d;
+  logic           [LANES-1:0]               empty_d;
+  logic                                     sat_d;
 
-  // The scale enters the carry-save sum as operand selects, and a Wallace
-  // tree of 3:2 compressors reduces the words, so the stage keeps a single
+  // The scale enters the carry-save sum as operand selects, and the shared
+  // compressor tree reduces the words, so the stage keeps a single
   // carry-propagate add and a fixed shift.
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        operand[k][4*r] = pick(sum_q[r][k].sum, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
+        operand[k][4*r+1] =
+          pick(sum_q[r][k].carry, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
+        operand[k][4*r+2] =
+          pick(sum_q[r][k].sum <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
+        operand[k][4*r+3] =
+          pick(sum_q[r][k].carry <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
+      end
+      operand[k][OPERANDS-1] = RoundBit <<< 1;
+    end
+  end
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane_tree
+    urn_csa_tree #(
+      .WIDTH(TOTAL_W),
+      .WORDS(OPERANDS),
+      .KEEP (2)
+    ) u_tree (
+      .words_i(operand[k]),
+      .words_o(operand_pair[k])
+    );
+  end
+
   always_comb begin
     comb_d     = '0;
     empty_d    = '0;
     sat_d      = 1'b0;
-    tree_word  = '0;
-    pair       = '0;
-    groups     = 0;
     comb_d.ctl = ctl_s2_q;
     for (int unsigned k = 0; k < LANES; k++) begin
       lane_valid[k] = cnt_t'(k) < ctl_s2_q.n;
-
-      // operands
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        tree_word[0][4*r] = pick(sum_q[r][k].sum, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
-        tree_word[0][4*r+1] =
-          pick(sum_q[r][k].carry, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
-        tree_word[0][4*r+2] =
-          pick(sum_q[r][k].sum <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
-        tree_word[0][4*r+3] =
-          pick(sum_q[r][k].carry <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
-      end
-      tree_word[0][OPERANDS-1] = RoundBit <<< 1;
-
-      // compressor levels, leftover words passed down
-      for (int unsigned level = 0; level < CSA_LEVELS; level++) begin
-        groups = csa_words(OPERANDS, level) / 3;
-        for (int unsigned i = 0; i < OPERANDS / 3; i++) begin
-          if (i < groups) begin
-            pair = add3(tree_word[level][3*i], tree_word[level][3*i+1], tree_word[level][3*i+2]);
-            tree_word[level+1][2*i] = pair.sum;
-            tree_word[level+1][2*i+1] = pair.carry;
-          end
-        end
-        for (int unsigned i = 0; i < OPERANDS; i++) begin
-          if ((i >= 3 * groups) && (i < csa_words(OPERANDS, level))) begin
-            tree_word[level+1][i-groups] = tree_word[level][i];
-          end
-        end
-      end
-
-      total[k]   = tree_word[CSA_LEVELS][0] + tree_word[CSA_LEVELS][1];
-      rounded[k] = total[k] >>> (COEF_FRAC_W + 1);
+      total[k]      = total_t'(operand_pair[k][0] + operand_pair[k][1]);
+      rounded[k]    = total[k] >>> (COEF_FRAC_W + 1);
       if (lane_valid[k]) begin
         comb_d.sample[k] = round_sat(rounded[k]);
         comb_d.erase[k]  = erase_s2_q;
