@@ -261,18 +261,7 @@ static void score_sector(const zone_t *z, urn_run_t *rn, int s, sector_res_t *re
     }
 
     /* apply beat: the first beat whose NCO phase is the loaded one */
-    int apply = -1;
-    for (int b = st->sos_beat + st->last; st->loaded && b < st->sos_beat + st->last + 24; b++) {
-        if (rn->phase[b + NCO_CYCLES] == st->acq_phase &&
-            rn->instants[b + NCO_CYCLES] != rn->instants[b + NCO_CYCLES - 1]) {
-            apply = b;
-            break;
-        }
-    }
-    if (st->loaded && apply < 0) {
-        fprintf(stderr, "sector-start beat %d: no beat carries the loaded phase\n", st->sos_beat);
-        exit(3);
-    }
+    int apply = urn_run_apply_beat(rn, st);
 
     /* phase error of every instant from the apply beat, each instant taking
      * the bit after its predecessor's, so that a slip shows as a whole bit */

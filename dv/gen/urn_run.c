@@ -461,6 +461,21 @@ int urn_run_instants(const urn_run_t *run, int sos, int fall, double *pos, int *
     return n;
 }
 
+int urn_run_apply_beat(const urn_run_t *run, const urn_run_start_t *st)
+{
+    if (!st->loaded) {
+        return -1;
+    }
+    for (int b = st->sos_beat + st->last; b < st->sos_beat + st->last + 24; b++) {
+        if (run->phase[b + NCO_CYCLES] == st->acq_phase &&
+            run->instants[b + NCO_CYCLES] != run->instants[b + NCO_CYCLES - 1]) {
+            return b;
+        }
+    }
+    fprintf(stderr, "sector-start beat %d: no beat carries the loaded phase\n", st->sos_beat);
+    exit(3);
+}
+
 double urn_run_lock_point(const urn_run_t *run, const double *pos, int from, int to)
 {
     double baud = 1.0 / ((urn_gen_t *)run->gen)->ratio;

@@ -214,6 +214,10 @@ int    urn_run_no_loss(const urn_run_t *run, int s, const double *pos, int n, do
 /* every data block fits the target best at shift zero */
 int    urn_run_bits_ok(const urn_run_t *run, int s, const double *taps);
 
+/* the apply beat of a loaded sector start: the first beat whose NCO phase is
+ * the loaded one, -1 when the start had no load */
+int    urn_run_apply_beat(const urn_run_t *run, const urn_run_start_t *st);
+
 /* ============================================================================
  * Fan-out to worker processes
  * ============================================================================
