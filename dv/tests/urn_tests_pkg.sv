@@ -871,6 +871,25 @@ package urn_tests_pkg;
       log.info($sformatf("%0d snapshots checked for the main tap and the saturation flags",
                          snapshots));
     endfunction
+
+    // first and last erased sample of stream sector i, -1 when none
+    function void erased_span(int i, output int first, output int last);
+      urn_sector_rec_t rec = env.sb.sectors[i];
+      int              pos = 0;
+      first = -1;
+      last  = -1;
+      for (int k = 0; k < rec.beats; k++) begin
+        urn_beat_t beat = env.sb.beat_q[rec.first_beat+k];
+        int        n = $countones(beat.tkeep);
+        if (beat.tuser[2] && !beat.tlast) begin
+          if (first < 0) begin
+            first = pos;
+          end
+          last = pos + n - 1;
+        end
+        pos += n;
+      end
+    endfunction
   endclass
 
   // ===========================================================================
