@@ -401,25 +401,8 @@ package urn_tests_lock_pkg;
       int              off = 0;
       blocks = 0;
       for (int b0 = d0; b0 + Block <= rec.samples; b0 += Block) begin
-        real best = 1.0e30;
-        int  best_shift = 0;
-        for (int shift = -3; shift <= 3; shift++) begin
-          real oo = 0.0, oy = 0.0, yy = 0.0, r;
-          for (int k = b0; k < b0 + Block; k++) begin
-            real o = real'(env.sb.sample_q[rec.first_sample+k]);
-            real y = target_out(p, data_bit, k, d0, shift);
-            oo += o * o;
-            oy += o * y;
-            yy += y * y;
-          end
-          r = oy > 0.0 ? (oo - oy * oy / yy) / oo : 1.0e30;
-          if (r < best) begin
-            best       = r;
-            best_shift = shift;
-          end
-        end
         blocks++;
-        off += best_shift != 0;
+        off += block_shift(p, rec, data_bit, d0, b0, b0 + Block) != 0;
       end
       return off;
     endfunction

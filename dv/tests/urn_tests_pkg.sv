@@ -667,6 +667,30 @@ package urn_tests_pkg;
       return y;
     endfunction
 
+    // shift of the written bits, -3 to 3, that fits output samples b0 to b1 - 1
+    // of a sector best, 0 for the bits as placed
+    function int block_shift(urn_plan_t p, urn_sector_rec_t rec, longint data_bit, int d0, int b0,
+                             int b1);
+      real best = 1.0e30;
+      int  best_shift = 0;
+      for (int shift = -3; shift <= 3; shift++) begin
+        real oo = 0.0, oy = 0.0, yy = 0.0, r;
+        for (int k = b0; k < b1; k++) begin
+          real o = real'(env.sb.sample_q[rec.first_sample+k]);
+          real y = target_out(p, data_bit, k, d0, shift);
+          oo += o * o;
+          oy += o * y;
+          yy += y * y;
+        end
+        r = oy > 0.0 ? (oo - oy * oy / yy) / oo : 1.0e30;
+        if (r < best) begin
+          best       = r;
+          best_shift = shift;
+        end
+      end
+      return best_shift;
+    endfunction
+
     // The stream from sync to the last data bit against the written bits.
     // Every block of SlipBlock samples must fit the target on the bits best
     // at shift zero, the shift that puts the first data sample on the first
@@ -691,27 +715,12 @@ package urn_tests_pkg;
       first_off = -1;
       worst     = 0;
       for (int b0 = d0; b0 < rec.samples; b0 += SlipBlock) begin
-        real best = 1.0e30;
-        int  best_shift = 0;
-        int  b1 = b0 + SlipBlock < rec.samples ? b0 + SlipBlock : rec.samples;
+        int b1 = b0 + SlipBlock < rec.samples ? b0 + SlipBlock : rec.samples;
+        int best_shift;
         if (b1 - b0 < 32) begin
           break;
         end
-        for (int shift = -3; shift <= 3; shift++) begin
-          real oo = 0.0, oy = 0.0, yy = 0.0, r;
-          for (int k = b0; k < b1; k++) begin
-            real o = real'(env.sb.sample_q[rec.first_sample+k]);
-            real y = target_out(p, data_bit, k, d0, shift);
-            oo += o * o;
-            oy += o * y;
-            yy += y * y;
-          end
-          r = oy > 0.0 ? (oo - oy * oy / yy) / oo : 1.0e30;
-          if (r < best) begin
-            best       = r;
-            best_shift = shift;
-          end
-        end
+        best_shift = block_shift(p, rec, data_bit, d0, b0, b1);
         blocks++;
         if (best_shift != 0) begin
           off++;
