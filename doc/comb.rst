@@ -68,12 +68,22 @@ C_s          s30     C scaled to the level of the live readers, exact
 combined     s12     sat_12((C_s + 256) >>> 9), or as given below
 ===========  ======  =============================================================
 
-A reader is live when its ``mask_i`` is high, and it contributes to C when it
-is live and its ``erase_i`` is low, both on the cycle the beat enters. Let N be
-the number of live readers and K the number of contributing readers. When only
-some of the live readers contribute, C is scaled by N / K so that an erased lane
-keeps the level of the target. The table gives the scaled sum and the combined
-sample for each case.
+A baud sample x_r[j] is erased when ``erase_i[r]`` was high on the beat that
+carried it, and samples before the first sample of the sector are not erased.
+Each branch keeps an erasure flag beside every sample of its history. Lane k
+of reader r is spoilt when any of the samples x_r[k - L_r] to x_r[k] is erased,
+where L_r is the last tap of the branch's active window (section 7.2). The
+branch's taps reach L_r samples back, so a lane stays spoilt until L_r clean
+samples have followed the last erased one, and every lane of a beat with
+``erase_i[r]`` high is spoilt.
+
+A reader is live when its ``mask_i`` is high on the cycle the beat enters, and
+it contributes to C for lane k when it is live and lane k of the reader is not
+spoilt. Let N be the number of live readers and K the number of readers that
+contribute to the lane. When only some of the live
+readers contribute, C is scaled by N / K so that an erased lane keeps the level
+of the target. The table gives the scaled sum and the combined sample for each
+case.
 
 ==================  =========  ==========================================
 Readers             C_s        Combined sample
@@ -91,10 +101,10 @@ sample is rounded once from the exact scaled sum C_s.
 ===============
 
 For lanes k below n, ``comb_o.sample[k]`` is the combined sample and
-``comb_o.erase[k]`` is the OR of ``erase_i[r]`` over the readers with
-``mask_i[r]`` high on the cycle the beat entered. ``empty_o[k]`` is high when
-``comb_o.erase[k]`` is high and no reader contributes to C, which is when every
-reader with ``mask_i[r]`` high had ``erase_i[r]`` high. A lane that is erased
+``comb_o.erase[k]`` is high when lane k of at least one live reader is spoilt
+(section 7.3). ``empty_o[k]`` is high when ``comb_o.erase[k]`` is high and no
+reader contributes to C for that lane, which is when lane k of every live
+reader is spoilt. A lane that is erased
 but not empty holds the clean readers' branches scaled to the level of the live
 readers (section 7.3). For lanes at or above n the sample, erasure flag and
 empty flag are zero. ``sat_o`` is high for one cycle with a beat on ``comb_o``
@@ -124,7 +134,8 @@ Stage  Cycle      Work
                   sample, 384 products with coef_i of cycle c as two
                   carry-save words each, products outside the tap window or
                   before the sector start set to their bias as they are
-                  registered, scale of the contributing readers from N and K
+                  registered, spoilt flags of every lane from the erasure
+                  history, scale of each lane from N and K
 2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
                   registered as a sum word and a carry word
 3      c+2        Carry-save sum of the scaled branches and the rounding
