@@ -463,8 +463,8 @@ Lag i is the sample that tap i multiplies, so the correlation of the branch
 output with the decisions is its taps weighted with the response, up to a
 factor common to every reader.
 
-One block holds 100 to 240 bits, too few for a share within a few percent, so
-the engine averages the blocks. For every reader r and lag i it keeps the
+One block holds 100 to 240 bits, and the engine averages the blocks with a
+weight of 1/8. For every reader r and lag i it keeps the
 newest block Q_r(i) (s16) and an average U_r(i) (s19). On a cycle with
 ``resp_valid_i`` high, no preset load, ``mask_i[r]`` high and every reader of
 L in ``mask_i``, from the values before the cycle,

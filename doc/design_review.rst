@@ -11,7 +11,7 @@ and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
 failing mixed and align tests rather than from a review, and row C6, the
-NO_LOAD event, from the known-issues list. Rows D1 to D12 came from a list of
+NO_LOAD event, from the known-issues list. Rows D1 to D10 came from a list of
 defects found in runs after those reviews, not from a review. The table keeps
 each finding with its severity, the fix or the reason for none, and the test
 or run that covers it. For the C rows the last column says which of those were
@@ -451,21 +451,6 @@ known-issues list names every one that fails.
        ``urn_tdmr3`` and no sync on ``urn_tdmr2``), ``test-unit-adapt-seeds``
        (each seed with an undo that leaves another record held, passes).
    * - D4
-     - A random reader leaving and returning six times at 45% to 95% gave
-       output gains of 0.86 to 1.11 of the target's level on ``urn_tdmr2`` and
-       0.93 to 1.05 on ``urn_tdmr3``, with errors up to -16.6 dB against -27
-       to -30 dB. Each share came from the bit response of one block of 31
-       data beats, about 200 bits.
-     - Serious
-     - The shares come from an average of the tracker's bit responses with a
-       weight of 1/8 per block, held while the reader is out or a loss waits
-       and cleared by a preset load (section 8.9.2, Gain of a branch).
-     - ``test-top-restorelevel`` on both builds (passes on ``urn_tdmr3`` with
-       0.971 to 1.015 of the level, and fails on ``urn_tdmr2``, listed, where
-       at 95% the scale of 2.0 clamps the kept reader's main tap of 1,225 at
-       2,047 and gives 0.848 to 0.862 of the level, a miss within the 12-bit
-       coefficient range, while 45% and 70% give 0.983 to 1.006).
-   * - D5
      - When the cleanest reader died mid-zone, the later sectors raised
        PERIOD_HELD and PHASE_UNQUAL until a preset load, although the live
        readers were clean and within 7/8 of each other. The dead reader kept
@@ -484,7 +469,7 @@ known-issues list names every one that fails.
        ``test-top-deadlevel`` on the same channel fails on both builds,
        listed, because no scale of the kept branches gives the level (section
        14.9, Status).
-   * - D6
+   * - D5
      - A single beat with valid low kept a reader unclean for the rest of its
        sector, so it got no own-track figure, and a sector after one such beat
        on every reader but the anchor and then one on the anchor raised
@@ -497,7 +482,7 @@ known-issues list names every one that fails.
      - ``test-top-validlow`` on both builds (neither flag, passes, and on the
        sources before the fix both flags in the second sector),
        ``test-unit-track`` (one-beat TA, passes).
-   * - D7
+   * - D6
      - With reader 0 at about 1 dB signal-to-interference and equal one-tap
        presets, the output stayed 7.9 dB (``urn_tdmr2``) and 10.3 to 11.0 dB
        (``urn_tdmr3``) above the MMSE combiner of the same samples over four
@@ -518,7 +503,7 @@ known-issues list names every one that fails.
        the test's channel), and a copy of the model with each rule of the
        adaptation engine switched off in turn, which moved the gap by at most
        0.01 dB and was not kept.
-   * - D8
+   * - D7
      - With an adjacent track at 0.3 of the last reader's level, written with
        the same preamble 0.25 to 0.75 bit away, the offsets acquired on the
        first sector of a zone lay 0.061 to 0.099 bit RMS from the true delays
@@ -533,7 +518,7 @@ known-issues list names every one that fails.
      - ``test-top-align`` on both builds (0.1045 bit RMS on ``urn_tdmr3`` and
        0.1448 bit RMS on ``urn_tdmr2``, the reader with the adjacent preamble
        0.146 and 0.145 bit RMS, fails, listed).
-   * - D9
+   * - D8
      - A zone delay above 52 samples (3398, 53.09 samples) was loaded without
        the offset clamp, so OFFSET0 read 0x35180, the skew buffer's assertion
        ``ofs_in_range`` fired, and the reader was delayed by 51.09 samples
@@ -545,7 +530,7 @@ known-issues list names every one that fails.
      - ``test-top-ofsclamp`` on both builds (OFFSET0 0x34000, reader 0 placed
        at 51.995 to 52.014 samples by the others, no assertion, passes, and on
        the sources before the fix ``ofs_in_range`` fired).
-   * - D10
+   * - D9
      - At rates below 79% such as 0xC7E0B5 (78.08%), the one-bit last period
        26 ended on beat L together with periods 24 and 25, two of one parity,
        and the correlator's assertion ``one_period_per_unit`` fired on cycle
@@ -558,7 +543,7 @@ known-issues list names every one that fails.
        end periods 24 to 26 on beat L, passes, and on the sources before the
        fix the assertion fired 60 times on ``urn_tdmr3`` and 40 on
        ``urn_tdmr2``).
-   * - D11
+   * - D10
      - The unit constraints false-pathed ``rst_ni``, which is a register
        output on ``clk_i`` in every unit, so recovery and removal were not
        timed, and hold at the block's own input ports was closed against an
@@ -580,23 +565,3 @@ known-issues list names every one that fails.
        ``urn_align_track``, ``urn_adapt``, ``urn_comb``, ``urn_regs`` and
        ``urn_timing``. ``make lint`` passes, and without the waiver lint
        reports one SYNCASYNCNET, on the synchronizer's register.
-   * - D12
-     - A sector whose loaded period lay outside the timing loop's pull-in
-       (40%, three clean readers, about 1 sector in 600) held a static phase
-       error through the preamble and then slipped repeatedly, while the
-       status showed SYNC_FOUND and SECTOR_DONE with the exact data count and
-       no error.
-     - Serious
-     - The monitor checks every sector in blocks of 1,024 samples and raises
-       SLIP (STICKY and INT_STATUS bit 25) when two blocks in a row after the
-       first have a mean squared error above one eighth of the main tap
-       squared (section 12.10, Slip check). The loop is not made to lock, so
-       the data of such a sector are reported, not kept. A sector that slips
-       a few times and locks again is not flagged.
-     - ``test-top-slipflag`` on both builds (SLIP in the slipping sector
-       alone, which a delay step in its preamble forces, passes), the
-       testbench's check in every top-level test that a sector slipping
-       against the written bits raises SLIP (no silent slip in the run of
-       section 14.9), and ``make gen-slip`` on the model (0 of 4,800 locked
-       sectors, 1,617 of 1,619 slipped and 1,981 of 1,981 without sync
-       raised SLIP).
