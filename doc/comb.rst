@@ -70,12 +70,13 @@ combined     s12     sat_12((C_s + 256) >>> 9), or as given below
 
 A baud sample x_r[j] is erased when ``erase_i[r]`` was high on the beat that
 carried it, and samples before the first sample of the sector are not erased.
-Each branch keeps an erasure flag beside every sample of its history. Lane k
-of reader r is spoilt when any of the samples x_r[k - L_r] to x_r[k] is erased,
-where L_r is the last tap of the branch's active window (section 7.2). The
-branch's taps reach L_r samples back, so a lane stays spoilt until L_r clean
-samples have followed the last erased one, and every lane of a beat with
-``erase_i[r]`` high is spoilt.
+Each branch keeps an erasure flag beside every sample of its history. The
+lane of reader r that carries x_r[k] is spoilt when any of the samples
+x_r[k - L_r] to x_r[k] is erased, where L_r is the last tap of the branch's
+active window (section 7.2), and L_r is 0 before the first ``sos`` beat after
+reset, when no tap is active. The branch's taps reach L_r samples back, so the
+lanes of the L_r samples that follow the last erased one are spoilt as well,
+and every lane of a beat with ``erase_i[r]`` high is spoilt.
 
 A reader is live when its ``mask_i`` is high on the cycle the beat enters, and
 it contributes to C for lane k when it is live and lane k of the reader is not
