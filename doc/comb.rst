@@ -154,8 +154,8 @@ product outside the window is registered as the bias alone. Stage 2 adds the
 32 words of a branch with 4:2 compressors modulo 2^31, removes the sixteen
 biases with one 3:2 level and registers the result as two words whose sum is
 S_r. Stage 3 forms 2 x C_s, so that every case drops ten bits. The table gives
-the two word pairs that each contributing reader adds, selected by AND-OR
-gates from flags decoded in stage 1.
+the two word pairs that each contributing reader adds to a lane, selected by
+AND-OR gates from the lane's flags decoded in stage 1.
 
 ==================  ==============  ==============
 Readers             First pair      Second pair
@@ -171,6 +171,19 @@ compressors (four with two readers) reduces the 13 words (9) to two, and one
 carry-propagate add and a fixed shift by 10 bits give the sample. The words
 carry three bits above S_r, so every value stays exact and the results of
 section 7.3 are unchanged.
+
+Each branch keeps the erasure flags of its 15 history samples in a register
+beside the samples, shifted by the same nine-way select and cleared by an
+``sos`` beat. In stage 1 the spoilt flag of lane k of reader r is
+``erase_i[r]`` ORed with an AND-OR of the history flags that lane k reaches
+and a reach mask that is high for the taps up to L_r. The mask comes from the
+registered window, because the history of an ``sos`` beat is empty, so
+``cfg_i`` does not reach the flags. From the spoilt flags and ``mask_i``,
+stage 1 counts K for every lane and registers, per lane, the four scale
+selects of every reader and the erasure flag, which stage 2 carries to
+stage 3. Stage 3 therefore reads registered flags only. Each select drives
+the words of one lane instead of all eight, and the empty flag of a lane is
+its erasure flag with all of its selects clear.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -197,11 +210,12 @@ as estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           153,854
-Registers                       16,763
-Slack at 1,739 ps               +5 ps
-Slack at 1,539 ps               +15 ps
-Worst path                      stage-3 scale flags to ``sat_o``
+Cells                           154,304
+Registers                       16,948
+Slack at 1,739 ps               +9 ps
+Slack at 1,539 ps               +2 ps
+Worst path at 1,739 ps          ``sample_i`` to the product registers
+Worst path at 1,539 ps          stage-3 scale flags to ``sat_o``
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
@@ -209,6 +223,10 @@ stays small whatever the logic depth. The second slack is that of the same
 unit with the clock shortened by 200 ps and the port delays kept at 40% of
 1,739 ps (``make syn-stages UNIT=urn_comb PERIOD=1539``), so the margin is
 more than 200 ps. The
+per-lane erasure flags of sections 7.3 and 7.4 add 450 cells and 185
+registers (the erasure history, and the scale selects and erasure flag of
+every lane in stages 1 and 2), and the paths into the stage-1 flag
+registers have 143 ps to spare at 1,539 ps before any repair. The
 carry-save products add 1,800 registers to the unit against the two registered
 parts of each product, and take the carry-propagate add out of stage 1. The
 combiner has no branch outputs, because the offset tracking works on the deep
@@ -218,10 +236,14 @@ readers.
 The unit testbench (``dv/unit/comb``) runs 20,000 beats against a C model
 written from this section, with random lane counts from 0 to 8, coefficients
 changing on every beat, random tap windows including counts outside 8 to 16,
-sector starts 64 to 300 beats apart, random masks and erasures that cover
-every scale of section 7.3, stretches with full-scale samples and coefficients
-that saturate, and a reset in mid-traffic.
-Every output lane, erasure flag and ``sat_o`` is compared on every beat. A
-second instance built for two readers takes readers 0 and 1 of the same
-stimulus, and its combined beat is compared on the beats on which reader 2 is
-masked (9,283 of them).
+sector starts 64 to 300 beats apart, random masks, erasures on single beats
+and in bursts of one to eight beats per reader that end while their samples
+are still within the taps' reach, every scale of section 7.3 lane by lane,
+stretches with full-scale samples and coefficients that saturate, and a reset
+in mid-traffic. Every output lane, erasure and empty flag and ``sat_o`` is
+compared on every beat. The run must hold beats with both erased and clean
+lanes (872), lanes erased by the history alone with the widest live window at
+8, 12 and 16 taps (19,614 in all) and sector starts right after an erased
+beat (23). A second instance built for two readers takes readers 0 and 1 of
+the same stimulus, and its combined beat is compared on the beats on which
+reader 2 is masked (9,846 of them).
