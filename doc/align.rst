@@ -34,9 +34,11 @@ ta_i            in    logic [reader]              Reader in TA, aligned with the
 mask_i          in    logic [reader]              Reader enabled and not dead
 step_i          in    ofs_t [reader]              Offset step from tracking, 2^-12 sample
 qual_i          in    logic [reader]              Own-track quality at the threshold (6.10.9)
-qual_back_i     in    logic [reader]              Own-track quality at the hand-back level
+qual_back_i     in    logic [reader]              Own-track quality at the hand-back threshold
 qual_known_i    in    logic [reader]              Reader has a quality figure (6.10.9)
 qual_better_i   in    logic [reader][reader]      [r][o]: quality of r above that of o
+qual_near_i     in    logic [reader][reader]      [r][o]: quality of r at least 7/8 of that of o
+qual_nearer_i   in    logic [reader][reader]      [r][o]: quality of r at least 15/16 of that of o
 period_i        in    period_t                    Period in force in timing recovery, Q2.22
 ofs_o           out   ofs_t [reader]              Reader offset d to the skew buffers, Q7.12
 acq_load_o      out   logic                       One-cycle pulse, estimates valid
@@ -555,15 +557,23 @@ clean one, and an adjacent preamble in the same slot gives it a steady phasor
 of the right frequency and a wrong phase. Readers are therefore qualified by
 the own-track quality that the offset tracking measures in the data phase
 (section 6.10.9), which adjacent-track signal does not raise. The unit takes
-``qual_i``, ``qual_back_i``, ``qual_known_i``, ``qual_better_i``,
+the six quality inputs (``qual_i`` to ``qual_nearer_i``), ``mask_i``,
 ``cfg_i.zone.reader_rank`` and ``cfg_i.load_preset`` on cycle 0, and forms the
 qualification and the order from them on cycle 1.
 
+Reader r has a figure in the sector when ``qual_known_i[r]`` and ``mask_i[r]``
+are both high on cycle 0. The mask is applied here because the quality inputs
+of cycle 0 show the figures of cycle -3 (section 6.10.9). A reader that the
+sector's zone entry leaves out, or one found dead in the last cycles before
+the sector start, therefore still shows its figure on cycle 0 but has none in
+the sector. The qualification, the hand-back level and the order of a sector
+compare only the readers that have a figure in it.
+
 The zone entry's order stands in when ``cfg_i.load_preset`` is set or no
-reader has ``qual_known_i`` set. Every reader with ``reader_rank`` 0 to 2 then
-counts as qualified and at the hand-back level, and reader r is ahead of reader
-o when ``reader_rank[r]`` is lower than ``reader_rank[o]``, or equal with r
-below o. A reader with ``reader_rank`` 3 is neither qualified nor at the
+reader has a figure. Every reader with ``reader_rank`` 0 to 2 then counts as
+qualified and at the hand-back level, and reader r is ahead of reader o when
+``reader_rank[r]`` is lower than ``reader_rank[o]``, or equal with r below o.
+A reader with ``reader_rank`` 3 is neither qualified nor at the
 hand-back level while the order stands in, and it is behind every reader of a
 lower rank. The zone's calibration gives rank 3 to a reader that straddles the
 adjacent track in that zone, because neither its preamble phase nor its
@@ -587,12 +597,14 @@ PERIOD_HELD. This is a runaway from a wrong zero phase, not a slip from a
 wrong period, and the sector has no other clean reader to take the phase
 from.
 
-Otherwise reader r is qualified when ``qual_i[r]`` and ``qual_known_i[r]`` are
-both set, and at the hand-back level when ``qual_back_i[r]`` and
-``qual_known_i[r]`` are both set. A qualified reader is ahead of one that is
-not. Between two readers that are both qualified or both not, r is ahead of o
-when ``qual_better_i[r][o]`` is set, or when neither ``qual_better_i[r][o]``
-nor ``qual_better_i[o][r]`` is set and r is below o.
+Otherwise reader r is qualified when it has a figure, ``qual_i[r]`` is set, and
+``qual_near_i[r][o]`` is set for every other reader o that has a figure. It is
+at the hand-back level when it has a figure, ``qual_back_i[r]`` is set, and
+``qual_nearer_i[r][o]`` is set for every other reader o that has a figure.
+A qualified reader is ahead of one that is not. Between two readers that are
+both qualified or both not, r is ahead of o when both have a figure and
+``qual_better_i[r][o]`` is set. When that holds for neither r over o nor o
+over r, r is ahead of o when r is below o.
 
 6.6.2 Period refinement
 -----------------------
@@ -1401,10 +1413,12 @@ anchor_load_i     in    logic                         Load pulse of the acquisit
 anchor_i          in    logic [READER_W]              Acquisition anchor p, valid with ``anchor_load_i``
 step_o            out   ofs_t [reader]                Offset step, s19 in units of 2^-12 sample
 anchor_o          out   logic [READER_W]              Tracking anchor a
-qual_o            out   logic [reader]                Quality at the qualification level
-qual_back_o       out   logic [reader]                Quality at the hand-back level
+qual_o            out   logic [reader]                Quality at the qualification threshold
+qual_back_o       out   logic [reader]                Quality at the hand-back threshold
 qual_known_o      out   logic [reader]                Reader has a quality figure (6.10.9)
 qual_better_o     out   logic [reader][reader]        [r][o]: quality of r strictly above that of o
+qual_near_o       out   logic [reader][reader]        [r][o]: quality of r at least 7/8 of that of o
+qual_nearer_o     out   logic [reader][reader]        [r][o]: quality of r at least 15/16 of that of o
 resp_o            out   logic [reader][16][16]        R'_r(i) of the last closed block, s16 per lag
 resp_valid_o      out   logic                         Pulse: ``resp_o`` holds a new block
 ================  ====  ============================  ==================================================
@@ -1769,10 +1783,8 @@ the sectors of a zone.
 
 On every cycle on which ``mask_i[r]`` is low, Q_r, W_r and k_r of reader r are
 cleared and no update is made to them on that cycle. A reader that leaves the
-live set, because the zone entry disables it or it is dead, therefore takes no
-part in the comparisons below, and the live readers are compared only with
-each other. A reader that returns starts without a figure and is not
-qualified while another reader has one (section 6.6.1), until a block update
+live set, because the zone entry disables it or it is dead, therefore loses
+its figure, and a reader that returns starts without one until a block update
 gives it a new figure.
 
 The outputs on cycle c are formed from Q_r, W_r and k_r as they stand on cycle
@@ -1780,17 +1792,26 @@ c - 3, by multiplication alone. With A[r][o] = Q_r W_o (u37) for every pair of
 readers,
 
 * ``qual_known_o[r]`` is k_r,
-* ``qual_o[r]`` is set when k_r is set, 32 Q_r >= 24 W_r, and
-  A[r][o] >= A[o][r] - (A[o][r] >> 3) for every other reader o with k_o set,
-* ``qual_back_o[r]`` is set when k_r is set, 32 Q_r >= 30 W_r, and
-  A[r][o] >= A[o][r] - (A[o][r] >> 4) for every other reader o with k_o set,
+* ``qual_o[r]`` is set when k_r is set and 32 Q_r >= 24 W_r,
+* ``qual_back_o[r]`` is set when k_r is set and 32 Q_r >= 30 W_r,
 * ``qual_better_o[r][o]`` is set when k_r and k_o are set and
-  A[r][o] > A[o][r], so it is clear on a tie.
+  A[r][o] > A[o][r], so it is clear on a tie,
+* ``qual_near_o[r][o]`` is set when k_r and k_o are set and
+  A[r][o] >= A[o][r] - (A[o][r] >> 3),
+* ``qual_nearer_o[r][o]`` is set when k_r and k_o are set and
+  A[r][o] >= A[o][r] - (A[o][r] >> 4).
 
-A reader is therefore not qualified when its figure lies below 7/8 of the
-figure of another reader with k set, and not at the hand-back level below
-15/16 of it. The comparisons with the other readers take one stage more than
-the thresholds, and all outputs wait for them.
+The three pairwise outputs are clear for o = r. The comparisons with the other
+readers take one stage more than the thresholds, and all outputs wait for
+them.
+
+The outputs keep the thresholds and the comparisons apart. The alignment
+estimator combines them at each sector start for the readers that are live on
+the sector's first cycle (section 6.6.1), because a reader that a zone entry
+drops on that cycle loses its figure only on the next one and leaves the
+outputs three cycles later. A live reader is therefore not qualified when its
+figure lies below 7/8 of the figure of another live reader with a figure, and
+not at the hand-back level below 15/16 of it.
 
 The absolute thresholds come from the reference model on the readback
 generator's channel, with 100 sectors in zones of 20 and 2,000 data bits each.
