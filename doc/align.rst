@@ -1905,8 +1905,9 @@ delay errors settle within 0.0043 sample mean and 0.0060 sample RMS in every
 run of the test. A reader with six times the noise of the others takes the
 noise shift in 146 blocks, the other readers in none, and settles within
 0.0095 sample mean and 0.0127 sample RMS. That reader is ranked below the
-other two by ``qual_better_o`` and, with its figure below 7/8 of theirs, is
-not qualified. A preset load clears every figure, and 200 beats later every
+other two by ``qual_better_o`` and lies above the threshold, but with its
+figure below 7/8 of theirs (``qual_near_o``) it is not qualified by the rule
+of section 6.6.1. A preset load clears every figure, and 200 beats later every
 reader is measured and qualified again. After a preset load and a TA of one
 beat on reader 1, that reader has a figure again 200 beats later. A masked
 reader loses its figure, the other two stay qualified, and 200 beats after its

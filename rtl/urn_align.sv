@@ -25,6 +25,8 @@ module urn_align
   input  logic            [NUM_READERS-1:0]                  qual_back_i,
   input  logic            [NUM_READERS-1:0]                  qual_known_i,
   input  logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_i,
+  input  logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_near_i,
+  input  logic            [NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer_i,
   input  period_t                                            period_i,
   output ofs_t            [NUM_READERS-1:0]                  ofs_o,
   output logic                                               acq_load_o,
@@ -204,6 +206,9 @@ module urn_align
   // The tracker's figures stand for the zone only after a sector of it has
   // been measured. Until then the zone entry's order is used, and every
   // reader but one of rank 3 counts as qualified.
+  logic    [NUM_READERS-1:0]                  figured;
+  logic    [NUM_READERS-1:0]                  fig_qual;
+  logic    [NUM_READERS-1:0]                  fig_back;
   logic                                       use_rank_q;
   logic    [NUM_READERS-1:0]                  fig_qual_q;
   logic    [NUM_READERS-1:0]                  fig_back_q;
@@ -214,6 +219,25 @@ module urn_align
   logic    [NUM_READERS-1:0]                  back_q;
   logic    [NUM_READERS-1:0][NUM_READERS-1:0] before_q;
 
+  // The ports show a figure for four cycles after its mask drops, so a reader
+  // that the new zone entry leaves out still has one here. The mask of the
+  // sector-start cycle keeps such figures out. A reader far below another
+  // live one fails whatever its own figure, because the decisions that both
+  // figures rest on move them together.
+  always_comb begin
+    figured = qual_known_i & mask_i;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      fig_qual[r] = figured[r] && qual_i[r];
+      fig_back[r] = figured[r] && qual_back_i[r];
+      for (int unsigned o = 0; o < NUM_READERS; o++) begin
+        if (o != r && figured[o]) begin
+          fig_qual[r] &= qual_near_i[r][o];
+          fig_back[r] &= qual_nearer_i[r][o];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       use_rank_q    <= 1'b1;
@@ -223,10 +247,14 @@ module urn_align
       rank_q        <= '0;
       held_period_q <= '0;
     end else if (mark_i.sos) begin
-      use_rank_q    <= cfg_i.load_preset || qual_known_i == '0;
-      fig_qual_q    <= qual_i & qual_known_i;
-      fig_back_q    <= qual_back_i & qual_known_i;
-      fig_better_q  <= qual_better_i;
+      use_rank_q <= cfg_i.load_preset || figured == '0;
+      fig_qual_q <= fig_qual;
+      fig_back_q <= fig_back;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        for (int unsigned o = 0; o < NUM_READERS; o++) begin
+          fig_better_q[r][o] <= figured[r] && figured[o] && qual_better_i[r][o];
+        end
+      end
       rank_q        <= cfg_i.zone.reader_rank[NUM_READERS-1:0];
       held_period_q <= cfg_i.load_preset ? cfg_i.zone.period : period_i;
     end

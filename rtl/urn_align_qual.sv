@@ -27,7 +27,9 @@ module urn_align_qual
   output logic           [NUM_READERS-1:0]                  qual_o,
   output logic           [NUM_READERS-1:0]                  qual_back_o,
   output logic           [NUM_READERS-1:0]                  qual_known_o,
-  output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o
+  output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o,
+  output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_near_o,
+  output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer_o
 );
 
   // ===========================================================================
@@ -319,38 +321,33 @@ module urn_align_qual
     end
   end
 
-  // A reader far below another known one is neither qualified nor at the
-  // hand-back level, whatever its own figure, because the decisions that both
-  // figures rest on move them together.
+  // Thresholds and pairwise relations go out apart. The estimator combines
+  // them over the readers live at the sector start, which a figure cleared
+  // on that cycle reaches only three cycles later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qual_o        <= '0;
       qual_back_o   <= '0;
       qual_known_o  <= '0;
       qual_better_o <= '0;
+      qual_near_o   <= '0;
+      qual_nearer_o <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        logic near;
-        logic near_back;
-        near      = 1'b1;
-        near_back = 1'b1;
         for (int unsigned o = 0; o < NUM_READERS; o++) begin
-          if (o != r && known2_q[o]) begin
-            if (rank_prod1_q[r][o] < near_ref_q[o][r]) begin
-              near = 1'b0;
-            end
-            if (rank_prod1_q[r][o] < back_ref_q[o][r]) begin
-              near_back = 1'b0;
-            end
-          end
+          logic pair;
+          pair = o != r && known2_q[r] && known2_q[o];
+          qual_near_o[r][o]   <= pair && rank_prod1_q[r][o] >= near_ref_q[o][r];
+          qual_nearer_o[r][o] <= pair && rank_prod1_q[r][o] >= back_ref_q[o][r];
         end
-        qual_o[r]      <= above_low_q[r] && near;
-        qual_back_o[r] <= above_back_q[r] && near_back;
       end
+      qual_o        <= above_low_q;
+      qual_back_o   <= above_back_q;
       qual_known_o  <= known2_q;
       qual_better_o <= better_q;
     end
   end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -358,6 +355,8 @@ module urn_align_qual
   `URN_STATIC_ASSERT(lane_count_fits, TRACK_BLOCK * LANES < (1 << LANE_CNT_W))
   `URN_ASSERT(qualified_known, (qual_o & ~qual_known_o) == '0)
   `URN_ASSERT(back_qualified, (qual_back_o & ~qual_o) == '0)
+  `URN_ASSERT(back_near, (qual_nearer_o & ~qual_near_o) == '0)
+  `URN_ASSERT(better_near, (qual_better_o & ~qual_near_o) == '0)
   `URN_ASSERT_KNOWN(qual_known, qual_o)
   `URN_ASSERT_KNOWN(known_known, qual_known_o)
   `URN_ASSERT(masked_unknown, (known_q & ~$past(mask_i)) == '0)

@@ -33,6 +33,8 @@ module urn_align_track
   output logic            [NUM_READERS-1:0]                                    qual_back_o,
   output logic            [NUM_READERS-1:0]                                    qual_known_o,
   output logic            [NUM_READERS-1:0][NUM_READERS-1:0]                   qual_better_o,
+  output logic            [NUM_READERS-1:0][NUM_READERS-1:0]                   qual_near_o,
+  output logic            [NUM_READERS-1:0][NUM_READERS-1:0]                   qual_nearer_o,
   output logic            [NUM_READERS-1:0][ TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp_o,
   output logic                                                                 resp_valid_o
 );
@@ -689,7 +691,9 @@ module urn_align_track
     .qual_o       (qual_o),
     .qual_back_o  (qual_back_o),
     .qual_known_o (qual_known_o),
-    .qual_better_o(qual_better_o)
+    .qual_better_o(qual_better_o),
+    .qual_near_o  (qual_near_o),
+    .qual_nearer_o(qual_nearer_o)
   );
   // ===========================================================================
   // Assertions

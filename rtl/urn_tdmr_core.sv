@@ -126,6 +126,8 @@ module urn_tdmr_core
   logic        [NUM_READERS-1:0]                  qual_back;
   logic        [NUM_READERS-1:0]                  qual_known;
   logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
+  logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_near;
+  logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer;
   period_t                                        timing_period;
   logic                                           period_held;
   logic                                           phase_unqual;
@@ -302,6 +304,8 @@ module urn_tdmr_core
     .qual_back_o  (qual_back),
     .qual_known_o (qual_known),
     .qual_better_o(qual_better),
+    .qual_near_o  (qual_near),
+    .qual_nearer_o(qual_nearer),
     .resp_o       (track_resp),
     .resp_valid_o (track_resp_valid)
   );
@@ -321,6 +325,8 @@ module urn_tdmr_core
     .qual_back_i   (qual_back),
     .qual_known_i  (qual_known),
     .qual_better_i (qual_better),
+    .qual_near_i   (qual_near),
+    .qual_nearer_i (qual_nearer),
     .period_i      (timing_period),
     .ofs_o         (reader_ofs),
     .acq_load_o    (acq_load),

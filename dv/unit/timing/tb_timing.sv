@@ -137,6 +137,8 @@ module tb_timing;
   logic          [READERS-1:0]              q_back;
   logic          [READERS-1:0]              q_known;
   logic          [READERS-1:0][READERS-1:0] q_better;
+  logic          [READERS-1:0][READERS-1:0] q_near;
+  logic          [READERS-1:0][READERS-1:0] q_nearer;
   logic                                     q_preset;
   logic          [READERS-1:0][1:0]         q_rank;
   logic          [READERS-1:0]              q_mask;
@@ -158,6 +160,8 @@ module tb_timing;
     .qual_back_i  (q_back),
     .qual_known_i (q_known),
     .qual_better_i(q_better),
+    .qual_near_i  (q_near),
+    .qual_nearer_i(q_nearer),
     .period_i     (period_a),
     .ofs_o        (ofs),
     .acq_load_o   (al_load),
@@ -803,12 +807,18 @@ module tb_timing;
     // unqualified and masked readers keep their offsets, and with no
     // qualified reader present the period is held; while the zone entry's
     // order stands in, a reader of rank 3 is not qualified
-    stand_in  = q_preset || q_known == '0;
+    stand_in  = q_preset || (q_known & q_mask) == '0;
     held_case = 1'b1;
     held_seen = 1'b0;
     for (int r = 0; r < READERS; r++) begin
       logic qualified;
-      qualified = stand_in ? q_rank[r] != 2'd3 : q_qual[r];
+      qualified = q_known[r] && q_mask[r] && q_qual[r];
+      for (int o = 0; o < READERS; o++) begin
+        if (o != r && q_known[o] && q_mask[o] && !q_near[r][o]) begin
+          qualified = 1'b0;
+        end
+      end
+      qualified = stand_in ? q_rank[r] != 2'd3 : qualified;
       if (!qualified || !q_mask[r]) begin
         keep[r] = 1'b1;
       end
@@ -1091,6 +1101,26 @@ module tb_timing;
 
     q_rank   = '0;
     q_mask   = '1;
+
+    // reader 0 more than an eighth above the others, then left out of the
+    // zone entry at the sector start while the ports still show its figure
+    q_preset     = 1'b0;
+    q_known      = '1;
+    q_qual       = '1;
+    q_back       = '1;
+    q_near[1][0] = 1'b0;
+    q_near[2][0] = 1'b0;
+    q_nearer     = q_near;
+    acq_one(2, 0, run++);
+    qual_expect("reader 0 far above the others", 0, 0);
+
+    q_mask = 3'b110;
+    acq_one(2, 0, run++);
+    qual_expect("reader 0 left out with its figure on the ports", 1, 0);
+
+    q_mask   = '1;
+    q_near   = '1;
+    q_nearer = '1;
   endtask
 
   // ===========================================================================
@@ -1249,6 +1279,8 @@ module tb_timing;
     q_back      = '0;
     q_known     = '0;
     q_better    = '0;
+    q_near      = '1;
+    q_nearer    = '1;
     q_preset    = 1'b1;
     q_rank      = '0;
     q_mask      = '1;

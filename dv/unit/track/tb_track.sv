@@ -40,7 +40,9 @@ module tb_track;
     output int qual[3],
     output int back[3],
     output int known[3],
-    output int better[9]
+    output int better[9],
+    output int near[9],
+    output int nearer[9]
   );
   import "DPI-C" function int trk_count(input int inst);
   import "DPI-C" function int trk_slowed(input int inst, input int r);
@@ -147,10 +149,14 @@ module tb_track;
   logic           [READERS-1:0]               back3;
   logic           [READERS-1:0]               known3;
   logic           [READERS-1:0][READERS-1:0]  better3;
+  logic           [READERS-1:0][READERS-1:0]  near3;
+  logic           [READERS-1:0][READERS-1:0]  nearer3;
   logic           [1:0]                       qual2;
   logic           [1:0]                       back2;
   logic           [1:0]                       known2;
   logic           [1:0][1:0]                  better2;
+  logic           [1:0][1:0]                  near2;
+  logic           [1:0][1:0]                  nearer2;
 
   urn_align_track #(
     .NUM_READERS(3)
@@ -171,7 +177,9 @@ module tb_track;
     .qual_o       (qual3),
     .qual_back_o  (back3),
     .qual_known_o (known3),
-    .qual_better_o(better3)
+    .qual_better_o(better3),
+    .qual_near_o  (near3),
+    .qual_nearer_o(nearer3)
   );
 
   // the two-reader unit takes reader 1 where the test loads reader 2
@@ -196,7 +204,9 @@ module tb_track;
     .qual_o       (qual2),
     .qual_back_o  (back2),
     .qual_known_o (known2),
-    .qual_better_o(better2)
+    .qual_better_o(better2),
+    .qual_near_o  (near2),
+    .qual_nearer_o(nearer2)
   );
 
   // skew buffers and interpolator for the wrap test
@@ -249,6 +259,8 @@ module tb_track;
   int  exp_back   [2][3];
   int  exp_known  [2][3];
   int  exp_better [2][9];
+  int  exp_near   [2][9];
+  int  exp_nearer [2][9];
 
   // ===========================================================================
   // Tracking stimulus
@@ -461,11 +473,15 @@ module tb_track;
       int b [3];
       int k [3];
       int bt [9];
-      trk_rank(u, q, b, k, bt);
+      int n [9];
+      int nr [9];
+      trk_rank(u, q, b, k, bt, n, nr);
       exp_qual[u]   = q;
       exp_back[u]   = b;
       exp_known[u]  = k;
       exp_better[u] = bt;
+      exp_near[u]   = n;
+      exp_nearer[u] = nr;
     end
 
     @(negedge clk);
@@ -514,25 +530,32 @@ module tb_track;
       got  = {qual3[r], back3[r], known3[r]};
       want = {exp_qual[0][r] != 0, exp_back[0][r] != 0, exp_known[0][r] != 0};
       for (int o = 0; o < READERS; o++) begin
-        if (better3[r][o] != (exp_better[0][r*3+o] != 0)) begin
+        if ({better3[r][o], near3[r][o], nearer3[r][o]} != {exp_better[0][r*3+o] != 0,
+                                                            exp_near[0][r*3+o] != 0,
+                                                            exp_nearer[0][r*3+o] != 0}) begin
+          got = 3'b111;
+          want = 3'b000;
+        end
+        if (r < 2 && o < 2
+            && {better2[r][o], near2[r][o], nearer2[r][o]} != {exp_better[1][r*3+o] != 0,
+                                                               exp_near[1][r*3+o] != 0,
+                                                               exp_nearer[1][r*3+o] != 0}) begin
           got = 3'b111;
           want = 3'b000;
         end
       end
       if (r < 2) begin
         if ({qual2[r], back2[r], known2[r]} != {exp_qual[1][r] != 0, exp_back[1][r] != 0,
-                                                exp_known[1][r] != 0}
-            || better2[r][0] != (exp_better[1][r*3] != 0)
-            || better2[r][1] != (exp_better[1][r*3+1] != 0)) begin
+                                                exp_known[1][r] != 0}) begin
           got = 3'b111;
           want = 3'b000;
         end
       end
       if (got != want) begin
         if (errors < 20) begin
-          $error("cycle %0d: quality of reader %0d: q %b b %b k %b better %b, model q %p b %p k %p better %p",
-                 cycles, r, qual3, back3, known3, better3, exp_qual[0], exp_back[0], exp_known[0],
-                 exp_better[0]);
+          $error("cycle %0d: quality of reader %0d: q %b b %b k %b better %b near %b nearer %b, model q %p b %p k %p better %p near %p nearer %p",
+                 cycles, r, qual3, back3, known3, better3, near3, nearer3, exp_qual[0],
+                 exp_back[0], exp_known[0], exp_better[0], exp_near[0], exp_nearer[0]);
         end
         errors++;
       end
@@ -624,11 +647,30 @@ module tb_track;
     end
   endtask
 
+  // qualification of the alignment estimator over the live readers
+  function automatic logic [READERS-1:0] qualified3(input logic [READERS-1:0] live);
+    logic [READERS-1:0] figured;
+    figured = known3 & live;
+    for (int r = 0; r < READERS; r++) begin
+      qualified3[r] = figured[r] && qual3[r];
+      for (int o = 0; o < READERS; o++) begin
+        if (o != r && figured[o] && !near3[r][o]) begin
+          qualified3[r] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
   // every reader measured, the noisy one ranked below the others
   task automatic expect_rank(input string what, input int low);
-    $display("%s: known %b, qualified %b, above hand-back %b", what, known3, qual3, back3);
+    $display("%s: known %b, above the threshold %b, qualified %b, above hand-back %b", what,
+             known3, qual3, qualified3('1), back3);
     if (known3 != '1) begin
       $error("%s: quality known only for readers %b", what, known3);
+      errors++;
+    end
+    if (qualified3('1) != ~(READERS'(1) << low)) begin
+      $error("%s: readers %b qualified, expected all but reader %0d", what, qualified3('1), low);
       errors++;
     end
     for (int r = 0; r < READERS; r++) begin
@@ -1011,11 +1053,12 @@ module tb_track;
       errors++;
     end
     run(200);
-    if (known3 != '1 || qual3 != '1) begin
-      $error("preset load: after 200 beats known %b, qualified %b", known3, qual3);
+    if (known3 != '1 || qualified3('1) != '1) begin
+      $error("preset load: after 200 beats known %b, qualified %b", known3, qualified3('1));
       errors++;
     end
-    $display("preset load: figures cleared, then known %b and qualified %b", known3, qual3);
+    $display("preset load: figures cleared, then known %b and qualified %b", known3,
+             qualified3('1));
 
     // -------------------------------------------------------------------------
     // A TA of one beat costs only the blocks around it, and a masked reader
@@ -1036,8 +1079,8 @@ module tb_track;
     end
     mask = 3'b011;
     run(5);
-    if (known3 != 3'b011 || qual3[2]) begin
-      $error("masked reader: known %b, qualified %b", known3, qual3);
+    if (known3 != 3'b011 || qualified3(mask) != 3'b011) begin
+      $error("masked reader: known %b, qualified %b", known3, qualified3(mask));
       errors++;
     end
     mask = 3'b111;
@@ -1047,11 +1090,11 @@ module tb_track;
       errors++;
     end
     run(200);
-    if (known3 != '1 || qual3 != '1) begin
-      $error("returning reader: after 200 beats known %b, qualified %b", known3, qual3);
+    if (known3 != '1 || qualified3('1) != '1) begin
+      $error("returning reader: after 200 beats known %b, qualified %b", known3, qualified3('1));
       errors++;
     end
-    $display("one-beat TA and masked reader: known %b and qualified %b", known3, qual3);
+    $display("one-beat TA and masked reader: known %b and qualified %b", known3, qualified3('1));
 
     // -------------------------------------------------------------------------
     // Common shift of every reader: only delays against the anchor count

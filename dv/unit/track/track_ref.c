@@ -69,27 +69,25 @@ void trk_preset(int inst, int preset) {
   preset_in[inst] = preset;
 }
 
-/* quality outputs after the last cycle, better[r * 3 + o] for r above o */
+/* quality outputs after the last cycle, the pairwise ones at [r * 3 + o] */
 void trk_rank(int inst, int qual[READERS], int back[READERS], int known[READERS],
-              int better[READERS * READERS]) {
+              int better[READERS * READERS], int near[READERS * READERS],
+              int nearer[READERS * READERS]) {
   track_t *t = &trk[inst];
   for (int r = 0; r < READERS; r++) {
     int64_t f = t->fig_d[2][r], w = t->wt_d[2][r];
     int     on = r < t->readers && t->known_d[2][r];
-    int     near = 1, near_back = 1;
     known[r] = on;
+    qual[r]  = on && 32 * f >= QUAL_THR * w;
+    back[r]  = on && 32 * f >= BACK_THR * w;
     for (int o = 0; o < READERS; o++) {
-      int other_on = o < t->readers && t->known_d[2][o];
-      better[r * READERS + o] = on && other_on && f * t->wt_d[2][o] > t->fig_d[2][o] * w;
-      if (o != r && other_on) {
-        /* 7/8 and 15/16 of the other reader's figure, both truncated */
-        int64_t mine = f * t->wt_d[2][o], theirs = t->fig_d[2][o] * w;
-        if (mine < theirs - theirs / 8) near = 0;
-        if (mine < theirs - theirs / 16) near_back = 0;
-      }
+      int     pair = o != r && on && o < t->readers && t->known_d[2][o];
+      /* 7/8 and 15/16 of the other reader's figure, both truncated */
+      int64_t mine = f * t->wt_d[2][o], theirs = t->fig_d[2][o] * w;
+      better[r * READERS + o] = pair && mine > theirs;
+      near[r * READERS + o]   = pair && mine >= theirs - theirs / 8;
+      nearer[r * READERS + o] = pair && mine >= theirs - theirs / 16;
     }
-    qual[r] = on && 32 * f >= QUAL_THR * w && near;
-    back[r] = on && 32 * f >= BACK_THR * w && near_back;
   }
 }
 
