@@ -204,25 +204,39 @@ static int coherence(const urn_align_t *pa, int r)
  * ============================================================================
  */
 
-/* qualified readers and the order of section 6.6: before[r][o] when r is ahead */
+/* Qualified readers and the order of section 6.6.1: before[r][o] when r is
+ * ahead. Only readers with a figure in the sector are compared. */
 static void reader_order(const urn_model_t *m, const urn_align_t *a, uint8_t *qualified,
                          uint8_t *back, uint8_t before[MAX_READERS][MAX_READERS])
 {
     int r, o;
 
     for (r = 0; r < m->readers; r++) {
-        qualified[r] = a->use_rank ? a->rank[r] != RANK_OUT : a->fig_qual[r];
-        back[r] = a->use_rank ? a->rank[r] != RANK_OUT : a->fig_back[r];
+        if (a->use_rank) {
+            qualified[r] = a->rank[r] != RANK_OUT;
+            back[r] = a->rank[r] != RANK_OUT;
+            continue;
+        }
+        qualified[r] = a->fig_known[r] && a->fig_qual[r];
+        back[r] = a->fig_known[r] && a->fig_back[r];
+        for (o = 0; o < m->readers; o++) {
+            if (o == r || !a->fig_known[o])
+                continue;
+            qualified[r] &= a->fig_near[r][o];
+            back[r] &= a->fig_nearer[r][o];
+        }
     }
     for (r = 0; r < m->readers; r++) {
         for (o = 0; o < m->readers; o++) {
             int ahead;
-            if (a->use_rank)
+            if (a->use_rank) {
                 ahead = a->rank[r] < a->rank[o] || (a->rank[r] == a->rank[o] && r < o);
-            else if (a->fig_qual[r] != a->fig_qual[o])
-                ahead = a->fig_qual[r];
-            else
-                ahead = a->fig_better[r][o] || (!a->fig_better[o][r] && r < o);
+            } else if (qualified[r] != qualified[o]) {
+                ahead = qualified[r];
+            } else {
+                int both = a->fig_known[r] && a->fig_known[o];
+                ahead = (both && a->fig_better[r][o]) || (!(both && a->fig_better[o][r]) && r < o);
+            }
             before[r][o] = r != o && ahead;
         }
     }
@@ -501,12 +515,17 @@ void urn_m_align_cycle(urn_model_t *m)
             urn_m_track_rank(&m->p.track, m->readers, &q);
             for (r = 0; r < m->readers; r++) {
                 int o;
-                any_known |= q.known[r];
-                na->fig_qual[r] = q.qual[r] && q.known[r];
-                na->fig_back[r] = q.back[r] && q.known[r];
+                /* the outputs of cycle 0 still show a figure cleared on it */
+                na->fig_known[r] = q.known[r] && ((mask >> r) & 1);
+                any_known |= na->fig_known[r];
+                na->fig_qual[r] = q.qual[r];
+                na->fig_back[r] = q.back[r];
                 na->rank[r] = cfg->zone.reader_rank[r];
-                for (o = 0; o < m->readers; o++)
+                for (o = 0; o < m->readers; o++) {
                     na->fig_better[r][o] = q.better[r][o];
+                    na->fig_near[r][o] = q.near[r][o];
+                    na->fig_nearer[r][o] = q.nearer[r][o];
+                }
             }
             na->use_rank = cfg->load_preset || !any_known;
             na->held_period = cfg->load_preset ? cfg->zone.period

@@ -90,9 +90,12 @@ typedef struct {
     uint8_t  home_ok;                 /* home passed at this sector's estimate */
     uint8_t  home_present;             /* home a member and free of TA */
     uint8_t  use_rank;                /* zone entry's order stands in */
-    uint8_t  fig_qual[MAX_READERS];   /* tracker's figures at sector start */
+    uint8_t  fig_known[MAX_READERS];  /* tracker's figures at sector start, live readers */
+    uint8_t  fig_qual[MAX_READERS];
     uint8_t  fig_back[MAX_READERS];
     uint8_t  fig_better[MAX_READERS][MAX_READERS];
+    uint8_t  fig_near[MAX_READERS][MAX_READERS];
+    uint8_t  fig_nearer[MAX_READERS][MAX_READERS];
     uint8_t  rank[MAX_READERS];
     uint32_t held_period;             /* zone's last tracked period */
     uint8_t  held;                    /* no member in the frequency sum */
@@ -170,12 +173,14 @@ typedef struct {
     uint8_t  resp_valid[TRACK_RESP_LAT];
 } urn_track_t;
 
-/* qualification outputs of the tracking unit */
+/* quality outputs of the tracking unit */
 typedef struct {
     uint8_t qual[MAX_READERS];
     uint8_t back[MAX_READERS];
     uint8_t known[MAX_READERS];
     uint8_t better[MAX_READERS][MAX_READERS];
+    uint8_t near[MAX_READERS][MAX_READERS];
+    uint8_t nearer[MAX_READERS][MAX_READERS];
 } urn_track_rank_t;
 
 #endif

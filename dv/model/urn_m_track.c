@@ -70,8 +70,8 @@ static void block_quality(urn_model_t *m, urn_track_qual_t *q, const int64_t acc
     }
 }
 
-/* figures as they stood three cycles before; a reader below 7/8 (15/16 for
- * the hand-back) of another known figure is neither qualified nor back */
+/* figures as they stood three cycles before: the thresholds per reader and
+ * the 7/8 and 15/16 relations per pair, which the estimator combines */
 void urn_m_track_rank(const urn_track_t *t, int readers, urn_track_rank_t *out)
 {
     const int d = 2;
@@ -80,21 +80,17 @@ void urn_m_track_rank(const urn_track_t *t, int readers, urn_track_rank_t *out)
     memset(out, 0, sizeof(*out));
     for (r = 0; r < readers; r++) {
         int64_t fig = t->figure_dly[d][r], w = t->weight_dly[d][r];
-        int near = 1, near_back = 1;
         out->known[r] = t->known_dly[d][r];
+        out->qual[r] = out->known[r] && 32 * fig >= QUAL_THR * w;
+        out->back[r] = out->known[r] && 32 * fig >= BACK_THR * w;
         for (o = 0; o < readers; o++) {
-            int64_t own, other;
-            out->better[r][o] = out->known[r] && t->known_dly[d][o] &&
-                                fig * t->weight_dly[d][o] > t->figure_dly[d][o] * w;
-            if (o == r || !t->known_dly[d][o])
-                continue;
-            own = fig * t->weight_dly[d][o];
-            other = t->figure_dly[d][o] * w;
-            near &= own >= other - (other >> NEAR_SHIFT);
-            near_back &= own >= other - (other >> BACK_SHIFT);
+            int64_t own = fig * t->weight_dly[d][o];
+            int64_t other = t->figure_dly[d][o] * w;
+            int both = o != r && out->known[r] && t->known_dly[d][o];
+            out->better[r][o] = both && own > other;
+            out->near[r][o] = both && own >= other - (other >> NEAR_SHIFT);
+            out->nearer[r][o] = both && own >= other - (other >> BACK_SHIFT);
         }
-        out->qual[r] = out->known[r] && 32 * fig >= QUAL_THR * w && near;
-        out->back[r] = out->known[r] && 32 * fig >= BACK_THR * w && near_back;
     }
 }
 

@@ -380,10 +380,19 @@ int64_t urn_model_probe(void *h, int what)
     case URN_PROBE_QUAL: {
         urn_track_rank_t q;
         int64_t bits = 0;
+        int o;
         urn_m_track_rank(&s->track, m->readers, &q);
-        for (r = 0; r < m->readers; r++)
-            bits |= (int64_t)(q.qual[r] & 1) << r | (int64_t)(q.back[r] & 1) << (4 + r) |
+        for (r = 0; r < m->readers; r++) {
+            uint8_t qual = q.qual[r], back = q.back[r];
+            for (o = 0; o < m->readers; o++) {
+                if (o != r && q.known[o]) {
+                    qual &= q.near[r][o];
+                    back &= q.nearer[r][o];
+                }
+            }
+            bits |= (int64_t)(qual & 1) << r | (int64_t)(back & 1) << (4 + r) |
                     (int64_t)(q.known[r] & 1) << (8 + r);
+        }
         return bits;
     }
     case URN_PROBE_FIGURE:

@@ -67,7 +67,8 @@ enum urn_probe_e {
     URN_PROBE_TA            = 17, /* readers with ta_o set at the front-end output */
     URN_PROBE_ANCHOR        = 18, /* tracking anchor in bits 1:0, home in bits 3:2 */
     URN_PROBE_IRQ           = 19, /* irq_o as the block drives it this cycle */
-    URN_PROBE_QUAL          = 20, /* quality outputs: qual 2:0, qual_back 6:4, qual_known 10:8 */
+    URN_PROBE_QUAL          = 20, /* quality outputs combined over the readers with a figure:
+                                     qualified 2:0, hand-back level 6:4, qual_known 10:8 */
     URN_PROBE_FIGURE        = 21, /* own-track figure Q_r */
     URN_PROBE_WEIGHT        = 22, /* own-track weight W_r */
     URN_PROBE_REFINE        = 23, /* period refinement: late cycles 4:0, candidates 10:8, TA or
