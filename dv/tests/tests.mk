@@ -15,7 +15,7 @@ TOP_TESTS     += deadqual deadlevel validlow ofsclamp corrpair
 TOP_TESTS     += freezeloss freezemask twoloss restorelevel
 
 # lock, erased-lane level and weak reader
-TOP_TESTS     += tatwo weakrdr slipflag
+TOP_TESTS     += tatwo weakrdr slipflag weakstep
 
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \

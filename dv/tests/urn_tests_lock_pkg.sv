@@ -359,6 +359,148 @@ package urn_tests_lock_pkg;
   endclass
 
   // ===========================================================================
+  // weakstep: the weakrdr channel with readers 1 and 2 at 38.4 and 38.0
+  // samples, under two step schedules
+  // ===========================================================================
+
+  // Each schedule has a zone of its own on a fresh generator of the same
+  // seed, so both zones see the same bits and noise.
+
+  class urn_test_weakstep extends urn_lock_test;
+    localparam int  Weak      = 0;
+    localparam int  Cases     = 2;
+    localparam int  Sectors   = 4;
+    localparam int  DataBits  = 4000;
+    localparam real SideLevel = 0.9;
+    localparam int  MuSwitch  = 2000;
+    localparam real GapLimit  = 3.0;
+
+    // coef_mu and coef_mu_trk of each case
+    int    case_mu[Cases] = '{4, 9};
+    int    case_trk[Cases] = '{4, 12};
+    real   case_delay[MaxReaders] = '{0.0, 38.4, 38.0};
+
+    int    sector_of[Cases][Sectors];
+    real   energy[Cases][Sectors][MaxReaders];
+    real   ideal[Cases][Sectors];
+    real   solved[Cases][MaxReaders];
+    int    preset_coef[Cases];
+    string table_rows[$];
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = DataBits;
+      delay    = case_delay;
+    endfunction
+
+    function real branch_energy(int r);
+      real e = 0.0;
+      for (int t = 0; t < 16; t++) begin
+        e += real'(snap[r][t]) * real'(snap[r][t]);
+      end
+      return e;
+    endfunction
+
+    // the solver's branch of its last solution, in coefficient LSB squared
+    function real solver_energy(int r);
+      real e = 0.0;
+      real scale = 128.0 * urn_prog_zone_value(cur_zone, ZF_TARGET, 0) / fe_gain;
+      for (int t = 0; t < 16; t++) begin
+        real c = scale * urn_gen_solve_coef(env.gen, r, t);
+        e += c * c;
+      end
+      return e;
+    endfunction
+
+    task run_case(int c);
+      int zone = 1 + c;
+      make_channel(912);
+      urn_gen_set_reader(env.gen, Weak, delay[Weak], 0.0, SideLevel / (1.0 + SideLevel),
+                         1.0 / (1.0 + SideLevel), 0.0);
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      program_one_tap(zone, zone, 2);
+      urn_prog_zone_field(zone, ZF_COEF_MU, 0, case_mu[c]);
+      urn_prog_zone_field(zone, ZF_COEF_MU_TRK, 0, case_trk[c]);
+      urn_prog_zone_field(zone, ZF_MU_SWITCH, 0, MuSwitch);
+      urn_prog_zone_write(zone);
+      urn_prog_ctrl(1, FREEZE_TARGET, 8);
+      enter_zone(zone);
+      preset_coef[c] = one_tap_coef;
+
+      for (int i = 0; i < Sectors; i++) begin
+        sector_of[c][i] = i == 0 ? add_sector(DataBits, OutDone) :
+                                   add_sector_after(40, DataBits, OutDone);
+        plan_one_tap();
+      end
+      for (int i = 0; i < Sectors; i++) begin
+        wait_beat(sector_end_beat(sector_of[c][i]) + 100);
+        read_snapshot();
+        for (int r = 0; r < num_readers; r++) begin
+          energy[c][i][r] = branch_energy(r);
+        end
+      end
+      for (int i = 0; i < Sectors; i++) begin
+        ideal[c][i] = 10.0 * $log10(urn_gen_solve_sector_fixed(env.gen, sector_of[c][i], 16,
+                                                               target[1], target[2]));
+      end
+      for (int r = 0; r < num_readers; r++) begin
+        solved[c][r] = solver_energy(r);
+      end
+      wait_beat(sector_end_beat(sector_of[c][Sectors-1]) + 400);
+    endtask
+
+    virtual task run();
+      bring_up(911, 0);
+      for (int c = 0; c < Cases; c++) begin
+        run_case(c);
+      end
+      drain();
+    endtask
+
+    // second half of every sector against the solver on the same samples,
+    // judged on the last sector of each case
+    virtual function void finish();
+      int  lag, count;
+      real gain, mse;
+      super.finish();
+      for (int c = 0; c < Cases; c++) begin
+        real preset_energy = real'(preset_coef[c]) * real'(preset_coef[c]);
+        for (int i = 0; i < Sectors; i++) begin
+          int    k = c * Sectors + i;
+          string branches = "";
+          mse   = 999.0;
+          count = 0;
+          if (k < env.sb.sectors.size() && env.sb.sectors[k].sync_found &&
+              env.sb.sectors[k].data_samples == DataBits) begin
+            mse = sector_mse(k, env.sb.sectors[k].samples - DataBits / 2, lag, count, gain);
+          end
+          for (int r = 0; r < num_readers; r++) begin
+            branches = {branches, $sformatf("  %6.3f %6.3f", energy[c][i][r] / preset_energy,
+                                            solved[c][r] / preset_energy)};
+          end
+          table_rows.push_back($sformatf("WEAKSTEP  %2d/%-2d  %6d  %7s  %7.2f  %6s%s", case_mu[c],
+                                         case_trk[c], i,
+                                         count != 0 ? $sformatf("%.2f", mse) : "no sync",
+                                         ideal[c][i],
+                                         count != 0 ? $sformatf("%.2f", mse - ideal[c][i]) : "-",
+                                         branches));
+          if (i == Sectors - 1 && (count == 0 || mse > ideal[c][i] + GapLimit)) begin
+            log.error($sformatf(
+                      "coef_mu %0d, coef_mu_trk %0d: output MSE %.2f dB, solver %.2f dB, limit +%.1f dB",
+                      case_mu[c], case_trk[c], mse, ideal[c][i], GapLimit), 1'b1);
+          end
+        end
+      end
+      $display("WEAKSTEP  urn_tdmr%0d, second half of %0d data bits, dB; %s", num_readers,
+               DataBits, "branch energy / preset, block and solver");
+      $display("WEAKSTEP  steps  sector   output   solver     gap  reader 0 ... %0d", num_readers - 1);
+      foreach (table_rows[i]) begin
+        $display("%s", table_rows[i]);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // slipflag: a zone whose third sector slips, with SLIP in that sector only
   // ===========================================================================
 
@@ -502,6 +644,7 @@ package urn_tests_lock_pkg;
   function automatic urn_test urn_lock_test_create(string name, urn_env env);
     urn_test_tatwo    t_tatwo;
     urn_test_weakrdr  t_weakrdr;
+    urn_test_weakstep t_weakstep;
     urn_test_slipflag t_slipflag;
     case (name)
       "tatwo": begin
@@ -511,6 +654,10 @@ package urn_tests_lock_pkg;
       "weakrdr": begin
         t_weakrdr = new(env);
         return t_weakrdr;
+      end
+      "weakstep": begin
+        t_weakstep = new(env);
+        return t_weakstep;
       end
       "slipflag": begin
         t_slipflag = new(env);
