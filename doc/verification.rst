@@ -595,6 +595,11 @@ slipflag      Four 8,192-bit sectors in one zone at 40%, delays 0,  SLIP in STIC
               sample on every reader at preamble bit 64 of the      that sector only, that sector off
               third sector, which loads a period 0.33% off and      the written bits after sync, the
               slips                                                 others locked, bit-exact
+weakstep      The weakrdr channel and zone with readers 1 and 2     Every sector complete, output MSE    7 s
+              at 38.4 and 38.0 samples in two zones of four         over the second half of each
+              4,000-bit sectors, ``coef_mu`` and ``coef_mu_trk`` 4  zone's last sector within 3 dB of
+              in the first and 9 and 12 after 2,000 bits in the     the solver's with the same target
+              second                                                on the same samples, bit-exact
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -607,7 +612,8 @@ within ``make test``. Noload was timed on urn_tdmr3 with two or three runs
 at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
-longer of the two builds.
+longer of the two builds. Weakstep was timed alone on each build, compilation
+included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -718,6 +724,17 @@ zone's fixed target on the same quantized samples and prints the four sectors
 in lines beginning with WEAKRDR. ``+URN_SIDE_LEVEL`` sets the adjacent
 track's level and ``+URN_MMSE_PRESETS`` starts from the solver's presets, for
 a diagnosis.
+
+Weakstep runs the channel and zone of weakrdr with readers 1 and 2 at 38.4
+and 38.0 samples, so that they read the medium at nearly one instant. The
+first zone adapts with both shifts at 4, whose fastest mode has a gain of
+0.032 on urn_tdmr3 and 0.019 on urn_tdmr2, below the limit of 0.085 of
+section 8.7. The second zone has the steps of weakrdr. Each zone makes a new
+generator of the same seed, so both see the same bits and noise, and each
+loads its one-tap presets on its first sector. The test prints every sector
+in lines beginning with WEAKSTEP, with the coefficient energy of every
+branch, live at the end of the sector and in the solver's combiner of the
+zone's last sector, over the preset's.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -1083,6 +1100,10 @@ restorelevel  Passes                                      Fails: at 95% the kept
 weakrdr       Fails: -6.03 dB in the last sector against  Fails: -4.85 dB in the last sector against
               -16.90 dB for the solver, a gap of 10.3 to  -12.77 dB, a gap of 7.9 dB, sector 2
               11.0 dB in every sector                     without sync
+weakstep      Fails: the zone at ``coef_mu`` 9 and        Fails: 8.00 dB at 9 and 12, 0.57 dB at 4
+              ``coef_mu_trk`` 12 is 11.01 dB from the     and 4
+              solver in its last sector, the zone at 4
+              and 4 passes with 2.70 dB
 ============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
@@ -1160,6 +1181,26 @@ eigenmodes of the reader inputs that carry the presets' excess error settle in
 double-precision LMS with the same steps on the same samples leaves the same
 gap within 0.02 dB in the replica of ``make gen-weak``, so no rule of section
 8 (Adaptation engine) holds the coefficients away from the solution.
+
+Weakstep was added after that run and was run alone on both builds at seeds
+1 to 5. Its zone at ``coef_mu`` and ``coef_mu_trk`` 4 ends 2.40 to 2.70 dB
+from the solver on urn_tdmr3 and 0.39 to 1.07 dB on urn_tdmr2. At seed 1 the
+gap falls in every sector, from 6.08 to 3.88, 2.72 and 2.70 dB on urn_tdmr3.
+The zone at 9 and 12 stays 10.4 to 11.0 dB and 7.9 to 8.1 dB from it.
+The gap at those steps is the step's. In the replica of ``make gen-weak``
+with the test's delays, the modes that carry half of the presets' excess
+take 270,000 to 1,060,000 bits at a shift of 12 on urn_tdmr3 and 450,000 to
+1,380,000 bits on urn_tdmr2, and a double-precision LMS with the same steps
+leaves the same gap within 0.07 dB. A copy of the model that summed the
+terms of every update by sector found, in both zones, every data lane
+contributing, no step limited, no accumulator clamped, no gain restore, a
+preset load on the first sector alone and every reader within 0.08 sample
+of its written delay. Along the line from each branch to the solver's, the
+centroid correction moved it by at most 14 coefficient LSB per sector and
+the removal of each step's own moment by at most 53, against up to 338 for
+the gradient at shifts of 4. Shifts of 3 left sectors of
+urn_tdmr3 without sync on the model, so 4 is the fastest schedule that the
+test's zone holds.
 
 After the merge of rank 3 (section 6.6.1) only mixed and rankout were run
 again, on both builds with seed 1 (``make test-top-mixed``, ``make
