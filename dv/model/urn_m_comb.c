@@ -16,7 +16,7 @@ void urn_m_comb_cycle(urn_model_t *m)
     int16_t coef[MAX_READERS][FIR_TAPS];
     urn_comb_out_t o;
     int r, k, t, n = in->ctl.n > LANES ? LANES : in->ctl.n;
-    int masked = 0, clean = 0;
+    int masked = 0;
     uint8_t first[MAX_READERS], last[MAX_READERS];
 
     urn_m_adapt_coef(m, coef);
@@ -38,20 +38,26 @@ void urn_m_comb_cycle(urn_model_t *m)
         }
     }
 
-    /* readers in the mask, and those of them that contribute */
-    for (r = 0; r < m->readers; r++) {
-        if ((mask >> r) & 1) {
-            masked++;
-            clean += !in->erase[r];
-        }
-    }
+    /* live readers (N) */
+    for (r = 0; r < m->readers; r++)
+        masked += (mask >> r) & 1;
 
     for (k = 0; k < n; k++) {
         int64_t total = 0;
-        int sat = 0;
+        int sat = 0, clean = 0;
         uint8_t er = 0, live = 0;
         for (r = 0; r < m->readers; r++) {
             int64_t acc = 0;
+            uint8_t spoilt = 0;
+            /* section 7.3: lane k is spoilt when any of x_r[k - L_r] to
+             * x_r[k] is erased; samples before the sector are not */
+            for (t = 0; t <= last[r]; t++) {
+                int idx = k - t;
+                if (idx >= 0)
+                    spoilt |= in->erase[r];
+                else if (!in->ctl.mark.sos)
+                    spoilt |= pc->hist_erase[r][-idx - 1];
+            }
             for (t = first[r]; t <= last[r]; t++) {
                 int idx = k - t;
                 int32_t x;
@@ -64,12 +70,13 @@ void urn_m_comb_cycle(urn_model_t *m)
                 acc += (int64_t)coef[r][t] * x;
             }
             o.branch[r][k] = (int16_t)urn_sat(urn_asr(acc + 256, 9), COMB_W);
-            if (((mask >> r) & 1) && !in->erase[r]) {
+            if (((mask >> r) & 1) && !spoilt) {
                 total += acc;
+                clean++;
                 live = 1;
             }
             if ((mask >> r) & 1)
-                er |= in->erase[r];
+                er |= spoilt;
         }
         {
             int64_t c;
@@ -89,16 +96,23 @@ void urn_m_comb_cycle(urn_model_t *m)
     }
     o.samples += (uint64_t)n;
 
-    /* history: 15 newest samples, newest first */
+    /* history: 15 newest samples and their erasure flags, newest first */
     for (r = 0; r < m->readers; r++) {
         int16_t h[FIR_TAPS - 1 + LANES];
+        uint8_t he[FIR_TAPS - 1 + LANES];
         int j;
-        for (j = 0; j < n; j++)
+        for (j = 0; j < n; j++) {
             h[j] = in->sample[r][n - 1 - j];
-        for (j = 0; j < FIR_TAPS - 1; j++)
+            he[j] = in->erase[r];
+        }
+        for (j = 0; j < FIR_TAPS - 1; j++) {
             h[n + j] = in->ctl.mark.sos ? 0 : pc->hist[r][j];
-        for (j = 0; j < FIR_TAPS - 1; j++)
+            he[n + j] = in->ctl.mark.sos ? 0 : pc->hist_erase[r][j];
+        }
+        for (j = 0; j < FIR_TAPS - 1; j++) {
             nc->hist[r][j] = h[j];
+            nc->hist_erase[r][j] = he[j];
+        }
     }
 
     nc->r[2] = pc->r[1];

@@ -415,6 +415,7 @@ typedef struct {
 
 typedef struct {
     int16_t        hist[MAX_READERS][FIR_TAPS - 1];   /* newest first */
+    uint8_t        hist_erase[MAX_READERS][FIR_TAPS - 1]; /* erasure flag of each */
     uint8_t        first_q[MAX_READERS];
     uint8_t        last_q[MAX_READERS];
     urn_comb_out_t r[LAT_COMB];
