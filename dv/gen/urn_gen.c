@@ -705,6 +705,18 @@ void urn_gen_add_ta(void *vg, int r, int beat, double amp_lsb, double tau_beats)
     }
 }
 
+void urn_gen_add_offset(void *vg, int r, int first_beat, int last_beat, double lsb)
+{
+    urn_gen_t *g = (urn_gen_t *)vg;
+    if (g->offset_count < URN_GEN_MAX_OFFSETS) {
+        urn_gen_offset_t *o = &g->offset[g->offset_count++];
+        o->reader = r;
+        o->first = first_beat;
+        o->last = last_beat;
+        o->lsb = lsb;
+    }
+}
+
 void urn_gen_set_dead(void *vg, int r, int beat, int mode)
 {
     urn_gen_t *g = (urn_gen_t *)vg;
@@ -927,6 +939,12 @@ void urn_gen_step(void *vg)
                 v += g->sigma * g->noise_scale[r] * noise_next(g, r);
             }
             v += urn_gen_ta_value(g, r, (double)m);
+            for (int i = 0; i < g->offset_count; i++) {
+                const urn_gen_offset_t *o = &g->offset[i];
+                if (o->reader == r && g->beat >= o->first && g->beat <= o->last) {
+                    v += o->lsb;
+                }
+            }
             long q = lround(v);
             if (q > URN_GEN_ADC_MAX) {
                 q = URN_GEN_ADC_MAX;

@@ -18,6 +18,7 @@ extern "C" {
 #define URN_GEN_ADC_MAX      31
 #define URN_GEN_ADC_MIN      (-32)
 #define URN_GEN_MAX_TA       8
+#define URN_GEN_MAX_OFFSETS  32
 #define URN_GEN_MAX_SECTORS  256
 #define URN_GEN_FIR_TAPS     16
 #define URN_GEN_TARGET_TAPS  5
@@ -93,6 +94,9 @@ void    urn_gen_set_side_preamble(void *g, int r, double weight);
 double  urn_gen_side_phase(void *g, int sector);
 void    urn_gen_add_ta(void *g, int r, int beat, double amp_lsb,
                        double tau_beats);
+/* reader r: a DC offset of lsb added to every sample of beats first_beat to
+ * last_beat after the filter and the noise, before the ADC clips */
+void    urn_gen_add_offset(void *g, int r, int first_beat, int last_beat, double lsb);
 void    urn_gen_set_dead(void *g, int r, int beat, int mode);
 
 /* sector plan: appended after every bit already placed; a decoy pattern and

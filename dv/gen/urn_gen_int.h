@@ -40,6 +40,13 @@ typedef struct {
 } urn_gen_ta_t;
 
 typedef struct {
+    int       reader;
+    int       first;
+    int       last;
+    double    lsb;
+} urn_gen_offset_t;
+
+typedef struct {
     int64_t   bit[URN_GEN_SEC_END + 1];
     int64_t   slot_end;    /* first bit after the preamble */
     double    side_phase;  /* adjacent-track preamble behind the centre's, bits */
@@ -120,6 +127,8 @@ typedef struct {
     int               dead_mode[URN_GEN_READERS];
     int               ta_count;
     urn_gen_ta_t      ta[URN_GEN_MAX_TA];
+    int               offset_count;
+    urn_gen_offset_t  offset[URN_GEN_MAX_OFFSETS];
     urn_gen_ctf_t     ctf;
 
     /* every ADC sample since beat 0, per reader */

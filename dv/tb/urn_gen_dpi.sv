@@ -109,6 +109,13 @@ package urn_gen_dpi_pkg;
     input real    amp_lsb,
     input real    tau_beats
   );
+  import "DPI-C" function void urn_gen_add_offset(
+    input chandle g,
+    input int     r,
+    input int     first_beat,
+    input int     last_beat,
+    input real    lsb
+  );
   import "DPI-C" function void urn_gen_set_dead(
     input chandle g,
     input int     r,
@@ -189,6 +196,17 @@ package urn_gen_dpi_pkg;
     input chandle g,
     input longint k
   );
+  import "DPI-C" function real urn_gen_reader_instant(
+    input chandle g,
+    input int     r,
+    input longint k
+  );
+  import "DPI-C" function real urn_gen_clean(
+    input chandle g,
+    input int     r,
+    input real    m
+  );
+  import "DPI-C" function real urn_gen_filter_noise_rms(input chandle g);
 
   // ===========================================================================
   // Solver
