@@ -19,6 +19,8 @@ package urn_tests_lock_pkg;
   localparam int OneTap   = 8;     // centre of every tap window
   localparam int ProbeTa  = 17;    // readers with ta_o set at the front-end output
   localparam int TaSumOff = 1023;  // largest ta_sum_thr
+  localparam int TaOvlThr = 2;     // overload beats that start a TA
+  localparam int TaHang   = 4;     // beats a TA holds after the count falls back
 
   // ===========================================================================
   // Base: one-tap presets and erased spans
@@ -28,6 +30,12 @@ package urn_tests_lock_pkg;
     real target[5];
     int  one_tap_coef;
     int  decision_delay;
+
+    // TA entries and exits of each reader at the front-end output, and the
+    // beats on which the head drove it with overload, in generator beats
+    int  ta_rise[MaxReaders][$];
+    int  ta_fall[MaxReaders][$];
+    bit  clipped[MaxReaders][int];
 
     // A single tap fits a 1 + D target only on a step response, so the
     // channel has the erf transition.
@@ -53,10 +61,13 @@ package urn_tests_lock_pkg;
     // Zone entry with the gain target of the solver, a target of target_len
     // taps and every branch on tap 8 alone at one level. The level puts the
     // mean absolute output on that of the target for ADC samples at the
-    // solver's mean absolute level. The long runs of the erf channel carry a level that the
+    // solver's mean absolute level, or at level_abs when it is given (the
+    // mean absolute sample at the bit instants, for an output on the
+    // target's level). The long runs of the erf channel carry a level that the
     // beat-sum threshold would take for an asperity, so that threshold is set
     // out of reach and the overload count alone finds one.
-    function void program_one_tap(int zone, int preset_set, int target_len);
+    function void program_one_tap(int zone, int preset_set, int target_len,
+                                  real level_abs = 0.0);
       real mse, mean_abs;
       int  main_tap;
       urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
@@ -74,7 +85,8 @@ package urn_tests_lock_pkg;
         urn_prog_zone_field(zone, ZF_TARGET, j, int'($floor(main_tap * target[j] + 0.5)));
       end
       one_tap_coef = int'($floor(128.0 * main_tap * target_mean_abs(target_len) /
-                                 (fe_gain * num_readers * mean_abs) + 0.5));
+                                 (fe_gain * num_readers * (level_abs > 0.0 ? level_abs : mean_abs))
+                                 + 0.5));
       for (int r = 0; r < MaxReaders; r++) begin
         for (int t = 0; t < 16; t++) begin
           urn_prog_preset(preset_set, r, t, t == OneTap && r < num_readers ? one_tap_coef : 0);
@@ -90,6 +102,27 @@ package urn_tests_lock_pkg;
                          10.0 * $log10(mse)));
     endfunction
 
+    // Zone entry of program_one_tap whose front end finds a TA by the
+    // overload count alone: ovl_thr counted overload beats start it, and it
+    // ends hang beats after the count is back below the threshold.
+    function void program_ta_zone(int zone, int preset_set, int target_len, int ovl_thr,
+                                  int hang, real level_abs = 0.0);
+      program_one_tap(zone, preset_set, target_len, level_abs);
+      urn_prog_zone_field(zone, ZF_TA_OVL_THR, 0, ovl_thr);
+      urn_prog_zone_field(zone, ZF_TA_HANG, 0, hang);
+      urn_prog_zone_write(zone);
+    endfunction
+
+    // The solver's combiner for the zone's fixed target in place of the
+    // one-tap presets, and its decision delay
+    function void program_mmse_presets(int zone, int preset_set);
+      void'(urn_gen_solve_fixed(env.gen, 16, 6000, target[1], target[2]));
+      urn_prog_preset_from_solver(env.gen, preset_set, zone, fe_gain);
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(preset_set);
+      decision_delay = urn_gen_solve_centre(env.gen);
+    endfunction
+
     // the sector just added is judged on the zone's target and presets
     function void plan_one_tap();
       urn_plan_t p = plan[$];
@@ -97,6 +130,37 @@ package urn_tests_lock_pkg;
       p.centre = decision_delay;
       plan[$]  = p;
     endfunction
+
+    // Beats of the readers in the mask that clip, and those on which each
+    // enters and leaves TA. The front end shows the TA flag of a beat LAT_FE
+    // cycles after the head has driven the beat that follows it.
+    task watch_ta(int readers);
+      bit was[MaxReaders];
+      foreach (was[r]) begin
+        was[r] = 1'b0;
+      end
+      forever begin
+        longint ta;
+        @(env.tick);
+        ta = urn_model_probe(env.model, ProbeTa);
+        for (int r = 0; r < num_readers; r++) begin
+          bit now = ((ta >> r) & 1) != 0;
+          if (((readers >> r) & 1) == 0) begin
+            continue;
+          end
+          if (env.head.overload[r]) begin
+            clipped[r][int'(env.head.beat)] = 1'b1;
+          end
+          if (now && !was[r]) begin
+            ta_rise[r].push_back(int'(env.head.beat) - int'(LAT_FE));
+          end
+          if (was[r] && !now) begin
+            ta_fall[r].push_back(int'(env.head.beat) - int'(LAT_FE));
+          end
+          was[r] = now;
+        end
+      end
+    endtask
   endclass
 
   // ===========================================================================
@@ -112,37 +176,11 @@ package urn_tests_lock_pkg;
     localparam int  TaLead   = 4;
     localparam real TaTau    = 16.0;
 
-    int ta_rise[$];
-    int ta_fall[$];
-    bit clipped[int];
-
     function new(urn_env env);
       super.new(env);
       data_len = 2048;
       covers.push_back("erased_beat");
     endfunction
-
-    // Beats of the asperity reader that clip, and those on which it enters
-    // and leaves TA. The front end shows the TA flag of a beat LAT_FE cycles
-    // after the head has driven the beat that follows it.
-    task watch_ta();
-      bit was = 1'b0;
-      forever begin
-        bit now;
-        @(env.tick);
-        if (env.head.overload[TaReader]) begin
-          clipped[int'(env.head.beat)] = 1'b1;
-        end
-        now = ((urn_model_probe(env.model, ProbeTa) >> TaReader) & 1) != 0;
-        if (now && !was) begin
-          ta_rise.push_back(int'(env.head.beat) - int'(LAT_FE));
-        end
-        if (was && !now) begin
-          ta_fall.push_back(int'(env.head.beat) - int'(LAT_FE));
-        end
-        was = now;
-      end
-    endtask
 
     virtual task run();
       int          s[$];
@@ -153,17 +191,14 @@ package urn_tests_lock_pkg;
       // +URN_TA_AMP changes the bump for a diagnosis
       void'($value$plusargs("URN_TA_AMP=%f", ta_amp));
       fork
-        watch_ta();
+        watch_ta(1 << TaReader);
       join_none
       bring_up(901, 0);
 
       // 1 + D target, clean readers on one tap each
       target = '{1.0, 1.0, 0.0, 0.0, 0.0};
       make_channel(902);
-      program_one_tap(1, 1, 2);
-      urn_prog_zone_field(1, ZF_TA_OVL_THR, 0, 2);
-      urn_prog_zone_field(1, ZF_TA_HANG, 0, 4);
-      urn_prog_zone_write(1);
+      program_ta_zone(1, 1, 2, TaOvlThr, TaHang);
       enter_zone(1);
       clear_sticky();
 
@@ -180,14 +215,16 @@ package urn_tests_lock_pkg;
       drain();
 
       // the asperity must hold the reader in TA over the whole mark
-      if (ta_rise.size() != Sectors || ta_fall.size() != Sectors) begin
+      if (ta_rise[TaReader].size() != Sectors || ta_fall[TaReader].size() != Sectors) begin
         log.error($sformatf("reader %0d entered TA %0d times and left it %0d times in %0d sectors",
-                            TaReader, ta_rise.size(), ta_fall.size(), Sectors), 1'b1);
+                            TaReader, ta_rise[TaReader].size(), ta_fall[TaReader].size(), Sectors),
+                  1'b1);
       end
-      for (int i = 0; i < Sectors && i < ta_rise.size() && i < ta_fall.size(); i++) begin
+      for (int i = 0; i < Sectors && i < ta_rise[TaReader].size() && i < ta_fall[TaReader].size();
+           i++) begin
         int clip_first = -1, clip_last = -1, gaps = 0;
-        for (int b = mark_first[i] - 2 * TaLead; b < ta_fall[i]; b++) begin
-          if (clipped.exists(b)) begin
+        for (int b = mark_first[i] - 2 * TaLead; b < ta_fall[TaReader][i]; b++) begin
+          if (clipped[TaReader].exists(b)) begin
             clip_first = clip_first < 0 ? b : clip_first;
             clip_last  = b;
           end else if (b >= mark_first[i] - TaLead && b <= mark_last[i]) begin
@@ -195,15 +232,16 @@ package urn_tests_lock_pkg;
           end
         end
         notes.push_back($sformatf("sector %0d: reader %0d clips on beats %0d to %0d, in TA on beats %0d to %0d, mark on beats %0d to %0d",
-                                  i, TaReader, clip_first, clip_last, ta_rise[i], ta_fall[i] - 1,
-                                  mark_first[i], mark_last[i]));
+                                  i, TaReader, clip_first, clip_last, ta_rise[TaReader][i],
+                                  ta_fall[TaReader][i] - 1, mark_first[i], mark_last[i]));
         if (gaps != 0) begin
           log.error($sformatf("sector %0d: %0d beats without overload between beats %0d and %0d",
                               i, gaps, mark_first[i] - TaLead, mark_last[i]), 1'b1);
         end
-        if (ta_rise[i] > mark_first[i] || ta_fall[i] <= mark_last[i]) begin
+        if (ta_rise[TaReader][i] > mark_first[i] || ta_fall[TaReader][i] <= mark_last[i]) begin
           log.error($sformatf("sector %0d: TA on beats %0d to %0d does not cover the mark on beats %0d to %0d",
-                              i, ta_rise[i], ta_fall[i] - 1, mark_first[i], mark_last[i]), 1'b1);
+                              i, ta_rise[TaReader][i], ta_fall[TaReader][i] - 1, mark_first[i],
+                              mark_last[i]), 1'b1);
         end
       end
 
@@ -301,11 +339,7 @@ package urn_tests_lock_pkg;
       // +URN_MMSE_PRESETS starts from the solver's combiner for the zone's
       // target instead, for a diagnosis
       if ($test$plusargs("URN_MMSE_PRESETS")) begin
-        void'(urn_gen_solve_fixed(env.gen, 16, 6000, target[1], target[2]));
-        urn_prog_preset_from_solver(env.gen, 1, 1, fe_gain);
-        urn_prog_zone_write(1);
-        urn_prog_preset_write(1);
-        decision_delay = urn_gen_solve_centre(env.gen);
+        program_mmse_presets(1, 1);
       end
       urn_prog_ctrl(1, FREEZE_TARGET, 8);
       enter_zone(1);

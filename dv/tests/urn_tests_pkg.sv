@@ -304,16 +304,17 @@ package urn_tests_pkg;
       outcome_data.push_back(expect_count);
     endfunction
 
-    // a sector whose read gate rises gap_beats after the previous one fell
+    // a sector whose read gate rises gap_beats after the previous one fell,
+    // its bits moved on by extra_bits to place them elsewhere in their beats
     function int add_sector_after(int gap_beats, int data_bits, urn_outcome_e result,
-                                  int expect_count = -1);
+                                  int expect_count = -1, int extra_bits = 0);
       int prev = gen_sector[$];
       int fall = urn_gen_sector_beat(env.gen, prev, SEC_FALL);
       longint end_bit = urn_gen_sector_bit(env.gen, prev, SEC_END);
       longint want = longint'($ceil(
           (8.0 * (fall + gap_beats) - urn_gen_instant(env.gen, 0)) * ratio()
       ));
-      int gap = int'(want - end_bit) - lead_bits;
+      int gap = int'(want - end_bit) - lead_bits + extra_bits;
       void'(urn_gen_add_gap(env.gen, gap > 0 ? gap : 0));
       return add_sector(data_bits, result, expect_count);
     endfunction
