@@ -15,5 +15,6 @@ ${URN_ROOT}/dv/tests/urn_tests_ref_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_qual_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_gain_pkg.sv
 ${URN_ROOT}/dv/tests/urn_tests_lock_pkg.sv
+${URN_ROOT}/dv/tests/urn_tests_era_pkg.sv
 ${URN_ROOT}/dv/tb/tb_top.sv
 ${URN_ROOT}/dv/gls/urn_gls_check.sv

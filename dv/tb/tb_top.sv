@@ -17,6 +17,7 @@ module tb_top;
   import urn_tests_qual_pkg::*;
   import urn_tests_gain_pkg::*;
   import urn_tests_lock_pkg::*;
+  import urn_tests_era_pkg::*;
 
 `ifdef URN_TDMR2
   localparam int NumReaders = 2;
@@ -239,6 +240,9 @@ module tb_top;
     end
     if (test == null) begin
       test = urn_lock_test_create(name, env);
+    end
+    if (test == null) begin
+      test = urn_era_test_create(name, env);
     end
     if (test == null) begin
       $display("FAIL %s: no such test", name);

@@ -17,6 +17,9 @@ TOP_TESTS     += freezeloss freezemask twoloss restorelevel
 # lock, erased-lane level and weak reader
 TOP_TESTS     += tatwo weakrdr slipflag
 
+# erased lanes where an erasure ends
+TOP_TESTS     += taend
+
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
