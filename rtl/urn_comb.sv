@@ -178,6 +178,17 @@ module urn_comb
     saturates = (value > CombMax) || (value < CombMin);
   endfunction
 
+  // taps t up to the last tap of a contiguous window, which is how far back
+  // the branch reaches
+  function automatic tap_mask_t tap_reach(input tap_mask_t window);
+    logic later;
+    later = 1'b0;
+    for (int i = FIR_TAPS - 1; i >= 0; i--) begin
+      later        = later | window[i];
+      tap_reach[i] = later;
+    end
+  endfunction
+
   // ===========================================================================
   // Sector window
   // ===========================================================================
@@ -203,30 +214,39 @@ module urn_comb
   // History and sample sequence
   // ===========================================================================
 
-  // seq[0] is the oldest history sample, seq[HIST_LEN + k] is lane k
+  // seq[0] is the oldest history sample, seq[HIST_LEN + k] is lane k, and
+  // every sample has its erasure flag beside it in seq_erase
   interp_sample_t [NUM_READERS-1:0][HIST_LEN-1:0] hist_q;
   interp_sample_t [NUM_READERS-1:0][HIST_LEN-1:0] hist_d;
   interp_sample_t [NUM_READERS-1:0][ SEQ_LEN-1:0] seq;
+  logic           [NUM_READERS-1:0][HIST_LEN-1:0] hist_erase_q;
+  logic           [NUM_READERS-1:0][HIST_LEN-1:0] hist_erase_d;
+  logic           [NUM_READERS-1:0][ SEQ_LEN-1:0] seq_erase;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned i = 0; i < HIST_LEN; i++) begin
-        seq[r][i] = hist_q[r][HIST_LEN-1-i];
+        seq[r][i]       = hist_q[r][HIST_LEN-1-i];
+        seq_erase[r][i] = hist_erase_q[r][HIST_LEN-1-i];
       end
       for (int unsigned k = 0; k < LANES; k++) begin
-        seq[r][HIST_LEN+k] = sample_i[r][k];
+        seq[r][HIST_LEN+k]       = sample_i[r][k];
+        seq_erase[r][HIST_LEN+k] = erase_i[r];
       end
     end
   end
 
   // newest history entry is the last valid lane, and a sector starts empty
+  // and not erased
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned i = 0; i < HIST_LEN; i++) begin
-        hist_d[r][i] = '0;
+        hist_d[r][i]       = '0;
+        hist_erase_d[r][i] = 1'b0;
         for (int unsigned n = 0; n <= LANES; n++) begin
           if ((ctl_i.n == cnt_t'(n)) && !(ctl_i.mark.sos && (HIST_LEN - 1 + n - i < HIST_LEN))) begin
-            hist_d[r][i] = seq[r][HIST_LEN-1+n-i];
+            hist_d[r][i]       = seq[r][HIST_LEN-1+n-i];
+            hist_erase_d[r][i] = seq_erase[r][HIST_LEN-1+n-i];
           end
         end
       end
@@ -235,9 +255,11 @@ module urn_comb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q <= '0;
+      hist_q       <= '0;
+      hist_erase_q <= '0;
     end else begin
-      hist_q <= hist_d;
+      hist_q       <= hist_d;
+      hist_erase_q <= hist_erase_d;
     end
   end
 
@@ -247,16 +269,19 @@ module urn_comb
 
   // Each product is registered as two words from the Booth rows of its sample,
   // with no carry-propagate add, so that no stage holds a full multiplier.
-  product_t      [NUM_READERS-1:0][  LANES-1:0][FIR_TAPS-1:0] prod_q;
-  digits_t       [NUM_READERS-1:0][SEQ_LEN-1:0]               seq_digits;
-  tap_mask_t     [NUM_READERS-1:0][  LANES-1:0]               term_en_d;
-  urn_baud_ctl_t                                              ctl_s1_q;
-  logic          [NUM_READERS-1:0]                            contrib;
-  count_t                                                     live_count;
-  count_t                                                     clean_count;
-  weight_t                                                    weight_d;
-  weight_t                                                    weight_s1_q;
-  logic                                                       erase_s1_q;
+  product_t      [NUM_READERS-1:0][      LANES-1:0][FIR_TAPS-1:0] prod_q;
+  digits_t       [NUM_READERS-1:0][    SEQ_LEN-1:0]               seq_digits;
+  tap_mask_t     [NUM_READERS-1:0][      LANES-1:0]               term_en_d;
+  urn_baud_ctl_t                                                  ctl_s1_q;
+  tap_mask_t     [NUM_READERS-1:0]                                reach;
+  logic          [      LANES-1:0][NUM_READERS-1:0]               spoilt;
+  logic          [      LANES-1:0][NUM_READERS-1:0]               contrib;
+  count_t                                                         live_count;
+  count_t        [      LANES-1:0]                                clean_count;
+  weight_t       [      LANES-1:0]                                weight_d;
+  weight_t       [      LANES-1:0]                                weight_s1_q;
+  logic          [      LANES-1:0]                                erase_d;
+  logic          [      LANES-1:0]                                erase_s1_q;
 
   // tap window and empty history of a first beat
   always_comb begin
@@ -290,24 +315,47 @@ module urn_comb
     end
   end
 
-  // scale of the contributing branches
+  // Lane k of a branch is spoilt when any sample its taps reach, x[k - L] to
+  // x[k] with L the last tap of the window, is erased. The lanes of the beat
+  // carry erase_i, and the history of a first beat is not erased. The window
+  // is the registered one, because the history of a first beat is not used.
   always_comb begin
-    contrib     = mask_i & ~erase_i;
-    live_count  = '0;
-    clean_count = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      live_count  = live_count + count_t'(mask_i[r]);
-      clean_count = clean_count + count_t'(contrib[r]);
+      reach[r] = tap_reach(tap_en_q[r]);
+      for (int unsigned k = 0; k < LANES; k++) begin
+        spoilt[k][r] = erase_i[r];
+        for (int unsigned t = k + 1; t < FIR_TAPS; t++) begin
+          spoilt[k][r] = spoilt[k][r]
+                       | (reach[r][t] && !ctl_i.mark.sos && seq_erase[r][HIST_LEN+k-t]);
+        end
+      end
+    end
+  end
+
+  // scale of the contributing branches, lane by lane
+  always_comb begin
+    live_count = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      live_count = live_count + count_t'(mask_i[r]);
     end
 
-    weight_d = '{first_x1: '0, first_x2: contrib, second_x2: '0, second_x4: '0};
-    if ((clean_count == count_t'(1)) && (live_count > count_t'(1))) begin
-      weight_d.first_x2  = (live_count == count_t'(3)) ? contrib : '0;
-      weight_d.second_x4 = contrib;
-    end else if ((clean_count == count_t'(2)) && (live_count == count_t'(3))) begin
-      weight_d.first_x1  = contrib;
-      weight_d.first_x2  = '0;
-      weight_d.second_x2 = contrib;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      contrib[k]     = mask_i & ~spoilt[k];
+      erase_d[k]     = |(mask_i & spoilt[k]);
+      clean_count[k] = '0;
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        clean_count[k] = clean_count[k] + count_t'(contrib[k][r]);
+      end
+
+      weight_d[k] = '{first_x1: '0, first_x2: contrib[k], second_x2: '0, second_x4: '0};
+      if ((clean_count[k] == count_t'(1)) && (live_count > count_t'(1))) begin
+        weight_d[k].first_x2  = (live_count == count_t'(3)) ? contrib[k] : '0;
+        weight_d[k].second_x4 = contrib[k];
+      end else if ((clean_count[k] == count_t'(2)) && (live_count == count_t'(3))) begin
+        weight_d[k].first_x1  = contrib[k];
+        weight_d[k].first_x2  = '0;
+        weight_d[k].second_x2 = contrib[k];
+      end
     end
   end
 
@@ -315,11 +363,11 @@ module urn_comb
     if (!rst_ni) begin
       ctl_s1_q    <= '0;
       weight_s1_q <= '0;
-      erase_s1_q  <= 1'b0;
+      erase_s1_q  <= '0;
     end else begin
       ctl_s1_q    <= ctl_i;
       weight_s1_q <= weight_d;
-      erase_s1_q  <= |(mask_i & erase_i);
+      erase_s1_q  <= erase_d;
     end
   end
 
@@ -333,8 +381,8 @@ module urn_comb
   redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_q;
   redundant_t    [  TREE_LEVELS:0][FIR_TAPS-1:0] node;
   urn_baud_ctl_t                                 ctl_s2_q;
-  weight_t                                       weight_s2_q;
-  logic                                          erase_s2_q;
+  weight_t       [      LANES-1:0]               weight_s2_q;
+  logic          [      LANES-1:0]               erase_s2_q;
 
   // The two words of a product start as one redundant pair, and pairs are
   // merged by 4:2 compressors. The biases of the 16 products leave with one
@@ -366,7 +414,7 @@ module urn_comb
     if (!rst_ni) begin
       ctl_s2_q    <= '0;
       weight_s2_q <= '0;
-      erase_s2_q  <= 1'b0;
+      erase_s2_q  <= '0;
     end else begin
       ctl_s2_q    <= ctl_s1_q;
       weight_s2_q <= weight_s1_q;
@@ -395,13 +443,14 @@ module urn_comb
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        operand[k][4*r] = pick(sum_q[r][k].sum, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
+        operand[k][4*r] =
+          pick(sum_q[r][k].sum, weight_s2_q[k].first_x1[r], weight_s2_q[k].first_x2[r]);
         operand[k][4*r+1] =
-          pick(sum_q[r][k].carry, weight_s2_q.first_x1[r], weight_s2_q.first_x2[r]);
+          pick(sum_q[r][k].carry, weight_s2_q[k].first_x1[r], weight_s2_q[k].first_x2[r]);
         operand[k][4*r+2] =
-          pick(sum_q[r][k].sum <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
+          pick(sum_q[r][k].sum <<< 1, weight_s2_q[k].second_x2[r], weight_s2_q[k].second_x4[r]);
         operand[k][4*r+3] =
-          pick(sum_q[r][k].carry <<< 1, weight_s2_q.second_x2[r], weight_s2_q.second_x4[r]);
+          pick(sum_q[r][k].carry <<< 1, weight_s2_q[k].second_x2[r], weight_s2_q[k].second_x4[r]);
       end
       operand[k][OPERANDS-1] = RoundBit <<< 1;
     end
@@ -429,8 +478,8 @@ module urn_comb
       rounded[k]    = total[k] >>> (COEF_FRAC_W + 1);
       if (lane_valid[k]) begin
         comb_d.sample[k] = round_sat(rounded[k]);
-        comb_d.erase[k]  = erase_s2_q;
-        empty_d[k]       = erase_s2_q && (weight_s2_q == '0);
+        comb_d.erase[k]  = erase_s2_q[k];
+        empty_d[k]       = erase_s2_q[k] && (weight_s2_q[k] == '0);
         sat_d            = sat_d | saturates(rounded[k]);
       end
     end
@@ -464,6 +513,13 @@ module urn_comb
     end
   endfunction
 
+  // lanes whose branches are scaled up, which only an erased lane may be
+  function automatic logic [LANES-1:0] scaled_lanes(input weight_t [LANES-1:0] weight);
+    for (int unsigned k = 0; k < LANES; k++) begin
+      scaled_lanes[k] = (weight[k].first_x1 | weight[k].second_x2 | weight[k].second_x4) != '0;
+    end
+  endfunction
+
   `URN_ASSERT(n_in_range_a, ctl_i.n <= cnt_t'(LANES))
   `URN_ASSERT_KNOWN(ctl_known_a, comb_o.ctl)
   `URN_ASSERT_IMPLY(ctl_latency_a, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni, 3),
@@ -473,8 +529,6 @@ module urn_comb
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
   `URN_STATIC_ASSERT(readers_scaled_a, NUM_READERS <= 3)
-  `URN_ASSERT_IMPLY(scale_needs_erase_a,
-                    (weight_s2_q.first_x1 | weight_s2_q.second_x2 | weight_s2_q.second_x4) != '0,
-                    erase_s2_q)
+  `URN_ASSERT(scale_needs_erase_a, (scaled_lanes(weight_s2_q) & ~erase_s2_q) == '0)
 
 endmodule

@@ -13,13 +13,17 @@
 #define COEF_FRAC 9
 
 static int64_t history[READERS][HIST_MAX];
+static int     erased[READERS][HIST_MAX];  /* erasure flag of every history sample */
 static int     count[READERS];
 static int     active[READERS][TAPS];
+static int     last_tap[READERS];          /* L_r, the last tap of the window */
 static int     sample_in[READERS][LANES];
 static int     coef_in[READERS][TAPS];
 static int     out_comb[LANES];
-static int     out_erase;
-static int     out_empty;
+static int     out_erase[LANES];
+static int     out_empty[LANES];
+static int     out_scale[LANES];           /* 0, or 1 to 3 for the scaled rows */
+static int     out_tail[LANES];            /* spoilt by the history alone */
 static int     out_sat;
 
 static int64_t floor_shift(int64_t value, int shift)
@@ -50,6 +54,7 @@ void comb_model_reset(void)
 {
     memset(count, 0, sizeof(count));
     memset(active, 0, sizeof(active));
+    memset(last_tap, 0, sizeof(last_tap));
 }
 
 void comb_model_set_sample(int reader, int lane, int value)
@@ -74,56 +79,70 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
             for (int t = 0; t < TAPS; t++) {
                 active[r][t] = (t >= first) && (t < first + len);
             }
+            last_tap[r] = first + len - 1;
             count[r] = 0;
         }
     }
 
-    out_sat = 0;
-    out_erase = 0;
-    out_empty = 1;
     int masked = 0;
-    int clean = 0;
     for (int r = 0; r < READERS; r++) {
-        if (((mask >> r) & 1) && ((erase >> r) & 1)) {
-            out_erase = 1;
-        }
-        if (((mask >> r) & 1) && !((erase >> r) & 1)) {
-            out_empty = 0;
-            clean++;
-        }
         masked += (mask >> r) & 1;
     }
-    out_empty &= out_erase;
 
-    /* an erased lane with clean readers is scaled up to the level of all */
-    int64_t scale = 1;
-    int shift = COEF_FRAC;
-    if (clean == 1 && masked > 1) {
-        scale = masked;
-    } else if (clean == 2 && masked == 3) {
-        scale = 3;
-        shift = COEF_FRAC + 1;
-    }
-
+    out_sat = 0;
     for (int k = 0; k < LANES; k++) {
         out_comb[k] = 0;
+        out_erase[k] = 0;
+        out_empty[k] = 0;
+        out_scale[k] = 0;
+        out_tail[k] = 0;
     }
 
     for (int k = 0; k < n; k++) {
         int64_t total = 0;
+        int clean = 0;
         for (int r = 0; r < READERS; r++) {
             int64_t sum = 0;
+            int live = (mask >> r) & 1;
             int idx = count[r] + k;  /* index of this lane's sample in the sector */
             history[r][idx % HIST_MAX] = sample_in[r][k];
+            erased[r][idx % HIST_MAX] = (erase >> r) & 1;
             for (int t = 0; t < TAPS; t++) {
                 int j = idx - t;
                 if (active[r][t] && j >= 0) {
                     sum += (int64_t)coef_in[r][t] * history[r][j % HIST_MAX];
                 }
             }
-            if (((mask >> r) & 1) && !((erase >> r) & 1)) {
-                total += sum;
+            /* spoilt when any of x[idx - L] to x[idx] of the sector is erased */
+            int spoilt = 0;
+            for (int j = idx - last_tap[r]; j <= idx; j++) {
+                if (j >= 0 && erased[r][j % HIST_MAX]) {
+                    spoilt = 1;
+                }
             }
+            if (live && spoilt) {
+                out_erase[k] = 1;
+                if (!((erase >> r) & 1)) {
+                    out_tail[k] = 1;
+                }
+            }
+            if (live && !spoilt) {
+                total += sum;
+                clean++;
+            }
+        }
+        out_empty[k] = out_erase[k] && clean == 0;
+
+        /* an erased lane with clean readers is scaled up to the level of all */
+        int64_t scale = 1;
+        int shift = COEF_FRAC;
+        if (clean == 1 && masked > 1) {
+            scale = masked;
+            out_scale[k] = masked - 1;
+        } else if (clean == 2 && masked == 3) {
+            scale = 3;
+            shift = COEF_FRAC + 1;
+            out_scale[k] = 3;
         }
         out_comb[k] = round_sat12(scale * total, shift, &out_sat);
     }
@@ -133,6 +152,8 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
 }
 
 int comb_model_comb(int lane) { return out_comb[lane]; }
-int comb_model_erase(void) { return out_erase; }
-int comb_model_empty(void) { return out_empty; }
+int comb_model_erase(int lane) { return out_erase[lane]; }
+int comb_model_empty(int lane) { return out_empty[lane]; }
+int comb_model_scale(int lane) { return out_scale[lane]; }
+int comb_model_tail(int lane) { return out_tail[lane]; }
 int comb_model_sat(void) { return out_sat; }

@@ -33,8 +33,10 @@ module tb_comb;
     input int erase
   );
   import "DPI-C" function int comb_model_comb(input int lane);
-  import "DPI-C" function int comb_model_erase();
-  import "DPI-C" function int comb_model_empty();
+  import "DPI-C" function int comb_model_erase(input int lane);
+  import "DPI-C" function int comb_model_empty(input int lane);
+  import "DPI-C" function int comb_model_scale(input int lane);
+  import "DPI-C" function int comb_model_tail(input int lane);
   import "DPI-C" function int comb_model_sat();
 
   localparam int unsigned Readers = 3;
@@ -104,8 +106,8 @@ module tb_comb;
   typedef struct {
     urn_baud_ctl_t ctl;
     int            comb[LANES];
-    logic          erase;
-    logic          empty;
+    logic          erase[LANES];
+    logic          empty[LANES];
     logic          sat;
     logic          last_masked;  // the last reader adds nothing, so two readers give the same sum
   } expect_t;
@@ -116,7 +118,10 @@ module tb_comb;
   int      sat_beats;
   int      erase_beats;
   int      empty_beats;
-  int      scaled_beats     [3];
+  int      scaled_lanes     [3];
+  int      tail_lanes       [17];  // lanes spoilt by the history alone, by the widest window
+  int      mixed_beats;           // beats with erased and clean lanes
+  int      sos_after_erase;       // first beats whose previous beat was erased
   int      sectors;
   int      checked2;
 
@@ -134,8 +139,8 @@ module tb_comb;
     for (int k = 0; k < LANES; k++) begin
       logic lane_erase;
       logic lane_empty;
-      lane_erase = (k < int'(e.ctl.n)) ? e.erase : 1'b0;
-      lane_empty = (k < int'(e.ctl.n)) ? e.empty : 1'b0;
+      lane_erase = (k < int'(e.ctl.n)) ? e.erase[k] : 1'b0;
+      lane_empty = (k < int'(e.ctl.n)) ? e.empty[k] : 1'b0;
       if (int'(comb.sample[k]) != e.comb[k] || comb.erase[k] !== lane_erase ||
           empty[k] !== lane_empty) begin
         errors++;
@@ -154,8 +159,8 @@ module tb_comb;
       for (int k = 0; k < LANES; k++) begin
         logic lane_erase;
         logic lane_empty;
-        lane_erase = (k < int'(e.ctl.n)) ? e.erase : 1'b0;
-        lane_empty = (k < int'(e.ctl.n)) ? e.empty : 1'b0;
+        lane_erase = (k < int'(e.ctl.n)) ? e.erase[k] : 1'b0;
+        lane_empty = (k < int'(e.ctl.n)) ? e.empty[k] : 1'b0;
         if (int'(comb2.sample[k]) != e.comb[k] || comb2.erase[k] !== lane_erase ||
             empty2[k] !== lane_empty) begin
           errors++;
@@ -170,8 +175,8 @@ module tb_comb;
     end
     checked++;
     if (e.sat) sat_beats++;
-    if (e.erase && e.ctl.n != 0) erase_beats++;
-    if (e.empty && e.ctl.n != 0) empty_beats++;
+    if (e.ctl.n != 0 && e.erase[0]) erase_beats++;
+    if (e.ctl.n != 0 && e.empty[0]) empty_beats++;
   endtask
 
   function automatic int rand_range(input int low, input int high);
@@ -186,6 +191,9 @@ module tb_comb;
   logic [TAPCNT_W-1:0] taps              [Readers];
   int                  big;
   int                  first_after_reset;
+  int                  burst             [Readers];  // erased beats left in a reader's burst
+  logic [ Readers-1:0] erase_prev;
+  int                  widest;
 
   initial begin
     errors            = 0;
@@ -194,7 +202,12 @@ module tb_comb;
     sat_beats         = 0;
     erase_beats       = 0;
     empty_beats       = 0;
-    scaled_beats      = '{0, 0, 0};
+    scaled_lanes      = '{0, 0, 0};
+    tail_lanes        = '{default: 0};
+    mixed_beats       = 0;
+    sos_after_erase   = 0;
+    burst             = '{0, 0, 0};
+    erase_prev        = '0;
     sectors           = 0;
     first_after_reset = 0;
     cfg               = '0;
@@ -278,22 +291,48 @@ module tb_comb;
       end
 
       if ($urandom_range(0, 15) == 0) mask = 3'($urandom_range(0, 7));
-      erase = ($urandom_range(0, 7) == 0) ? 3'($urandom_range(0, 7)) : '0;
 
-      // scaled cases: one of two, one of three, two of three
-      if ($countones(mask & ~erase) == 1 && $countones(mask) == 2) scaled_beats[0]++;
-      if ($countones(mask & ~erase) == 1 && $countones(mask) == 3) scaled_beats[1]++;
-      if ($countones(mask & ~erase) == 2 && $countones(mask) == 3) scaled_beats[2]++;
+      // Erasures come as single beats on random readers and as bursts of one
+      // to eight beats per reader, so that they end while the erased samples
+      // are still inside the taps' reach of the following lanes.
+      erase = ($urandom_range(0, 15) == 0) ? 3'($urandom_range(0, 7)) : '0;
+      for (int r = 0; r < Readers; r++) begin
+        if (burst[r] == 0 && $urandom_range(0, 23) == 0) begin
+          burst[r] = ($urandom_range(0, 3) == 0) ? rand_range(1, 8) : rand_range(1, 3);
+        end
+        if (burst[r] > 0) begin
+          erase[r] = 1'b1;
+          burst[r]--;
+        end
+      end
+      if (ctl.mark.sos && erase_prev != '0) sos_after_erase++;
+      erase_prev = erase;
 
       comb_model_step(int'(ctl.mark.sos), int'(ctl.n), int'(taps[0]), int'(taps[1]), int'(taps[2]),
                       int'(mask), int'(erase));
-      expected[beat].ctl   = ctl;
-      expected[beat].erase = logic'(comb_model_erase());
-      expected[beat].empty = logic'(comb_model_empty());
-      expected[beat].sat   = logic'(comb_model_sat());
+      expected[beat].ctl         = ctl;
+      expected[beat].sat         = logic'(comb_model_sat());
       expected[beat].last_masked = !mask[Readers-1];
+      widest                     = 0;
+      for (int r = 0; r < Readers; r++) begin
+        if (mask[r] && int'(taps[r]) > widest) widest = int'(taps[r]);
+      end
+      widest = (widest < 8) ? 8 : ((widest > 16) ? 16 : widest);
       for (int k = 0; k < LANES; k++) begin
-        expected[beat].comb[k] = comb_model_comb(k);
+        expected[beat].comb[k]  = comb_model_comb(k);
+        expected[beat].erase[k] = logic'(comb_model_erase(k));
+        expected[beat].empty[k] = logic'(comb_model_empty(k));
+        if (k < int'(ctl.n)) begin
+          // scaled cases: one of two, one of three, two of three
+          if (comb_model_scale(k) != 0) scaled_lanes[comb_model_scale(k)-1]++;
+          if (comb_model_tail(k) != 0) tail_lanes[widest]++;
+        end
+      end
+      for (int k = 1; k < int'(ctl.n); k++) begin
+        if (expected[beat].erase[k] != expected[beat].erase[0]) begin
+          mixed_beats++;
+          break;
+        end
       end
     end
 
@@ -303,16 +342,22 @@ module tb_comb;
 
     if (errors == 0 && sat_beats > 0 && erase_beats > 0 && empty_beats > 0 &&
         empty_beats < erase_beats && checked > Beats - 10
-        && checked2 > Beats / 4 && scaled_beats[0] > 0 && scaled_beats[1] > 0
-        && scaled_beats[2] > 0) begin
+        && checked2 > Beats / 4 && scaled_lanes[0] > 0 && scaled_lanes[1] > 0
+        && scaled_lanes[2] > 0 && mixed_beats > 0 && sos_after_erase > 0
+        && tail_lanes[8] > 0 && tail_lanes[12] > 0 && tail_lanes[16] > 0) begin
       $display(
           "PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased, %0d empty, %0d sums of the two-reader build",
           checked, sectors, sat_beats, erase_beats, empty_beats, checked2);
-      $display("PASS tb_comb: scaled beats %0d one of two, %0d one of three, %0d two of three",
-               scaled_beats[0], scaled_beats[1], scaled_beats[2]);
+      $display("PASS tb_comb: scaled lanes %0d one of two, %0d one of three, %0d two of three",
+               scaled_lanes[0], scaled_lanes[1], scaled_lanes[2]);
+      $display(
+          "PASS tb_comb: %0d beats with erased and clean lanes, %0d lanes erased by the history alone (%0d with 8 taps, %0d with 16 at most), %0d sector starts after an erased beat",
+          mixed_beats, tail_lanes.sum(), tail_lanes[8], tail_lanes[16], sos_after_erase);
     end else begin
       $display("FAIL tb_comb: %0d errors in %0d beats, %0d saturated, %0d erased, %0d empty",
                errors, checked, sat_beats, erase_beats, empty_beats);
+      $display("FAIL tb_comb: %0d mixed beats, %0d history lanes, %0d sos after erasure",
+               mixed_beats, tail_lanes.sum(), sos_after_erase);
       $error("combiner mismatch");
     end
     $finish;
