@@ -11,7 +11,7 @@ and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
 failing mixed and align tests rather than from a review, and row C6, the
-NO_LOAD event, from the known-issues list. Rows D1 to D10 came from a list of
+NO_LOAD event, from the known-issues list. Rows D1 to D15 came from lists of
 defects found in runs after those reviews, not from a review. The table keeps
 each finding with its severity, the fix or the reason for none, and the test
 or run that covers it. For the C rows the last column says which of those were
@@ -565,3 +565,60 @@ known-issues list names every one that fails.
        ``urn_align_track``, ``urn_adapt``, ``urn_comb``, ``urn_regs`` and
        ``urn_timing``. ``make lint`` passes, and without the waiver lint
        reports one SYNCASYNCNET, on the synchronizer's register.
+   * - D11
+     - After an erasure ended at 40%, the first lanes carried the returning
+       reader's branch without its main tap and unflagged (-19 and -20 where
+       the written bits give -40 on ``urn_tdmr2``). The erase flag covered
+       only the interpolator window, while the branch taps reach 15 samples
+       back into the zeroed samples.
+     - Serious
+     - Each branch keeps an erasure flag beside every history sample, and a
+       lane is spoilt while the taps of its active window reach a flagged
+       sample. The contributing set and the scale are formed lane by lane
+       (sections 7.3 and 7.4).
+     - ``test-top-taend`` on both builds (passes, and fails on the sources
+       before the fix), ``test-unit-comb``, layout and equivalence of
+       ``urn_comb``. ``lonereturn`` and ``lockedge`` on ``urn_tdmr3`` lose two
+       sectors each since the fix (listed). The offset tracker's lags reach
+       further than the flag with fewer than 15 taps, which is listed and
+       not mended.
+   * - D12
+     - A reader dropped from the zone entry at a sector start was still
+       compared with its old figure in that sector, which raised PERIOD_HELD
+       and PHASE_UNQUAL with clean live readers.
+     - Serious
+     - The tracker gives the thresholds and the pairwise 7/8 and 15/16
+       relations apart, and the estimator combines them on cycle 0 over the
+       readers whose mask is high on that cycle (sections 6.6.1 and 6.10.9).
+     - ``test-top-entrydrop`` on both builds (no flag after any drop, and
+       flags on the sources before the fix; its data fail on the noisy
+       channel, listed), ``test-unit-track``, ``test-unit-timing``, layout
+       and equivalence of ``urn_align`` and ``urn_align_track``.
+   * - D13
+     - A weak reader at about 1 dB SIR from equal one-tap presets stayed far
+       above the MMSE after 16,000 bits.
+     - Moderate
+     - None in the RTL. An instrumented model found no constraint, clamp,
+       step limit or excluded lane holding the branch. At step shifts of 4
+       the gap is 2.4 to 2.7 dB (``urn_tdmr3``) and 0.4 to 1.1 dB
+       (``urn_tdmr2``) over seeds 1 to 5, and at shifts of 9 and 12 the
+       slow modes of the LMS take hundreds of thousands of bits.
+     - ``test-top-weakstep`` on both builds (the zone at shifts of 4 passes,
+       the zone at 9 and 12 fails, listed) and ``weakrdr`` (listed).
+   * - D14
+     - An adjacent-track preamble of 0.3 on the last reader left its offset
+       0.146 bit RMS from the true delay at sync on a zone's first sector.
+     - Moderate
+     - None. The preamble is one tone, so the adjacent preamble's phase
+       cannot be told from a delay. Only the zone entry's rank 3 keeps such
+       a reader on its zone delay on a zone's first sector.
+     - ``test-top-align`` on both builds (fails, listed).
+   * - D15
+     - The whole design's estimate was reported to have risen from 150 and
+       92 ps to 226 and 159 ps past the clock.
+     - Moderate
+     - Runs with five synthesis seeds spread by up to 176 ps on one commit,
+       so the rise was within the spread. The present sources miss by 106
+       and 95 ps.
+     - ``make synth`` and ``make gls`` on the present sources (gls passes),
+       seed runs outside the make targets.
