@@ -1455,6 +1455,18 @@ On an ``sos`` beat (``deep_i.ctl.mark.sos``) the history is taken as zero in
 this sequence. After every beat the history takes s_r[n] to s_r[n + 14].
 After reset the history is zero.
 
+Beside the samples the unit keeps the erasure flags e[0] to e[14] of the same
+15 samples, common to every reader, in the sequence
+
+* f[j] = e[j] for j from 0 to 14,
+* f[15 + k] = ``deep_i.erase[k]`` for lanes k below n.
+
+On an ``sos`` beat the flags of the history are taken as clear, and after
+every beat they take f[n] to f[n + 14]. They are clear after reset. The
+combiner flags a lane only over the reach of the active taps (section 7.3),
+which can be shorter than the 16 lags below, so the lags need a flag history
+of their own.
+
 6.10.3 Tracking anchor
 ----------------------
 
@@ -1492,7 +1504,8 @@ In this section sN is an N-bit signed integer and ``>>>`` an arithmetic right
 shift (floor). Lane k contributes on cycle D when all of the following hold:
 
 * k is below n,
-* ``deep_i.erase[k]`` is clear,
+* f[k] to f[15 + k] are all clear, so no sample that lag 0 to 15 of the lane
+  takes is flagged,
 * ``deep_i.ctl.mark.in_sector`` is set,
 * ``seq_state_i`` is SEQ_DATA on cycle D, as for the adaptation engine
   (section 8.5),
