@@ -98,6 +98,9 @@ module tb_track;
   localparam real PERIOD   = 1.25;
   localparam int  ALIGN_MU = 12;
 
+  // beats before a qualification check, about 30 blocks
+  localparam int  SETTLE_BEATS = 1000;
+
   // bit responses: Gaussian pulse, erf and Lorentzian transitions
   localparam int SHAPE_GAUSS   = 0;
   localparam int SHAPE_ERF     = 1;
@@ -1053,8 +1056,13 @@ module tb_track;
       errors++;
     end
     run(200);
-    if (known3 != '1 || qualified3('1) != '1) begin
-      $error("preset load: after 200 beats known %b, qualified %b", known3, qualified3('1));
+    if (known3 != '1) begin
+      $error("preset load: after 200 beats known %b", known3);
+      errors++;
+    end
+    run(SETTLE_BEATS);
+    if (qualified3('1) != '1) begin
+      $error("preset load: after %0d beats qualified %b", SETTLE_BEATS + 200, qualified3('1));
       errors++;
     end
     $display("preset load: figures cleared, then known %b and qualified %b", known3,
@@ -1077,6 +1085,10 @@ module tb_track;
              known3, known2);
       errors++;
     end
+    // A figure of a few blocks at this noise can lie 1/8 from an equal
+    // reader's, so the qualification is checked once about 30 blocks have
+    // averaged it.
+    run(SETTLE_BEATS);
     mask = 3'b011;
     run(5);
     if (known3 != 3'b011 || qualified3(mask) != 3'b011) begin
@@ -1090,8 +1102,14 @@ module tb_track;
       errors++;
     end
     run(200);
-    if (known3 != '1 || qualified3('1) != '1) begin
-      $error("returning reader: after 200 beats known %b, qualified %b", known3, qualified3('1));
+    if (known3 != '1) begin
+      $error("returning reader: after 200 beats known %b", known3);
+      errors++;
+    end
+    run(SETTLE_BEATS);
+    if (qualified3('1) != '1) begin
+      $error("returning reader: after %0d beats qualified %b", SETTLE_BEATS + 200,
+             qualified3('1));
       errors++;
     end
     $display("one-beat TA and masked reader: known %b and qualified %b", known3, qualified3('1));
