@@ -83,8 +83,11 @@ it contributes to C for lane k when it is live and lane k of the reader is not
 spoilt. Let N be the number of live readers and K the number of readers that
 contribute to the lane. When only some of the live
 readers contribute, C is scaled by N / K so that an erased lane keeps the level
-of the target. The table gives the scaled sum and the combined sample for each
-case.
+of the target. The scale keeps that level exactly when every live branch
+carries an equal share of it. A contributing branch that carries a larger
+share is raised above the level, for example one clean reader whose presets
+weigh the other readers little. The table gives the scaled sum and the
+combined sample for each case.
 
 ==================  =========  ==========================================
 Readers             C_s        Combined sample

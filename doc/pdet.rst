@@ -126,9 +126,12 @@ neighbouring lanes through the target.
 
 A lane that is erased but not empty keeps its branch metrics, because its
 sample then holds the clean readers' branches scaled to the level of the live
-readers (section 7.3), which matches the target levels. While some
-readers are in TA the decisions follow the bits, and a sync mark under such an
-asperity can still be found (section 10.5). The erasure flags pass to
+readers (section 7.3), which matches the target levels when the live branches
+carry equal shares. While some readers are in TA the decisions then follow the
+bits, and a sync mark under such an asperity can still be found (section
+10.5). A lane that the scale raises far above the target's levels gives the
+trellis nothing, because every one of its branch metrics clamps at 255, so a
+mark that lies mostly in such lanes can be missed. The erasure flags pass to
 ``fast_o`` and ``deep_o`` unchanged, so adaptation, timing recovery and the
 output still treat the lane as erased.
 
