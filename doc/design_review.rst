@@ -578,8 +578,11 @@ known-issues list names every one that fails.
        (sections 7.3 and 7.4).
      - ``test-top-taend`` on both builds (passes, and fails on the sources
        before the fix), ``test-unit-comb``, layout and equivalence of
-       ``urn_comb``. ``lonereturn`` and ``lockedge`` on ``urn_tdmr3`` lose two
-       sectors each since the fix (listed). The offset tracker's lags reach
+       ``urn_comb``. ``lonereturn`` and ``lockedge`` on ``urn_tdmr3`` lose
+       three and four sectors since the fix (listed), because the N / K scale
+       lifts the lone clean reader's branch to about 2.5 times the target's
+       level in the mark lanes after the other readers' erasure, and the
+       detector's branch metrics clamp there. The offset tracker's lags reach
        further than the flag with fewer than 15 taps, which is listed and
        not mended.
    * - D12
