@@ -1229,7 +1229,10 @@ first run on its model before its RTL was merged, with the sectors judged on
 the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). In refine every sector
 but the one cut by read gate found sync on the written bits and reached the
 corner it was built for. None of the 64 sectors of lockedge slipped or missed
-sync on either build. In the first runs after the merge of its RTL, the NCO
+sync on either build then. On the present sources sectors 10, 11, 24 and 25
+of lockedge find no sync on urn_tdmr3, where a lone reader's branch is
+scaled far above the target's level (section 7.3), and the test is listed
+in section 14.9. In the first runs after the merge of its RTL, the NCO
 period on the cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13%
 (urn_tdmr2) from the written rate, and within 0.05% after it. In the two
 sectors of refine whose written rate lies 0.6% off the zone's, it lay only
