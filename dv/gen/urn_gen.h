@@ -18,7 +18,7 @@ extern "C" {
 #define URN_GEN_ADC_MAX      31
 #define URN_GEN_ADC_MIN      (-32)
 #define URN_GEN_MAX_TA       8
-#define URN_GEN_MAX_OFFSETS  32
+#define URN_GEN_MAX_OFFSETS  64
 #define URN_GEN_MAX_SECTORS  256
 #define URN_GEN_FIR_TAPS     16
 #define URN_GEN_TARGET_TAPS  5

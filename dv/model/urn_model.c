@@ -413,6 +413,25 @@ int64_t urn_model_probe(void *h, int what)
         return s->timing.ref_phase;
     case URN_PROBE_SLIP:
         return ((int64_t)s->mon.slip_sectors << 1) | s->mon.slip_raised;
+    case URN_PROBE_COMB_IN: {
+        const urn_interp_out_t *in = &s->interp.r[LAT_INTERP - 1];
+        int64_t bits = (int64_t)(in->ctl.n & 0xF) | (int64_t)(in->ctl.mark.sos & 1) << 4 |
+                       (int64_t)(in->ctl.mark.in_sector & 1) << 5 |
+                       (int64_t)(urn_m_mask(s, m->readers) & 7) << 12;
+        for (r = 0; r < m->readers; r++)
+            bits |= (int64_t)(in->erase[r] & 1) << (8 + r);
+        return bits;
+    }
+    case URN_PROBE_COMB_LANES: {
+        const urn_comb_out_t *o = &s->comb.r[LAT_COMB - 1];
+        int64_t bits = (int64_t)(o->beat.ctl.n & 0xF) << 16 |
+                       (int64_t)(o->beat.ctl.mark.sos & 1) << 20 |
+                       (int64_t)(o->beat.ctl.mark.in_sector & 1) << 21;
+        int k;
+        for (k = 0; k < LANES; k++)
+            bits |= (int64_t)(o->beat.erase[k] & 1) << k | (int64_t)(o->empty[k] & 1) << (8 + k);
+        return bits;
+    }
     default:
         return 0;
     }

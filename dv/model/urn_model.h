@@ -76,8 +76,12 @@ enum urn_probe_e {
                                      timing recovery 20, step taken by it 21 */
     URN_PROBE_REF_PERIOD    = 24, /* period difference of the last step taken, Q2.22 */
     URN_PROBE_REF_PHASE     = 25, /* phase step of the last step taken, Q5.22 */
-    URN_PROBE_SLIP          = 26  /* slip check: its sector starts since reset in bits 31:1,
+    URN_PROBE_SLIP          = 26, /* slip check: its sector starts since reset in bits 31:1,
                                      SLIP raised in the current one in bit 0 */
+    URN_PROBE_COMB_IN       = 27, /* beat the combiner takes next: n 3:0, sos 4, in_sector 5,
+                                     erase 10:8, live mask 14:12 */
+    URN_PROBE_COMB_LANES    = 28  /* combiner output beat: lane erase 7:0, lane empty 15:8,
+                                     n 19:16, sos 20, in_sector 21 */
 };
 
 /* ============================================================================

@@ -81,6 +81,8 @@ package urn_model_dpi_pkg;
   localparam int PROBE_REF_PERIOD   = 24;
   localparam int PROBE_REF_PHASE    = 25;
   localparam int PROBE_SLIP         = 26;
+  localparam int PROBE_COMB_IN      = 27;
+  localparam int PROBE_COMB_LANES   = 28;
 
   // reader number of a per-reader probe
   function automatic int probe_reader(int what, int reader);
