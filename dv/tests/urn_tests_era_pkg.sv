@@ -464,15 +464,651 @@ package urn_tests_era_pkg;
   endclass
 
   // ===========================================================================
+  // tasweep: erasure ends over rates, tap windows, readers and TA lengths
+  // ===========================================================================
+
+  // Each zone runs two clean sectors and then one sector per reader, TA
+  // length and place where the TA ends (preamble bit 100, mark bit 10, or
+  // the first data bit plus 0 to 2 beats), and on three readers three
+  // sectors with two readers in overlapping TAs. A DC offset clips the
+  // reader, and with ta_ovl_thr 2 and ta_hang 0 a clip of c beats gives a
+  // TA of c + min(c, 15) - 3 beats, because the overload count saturates at
+  // 15, so clips of 2, 4 and 16 beats give 1, 5 and 28 beats.
+  //
+  // The erased lanes are predicted from the readers' erasure flags at the
+  // combiner input in the model, the live mask and the zone's fir_taps by
+  // the rule of sections 7.3 and 7.4. They are checked against the model's
+  // lane flags and, beat by beat, against the erasure bit on the port.
+  //
+  // Every data sample is compared with the 1 + D target on the written
+  // bits. The bound of a zone comes from the model's output over its two
+  // clean sectors, separately for samples of target 0 and +-2: the worst
+  // deviation there plus three times its RMS. A sample in an unflagged beat
+  // and a lane that every live reader feeds must lie within it, and a lane
+  // fed by K of N readers within N / K times it.
+
+  class urn_test_tasweep extends urn_lock_test;
+    localparam int  Zones     = 7;
+    localparam int  Clean     = 2;  // clean sectors at the start of a zone
+    localparam int  DataBits  = 320;
+    localparam int  Gap       = 40;
+    localparam real OfsLsb    = 150.0;
+    localparam int  Lengths   = 3;
+    localparam int  Places    = 3;
+    localparam int  Far       = 1000;  // samples since an erasure, none yet
+    localparam real BoundRms  = 3.0;
+
+    // zones: rate, offset, fir_taps per reader and main tap, -1 for the
+    // solver's presets on the window behind the analog low-pass
+    real zone_rate[Zones] = '{0.40, 0.55, 0.70, 0.70, 0.85, 0.97, 0.97};
+    real zone_offset[Zones] = '{-0.01, 0.01, -0.01, 0.01, 0.01, 0.01, -0.01};
+    int  zone_taps[Zones][MaxReaders] = '{'{8, 8, 8}, '{16, 16, 16}, '{13, 13, 13},
+                                          '{4, 31, 12}, '{11, 11, 11}, '{16, 16, 16},
+                                          '{9, 9, 9}};
+    int  zone_main[Zones] = '{4, 12, 13, 9, -1, -1, -1};
+    int  clip_beats[Lengths] = '{2, 4, 16};
+    string place_name[Places] = '{"pre", "mark", "data"};
+
+    // per sector, in plan order
+    int  zone_of[$];  // index into the zone arrays
+    int  mask_of[$];  // readers clipped
+    int  clip_of[$];
+    int  place_of[$];
+    int  rise_beat[$];
+    int  ta_beats[$][MaxReaders];  // measured TA length, 0 for none
+    int  ta_count[$][MaxReaders];  // TA episodes in the sector
+
+    // lane flags of every sector from the sos beat: the rule's prediction
+    // with its contributing and live counts, and the model's
+    int  window_last[MaxReaders];
+    int  pred_first[$];
+    bit  pred_flag[$];
+    byte pred_k[$];
+    byte pred_n[$];
+    int  model_first[$];
+    bit  model_flag[$];
+
+    // bounds of each zone, target 0 and +-2
+    real bound[Zones][2];
+    real clean_worst[Zones][2];
+    real clean_rms[Zones][2];
+
+    // results
+    int    beat_miss;
+    int    model_miss;
+    int    off_clean;
+    int    off_erased;
+    int    off_empty;
+    int    checked_clean;
+    int    checked_erased;
+    int    missing_ta;
+    real   worst_unflagged[Zones][2];
+    real   worst_ratio;
+    string table_rows[$];
+    string cases[$];
+
+    function new(urn_env env);
+      super.new(env);
+      sigma    = 0.5;
+      data_len = DataBits;
+      delay[0] = 0.0;
+      delay[1] = 33.8;
+      delay[2] = 16.9;
+      covers.push_back("erased_beat");
+    endfunction
+
+    function int clamp_taps(int n);
+      return n < 8 ? 8 : (n > 16 ? 16 : n);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Zones
+    // -------------------------------------------------------------------------
+
+    // readers on the centre track alone, and no analog low-pass below 85%
+    function void centre_track(int z);
+      if (zone_main[z] >= 0) begin
+        urn_gen_set_filter(env.gen, 0, GEN_CTF_CUTOFF, GEN_CTF_CAP);
+      end
+      for (int r = 0; r < num_readers; r++) begin
+        urn_gen_set_reader(env.gen, r, delay[r], 0.0, 0.0, 1.0, 0.0);
+      end
+    endfunction
+
+    // The mean absolute noiseless sample at the bit instants, as in taend,
+    // on a scratch generator of the zone's channel.
+    function real bit_instant_level(int seed);
+      chandle g = urn_gen_create(num_readers, seed);
+      int     s;
+      longint d;
+      real    sum = 0.0;
+      urn_gen_set_channel(g, ratio(), pw50, shape);
+      urn_gen_set_amplitude(g, amp);
+      urn_gen_set_noise(g, 0.0, jitter);
+      urn_gen_set_filter(g, 0, GEN_CTF_CUTOFF, GEN_CTF_CAP);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_gen_set_reader(g, r, delay[r], 0.0, 0.0, 1.0, 0.0);
+      end
+      s = urn_gen_add_sector(g, lead_bits, preamble_len, sync_pattern, sync_len, 2000);
+      d = urn_gen_sector_bit(g, s, SEC_DATA);
+      for (int k = 0; k < 2000; k++) begin
+        for (int r = 0; r < num_readers; r++) begin
+          real v = urn_gen_clean(g, r, urn_gen_reader_instant(g, r, d + k));
+          sum += v < 0.0 ? -v : v;
+        end
+      end
+      urn_gen_free(g);
+      return sum / (2000 * num_readers);
+    endfunction
+
+    // The solver's branches for the fixed 1 + D target, solved on the
+    // window's own tap count and placed at its first tap
+    function void window_presets(int zone, int preset_set, int taps, int first);
+      real main_tap;
+      void'(urn_gen_solve_fixed(env.gen, taps, 6000, target[1], target[2]));
+      main_tap = real'(urn_prog_zone_value(zone, ZF_TARGET, 0));
+      for (int r = 0; r < MaxReaders; r++) begin
+        for (int t = 0; t < 16; t++) begin
+          int c = 0;
+          if (r < num_readers && t >= first && t < first + taps) begin
+            c = int'($floor(128.0 * main_tap * urn_gen_solve_coef(env.gen, r, t - first) / fe_gain
+                            + 0.5));
+            c = c > 2047 ? 2047 : (c < -2048 ? -2048 : c);
+          end
+          urn_prog_preset(preset_set, r, t, c);
+        end
+      end
+      decision_delay = urn_gen_solve_centre(env.gen) + first;
+    endfunction
+
+    // one tap at the zone's main tap in every branch
+    function void main_tap_presets(int preset_set, int main_tap);
+      for (int r = 0; r < MaxReaders; r++) begin
+        for (int t = 0; t < 16; t++) begin
+          urn_prog_preset(preset_set, r, t, t == main_tap && r < num_readers ? one_tap_coef : 0);
+        end
+      end
+      decision_delay = main_tap;
+    endfunction
+
+    // Zone 0 and its preset set 0 are the bring-up's, and three sets are
+    // left for seven zones, so each zone takes its set just before entry.
+    task setup_zone(int z);
+      int zone = 1 + z;
+      int set = 1 + z % 3;
+      ratio_nominal = zone_rate[z];
+      offset        = zone_offset[z];
+      make_channel(1502 + z);
+      centre_track(z);
+      program_ta_zone(zone, set, 2, TaOvlThr, 0,
+                      zone_main[z] >= 0 ? bit_instant_level(1512 + z) : 0.0);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_field(zone, ZF_FIR_TAPS, r, zone_taps[z][r]);
+      end
+      if (zone_main[z] >= 0) begin
+        main_tap_presets(set, zone_main[z]);
+      end else begin
+        int n = clamp_taps(zone_taps[z][0]);
+        window_presets(zone, set, n, 8 - n / 2);
+      end
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(set);
+      enter_zone(zone);
+      clear_sticky();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Sectors
+    // -------------------------------------------------------------------------
+
+    // last TA beat wanted for a place
+    function int place_beat(int s, int place, int i);
+      case (place)
+        0: return bit_beat(s, SEC_PREAMBLE, 100);
+        1: return bit_beat(s, SEC_SYNC, 10);
+        default: return bit_beat(s, SEC_DATA) + i % 3;
+      endcase
+    endfunction
+
+    // Clip reader r for c beats so that its TA ends on beat last. The clip
+    // ends no earlier than four beats after the read gate rises, because the
+    // sos beat restarts TA detection, so a long TA that would end in the
+    // preamble of a fast zone starts with the sector and ends later.
+    function void clip(int r, int last, int c);
+      int c1 = last - ((c < 15 ? c : 15) - 2);
+      c1 = c1 < rise_beat[$] + 4 ? rise_beat[$] + 4 : c1;
+      urn_gen_add_offset(env.gen, r, c1 - c + 1, c1, OfsLsb);
+    endfunction
+
+    function void plan_sector(int z, int mask, int c, int place);
+      int i = zone_of.size();
+      int s = i == 0 ? add_sector(DataBits, OutDone) :
+          add_sector_after(Gap, DataBits, OutDone, -1, i % 8);
+      int last = place_beat(s, place, i);
+      int k = 0;
+      plan_one_tap();
+      zone_of.push_back(z);
+      mask_of.push_back(mask);
+      clip_of.push_back(c);
+      place_of.push_back(place);
+      rise_beat.push_back(urn_gen_sector_beat(env.gen, s, SEC_RISE));
+      ta_beats.push_back('{default: 0});
+      ta_count.push_back('{default: 0});
+
+      // the second reader of a pair ends two beats later, after a short TA
+      for (int r = 0; r < num_readers; r++) begin
+        if (((mask >> r) & 1) != 0) begin
+          clip(r, last + 2 * k, k == 0 ? c : 4);
+          k++;
+        end
+      end
+    endfunction
+
+    // TA episodes of every reader in sector j
+    task note_ta(int j);
+      int n0[MaxReaders];
+      wait_beat(rise_beat[j] - 1);
+      foreach (n0[r]) begin
+        n0[r] = ta_rise[r].size();
+      end
+      wait_beat(sector_end_beat(gen_sector[j]) + 10);
+      for (int r = 0; r < num_readers; r++) begin
+        ta_count[j][r] = ta_rise[r].size() - n0[r];
+        if (ta_count[j][r] > 0 && n0[r] < ta_fall[r].size()) begin
+          ta_beats[j][r] = ta_fall[r][n0[r]] - ta_rise[r][n0[r]];
+        end
+      end
+    endtask
+
+    // The rule of section 7.3 on the model's combiner input: a reader's lane
+    // is spoilt while its last erased sample lies at most L_r samples back.
+    task predict();
+      int since[MaxReaders];
+      int sectors = 0;
+      bit in_sector = 1'b0, out_sector = 1'b0;
+      foreach (since[r]) begin
+        since[r] = Far;
+      end
+      forever begin
+        longint v, o;
+        int     n, mask, live;
+        @(env.tick);
+        v    = urn_model_probe(env.model, PROBE_COMB_IN);
+        o    = urn_model_probe(env.model, PROBE_COMB_LANES);
+        n    = int'(v & 15);
+        mask = int'((v >> 12) & 7);
+        live = $countones(mask);
+
+        // sector start: zero history and the window of the sector's zone
+        if (v[4]) begin
+          int z = sectors < zone_of.size() ? zone_of[sectors] : 0;
+          sectors++;
+          in_sector = 1'b1;
+          pred_first.push_back(pred_flag.size());
+          for (int r = 0; r < MaxReaders; r++) begin
+            int taps = clamp_taps(zone_taps[z][r]);
+            window_last[r] = 8 - taps / 2 + taps - 1;
+            since[r] = Far;
+          end
+        end else if (!v[5]) begin
+          in_sector = 1'b0;
+        end
+        for (int k = 0; k < n; k++) begin
+          int  clean = 0;
+          bit  spoilt = 1'b0;
+          for (int r = 0; r < num_readers; r++) begin
+            since[r] = v[8+r] ? 0 : (since[r] < Far ? since[r] + 1 : Far);
+            if (((mask >> r) & 1) != 0) begin
+              if (since[r] <= window_last[r]) begin
+                spoilt = 1'b1;
+              end else begin
+                clean++;
+              end
+            end
+          end
+          if (in_sector) begin
+            pred_flag.push_back(spoilt);
+            pred_k.push_back(byte'(clean));
+            pred_n.push_back(byte'(live));
+          end
+        end
+
+        // the model's own lane flags at the combiner output
+        if (o[20]) begin
+          out_sector = 1'b1;
+          model_first.push_back(model_flag.size());
+        end else if (!o[21]) begin
+          out_sector = 1'b0;
+        end
+        if (out_sector) begin
+          for (int k = 0; k < int'((o >> 16) & 15); k++) begin
+            model_flag.push_back(o[k]);
+          end
+        end
+      end
+    endtask
+
+    virtual task run();
+      fork
+        watch_ta((1 << num_readers) - 1);
+        predict();
+      join_none
+      bring_up(1501, 0);
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+
+      for (int z = 0; z < Zones; z++) begin
+        int first = plan.size();
+        setup_zone(z);
+        for (int i = 0; i < Clean; i++) begin
+          plan_sector(z, 0, 0, 0);
+        end
+        for (int place = 0; place < Places; place++) begin
+          for (int l = 0; l < Lengths; l++) begin
+            for (int r = 0; r < num_readers; r++) begin
+              plan_sector(z, 1 << r, clip_beats[l], place);
+            end
+          end
+          if (num_readers > 2) begin
+            plan_sector(z, 7 & ~(1 << ((place + 2) % 3)), clip_beats[Lengths-1], place);
+          end
+        end
+        for (int j = first; j < plan.size(); j++) begin
+          note_ta(j);
+        end
+        run_sectors(100);
+      end
+      drain();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Checks
+    // -------------------------------------------------------------------------
+
+    // the model's data samples of stream sector i
+    function void model_data(int i, output int q[$]);
+      bit data = 1'b0;
+      q.delete();
+      if (i >= env.sb.exp_sector_first.size()) begin
+        return;
+      end
+      for (int b = env.sb.exp_sector_first[i]; b < env.sb.exp_log.size(); b++) begin
+        urn_beat_t beat = env.sb.exp_log[b];
+        if (b != env.sb.exp_sector_first[i] && beat.tuser[0]) begin
+          break;
+        end
+        data |= beat.tuser[1];
+        for (int lane = 0; data && lane < $countones(beat.tkeep); lane++) begin
+          q.push_back(int'(signed'(beat.tdata[8*lane+:8])));
+        end
+        if (beat.tlast) begin
+          break;
+        end
+      end
+    endfunction
+
+    // 1 + D of the written bits at the output scale, for data sample k
+    function real level(int i, int k);
+      urn_plan_t p = plan[i];
+      longint    data_bit = urn_gen_sector_bit(p.gen, p.sector, SEC_DATA);
+      real       y = 0.0;
+      for (int j = 0; j < 5; j++) begin
+        if (j < urn_prog_zone_value(1 + zone_of[i], ZF_TARGET_LEN, 0)) begin
+          y += urn_prog_zone_value(1 + zone_of[i], ZF_TARGET, j) *
+              (urn_gen_bit(p.gen, data_bit + k - j) ? 1.0 : -1.0);
+        end
+      end
+      return y / 16.0;
+    endfunction
+
+    function void clean_bounds();
+      real sum[Zones][2];
+      int  count[Zones][2];
+      foreach (clean_worst[z, l]) begin
+        clean_worst[z][l] = 0.0;
+        sum[z][l]         = 0.0;
+        count[z][l]       = 0;
+      end
+      for (int i = 0; i < plan.size(); i++) begin
+        int q[$];
+        int z = zone_of[i];
+        if (mask_of[i] != 0) begin
+          continue;
+        end
+        model_data(i, q);
+        foreach (q[k]) begin
+          real y = level(i, k);
+          real d = real'(q[k]) - y;
+          int  l = y != 0.0;
+          d = d < 0.0 ? -d : d;
+          clean_worst[z][l] = d > clean_worst[z][l] ? d : clean_worst[z][l];
+          sum[z][l] += d * d;
+          count[z][l]++;
+        end
+      end
+      foreach (bound[z, l]) begin
+        clean_rms[z][l] = count[z][l] != 0 ? $sqrt(sum[z][l] / count[z][l]) : 0.0;
+        bound[z][l]     = clean_worst[z][l] + BoundRms * clean_rms[z][l];
+        if (count[z][l] < 100) begin
+          log.error($sformatf("zone %0d: %0d clean samples of target %s for the bound", 1 + z,
+                              count[z][l], l != 0 ? "+-2" : "0"), 1'b1);
+        end
+      end
+    endfunction
+
+    function void check_sector(int i);
+      urn_sector_rec_t rec = env.sb.sectors[i];
+      int    z = zone_of[i];
+      int    d0 = rec.data_first - rec.first_sample;
+      int    p0, pos = 0, beats_off = 0, lanes_off = 0, bad = 0, flagged = 0;
+      int    last_flag = -1;
+      real   worst_flag_free[2] = '{0.0, 0.0};
+      real   worst_erased = 0.0;
+      string note = "";
+      string ta = "";
+      int    missing_before = missing_ta;
+      int    dump = -1;
+      string dump_line = "";
+
+      if (i >= pred_first.size() || i >= model_first.size()) begin
+        log.error($sformatf("sector %0d: no lane flags recorded", i), 1'b1);
+        return;
+      end
+      p0 = pred_first[i];
+      if (p0 + rec.samples > pred_flag.size() || model_first[i] + rec.samples > model_flag.size()) begin
+        log.error($sformatf("sector %0d: %0d samples on the stream, fewer lanes recorded", i,
+                            rec.samples), 1'b1);
+        return;
+      end
+
+      // lane flags against the model's, and every beat's erasure bit
+      for (int k = 0; k < rec.samples; k++) begin
+        if (pred_flag[p0+k] != model_flag[model_first[i]+k]) begin
+          lanes_off++;
+          if (lanes_off <= 3) begin
+            note = {note, $sformatf(" lane %0d: rule %0d model %0d", k, pred_flag[p0+k],
+                                    model_flag[model_first[i]+k])};
+          end
+        end
+        if (pred_flag[p0+k]) begin
+          flagged++;
+          last_flag = k - d0;
+        end
+      end
+      for (int b = 0; b < rec.beats; b++) begin
+        urn_beat_t beat = env.sb.beat_q[rec.first_beat+b];
+        int        n = $countones(beat.tkeep);
+        bit        want = 1'b0;
+        for (int k = pos; k < pos + n; k++) begin
+          want |= pred_flag[p0+k];
+        end
+        if (beat.tuser[2] != want) begin
+          beats_off++;
+          if (beats_off <= 3) begin
+            note = {note, $sformatf(" beat %0d (samples %0d-%0d): erasure %0d, rule %0d", b,
+                                    pos, pos + n - 1, beat.tuser[2], want)};
+          end
+        end
+        pos += n;
+      end
+      model_miss += lanes_off;
+      beat_miss += beats_off;
+
+      // data samples against the target's level; +URN_TASWEEP_DUMP=i shows
+      // those of sector i
+      void'($value$plusargs("URN_TASWEEP_DUMP=%d", dump));
+      if (rec.sync_found) begin
+        pos = 0;
+        for (int b = 0; b < rec.beats; b++) begin
+          urn_beat_t beat = env.sb.beat_q[rec.first_beat+b];
+          int        n = $countones(beat.tkeep);
+          for (int k = pos; k < pos + n; k++) begin
+            int  m = k - d0;
+            int  o = int'(signed'(env.sb.sample_q[rec.first_sample+k]));
+            int  kk = pred_k[p0+k], nn = pred_n[p0+k];
+            real y, dev, lim;
+            int  l;
+            if (m < 0 || m >= rec.data_samples) begin
+              continue;
+            end
+            y   = level(i, m);
+            l   = y != 0.0;
+            dev = real'(o) - y;
+            dev = dev < 0.0 ? -dev : dev;
+            if (kk == 0) begin
+              if (o != 0) begin
+                off_empty++;
+                bad++;
+              end
+              continue;
+            end
+            lim = bound[z][l] * nn / kk;
+            if (!beat.tuser[2] || kk == nn) begin
+              checked_clean++;
+              worst_flag_free[l] = dev > worst_flag_free[l] ? dev : worst_flag_free[l];
+              if (!beat.tuser[2]) begin
+                worst_unflagged[z][l] = dev > worst_unflagged[z][l] ? dev : worst_unflagged[z][l];
+              end
+            end else begin
+              checked_erased++;
+              worst_erased = dev > worst_erased ? dev : worst_erased;
+              worst_ratio = dev / lim > worst_ratio ? dev / lim : worst_ratio;
+            end
+            if (dump == i) begin
+              dump_line = {dump_line, $sformatf(" %0d%s:%0d/%.0f", m, beat.tuser[2] ? "e" : "", o, y)};
+            end
+            if (dev > lim) begin
+              bad++;
+              if (kk == nn) begin
+                off_clean++;
+              end else begin
+                off_erased++;
+              end
+              cases.push_back($sformatf(
+                              "sector %0d zone %0d %.0f%%%+.0f%% taps %0d/%0d/%0d readers %b clip %0d end %s: data sample %0d%s K %0d of %0d, %0d against %.1f (bound %.1f)",
+                              i, 1 + z, 100.0 * zone_rate[z], 100.0 * zone_offset[z],
+                              zone_taps[z][0], zone_taps[z][1], zone_taps[z][2], mask_of[i],
+                              clip_of[i], place_name[place_of[i]], m,
+                              beat.tuser[2] ? " flagged," : " unflagged,", kk, nn, o, y, lim));
+            end
+          end
+          pos += n;
+        end
+      end else begin
+        log.error($sformatf("sector %0d: no sync", i), 1'b1);
+      end
+
+      if (dump == i) begin
+        log.info($sformatf("TASWEEP sector %0d data samples (e flagged beat, got/expected):%s", i,
+                           dump_line));
+      end
+
+      // the TA that the sector was built for
+      for (int r = 0; r < num_readers; r++) begin
+        bit want = ((mask_of[i] >> r) & 1) != 0;
+        ta = {ta, $sformatf(" %3d", ta_beats[i][r])};
+        if (ta_count[i][r] != int'(want)) begin
+          missing_ta++;
+          note = {note, $sformatf(" reader %0d in TA %0d times", r, ta_count[i][r])};
+        end
+      end
+      if (lanes_off != 0 || beats_off != 0 || missing_ta != missing_before) begin
+        log.error($sformatf("sector %0d: %0d lanes differ from the model's flags, %0d beats from the rule:%s",
+                            i, lanes_off, beats_off, note), 1'b1);
+      end
+      table_rows.push_back($sformatf(
+                           "TASWEEP  %6d  %4d  %3.0f%%%+2.0f  %2d %2d %2d  %4b  %4d  %4s %s  %5d  %5d  %5.1f %5.1f  %6.1f  %4d",
+                           i, 1 + z, 100.0 * zone_rate[z], 100.0 * zone_offset[z],
+                           zone_taps[z][0], zone_taps[z][1], num_readers > 2 ? zone_taps[z][2] : 0,
+                           mask_of[i], clip_of[i], place_name[place_of[i]], ta, flagged,
+                           last_flag, worst_flag_free[0], worst_flag_free[1], worst_erased, bad));
+    endfunction
+
+    // The table gives per sector the zone, rate, fir_taps, readers clipped,
+    // clip beats, where the TA ends and the measured TA beats per reader,
+    // the flagged lanes and the last one from the first data sample, the
+    // worst deviation of samples fed by every reader or unflagged, the worst
+    // of erased lanes, and the samples off their bound.
+    virtual function void finish();
+      super.finish();
+      foreach (worst_unflagged[z, l]) begin
+        worst_unflagged[z][l] = 0.0;
+      end
+      clean_bounds();
+      for (int i = 0; i < env.sb.sectors.size() && i < plan.size(); i++) begin
+        check_sector(i);
+      end
+      $display("TASWEEP  urn_tdmr%0d, data samples against 1 + D of the written bits, output LSB",
+               num_readers);
+      $display("TASWEEP  zone  rate      fir_taps  clean worst   clean RMS    bound        worst unflagged");
+      $display("TASWEEP                                0     +-2    0    +-2     0     +-2     0     +-2");
+      for (int z = 0; z < Zones; z++) begin
+        $display("TASWEEP  %4d  %3.0f%%%+2.0f  %2d %2d %2d  %5.1f %5.1f  %4.1f %4.1f  %5.1f %5.1f  %5.1f %5.1f",
+                 1 + z, 100.0 * zone_rate[z], 100.0 * zone_offset[z], zone_taps[z][0],
+                 zone_taps[z][1], num_readers > 2 ? zone_taps[z][2] : 0, clean_worst[z][0],
+                 clean_worst[z][1], clean_rms[z][0], clean_rms[z][1], bound[z][0], bound[z][1],
+                 worst_unflagged[z][0], worst_unflagged[z][1]);
+      end
+      $display("TASWEEP  sector  zone  rate      fir_taps  clip  clip  end   TA beats     flagged  last  worst clean  worst    off");
+      $display("TASWEEP                                   mask  beats       per reader   lanes   flag    0    +-2   erased");
+      foreach (table_rows[i]) begin
+        $display("%s", table_rows[i]);
+      end
+      foreach (cases[i]) begin
+        $display("TASWEEP  off: %s", cases[i]);
+      end
+      log.info($sformatf("TASWEEP %0d samples fed by every reader or unflagged and %0d erased checked: %0d and %0d off their bound, %0d empty lanes not zero; erased worst at %.2f of its bound",
+                         checked_clean, checked_erased, off_clean, off_erased, off_empty,
+                         worst_ratio));
+      log.info($sformatf("TASWEEP lane flags: %0d differ from the model's, %0d beats from the rule; %0d TAs not as built",
+                         model_miss, beat_miss, missing_ta));
+      if (checked_clean == 0 || checked_erased == 0) begin
+        log.error("no erased or no clean data sample was checked", 1'b1);
+      end
+      if (off_clean + off_erased + off_empty != 0) begin
+        log.error($sformatf("%0d data samples off the target's level", off_clean + off_erased +
+                            off_empty), 1'b1);
+      end
+      if (missing_ta != 0) begin
+        log.error($sformatf("%0d TA episodes differ from the plan", missing_ta), 1'b1);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_era_test_create(string name, urn_env env);
-    urn_test_taend t_taend;
+    urn_test_taend   t_taend;
+    urn_test_tasweep t_tasweep;
     case (name)
       "taend": begin
         t_taend = new(env);
         return t_taend;
+      end
+      "tasweep": begin
+        t_tasweep = new(env);
+        return t_tasweep;
       end
       default: return null;
     endcase
