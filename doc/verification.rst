@@ -600,6 +600,13 @@ weakstep      The weakrdr channel and zone with readers 1 and 2     Every sector
               4,000-bit sectors, ``coef_mu`` and ``coef_mu_trk`` 4  zone's last sector within 3 dB of
               in the first and 9 and 12 after 2,000 bits in the     the solver's with the same target
               second                                                on the same samples, bit-exact
+tasweep       Seven zones from 40% - 1% to 97% - 1% with            Lane flags of section 7.3 from the   25 s
+              ``fir_taps`` of 4 (8) to 31 (16) and one tap at the   model's input flags, the erasure
+              window's edge or the solver's presets on the window,  bit of every beat as they give it,
+              two clean 320-bit sectors and one per reader, TA of   data samples within the clean
+              1, 5 or 28 beats and its end in the preamble, mark    bound (N / K times it for erased
+              or data, and on urn_tdmr3 pairs of readers in         lanes), every planned TA, sync in
+              overlapping TAs                                       every sector, bit-exact
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -613,7 +620,7 @@ at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
-included.
+included. Tasweep was timed with two runs at once, compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -735,6 +742,44 @@ loads its one-tap presets on its first sector. The test prints every sector
 in lines beginning with WEAKSTEP, with the coefficient energy of every
 branch, live at the end of the sector and in the solver's combiner of the
 zone's last sector, over the preset's.
+
+Tasweep places the end of an erasure across the reach of the branch taps.
+The table gives its zones.
+
+=====  ==========  ================================  ==========================================
+Zone   Rate        ``fir_taps`` (readers 0, 1, 2)    Presets and channel
+=====  ==========  ================================  ==========================================
+1      40% - 1%    8, 8, 8                           One tap at tap 4, no low-pass
+2      55% + 1%    16, 16, 16                        One tap at tap 12, no low-pass
+3      70% - 1%    13, 13, 13                        One tap at tap 13, no low-pass
+4      70% + 1%    4, 31, 12 (clamped to 8, 16, 12)  One tap at tap 9, no low-pass
+5      85% + 1%    11, 11, 11                        Solver on taps 3 to 13, low-pass
+6      97% + 1%    16, 16, 16                        Solver on taps 0 to 15, low-pass
+7      97% - 1%    9, 9, 9                           Solver on taps 4 to 12, low-pass
+=====  ==========  ================================  ==========================================
+
+Every zone has the erf transition response on the centre track alone and a
+1 + D target, as in tatwo. A DC offset of 150 LSB clips a reader, and with
+``ta_ovl_thr`` 2 and ``ta_hang`` 0 a clip of c beats gives a TA of
+c + min(c, 15) - 3 beats, so clips of 2, 4 and 16 beats give 1, 5 and 28
+beats. A TA ends at preamble bit 100, at mark bit 10 or up to two beats after
+the first data bit. Its clip ends at least four beats after the read gate
+rises, because the ``sos`` beat restarts TA detection, so a long TA whose end
+falls in the preamble of a fast zone is shorter and ends later.
+
+The test applies the rule of section 7.3 to the readers' erasure flags at the
+combiner input and the live mask, both read from the model on every cycle,
+with the window of the zone's ``fir_taps``. The lane flags it predicts must
+equal the model's, and the erasure bit of every output beat must equal the
+OR of its lanes. The bound of a zone is taken from the model's output over
+its two clean sectors, separately for data samples whose target is 0 and
++-2 (48 LSB): the worst distance from the target's level on the written bits
+plus three times its RMS. A data sample in an unflagged beat, and a lane that
+every live reader feeds, must lie within the bound, and a lane fed by K of N
+readers within N / K times it. The test prints the bounds of every zone and
+every sector in lines beginning with TASWEEP, and ``+URN_TASWEEP_DUMP=i``
+prints the data samples of sector i. The bounds from the clean sectors were
+10.6 to 33.6 LSB at target 0 and 6.5 to 15.8 LSB at +-2 over seeds 1 to 3.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -908,7 +953,7 @@ sector count, the late cycles, dT, dphi and the NCO period.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 114 runs of the tests in section
+and ends with a count of each. It covers the 120 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
