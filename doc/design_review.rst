@@ -592,8 +592,11 @@ known-issues list names every one that fails.
        readers whose mask is high on that cycle (sections 6.6.1 and 6.10.9).
      - ``test-top-entrydrop`` on both builds (no flag after any drop, and
        flags on the sources before the fix; its data fail on the noisy
-       channel, listed), ``test-unit-track``, ``test-unit-timing``, layout
-       and equivalence of ``urn_align`` and ``urn_align_track``.
+       channel, listed), ``test-top-entrysir`` on both builds at seeds 1 to 3
+       (the dropped reader the cleanest, the qualification, anchor and flags
+       of section 6.6 at every drop, passes, and mutant M71 with the old rule
+       killed), ``test-unit-track``, ``test-unit-timing``, layout and
+       equivalence of ``urn_align`` and ``urn_align_track``.
    * - D13
      - A weak reader at about 1 dB SIR from equal one-tap presets stayed far
        above the MMSE after 16,000 bits.

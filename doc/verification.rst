@@ -560,6 +560,20 @@ corrpair      Two 2,048-bit sectors in each of five zones at        Periods 24 t
               77.6%                                                 assertion
                                                                     (``one_period_per_unit``),
                                                                     bit-exact
+entrysir      Ten 4,096-bit sectors at 70% + 0.3% in one zone,      Qualified readers of section 6.6.1   11 s
+              reader 1 ranked first and reader 0 second, every      among the readers in the mask, from
+              reader at 20 dB, then reader 0 at 30 dB, reader 1     the model's figures, PERIOD_HELD,
+              at 7 dB and reader 2 of urn_tdmr3 at 10 dB from       PHASE_UNQUAL, ANCHOR, TRACK_ANCHOR
+              sector 1 and at 7 dB from sector 4. Zone entries      and the offsets kept at each load
+              written in the data drop reader 0 at the starts of    by section 6.6, every drop of
+              sectors 2, 5 and 8, return it in sectors 3 and 6,     reader 0 giving another
+              and leave it alone in sector 7, so that the others    qualification, anchor or flag when
+              return without figures in sector 8                    its figure is kept, the mask and
+                                                                    known figures from each start,
+                                                                    bit-exact. Sync and data are not
+                                                                    judged, because readers at 7 dB on
+                                                                    presets for 20 dB lose sectors
+                                                                    (section 14.9)
 freezeloss    Six 2,048-bit sectors at 70% in one zone, readers of  The mask without the dead reader,    6 s
               equal level at 0.5 LSB of noise, the coefficients     DEAD set, output gain within 3% of
               frozen from sector 2, the last reader dead from data  the target's level and last-span
@@ -613,7 +627,7 @@ at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
-included.
+included. Entrysir was timed with two runs at once, compilation included.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -880,6 +894,8 @@ Reader masked by a zone entry rewritten in its zone   deadfig
 Gain restored and undone as readers leave and return  deadeach, deadfig, deadbest
 Undo leaving a record held (``gain_undo_held_c``)     twoloss (3-reader)
 Anchor away on its figure and handed back             handback
+Cleanest reader dropped by the zone entry at a start  entrysir
+Readers returning without figures beside a drop       entrysir
 Late phasor of 0, 4 and 16 preamble cycles            refine
 Member left out of the late phasor by its delay       refine
 TA and a masked reader inside the late phasor         refine
@@ -908,7 +924,7 @@ sector count, the late cycles, dT, dphi and the NCO period.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 114 runs of the tests in section
+and ends with a count of each. It covers the 116 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -1251,6 +1267,21 @@ While refine was built, a sector at 97% + 1% with a TA on reader 0 from beat
 builds. It did so on the model with reader 0 as the anchor and with reader 0
 ranked behind reader 1, and on the block in the first of these runs. Its cause
 was not traced, and refine now ends that TA before the mark.
+
+Entrysir was added after that run and was run on both builds with seeds 1
+to 3 (``make test-top-entrysir-BUILD SIM_SEED=N``). All six runs pass, and
+the block and the model agree on every beat and read. At the start of sector
+2 on urn_tdmr3 reader 1 lies at 0.835 to 0.842 of the figure of the dropped
+reader 0 and at 0.905 to 0.915 of that of reader 2. It therefore stays
+qualified and keeps the zone, where a comparison with reader 0 would hand the
+zone to reader 2. At the drops of sectors 5 and 8, and at every drop on
+urn_tdmr2, a comparison with reader 0 would leave no live reader qualified
+and raise PERIOD_HELD and PHASE_UNQUAL. The hand-back level among the live
+readers decides no sector, because readers at 7 dB lie below the absolute
+level of 30/32. Some sectors find no sync, with the block and the model
+equal: sector 6 on urn_tdmr3 at seeds 1 and 2, where reader 0 returns, and
+sector 2 at seed 3, and sector 8 on urn_tdmr2 at every seed, where reader 1
+returns alone, and sector 9 at seed 1. Their cause was not traced.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it. They are from the run on commit 0303dda and equal
@@ -1667,8 +1698,12 @@ Three of them fall in the refinement unit, which no unit test reads, so they
 run the top-level refine test. M70 changes a strict comparison to an inclusive
 one where both arms give a shift of zero at the tie, so it is equivalent, but
 the induction proof of ``make mutants`` gave no verdict on the refinement unit
-within its 900 s, and the row is waived. That makes three waived rows. The
-table gives the result of the 60 rows. The rows of the register, timing and
+within its 900 s, and the row is waived. That makes three waived rows. Row
+M71 was written by hand rather than drawn. It removes the mask of the
+sector-start cycle from the figures that the estimator compares, so a reader
+that the zone entry drops at a start is still compared with the live ones,
+and it runs the top-level entrysir test. The table gives the result of the
+61 rows. The rows of the register, timing and
 tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
 M46 and M47) were run again one at a time after the checks below were added,
 and all were killed.
@@ -1684,7 +1719,9 @@ M64 to M66   3      3       0           0       The three rows alone through
                                                 ``scripts/mutants_run.sh``
 M67 to M70   4      3       0           1       The four rows alone through
                                                 ``scripts/mutants_run.sh``
-Total        60     56      1           3
+M71          1      1       0           0       The row alone through
+                                                ``scripts/mutants_run.sh``
+Total        61     57      1           3
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks
@@ -1697,3 +1734,9 @@ keeps its offset. The tracking test forces the noise average and the stored
 curvature to the tie of each comparison of the noise shift (section 6.10.5).
 Row M52 changes the reset value of a strobe that only loads registers which
 hold zero in the first cycle after reset, and it is proved equivalent.
+
+Under M71 entrysir fails at seed 1 on both builds in its own checks as well
+as against the model. On urn_tdmr3 sector 2 ends with ANCHOR and
+TRACK_ANCHOR on reader 2 where section 6.6 gives reader 1, and sectors 5, 7
+and 8 raise PERIOD_HELD and PHASE_UNQUAL. On urn_tdmr2 sectors 2, 5 and 8
+raise both flags. The row itself runs urn_tdmr3 alone.

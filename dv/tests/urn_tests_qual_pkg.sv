@@ -382,6 +382,270 @@ package urn_tests_qual_pkg;
   endclass
 
   // ===========================================================================
+  // entrysir: readers dropped and returned by zone entry writes between
+  // sectors, the dropped reader cleaner than the live ones
+  // ===========================================================================
+
+  class urn_test_entrysir extends urn_qual_test;
+    localparam int  Sectors   = 10;
+    localparam int  Zone      = 1;
+    localparam int  Dropped   = 0;  // cleanest reader, left out at the drops
+    localparam int  Home      = 1;  // ranked first
+    localparam int  Other     = 2;  // urn_tdmr3 alone
+    localparam real SirStart  = 20.0;
+    localparam real SirClean  = 30.0;
+    localparam real SirHome   = 7.0;
+    localparam real SirOther  = 10.0;
+    localparam int  Fall      = 1;  // sector with the new interference levels
+    localparam int  OtherFall = 4;  // sector with the other reader at SirHome
+    localparam int  LoadBeats = 50;  // after the load, ahead of the first tracking step
+
+    int home, away, standin;
+    int telling;  // drop sectors whose live and stale rules differ
+    int drops;
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = 4096;
+      offset   = 0.003;
+    endfunction
+
+    // reader_en in force from each sector start
+    function int sector_mask(int k);
+      int all = (1 << num_readers) - 1;
+      int live = all & ~(1 << Dropped);
+      case (k)
+        2, 5, 8, 9: return live;
+        7: return 1 << Dropped;
+        default: return all;
+      endcase
+    endfunction
+
+    // Qualified readers and readers at the hand-back level of section 6.6.1,
+    // with the figures of the readers in known. The entry's order stands in
+    // on a preset load or when no reader has a figure.
+    function void levels(longint fig[MaxReaders], longint w[MaxReaders], int known, bit preset,
+                         output int qual, output int back);
+      int all = (1 << num_readers) - 1;
+      if (preset || known == 0) begin
+        qual = 0;
+        for (int r = 0; r < num_readers; r++) begin
+          qual |= int'(reader_rank[r] != RankOut) << r;
+        end
+        back = qual;
+        return;
+      end
+      qual = quality_level(fig, w, known, QualThr, QualShift, known) & all;
+      back = quality_level(fig, w, known, BackThr, BackShift, known) & all;
+    endfunction
+
+    // Acquisition anchor p of section 6.6 with every reader in the mask
+    // clean, and the home, away and stand-in registers after the load
+    function int pick(int mask, int qual, int back, bit preset, inout int home_r, inout int away_r,
+                      inout int standin_r);
+      int p = -1;
+      bit pass = ((mask >> home_r) & 1) != 0 &&
+          (away_r ? ((back >> home_r) & 1) != 0 : ((qual >> home_r) & 1) != 0);
+      if (preset) begin
+        for (int n = 0; n <= RankOut && p < 0; n++) begin
+          for (int r = 0; r < num_readers && p < 0; r++) begin
+            if (((mask >> r) & 1) != 0 && reader_rank[r] == n) begin
+              p = r;
+            end
+          end
+        end
+        home_r = p;
+        away_r = 0;
+      end else begin
+        p = pass ? home_r : -1;
+        for (int j = 1; j < num_readers && p < 0; j++) begin
+          int r = (home_r + j) % num_readers;
+          if (((mask & qual) >> r) & 1) begin
+            p = r;
+          end
+        end
+        for (int j = 0; j < num_readers && p < 0; j++) begin
+          int r = (home_r + j) % num_readers;
+          if ((mask >> r) & 1) begin
+            p = r;
+          end
+        end
+        if ((mask >> home_r) & 1) begin
+          away_r = !pass;
+        end
+      end
+      standin_r = p;
+      return p;
+    endfunction
+
+    // The model's mask follows a rewritten entry from the next sector start.
+    task write_mask(int k, int mask);
+      int now = int'(urn_model_probe(env.model, PROBE_MASK));
+      urn_prog_zone_field(Zone, ZF_READER_EN, 0, mask);
+      urn_prog_zone_write(Zone);
+      void'(env.apb.push_prog());
+      while (env.apb.busy()) begin
+        @(env.tick);
+      end
+      urn_prog_commit();
+      apb_flush();
+      check_staged($sformatf("sector %0d, after the commit", k), 0);
+      if (urn_model_probe(env.model, PROBE_MASK) != now) begin
+        log.error($sformatf("sector %0d: mask %0b right after the commit, expected %0b until the next start",
+                            k, urn_model_probe(env.model, PROBE_MASK), now), 1'b1);
+      end
+    endtask
+
+    virtual task run();
+      int s[Sectors];
+      int all = (1 << num_readers) - 1;
+      bring_up(601, 0);
+      clear_sticky();
+
+      // the home reader ranked first, then the dropped one
+      for (int r = 0; r < num_readers; r++) begin
+        reader_rank[r] = r == Home ? 0 : (r == Dropped ? 1 : r);
+      end
+      make_channel(602);
+      for (int r = 0; r < num_readers; r++) begin
+        shape_reader(r, pw50, 1.0, SirStart);
+      end
+      program_zone(Zone, 1);
+      enter_zone(Zone);
+      notes.push_back($sformatf("readers at %.0f dB, from sector %0d reader %0d at %.0f dB and reader %0d at %.0f dB",
+                                SirStart, Fall, Dropped, SirClean, Home, SirHome));
+      if (num_readers > Other) begin
+        notes.push_back($sformatf("reader %0d at %.0f dB from sector %0d and at %.0f dB from sector %0d",
+                                  Other, SirOther, Fall, SirHome, OtherFall));
+      end
+      // Readers at 7 dB on presets solved at 20 dB, and sectors read by one
+      // reader or by two that have just returned, are not held to the
+      // written bits or to sync. Only the acquisition is judged here.
+      for (int k = 0; k < Sectors; k++) begin
+        s[k] = k == 0 ? add_sector(data_len, OutAny) : add_sector_after(40, data_len, OutAny);
+        no_lock();
+      end
+
+      for (int k = 0; k < Sectors; k++) begin
+        longint      fig[MaxReaders], w[MaxReaders], ofs[MaxReaders];
+        int          bits, known, mask, qual, back, stale_qual, stale_back, p, stale_p, moved;
+        int          stale_home, stale_away, stale_standin, level;
+        bit          preset, held, unqual, stale_held, stale_unqual;
+        logic [31:0] v;
+
+        // levels and figures as the sector's acquisition will take them
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 4);
+        if (k == Fall) begin
+          urn_gen_set_reader_sir(env.gen, Dropped, SirClean);
+          urn_gen_set_reader_sir(env.gen, Home, SirHome);
+          if (num_readers > Other) begin
+            urn_gen_set_reader_sir(env.gen, Other, SirOther);
+          end
+        end
+        if (k == OtherFall && num_readers > Other) begin
+          urn_gen_set_reader_sir(env.gen, Other, SirHome);
+        end
+        bits   = read_figures(fig, w);
+        known  = (bits >> 8) & all;
+        mask   = sector_mask(k);
+        preset = k == 0;
+        for (int r = 0; r < num_readers; r++) begin
+          ofs[r] = urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r));
+        end
+        level = quality_level(fig, w, known, QualThr, QualShift);
+        if ((bits & all) != level) begin
+          log.error($sformatf("sector %0d: qualified readers %0b in the model, %0b by section 6.10.9",
+                              k, bits & all, level));
+        end
+
+        // by the rule, and by a rule that keeps the figures from outside the mask
+        stale_home    = home;
+        stale_away    = away;
+        stale_standin = standin;
+        levels(fig, w, known & mask, preset, qual, back);
+        levels(fig, w, known, preset, stale_qual, stale_back);
+        p            = pick(mask, qual, back, preset, home, away, standin);
+        stale_p      = pick(mask, stale_qual, stale_back, preset, stale_home, stale_away,
+                            stale_standin);
+        held         = (qual & mask) == 0;
+        unqual       = ((qual >> p) & 1) == 0;
+        stale_held   = (stale_qual & mask) == 0;
+        stale_unqual = ((stale_qual >> p) & 1) == 0;
+        notes.push_back($sformatf("sector %0d: mask %0b, figures%s, qualified %0b, anchor %0d, zone anchor %0d%s; with the figures outside the mask qualified %0b, anchor %0d",
+                                  k, mask, figure_text(fig, w, known), qual & mask, p,
+                                  away ? standin : home, away ? " (away)" : "",
+                                  stale_qual & mask, stale_p));
+
+        // A drop at the start must tell the two rules apart, or the sector
+        // does not test it.
+        if (!preset && ((known & ~mask) >> Dropped) & 1) begin
+          drops++;
+          if ((qual & mask) != (stale_qual & mask) || p != stale_p || held != stale_held ||
+              unqual != stale_unqual || (stale_away ? stale_standin : stale_home) !=
+              (away ? standin : home)) begin
+            telling++;
+          end else begin
+            log.error($sformatf("sector %0d: reader %0d dropped with a figure gives the same qualification %0b and anchor %0d under both rules",
+                                k, Dropped, qual & mask, p), 1'b1);
+          end
+        end
+
+        // A load keeps the offset of the anchor and of every reader that is
+        // not both clean and qualified.
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + LoadBeats);
+        if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
+          log.error($sformatf("sector %0d: mask %0b after the start, the entry gives %0b", k,
+                              urn_model_probe(env.model, PROBE_MASK), mask));
+        end
+        if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != (preset ? 0 : known & mask))
+        begin
+          log.error($sformatf("sector %0d: figures known %0b after the start, expected %0b", k,
+                              (urn_model_probe(env.model, PROBE_QUAL) >> 8) & all,
+                              preset ? 0 : known & mask));
+        end
+        moved = 0;
+        for (int r = 0; r < num_readers; r++) begin
+          moved |= int'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r)) != ofs[r]) << r;
+        end
+        if (!preset && (moved & ~(qual & mask & ~(1 << p))) != 0) begin
+          log.error($sformatf("sector %0d: offsets %0b moved at the load with readers %0b qualified and anchor %0d",
+                              k, moved, qual & mask, p), 1'b1);
+        end
+
+        // the entry for the next sector, written in the data
+        if (k + 1 < Sectors && sector_mask(k + 1) != mask) begin
+          wait_beat(bit_beat(s[k], SEC_DATA, data_len / 2));
+          write_mask(k, sector_mask(k + 1));
+        end
+
+        wait_beat(bit_beat(s[k], SEC_END, -160));
+        rd("STATUS", 0, v);
+        if (int'(v[AnchorLsb+:2]) != (away ? standin : home) || int'(v[TrackAnchorLsb+:2]) != p)
+        begin
+          log.error($sformatf("sector %0d near its end: STATUS %08h, ANCHOR %0d and TRACK_ANCHOR %0d, expected %0d and %0d",
+                              k, v, v[AnchorLsb+:2], v[TrackAnchorLsb+:2], away ? standin : home,
+                              p), 1'b1);
+        end
+
+        wait_beat(sector_end_beat(s[k]) + 16);
+        rd("STICKY", 0, v);
+        if (v[PeriodHeldBit] != held || v[PhaseUnqualBit] != unqual) begin
+          log.error($sformatf("sector %0d: STICKY %08h, PERIOD_HELD %0b and PHASE_UNQUAL %0b, expected %0b and %0b",
+                              k, v, v[PeriodHeldBit], v[PhaseUnqualBit], held, unqual), 1'b1);
+        end
+        wr("STICKY", 0, LoadFlags);
+      end
+      wait_beat(sector_end_beat(s[Sectors-1]) + 100);
+      drain();
+      notes.push_back($sformatf("%0d of %0d sectors with a drop tell the rules apart", telling,
+                                drops));
+      if (drops != 3) begin
+        log.error($sformatf("%0d sectors dropped a reader with a figure, expected 3", drops), 1'b1);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -391,6 +655,7 @@ package urn_tests_qual_pkg;
     urn_test_validlow t_validlow;
     urn_test_ofsclamp t_ofsclamp;
     urn_test_corrpair t_corrpair;
+    urn_test_entrysir t_entrysir;
     case (name)
       "deadqual": begin
         t_deadqual = new(env);
@@ -411,6 +676,10 @@ package urn_tests_qual_pkg;
       "corrpair": begin
         t_corrpair = new(env);
         return t_corrpair;
+      end
+      "entrysir": begin
+        t_entrysir = new(env);
+        return t_entrysir;
       end
       default: return null;
     endcase
