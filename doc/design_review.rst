@@ -625,6 +625,9 @@ known-issues list names every one that fails.
      - Moderate
      - Runs with five synthesis seeds spread by up to 176 ps on one commit,
        so the rise was within the spread. The present sources miss by 106
-       and 95 ps.
+       and 95 ps. Gating the late products in the correlators and picking
+       the frequency shift one-hot shortened the two latest paths but gave
+       108 and 163 ps, with new latest paths in the frequency CORDIC, and
+       was not merged.
      - ``make synth`` and ``make gls`` on the present sources (gls passes),
        seed runs outside the make targets.
