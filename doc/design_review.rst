@@ -594,8 +594,9 @@ known-issues list names every one that fails.
        relations apart, and the estimator combines them on cycle 0 over the
        readers whose mask is high on that cycle (sections 6.6.1 and 6.10.9).
      - ``test-top-entrydrop`` on both builds (no flag after any drop, and
-       flags on the sources before the fix; its data fail on the noisy
-       channel, listed), ``test-top-entrysir`` on both builds at seeds 1 to 3
+       STICKY apart from the model under mutant M71 on ``urn_tdmr3``; its
+       data fail on the noisy channel, and its drops on ``urn_tdmr2`` do not
+       tell the rules apart, listed), ``test-top-entrysir`` on both builds at seeds 1 to 3
        (the dropped reader the cleanest, the qualification, anchor and flags
        of section 6.6 at every drop, passes, and mutant M71 with the old rule
        killed), ``test-unit-track``, ``test-unit-timing``, layout and

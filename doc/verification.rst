@@ -574,6 +574,20 @@ entrysir      Ten 4,096-bit sectors at 70% + 0.3% in one zone,      Qualified re
                                                                     judged, because readers at 7 dB on
                                                                     presets for 20 dB lose sectors
                                                                     (section 14.9)
+entrydrop     Thirty-two 1,500-bit sectors at 70% in one zone,      No PERIOD_HELD or PHASE_UNQUAL in    8 s
+              erf channel, 1 + D target and equal one-tap           any sector, every reader left at a
+              presets, reader 0 first in order at 1.4 LSB of noise  drop qualified among the live
+              (1.1 LSB on urn_tdmr2) and the others at 7.0 LSB      readers and reader 0 qualified
+              (5.5 LSB). In every round of four sectors a zone      elsewhere, from the model's figures
+              entry committed in the data of the third drops        by section 6.6.1, the dropped
+              reader 0 from the fourth without a preset load, and   reader's figure changing the
+              one committed in the data of the fourth returns it    qualification at every drop, the
+              with ``CMD.PRESET_REQ``, eight drops in all           mask kept by each commit until the
+                                                                    next start, the mask and known
+                                                                    figures after each start, sync,
+                                                                    data count, no-loss count and
+                                                                    written bits in every sector,
+                                                                    bit-exact
 freezeloss    Six 2,048-bit sectors at 70% in one zone, readers of  The mask without the dead reader,    6 s
               equal level at 0.5 LSB of noise, the coefficients     DEAD set, output gain within 3% of
               frozen from sector 2, the last reader dead from data  the target's level and last-span
@@ -940,7 +954,7 @@ Reader masked by a zone entry rewritten in its zone   deadfig
 Gain restored and undone as readers leave and return  deadeach, deadfig, deadbest
 Undo leaving a record held (``gain_undo_held_c``)     twoloss (3-reader)
 Anchor away on its figure and handed back             handback
-Cleanest reader dropped by the zone entry at a start  entrysir
+Cleanest reader dropped by the zone entry at a start  entrysir, entrydrop
 Readers returning without figures beside a drop       entrysir
 Late phasor of 0, 4 and 16 preamble cycles            refine
 Member left out of the late phasor by its delay       refine
@@ -1331,6 +1345,20 @@ level of 30/32. Some sectors find no sync, with the block and the model
 equal: sector 6 on urn_tdmr3 at seeds 1 and 2, where reader 0 returns, and
 sector 2 at seed 3, and sector 8 on urn_tdmr2 at every seed, where reader 1
 returns alone, and sector 9 at seed 1. Their cause was not traced.
+
+Entrydrop was run on both builds with seeds 1 and 2
+(``make test-top-entrydrop-BUILD SIM_SEED=N``). No sector of the four runs
+raises PERIOD_HELD or PHASE_UNQUAL, every reader left at a drop is qualified
+among the live ones, and the block and the model agree on every beat and
+read. All four runs fail on other checks and are listed as known issues. On
+urn_tdmr3 readers 1 and 2 lie at 0.79 to 0.85 of the figure of the dropped
+reader 0, so every drop tells the rules apart. The drop sectors give -4.5 to
+-2.9 dB against the written bits, against -7.4 to -4.2 dB with reader 0, and
+sector 15 at seed 1 and sector 19 at seed 2 find no sync, while sector 23 at
+seed 2 slips three times without SLIP. On urn_tdmr2 reader 1 at 5.5 LSB lies
+at 0.878 to 0.894 of reader 0's figure, above 7/8, so no drop tells the rules
+apart, and at seed 2 the drop sectors 7 and 31 find no sync. With reader 1
+at 7.0 LSB (``TOP_PLUSARGS=+URN_NOISE=7.0``) every drop tells them apart.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it. They are from the run on commit 0303dda and equal
@@ -1789,3 +1817,8 @@ as against the model. On urn_tdmr3 sector 2 ends with ANCHOR and
 TRACK_ANCHOR on reader 2 where section 6.6 gives reader 1, and sectors 5, 7
 and 8 raise PERIOD_HELD and PHASE_UNQUAL. On urn_tdmr2 sectors 2, 5 and 8
 raise both flags. The row itself runs urn_tdmr3 alone.
+
+Row M71 was also run alone through ``scripts/mutants_run.sh`` with
+entrydrop on urn_tdmr3 in place of entrysir. The block then differs from the
+model in 8 reads of STICKY, and the run ends with 1,295 errors against 2 on
+the sources at seed 1.

@@ -9,7 +9,7 @@ TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset l
                  rankout deadfig handback deadbest noload refine lockedge
 
 # qualification, offset clamp and correlator
-TOP_TESTS     += deadqual deadlevel validlow ofsclamp corrpair entrysir
+TOP_TESTS     += deadqual deadlevel validlow ofsclamp corrpair entrysir entrydrop
 
 # gain restore
 TOP_TESTS     += freezeloss freezemask twoloss restorelevel

@@ -672,6 +672,151 @@ package urn_tests_lock_pkg;
   endclass
 
   // ===========================================================================
+  // entrydrop: the clean reader dropped by a zone entry write at a sector
+  // start and restored with a preset load, several times in one zone
+  // ===========================================================================
+
+  class urn_test_entrydrop extends urn_lock_test;
+    localparam int  Zone      = 1;
+    localparam int  Dropped   = 0;
+    localparam int  Round     = 4;  // sectors from one restore to the next
+    localparam int  DataBits  = 1500;
+    localparam int  LoadBeats = 50;  // after the load, ahead of the first block update
+    localparam int  LoadFlags = (1 << PeriodHeldBit) | (1 << PhaseUnqualBit);
+
+    int  drops;
+    real noise, clean;
+    int  flagged;  // drop sectors with PERIOD_HELD or PHASE_UNQUAL
+    int  telling;  // drop sectors whose live and stale rules differ
+
+    function new(urn_env env);
+      super.new(env);
+      data_len = DataBits;
+      drops    = 8;
+      noise    = num_readers > 2 ? 7.0 : 5.5;
+      clean    = num_readers > 2 ? 1.4 : 1.1;
+      // +URN_DROPS and +URN_NOISE (the noisy readers, LSB) for a diagnosis
+      void'($value$plusargs("URN_DROPS=%d", drops));
+      void'($value$plusargs("URN_NOISE=%f", noise));
+    endfunction
+
+    // The model's mask follows the rewritten entry from the next start only.
+    task write_entry(int k, int mask, bit preset);
+      int now = int'(urn_model_probe(env.model, PROBE_MASK));
+      urn_prog_zone_field(Zone, ZF_READER_EN, 0, mask);
+      urn_prog_zone_write(Zone);
+      void'(env.apb.push_prog());
+      while (env.apb.busy()) begin
+        @(env.tick);
+      end
+      urn_prog_commit();
+      if (preset) begin
+        urn_prog_cmd(0, 0, 1, 0, 0);
+      end
+      apb_flush();
+      check_staged($sformatf("sector %0d, after the commit", k), 0);
+      if (urn_model_probe(env.model, PROBE_MASK) != now) begin
+        log.error($sformatf("sector %0d: mask %0b right after the commit, expected %0b until the next start",
+                            k, urn_model_probe(env.model, PROBE_MASK), now), 1'b1);
+      end
+    endtask
+
+    virtual task run();
+      int s[$];
+      int sectors = Round * drops;
+      int all = (1 << num_readers) - 1;
+      int live = all & ~(1 << Dropped);
+      bring_up(611, 0);
+      clear_sticky();
+
+      // clean reader 0 ranked first, equal one-tap presets
+      sigma = noise;
+      make_channel(612);
+      urn_gen_set_reader_noise(env.gen, Dropped, clean / noise);
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      program_one_tap(Zone, 1, 2);
+      enter_zone(Zone);
+      notes.push_back($sformatf("reader %0d at %.1f LSB, the others at %.1f LSB, %0d drops",
+                                Dropped, clean, noise, drops));
+
+      for (int k = 0; k < sectors; k++) begin
+        s.push_back(k == 0 ? add_sector(data_len, OutDone) : add_sector_after(40, data_len, OutDone));
+        plan_one_tap();
+      end
+
+      for (int k = 0; k < sectors; k++) begin
+        longint      fig[MaxReaders], w[MaxReaders];
+        int          bits, known, mask, qual, stale;
+        bit          drop = k % Round == Round - 1;
+        bit          preset = k % Round == 0;
+        logic [31:0] v;
+
+        // figures as the sector's acquisition will take them
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) - 4);
+        bits  = read_figures(fig, w);
+        known = (bits >> 8) & all;
+        mask  = drop ? live : all;
+        qual  = preset ? all : quality_level(fig, w, known & mask, QualThr, QualShift, known & mask);
+        stale = quality_level(fig, w, known, QualThr, QualShift, known);
+        notes.push_back($sformatf("sector %0d: mask %0b, figures%s, qualified %0b, with the figures outside the mask %0b",
+                                  k, mask, figure_text(fig, w, known), qual & mask, stale & mask));
+
+        // Every reader left at a drop must be qualified among the live ones,
+        // and the dropped reader's figure must disqualify some of them, or
+        // the sector does not test the rule.
+        if (drop) begin
+          if ((qual & mask) != mask) begin
+            log.error($sformatf("sector %0d: live readers %0b qualified by section 6.6.1, expected %0b",
+                                k, qual & mask, mask), 1'b1);
+          end
+          if (((known >> Dropped) & 1) != 0 && (stale & mask) != (qual & mask)) begin
+            telling++;
+          end else begin
+            log.error($sformatf("sector %0d: reader %0d dropped with known figures %0b gives qualified %0b under both rules",
+                                k, Dropped, known, qual & mask), 1'b1);
+          end
+        end else if (((qual >> Dropped) & 1) == 0) begin
+          log.error($sformatf("sector %0d: reader %0d not qualified by section 6.6.1 with every reader live",
+                              k, Dropped), 1'b1);
+        end
+
+        // figures cleared by the preset load, and the dropped reader's by its mask
+        wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + LoadBeats);
+        if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
+          log.error($sformatf("sector %0d: mask %0b after the start, the entry gives %0b", k,
+                              urn_model_probe(env.model, PROBE_MASK), mask));
+        end
+        if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != (preset ? 0 : known & mask))
+        begin
+          log.error($sformatf("sector %0d: figures known %0b after the start, expected %0b", k,
+                              (urn_model_probe(env.model, PROBE_QUAL) >> 8) & all,
+                              preset ? 0 : known & mask));
+        end
+
+        // entry of the next sector, written in the data
+        if (k + 1 < sectors && (drop || k % Round == Round - 2)) begin
+          wait_beat(bit_beat(s[k], SEC_DATA, data_len / 2));
+          write_entry(k, drop ? all : live, drop);
+        end
+
+        // no held period or unqualified phase at any load
+        wait_beat(sector_end_beat(s[k]) + 16);
+        rd("STICKY", 0, v);
+        if ((v & LoadFlags) != 0) begin
+          flagged += drop;
+          log.error($sformatf("sector %0d%s: STICKY %08h, PERIOD_HELD %0b and PHASE_UNQUAL %0b, expected clear",
+                              k, drop ? " (drop)" : "", v, v[PeriodHeldBit], v[PhaseUnqualBit]), 1'b1);
+        end
+        wr("STICKY", 0, LoadFlags);
+      end
+      wait_beat(sector_end_beat(s[sectors-1]) + 100);
+      drain();
+      notes.push_back($sformatf("%0d of %0d drop sectors tell the rules apart, %0d with PERIOD_HELD or PHASE_UNQUAL",
+                                telling, drops, flagged));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -680,6 +825,7 @@ package urn_tests_lock_pkg;
     urn_test_weakrdr  t_weakrdr;
     urn_test_weakstep t_weakstep;
     urn_test_slipflag t_slipflag;
+    urn_test_entrydrop t_entrydrop;
     case (name)
       "tatwo": begin
         t_tatwo = new(env);
@@ -692,6 +838,10 @@ package urn_tests_lock_pkg;
       "weakstep": begin
         t_weakstep = new(env);
         return t_weakstep;
+      end
+      "entrydrop": begin
+        t_entrydrop = new(env);
+        return t_entrydrop;
       end
       "slipflag": begin
         t_slipflag = new(env);
