@@ -63,6 +63,7 @@ module urn_align_track
   localparam int unsigned ISSUE_W = $clog2(SLOPE_N + 1);
   localparam int unsigned ENERGY_W = 35;  // E_r
   localparam int unsigned QUIET_W = 6;  // 64 cycles that cover a block's samples
+  localparam int unsigned SEQ_LEN = TRACK_HIST + LANES;
   localparam ofs_t STEP_MAX = ofs_t'(255);
   localparam ofs_t STEP_MIN = ofs_t'(-256);
 
@@ -178,6 +179,12 @@ module urn_align_track
   logic   [NUM_READERS-1:0] enable;
   logic   [      LANES-1:0] lane_in;
 
+  // erasure flags of the history and the beat, oldest first
+  logic [TRACK_HIST-1:0] flag_hist_q;
+  logic [TRACK_HIST-1:0] flag_hist_d;
+  logic [   SEQ_LEN-1:0] flag_seq;
+  logic [     LANES-1:0] flagged;
+
   assign sos_in  = deep_i.ctl.mark.sos;
   assign data_in = deep_i.ctl.mark.in_sector && (seq_state_i == SEQ_DATA) && !sos_in;
 
@@ -185,12 +192,36 @@ module urn_align_track
   assign freeze = sos_in ? cfg_i.glb.freeze.align : freeze_q;
   assign shift  = sos_in ? shift_t'(cfg_i.zone.align_mu) : shift_q;
 
+  // Keep the flags of the history here, because the combiner flags a lane
+  // only over the reach of its active taps, which can be shorter than the 16
+  // lags. On an sos beat the history is taken as clear.
+  always_comb begin
+    flag_seq    = {deep_i.erase, sos_in ? TRACK_HIST'(0) : flag_hist_q};
+    flag_hist_d = flag_seq[TRACK_HIST-1:0];
+    for (int unsigned n = 1; n <= LANES; n++) begin
+      if (deep_i.ctl.n == cnt_t'(n)) begin
+        flag_hist_d = flag_seq[n+:TRACK_HIST];
+      end
+    end
+    for (int unsigned k = 0; k < LANES; k++) begin
+      flagged[k] = |flag_seq[k+:TRACK_LAGS];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_hist_q <= '0;
+    end else begin
+      flag_hist_q <= flag_hist_d;
+    end
+  end
+
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       enable[r] = mask_i[r] && (reader_t'(r) != anchor_q) && anchor_clean && !any_ta && !freeze;
     end
     for (int unsigned k = 0; k < LANES; k++) begin
-      lane_in[k] = data_in && (cnt_t'(k) < deep_i.ctl.n) && !deep_i.erase[k];
+      lane_in[k] = data_in && (cnt_t'(k) < deep_i.ctl.n) && !flagged[k];
     end
   end
 
