@@ -118,6 +118,12 @@ module tb_track;
   // latency to step_o
   localparam int SETTLE = 2 * int'(TRACK_BLOCK) + LOOP_LAT + STEP_LAT;
 
+  // erasure bursts on reader 2, flagged as by a combiner with 8 active taps
+  localparam int BURST        = 4;
+  localparam int BURST_PERIOD = 64;
+  localparam int FLAG_REACH   = 11;
+  localparam int BURST_READER = 2;
+
   // ===========================================================================
   // Clock, reset and DUTs
   // ===========================================================================
@@ -281,6 +287,12 @@ module tb_track;
   logic   in_sector;
   logic   sos_next;
   int     erase_pct;
+  logic   burst_on;
+  logic   lead_erased;
+  longint flag_line;     // erasure flags of the newest samples, bit 0 newest
+  longint zero_line;     // samples of the bursts
+  int     held_lanes;    // clear lanes with a flagged sample at lag 1 to 15
+  int     reach_lanes;   // clear lanes with a burst sample at lag 12 to 15
   int     step_sum  [READERS];
   int     step_count[READERS];
   real    eps_sum   [READERS];
@@ -322,13 +334,35 @@ module tb_track;
 
     x_deep = '0;
     d      = '0;
+    if (sos_next) begin
+      flag_line = 0;
+      zero_line = 0;
+    end
     while (n < NLANES && nco_phase + n * PERIOD < 8.0) begin
+      int  phase = int'(bit_index % BURST_PERIOD);
+      logic zeroed = burst_on && phase < BURST;
+
       chan_instant(bit_index, AMP, gain, width, noise, eps, xs);
       for (int r = 0; r < READERS; r++) begin
         x_deep[r][n] = interp_sample_t'(xs[r]);
       end
-      d.bits[n]  = 1'(chan_bit(bit_index));
-      d.erase[n] = 1'(chan_erase(erase_pct));
+      if (zeroed) begin
+        x_deep[BURST_READER][n] = '0;
+      end
+      d.bits[n] = 1'(chan_bit(bit_index));
+      if ((burst_on && phase < BURST + FLAG_REACH) || (lead_erased && !in_sector)) begin
+        d.erase[n] = 1'b1;
+      end else begin
+        d.erase[n] = 1'(chan_erase(erase_pct));
+      end
+
+      // lanes that a flag of lag 0 alone would have let in
+      if (in_sector && !sos_next && !d.erase[n]) begin
+        held_lanes += int'((flag_line & 'h7fff) != 0);
+        reach_lanes += int'((zero_line & 'h7800) != 0);
+      end
+      flag_line = (flag_line << 1) | longint'(d.erase[n]);
+      zero_line = (zero_line << 1) | longint'(zeroed);
       bit_index++;
       n++;
     end
@@ -733,6 +767,12 @@ module tb_track;
     in_sector   = 1'b0;
     sos_next    = 1'b0;
     erase_pct   = 0;
+    burst_on    = 1'b0;
+    lead_erased = 1'b0;
+    flag_line   = 0;
+    zero_line   = 0;
+    held_lanes  = 0;
+    reach_lanes = 0;
     bit_index   = 0;
     nco_phase   = 0.0;
     stim_cyc    = 0;
@@ -1196,6 +1236,33 @@ module tb_track;
     chan_shape(SHAPE_GAUSS);
     width = '{0.9, 1.2, 0.75};
     gain  = '{1.0, 0.8, 0.9};
+
+    // -------------------------------------------------------------------------
+    // Erasure bursts that end with a flag reach of 11 samples: lags 12 to 15
+    // of the next lanes reach the zeroed samples, and the history's flags keep
+    // those lanes out. The sector starts clear after fully flagged beats.
+    // -------------------------------------------------------------------------
+
+    ofs         = truth;
+    settle_offsets();
+    lead_erased = 1'b1;
+    new_sector(ALIGN_MU, 1'b0, 0);
+    lead_erased = 1'b0;
+    burst_on    = 1'b1;
+    held_lanes  = 0;
+    reach_lanes = 0;
+    clear_counts();
+    run_converge(CONVERGE_BEATS);
+    burst_on = 1'b0;
+    $display("erasure bursts: %0d lanes held out by the history, %0d of them reaching a zeroed sample at lag 12 to 15",
+             held_lanes, reach_lanes);
+    if (reach_lanes == 0) begin
+      $error("erasure bursts: no clear lane reached a zeroed sample at lag 12 to 15");
+      errors++;
+    end
+    expect_converged("erasure bursts", 1);
+    expect_converged("erasure bursts", 2);
+    expect_held("erasure bursts, anchor", 0);
 
     // -------------------------------------------------------------------------
     // An sos beat between a block close and its step cancels the step

@@ -38,6 +38,7 @@ typedef struct {
   int     quiet[READERS];           /* cycles in a row live and out of TA, to 63 */
   int     anchor;
   int     hist[READERS][HIST];      /* oldest first */
+  int     flags[HIST];              /* erasure flags of the history */
   int64_t acc[READERS][LAGS];
   int     count;
   int     shift;
@@ -161,6 +162,27 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   }
   nx.ta_flag = fe_sos ? ta : (t->ta_flag | ta);
 
+  /* flags f[0..22], and the lanes whose 16 lags take no flagged sample */
+  int f[HIST + LANES];
+  int counts[LANES];
+  for (int j = 0; j < HIST; j++) {
+    f[j] = sos ? 0 : t->flags[j];
+  }
+  for (int k = 0; k < LANES; k++) {
+    f[HIST + k] = k < n ? (erase >> k) & 1 : 0;
+  }
+  for (int k = 0; k < LANES; k++) {
+    counts[k] = k < n && data && !sos;
+    for (int j = k; j <= HIST + k; j++) {
+      if (f[j]) {
+        counts[k] = 0;
+      }
+    }
+  }
+  for (int j = 0; j < HIST; j++) {
+    nx.flags[j] = f[n + j];
+  }
+
   /* sequence s_r[0..22] and the lag products of the beat */
   int64_t p[READERS][LAGS];
   for (int r = 0; r < nr; r++) {
@@ -174,7 +196,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
     for (int i = 0; i < LAGS; i++) {
       p[r][i] = 0;
       for (int k = 0; k < n; k++) {
-        if (((erase >> k) & 1) || !data || sos) {
+        if (!counts[k]) {
           continue;
         }
         int sigma = ((bits >> k) & 1) ? 1 : -1;
@@ -190,7 +212,7 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
   int64_t power[READERS] = {0, 0, 0};
   int64_t lanes = 0;
   for (int k = 0; k < n; k++) {
-    if (((erase >> k) & 1) || !data || sos) {
+    if (!counts[k]) {
       continue;
     }
     lanes++;
