@@ -146,6 +146,7 @@ typedef struct {
 
 typedef struct {
     int16_t  hist[MAX_READERS][TRACK_HIST];    /* h_r[0..14], newest last */
+    uint8_t  hist_erase[TRACK_HIST];           /* e[0..14], common to every reader */
     int64_t  acc[MAX_READERS][TRACK_LAGS];     /* R_r(i) of the open block */
     uint8_t  count;                            /* data-phase beats of the block */
     uint8_t  ta_seen[MAX_READERS];             /* TA since the sector start */

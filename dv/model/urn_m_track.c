@@ -162,6 +162,8 @@ void urn_m_track_cycle(urn_model_t *m)
     int64_t seq[MAX_READERS][TRACK_HIST + LANES];
     int64_t prod[MAX_READERS][TRACK_LAGS];
     int64_t power[MAX_READERS];
+    uint8_t flag[TRACK_HIST + LANES];
+    uint8_t use[LANES];
     uint32_t lanes = 0;
     int n = deep->ctl.n > LANES ? LANES : deep->ctl.n;
     int a = pt->anchor;
@@ -187,6 +189,19 @@ void urn_m_track_cycle(urn_model_t *m)
                                     : 0;
     }
 
+    /* ---- erasure flags of the sequence and the contributing lanes ---- */
+    for (i = 0; i < TRACK_HIST; i++)
+        flag[i] = sos ? 0 : pt->hist_erase[i];
+    for (k = 0; k < LANES; k++)
+        flag[TRACK_HIST + k] = k < n ? (uint8_t)(deep->erase[k] & 1) : 0;
+    for (k = 0; k < LANES; k++) {
+        use[k] = k < n && data;
+        for (i = 0; i < TRACK_LAGS; i++)
+            use[k] &= !flag[TRACK_HIST + k - i];
+    }
+    for (i = 0; i < TRACK_HIST; i++)
+        nt->hist_erase[i] = flag[n + i];
+
     /* ---- sequence of the beat and its lag products ---- */
     for (r = 0; r < MAX_READERS; r++) {
         for (i = 0; i < TRACK_HIST; i++)
@@ -196,7 +211,7 @@ void urn_m_track_cycle(urn_model_t *m)
         for (i = 0; i < TRACK_LAGS; i++) {
             int64_t p = 0;
             for (k = 0; k < n; k++) {
-                if (deep->erase[k] || !data)
+                if (!use[k])
                     continue;
                 p += (deep->bits[k] & 1) ? seq[r][TRACK_HIST + k - i]
                                          : -seq[r][TRACK_HIST + k - i];
@@ -211,12 +226,11 @@ void urn_m_track_cycle(urn_model_t *m)
     for (r = 0; r < MAX_READERS; r++) {
         power[r] = 0;
         for (k = 0; k < n; k++)
-            if (!deep->erase[k] && data)
+            if (use[k])
                 power[r] += (int64_t)xb->sample[r][k] * xb->sample[r][k];
     }
     for (k = 0; k < n; k++)
-        if (!deep->erase[k] && data)
-            lanes++;
+        lanes += use[k];
 
     /* ---- quality pipeline ---- */
     for (k = TRACK_QUAL_LAT - 1; k > 0; k--)
