@@ -600,6 +600,12 @@ weakstep      The weakrdr channel and zone with readers 1 and 2     Every sector
               4,000-bit sectors, ``coef_mu`` and ``coef_mu_trk`` 4  zone's last sector within 3 dB of
               in the first and 9 and 12 after 2,000 bits in the     the solver's with the same target
               second                                                on the same samples, bit-exact
+taspan        Two zones of four 6,144-bit sectors at 97% - 1% and   Every pair with reader 1 within      8 s
+              88% + 1%, ``fir_taps`` 8 on every reader with the     1/16 bit of the generator's delays
+              solver's 8-tap combiner on taps 4 to 11, eight TAs    from 320 beats into the data,
+              of reader 1 per sector in the data (64 LSB for two    every TA entered and left, sync and
+              beats, ``ta_ovl_thr`` 1, ``ta_hang`` 2), 80 beats     written bits in every sector,
+              apart                                                 bit-exact
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -613,7 +619,16 @@ at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
-included.
+included, and so was taspan.
+
+In taspan the combiner flags the 11 lanes after an erased sample, while the
+offset tracker's lags reach 15 back, so the tracker must keep its own flag
+history (sections 6.10.2 and 6.10.4). The offsets are read from the model
+every 16 beats and over APB before every fourth TA. On this channel the
+tracked offsets with and without that history differ by less than 0.003 bit,
+well inside the limit, so the limit checks the tracking through the
+erasures, and only the comparison with the model tells the two lane rules
+apart.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0

@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_tests_era_pkg.sv
-// Erased-lane tests: the combined level where an erasure ends
+// Erased-lane tests where an erasure ends
 // =============================================================================
 
 package urn_tests_era_pkg;
@@ -464,15 +464,258 @@ package urn_tests_era_pkg;
   endclass
 
   // ===========================================================================
+  // taspan: short TAs on one reader in the data of 8-tap zones, and the
+  // tracked offsets against the generator's delays
+  // ===========================================================================
+
+  // With 8 active taps the combiner flags the 11 lanes after an erased
+  // sample, while the tracker's lags reach 15 back (sections 6.10.2 and
+  // 7.3). Every TA here ends in the data and is followed by more than two
+  // blocks of clean beats, so each sector holds eight blocks that close on
+  // the lanes just after an erasure, whose upper lags reach the zeroed
+  // samples of the TA reader. Reader 1 is ranked below the others in the
+  // zone entry, so that a clean reader starts as the anchor.
+  //
+  // Every 16 beats of the data the test takes each reader pair's offset
+  // difference from the model against the generator's delays, and before
+  // every fourth TA it reads the offsets over APB, so the block is compared
+  // as well. From 320 beats into the data every pair with the TA reader must
+  // stay within the alignment limit of section 6 (1/16 bit). The clean pair
+  // of urn_tdmr3 is only reported.
+
+  class urn_test_taspan extends urn_lock_test;
+    localparam int  TaReader  = 1;
+    localparam int  Zones     = 2;
+    localparam int  Sectors   = 4;  // per zone
+    localparam int  DataBits  = 6144;
+    localparam int  FirTaps   = 8;
+    localparam int  SolveTaps = 8;
+    localparam int  TapFirst  = 4;  // first tap of the 8-tap window
+    localparam int  TaFirst   = 64;  // first TA, beats after the first data bit
+    localparam int  TaSpacing = 80;  // beats from one TA to the next
+    localparam int  TaBeats   = 2;  // beats driven with the offset
+    localparam int  TaCap     = 8;  // per sector, the generator holds 32 offsets
+    localparam int  TaTail    = 96;  // clean beats kept after the last TA
+    localparam int  Hang      = 2;
+    localparam real OfsLsb    = 64.0;
+    localparam int  Every     = 16;  // beats between model readings
+    localparam int  Settle    = 320;  // beats after the first data bit before the readings count
+
+    // TA beats planned per sector, in generator beats
+    int  ta_on[$][$];
+    int  ta_planned;
+
+    // readings of the TA reader's pairs and of the clean pairs
+    real ta_sum[2];
+    real ta_sq[2];
+    real ta_max[2];
+    int  ta_n[2];
+    string ta_worst;
+
+    function new(urn_env env);
+      super.new(env);
+      shape    = GEN_LORENTZ;
+      data_len = DataBits;
+      covers.push_back("erased_beat");
+    endfunction
+
+    // Zone entry with the solver's 8-tap combiner placed on taps 4 to 11,
+    // every branch at 8 active taps, and a TA on the first overload beat
+    function void program_span_zone(int zone, int preset_set);
+      real mse;
+      int  coef[MaxReaders][SolveTaps];
+      urn_prog_zone_defaults(zone, ratio_nominal, num_readers);
+      for (int r = 0; r < num_readers; r++) begin
+        urn_prog_zone_delay(zone, r, delay[r] + delay_error[r]);
+        urn_prog_zone_field(zone, ZF_READER_RANK, r, reader_rank[r]);
+        urn_prog_zone_field(zone, ZF_FIR_TAPS, r, FirTaps);
+      end
+      mse     = urn_gen_solve(env.gen, SolveTaps, 3, 6000);
+      fe_gain = 4.0;
+      urn_prog_zone_field(zone, ZF_GAIN_TARGET, 0, int'($floor(
+                          fe_gain * urn_gen_solve_mean_abs(env.gen) + 0.5)));
+      urn_prog_preset_from_solver(env.gen, preset_set, zone, fe_gain);
+
+      // solver taps 0 to 7 moved onto the active window
+      for (int r = 0; r < MaxReaders; r++) begin
+        for (int t = 0; t < SolveTaps; t++) begin
+          coef[r][t] = urn_prog_preset_value(preset_set, r, t);
+        end
+        for (int t = 0; t < 16; t++) begin
+          int j = t - TapFirst;
+          urn_prog_preset(preset_set, r, t, j >= 0 && j < SolveTaps && r < num_readers ?
+                                            coef[r][j] : 0);
+        end
+      end
+      urn_prog_zone_field(zone, ZF_TA_SUM_THR, 0, TaSumOff);
+      urn_prog_zone_field(zone, ZF_TA_OVL_THR, 0, 1);
+      urn_prog_zone_field(zone, ZF_TA_HANG, 0, Hang);
+      urn_prog_zone_write(zone);
+      urn_prog_preset_write(preset_set);
+      cur_preset = preset_set;
+      log.info($sformatf("zone %0d: ratio %.4f, %0d-tap combiner on taps %0d to %0d, MMSE %.2f dB, centre %0d",
+                         zone, ratio(), SolveTaps, TapFirst, TapFirst + SolveTaps - 1,
+                         10.0 * $log10(mse), urn_gen_solve_centre(env.gen)));
+    endfunction
+
+    // the sector just added is judged with its bits four samples later
+    function void plan_window();
+      urn_plan_t p = plan[$];
+      p.centre = urn_gen_solve_centre(env.gen) + TapFirst;
+      plan[$]  = p;
+    endfunction
+
+    // pair errors from the model's offsets, in bits
+    function void take_reading(string where, bit counted);
+      real ofs[MaxReaders];
+      for (int r = 0; r < num_readers; r++) begin
+        ofs[r] = real'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r))) / OfsFrac;
+      end
+      for (int q = 0; q < num_readers; q++) begin
+        for (int r = q + 1; r < num_readers; r++) begin
+          real truth = urn_gen_delay(env.gen, r) - urn_gen_delay(env.gen, q);
+          real e = (ofs[r] - ofs[q] - truth) * ratio();
+          real a = e < 0.0 ? -e : e;
+          int  c = q == TaReader || r == TaReader ? 0 : 1;
+          if (!counted) begin
+            continue;
+          end
+
+          // the TA reader's pairs measured from reader 0
+          e = q == TaReader ? -e : e;
+          ta_sum[c] += e;
+          ta_sq[c] += e * e;
+          ta_n[c]++;
+          if (a > ta_max[c]) begin
+            ta_max[c] = a;
+            if (c == 0) begin
+              ta_worst = $sformatf("%s, readers %0d-%0d", where, q, r);
+            end
+          end
+        end
+      end
+    endfunction
+
+    virtual task run();
+      real rates[Zones] = '{0.97, 0.88};
+      real offsets[Zones] = '{-0.01, 0.01};
+      fork
+        watch_ta(1 << TaReader);
+      join_none
+      for (int r = 0; r < MaxReaders; r++) begin
+        reader_rank[r] = r == TaReader ? 1 : 0;
+      end
+      bring_up(1501, 0);
+
+      for (int z = 0; z < Zones; z++) begin
+        int s[$];
+        ratio_nominal = rates[z];
+        offset        = offsets[z];
+        for (int r = 0; r < MaxReaders; r++) begin
+          delay_error[r] = r == 0 ? 0.0 : 0.2 * (($urandom_range(200) / 100.0) - 1.0);
+        end
+        make_channel(1502 + z);
+        program_span_zone(1 + z, 1 + z);
+        enter_zone(1 + z);
+        clear_sticky();
+
+        // TAs on the TA reader through the data, at another block phase each time
+        for (int i = 0; i < Sectors; i++) begin
+          int on[$];
+          int last;
+          s.push_back(i == 0 ? add_sector(DataBits, OutDone) :
+                      add_sector_after(40, DataBits, OutDone, -1, i));
+          plan_window();
+          last = bit_beat(s[i], SEC_END) - TaTail;
+          for (int b = bit_beat(s[i], SEC_DATA) + TaFirst + 5 * i; b < last && on.size() < TaCap;
+               b += TaSpacing) begin
+            urn_gen_add_offset(env.gen, TaReader, b, b + TaBeats - 1, OfsLsb);
+            on.push_back(b);
+          end
+          ta_on.push_back(on);
+          ta_planned += on.size();
+        end
+
+        for (int i = 0; i < Sectors; i++) begin
+          int    j = ta_on.size() - Sectors + i;
+          int    first = bit_beat(s[i], SEC_DATA);
+          int    stop = bit_beat(s[i], SEC_END);
+          int    n0 = ta_rise[TaReader].size();
+          bit    found;
+          real   worst;
+          wait_sync(s[i], found);
+          if (!found) begin
+            continue;
+          end
+          for (int b = first + Every; b < stop; b += Every) begin
+            wait_beat(b);
+            take_reading($sformatf("zone %0d, sector %0d, beat %0d", 1 + z, i, b),
+                         b >= first + Settle);
+            foreach (ta_on[j][k]) begin
+              if (k % 4 == 0 && ta_on[j][k] > env.head.beat && ta_on[j][k] <= b + Every) begin
+                wait_beat(ta_on[j][k] - 1);
+                measure_pairs($sformatf("zone %0d, sector %0d, before TA %0d", 1 + z, i, k),
+                              worst, 1'b0);
+              end
+            end
+          end
+          wait_beat(stop);
+          notes.push_back($sformatf("zone %0d, sector %0d: %0d TAs planned on reader %0d, %0d entered",
+                                    1 + z, i, ta_on[j].size(), TaReader,
+                                    ta_rise[TaReader].size() - n0));
+        end
+        run_sectors(200);
+      end
+      drain();
+
+      // every planned offset must start and end one TA in the data
+      notes.push_back($sformatf("%0d TAs planned on reader %0d, %0d entered and %0d left",
+                                ta_planned, TaReader, ta_rise[TaReader].size(),
+                                ta_fall[TaReader].size()));
+      if (ta_rise[TaReader].size() != ta_planned || ta_fall[TaReader].size() != ta_planned) begin
+        log.error($sformatf("reader %0d entered TA %0d times and left it %0d times for %0d offsets",
+                            TaReader, ta_rise[TaReader].size(), ta_fall[TaReader].size(),
+                            ta_planned), 1'b1);
+      end
+    endtask
+
+    virtual function void finish();
+      string name[2] = '{"TA reader pairs", "clean pairs"};
+      super.finish();
+      for (int c = 0; c < 2; c++) begin
+        if (ta_n[c] == 0) begin
+          continue;
+        end
+        log.info($sformatf("TASPAN %s: mean %+.4f bit, %.4f bit RMS, %.4f bit worst, %0d readings",
+                           name[c], ta_sum[c] / ta_n[c], $sqrt(ta_sq[c] / ta_n[c]), ta_max[c],
+                           ta_n[c]));
+      end
+      if (ta_n[0] == 0) begin
+        log.error("no reading of the TA reader's pairs was counted", 1'b1);
+        return;
+      end
+      if (ta_max[0] >= BitLimit) begin
+        log.error($sformatf("TA reader: worst pair error %.4f bit at %s, limit %.4f", ta_max[0],
+                            ta_worst, BitLimit), 1'b1);
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
   function automatic urn_test urn_era_test_create(string name, urn_env env);
-    urn_test_taend t_taend;
+    urn_test_taend  t_taend;
+    urn_test_taspan t_taspan;
     case (name)
       "taend": begin
         t_taend = new(env);
         return t_taend;
+      end
+      "taspan": begin
+        t_taspan = new(env);
+        return t_taspan;
       end
       default: return null;
     endcase
