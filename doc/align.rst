@@ -1631,9 +1631,10 @@ Cycle          Action
 =============  ================================================================
 D              Beat on ``deep_i`` and ``x_deep_i`` registered with its lane
                conditions, anchor, reader enables, the readers clean over
-               the block and sector fields. The history of the previous
-               beat is cleared if this is an ``sos`` beat
-D + 1          Block counter, history updated, p_r(i) reduced to two
+               the block and sector fields, flag history updated. The
+               history of the previous beat is cleared if this is an
+               ``sos`` beat
+D + 1          Block counter, sample history updated, p_r(i) reduced to two
                carry-save rows and registered
 D + 2          p_r(i) completed and added to the accumulators, R'_r(i)
                registered in a shift register of 16 lags per reader
@@ -1658,8 +1659,8 @@ D + 25         h_r of the next block registered, quality outputs of the block
 =============  ================================================================
 
 The stages of D + 1 and D + 2 are in ``urn_align_track_lags``, which the
-tracking unit instantiates. It holds the block counter, the history, the
-carry-save rows, the accumulators and the shift register of R'_r(i), and it
+tracking unit instantiates. It holds the block counter, the sample history,
+the carry-save rows, the accumulators and the shift register of R'_r(i), and it
 gives the tracking unit the three lowest lags of that register for every
 reader.
 
@@ -1884,34 +1885,37 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               50,295
-Registers           8,293
-Slack at 1,739 ps   +11 ps
+Cells               50,476
+Registers           8,320
+Slack at 1,739 ps   +35 ps
 Slack for speed     592 ps, estimated without loads
-Worst path          Stored curvature U_r to 5 U_r of the noise shift
+Worst path          Lane count of the block to the product M_r of the sample
+                    power
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
 small. The own-track quality adds about 15,000 cells and 2,000 registers. The
 products of P_r and U'_r are formed from four narrow parts each and added in
 the next stage, so no multiplier lies on a path of its own stage with an
-adder. The figures were taken before the noise measure and the shift were
-spread over the cycles of section 6.10.7. That change alone, on the unit
-without the own-track quality, gave 32,236 cells, 5,653 registers and +29 ps
+adder. The table gives the present sources. Spreading the noise measure and
+the shift over the cycles of section 6.10.7 alone, on the unit without the
+own-track quality, gave 32,236 cells, 5,653 registers and +29 ps
 at 1,739 ps, where the noise measure had missed the clock by 145 ps in the
 synthesis of the whole design. The unit with both changes gave 47,618 cells,
 7,594 registers and +22 ps at 1,739 ps, and the comparison of each figure
 with the others' (section 6.10.9) added about 2,300 cells and 700 registers.
 The unit gave the same cells, registers and slack before and after the
 quality measure moved into ``urn_align_qual``, and again after the lag
-correlations moved into ``urn_align_track_lags``.
+correlations moved into ``urn_align_track_lags``. The flag history of the lags
+(section 6.10.2) added 217 cells and 15 registers against the same run on the
+sources before it (50,259 cells, 8,305 registers, +48 ps).
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
 this section on every cycle, and closes the loop in the testbench on a channel
 with a Lorentzian transition response and on one with an erf transition
-response. With seed 1 it passes on 109,554 cycles with 3,152 step cycles. On
-both channels readers with delay errors of +0.3 and -0.25 sample move by -808
+response. With seed 1 it runs 117,603 cycles with 3,350 step cycles, and the
+outputs equal the model on every cycle. On both channels readers with delay errors of +0.3 and -0.25 sample move by -808
 and +927 offset LSBs (erf) and by -1,040 and +1,015 (Lorentzian) in their
 first 400 beats, which confirms the negative sign of section 6.10.5, and the
 delay errors settle within 0.0043 sample mean and 0.0060 sample RMS in every
@@ -1926,3 +1930,17 @@ beat on reader 1, that reader has a figure again 200 beats later. A masked
 reader loses its figure, the other two stay qualified, and 200 beats after its
 return it is measured and qualified again. An ``sos`` beat on cycle D + 1,
 D + 10 or D + 20 cancels the block's step.
+
+In one sector reader 2 reads zero over bursts of 4 samples every 64, and each
+burst is flagged over the 11 samples after it as by a combiner with 8 active
+taps. Lags 12 to 15 of 3,200 clear lanes reach a zeroed sample, the flag
+history keeps them out, and both readers hold within 0.0013 sample mean and
+0.0022 sample RMS. The sector starts after fully flagged beats, so a flag
+history that an ``sos`` beat does not clear changes the steps.
+
+The test fails one check with seed 1. With 5% of the lanes erased at random a
+lane counts only when 16 flags in a row are clear, so about 44% of the lanes
+count, and the reader started 0.25 sample off is still -0.0333 sample off on
+average over the last 4,000 of its 8,000 beats (0.0377 sample RMS), against
+0.01 sample mean and 0.03 sample RMS. The reader first reaches zero after
+about 9,000 beats. The bound and the run length are kept.
