@@ -560,6 +560,20 @@ corrpair      Two 2,048-bit sectors in each of five zones at        Periods 24 t
               77.6%                                                 assertion
                                                                     (``one_period_per_unit``),
                                                                     bit-exact
+entrysir      Ten 4,096-bit sectors at 70% + 0.3% in one zone,      Qualified readers of section 6.6.1   11 s
+              reader 1 ranked first and reader 0 second, every      among the readers in the mask, from
+              reader at 20 dB, then reader 0 at 30 dB, reader 1     the model's figures, PERIOD_HELD,
+              at 7 dB and reader 2 of urn_tdmr3 at 10 dB from       PHASE_UNQUAL, ANCHOR, TRACK_ANCHOR
+              sector 1 and at 7 dB from sector 4. Zone entries      and the offsets kept at each load
+              written in the data drop reader 0 at the starts of    by section 6.6, every drop of
+              sectors 2, 5 and 8, return it in sectors 3 and 6,     reader 0 giving another
+              and leave it alone in sector 7, so that the others    qualification, anchor or flag when
+              return without figures in sector 8                    its figure is kept, the mask and
+                                                                    known figures from each start,
+                                                                    bit-exact. Sync and data are not
+                                                                    judged, because readers at 7 dB on
+                                                                    presets for 20 dB lose sectors
+                                                                    (section 14.9)
 freezeloss    Six 2,048-bit sectors at 70% in one zone, readers of  The mask without the dead reader,    6 s
               equal level at 0.5 LSB of noise, the coefficients     DEAD set, output gain within 3% of
               frozen from sector 2, the last reader dead from data  the target's level and last-span
@@ -606,6 +620,13 @@ taspan        Two zones of four 6,144-bit sectors at 97% - 1% and   Every pair w
               of reader 1 per sector in the data (64 LSB for two    every TA entered and left, sync and
               beats, ``ta_ovl_thr`` 1, ``ta_hang`` 2), 80 beats     written bits in every sector,
               apart                                                 bit-exact
+tasweep       Seven zones from 40% - 1% to 97% - 1% with            Lane flags of section 7.3 from the   25 s
+              ``fir_taps`` of 4 (8) to 31 (16) and one tap at the   model's input flags, the erasure
+              window's edge or the solver's presets on the window,  bit of every beat as they give it,
+              two clean 320-bit sectors and one per reader, TA of   data samples within the clean
+              1, 5 or 28 beats and its end in the preamble, mark    bound (N / K times it for erased
+              or data, and on urn_tdmr3 pairs of readers in         lanes), every planned TA, sync in
+              overlapping TAs                                       every sector, bit-exact
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -619,7 +640,8 @@ at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
-included, and so was taspan.
+included. Tasweep and entrysir were timed with two runs at once, compilation
+included, and taspan alone.
 
 In taspan the combiner flags the 11 lanes after an erased sample, while the
 offset tracker's lags reach 15 back, so the tracker must keep its own flag
@@ -750,6 +772,44 @@ loads its one-tap presets on its first sector. The test prints every sector
 in lines beginning with WEAKSTEP, with the coefficient energy of every
 branch, live at the end of the sector and in the solver's combiner of the
 zone's last sector, over the preset's.
+
+Tasweep places the end of an erasure across the reach of the branch taps.
+The table gives its zones.
+
+=====  ==========  ================================  ==========================================
+Zone   Rate        ``fir_taps`` (readers 0, 1, 2)    Presets and channel
+=====  ==========  ================================  ==========================================
+1      40% - 1%    8, 8, 8                           One tap at tap 4, no low-pass
+2      55% + 1%    16, 16, 16                        One tap at tap 12, no low-pass
+3      70% - 1%    13, 13, 13                        One tap at tap 13, no low-pass
+4      70% + 1%    4, 31, 12 (clamped to 8, 16, 12)  One tap at tap 9, no low-pass
+5      85% + 1%    11, 11, 11                        Solver on taps 3 to 13, low-pass
+6      97% + 1%    16, 16, 16                        Solver on taps 0 to 15, low-pass
+7      97% - 1%    9, 9, 9                           Solver on taps 4 to 12, low-pass
+=====  ==========  ================================  ==========================================
+
+Every zone has the erf transition response on the centre track alone and a
+1 + D target, as in tatwo. A DC offset of 150 LSB clips a reader, and with
+``ta_ovl_thr`` 2 and ``ta_hang`` 0 a clip of c beats gives a TA of
+c + min(c, 15) - 3 beats, so clips of 2, 4 and 16 beats give 1, 5 and 28
+beats. A TA ends at preamble bit 100, at mark bit 10 or up to two beats after
+the first data bit. Its clip ends at least four beats after the read gate
+rises, because the ``sos`` beat restarts TA detection, so a long TA whose end
+falls in the preamble of a fast zone is shorter and ends later.
+
+The test applies the rule of section 7.3 to the readers' erasure flags at the
+combiner input and the live mask, both read from the model on every cycle,
+with the window of the zone's ``fir_taps``. The lane flags it predicts must
+equal the model's, and the erasure bit of every output beat must equal the
+OR of its lanes. The bound of a zone is taken from the model's output over
+its two clean sectors, separately for data samples whose target is 0 and
++-2 (48 LSB): the worst distance from the target's level on the written bits
+plus three times its RMS. A data sample in an unflagged beat, and a lane that
+every live reader feeds, must lie within the bound, and a lane fed by K of N
+readers within N / K times it. The test prints the bounds of every zone and
+every sector in lines beginning with TASWEEP, and ``+URN_TASWEEP_DUMP=i``
+prints the data samples of sector i. The bounds from the clean sectors were
+10.6 to 33.6 LSB at target 0 and 6.5 to 15.8 LSB at +-2 over seeds 1 to 3.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -895,6 +955,8 @@ Reader masked by a zone entry rewritten in its zone   deadfig
 Gain restored and undone as readers leave and return  deadeach, deadfig, deadbest
 Undo leaving a record held (``gain_undo_held_c``)     twoloss (3-reader)
 Anchor away on its figure and handed back             handback
+Cleanest reader dropped by the zone entry at a start  entrysir
+Readers returning without figures beside a drop       entrysir
 Late phasor of 0, 4 and 16 preamble cycles            refine
 Member left out of the late phasor by its delay       refine
 TA and a masked reader inside the late phasor         refine
@@ -923,7 +985,7 @@ sector count, the late cycles, dT, dphi and the NCO period.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 114 runs of the tests in section
+and ends with a count of each. It covers the 120 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -1244,7 +1306,10 @@ first run on its model before its RTL was merged, with the sectors judged on
 the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). In refine every sector
 but the one cut by read gate found sync on the written bits and reached the
 corner it was built for. None of the 64 sectors of lockedge slipped or missed
-sync on either build. In the first runs after the merge of its RTL, the NCO
+sync on either build then. On the present sources sectors 10, 11, 24 and 25
+of lockedge find no sync on urn_tdmr3, where a lone reader's branch is
+scaled far above the target's level (section 7.3), and the test is listed
+in section 14.9. In the first runs after the merge of its RTL, the NCO
 period on the cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13%
 (urn_tdmr2) from the written rate, and within 0.05% after it. In the two
 sectors of refine whose written rate lies 0.6% off the zone's, it lay only
@@ -1266,6 +1331,21 @@ While refine was built, a sector at 97% + 1% with a TA on reader 0 from beat
 builds. It did so on the model with reader 0 as the anchor and with reader 0
 ranked behind reader 1, and on the block in the first of these runs. Its cause
 was not traced, and refine now ends that TA before the mark.
+
+Entrysir was added after that run and was run on both builds with seeds 1
+to 3 (``make test-top-entrysir-BUILD SIM_SEED=N``). All six runs pass, and
+the block and the model agree on every beat and read. At the start of sector
+2 on urn_tdmr3 reader 1 lies at 0.835 to 0.842 of the figure of the dropped
+reader 0 and at 0.905 to 0.915 of that of reader 2. It therefore stays
+qualified and keeps the zone, where a comparison with reader 0 would hand the
+zone to reader 2. At the drops of sectors 5 and 8, and at every drop on
+urn_tdmr2, a comparison with reader 0 would leave no live reader qualified
+and raise PERIOD_HELD and PHASE_UNQUAL. The hand-back level among the live
+readers decides no sector, because readers at 7 dB lie below the absolute
+level of 30/32. Some sectors find no sync, with the block and the model
+equal: sector 6 on urn_tdmr3 at seeds 1 and 2, where reader 0 returns, and
+sector 2 at seed 3, and sector 8 on urn_tdmr2 at every seed, where reader 1
+returns alone, and sector 9 at seed 1. Their cause was not traced.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it. They are from the run on commit 0303dda and equal
@@ -1682,8 +1762,12 @@ Three of them fall in the refinement unit, which no unit test reads, so they
 run the top-level refine test. M70 changes a strict comparison to an inclusive
 one where both arms give a shift of zero at the tie, so it is equivalent, but
 the induction proof of ``make mutants`` gave no verdict on the refinement unit
-within its 900 s, and the row is waived. That makes three waived rows. The
-table gives the result of the 60 rows. The rows of the register, timing and
+within its 900 s, and the row is waived. That makes three waived rows. Row
+M71 was written by hand rather than drawn. It removes the mask of the
+sector-start cycle from the figures that the estimator compares, so a reader
+that the zone entry drops at a start is still compared with the live ones,
+and it runs the top-level entrysir test. The table gives the result of the
+61 rows. The rows of the register, timing and
 tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
 M46 and M47) were run again one at a time after the checks below were added,
 and all were killed.
@@ -1699,7 +1783,9 @@ M64 to M66   3      3       0           0       The three rows alone through
                                                 ``scripts/mutants_run.sh``
 M67 to M70   4      3       0           1       The four rows alone through
                                                 ``scripts/mutants_run.sh``
-Total        60     56      1           3
+M71          1      1       0           0       The row alone through
+                                                ``scripts/mutants_run.sh``
+Total        61     57      1           3
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks
@@ -1712,3 +1798,9 @@ keeps its offset. The tracking test forces the noise average and the stored
 curvature to the tie of each comparison of the noise shift (section 6.10.5).
 Row M52 changes the reset value of a strobe that only loads registers which
 hold zero in the first cycle after reset, and it is proved equivalent.
+
+Under M71 entrysir fails at seed 1 on both builds in its own checks as well
+as against the model. On urn_tdmr3 sector 2 ends with ANCHOR and
+TRACK_ANCHOR on reader 2 where section 6.6 gives reader 1, and sectors 5, 7
+and 8 raise PERIOD_HELD and PHASE_UNQUAL. On urn_tdmr2 sectors 2, 5 and 8
+raise both flags. The row itself runs urn_tdmr3 alone.

@@ -9,7 +9,7 @@ TOP_TESTS     := clean smoke rates long b2b gate sync stall cfg align ta reset l
                  rankout deadfig handback deadbest noload refine lockedge
 
 # qualification, offset clamp and correlator
-TOP_TESTS     += deadqual deadlevel validlow ofsclamp corrpair
+TOP_TESTS     += deadqual deadlevel validlow ofsclamp corrpair entrysir
 
 # gain restore
 TOP_TESTS     += freezeloss freezemask twoloss restorelevel
@@ -18,7 +18,7 @@ TOP_TESTS     += freezeloss freezemask twoloss restorelevel
 TOP_TESTS     += tatwo weakrdr slipflag weakstep
 
 # erased lanes where an erasure ends
-TOP_TESTS     += taend taspan
+TOP_TESTS     += taend tasweep taspan
 
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
