@@ -575,16 +575,21 @@ known-issues list names every one that fails.
      - Each branch keeps an erasure flag beside every history sample, and a
        lane is spoilt while the taps of its active window reach a flagged
        sample. The contributing set and the scale are formed lane by lane
-       (sections 7.3 and 7.4).
+       (sections 7.3 and 7.4). The offset tracker, whose lags reach 15
+       samples back, keeps a flag history of its own and counts a lane only
+       while all 16 of its lags are clear (sections 6.10.2 and 6.10.4).
      - ``test-top-taend`` on both builds (passes, and fails on the sources
        before the fix), ``test-unit-comb``, layout and equivalence of
        ``urn_comb``. ``lonereturn`` and ``lockedge`` on ``urn_tdmr3`` lose
        three and four sectors since the fix (listed), because the N / K scale
        lifts the lone clean reader's branch to about 2.5 times the target's
        level in the mark lanes after the other readers' erasure, and the
-       detector's branch metrics clamp there. The offset tracker's lags reach
-       further than the flag with fewer than 15 taps, which is listed and
-       not mended.
+       detector's branch metrics clamp there. ``test-top-taspan`` on both
+       builds, ``test-unit-track`` (bursts whose lags 12 to 15 reach a zeroed
+       sample), layout and equivalence of ``urn_align_track``. On taspan's
+       channel the tracked offsets with and without the history differ by
+       less than 0.003 bit, so only the comparison with the model tells the
+       two rules apart there.
    * - D12
      - A reader dropped from the zone entry at a sector start was still
        compared with its old figure in that sector, which raised PERIOD_HELD

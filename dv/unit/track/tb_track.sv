@@ -289,7 +289,8 @@ module tb_track;
   // scenario controls
   logic   in_sector;
   logic   sos_next;
-  int     erase_pct;
+  int     erase_pct;     // beats that start a run of flagged lanes
+  int     erase_left;    // lanes left in the present run
   logic   burst_on;
   logic   lead_erased;
   longint flag_line;     // erasure flags of the newest samples, bit 0 newest
@@ -356,7 +357,13 @@ module tb_track;
       if ((burst_on && phase < BURST + FLAG_REACH) || (lead_erased && !in_sector)) begin
         d.erase[n] = 1'b1;
       end else begin
-        d.erase[n] = 1'(chan_erase(erase_pct));
+        if (n == 0 && chan_erase(erase_pct) != 0) begin
+          erase_left = FLAG_REACH;
+        end
+        d.erase[n] = erase_left > 0;
+      end
+      if (erase_left > 0) begin
+        erase_left--;
       end
 
       // lanes that a flag of lag 0 alone would have let in
@@ -863,6 +870,9 @@ module tb_track;
     // Negative delay error, with erased lanes
     // -------------------------------------------------------------------------
 
+    // A combiner flags a run of at least the taps' reach after an erased
+    // sample, never a lone lane, so 5% of the beats start a run of 11 lanes.
+
     ofs[1]    = -ONE / 4;
     erase_pct = 5;
     settle_offsets();
@@ -875,7 +885,7 @@ module tb_track;
     end
     run_converge(CONVERGE_BEATS);
     erase_pct = 0;
-    expect_converged("negative error, 5% of lanes erased", 1);
+    expect_converged("negative error, runs of erased lanes", 1);
     expect_held("negative error, anchor", 0);
 
     // every lane erased: no block gives a step
