@@ -466,7 +466,8 @@ package urn_tests_era_pkg;
   // ===========================================================================
   // taspan: short TAs on one reader in the data of 8-tap zones, and the
   // tracked offsets against the generator's delays
-  // ====================================================================
+  // ===========================================================================
+
   // With 8 active taps the combiner flags the 11 lanes after an erased
   // sample, while the tracker's lags reach 15 back (sections 6.10.2 and
   // 7.3). Every TA here ends in the data and is followed by more than two
@@ -696,7 +697,11 @@ package urn_tests_era_pkg;
       if (ta_max[0] >= BitLimit) begin
         log.error($sformatf("TA reader: worst pair error %.4f bit at %s, limit %.4f", ta_max[0],
                             ta_worst, BitLimit), 1'b1);
-=======
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // tasweep: erasure ends over rates, tap windows, readers and TA lengths
   // ===========================================================================
 
@@ -1340,13 +1345,13 @@ package urn_tests_era_pkg;
         t_taend = new(env);
         return t_taend;
       end
-      "taspan": begin
-        t_taspan = new(env);
-        return t_taspan;
-      end
       "tasweep": begin
         t_tasweep = new(env);
         return t_tasweep;
+      end
+      "taspan": begin
+        t_taspan = new(env);
+        return t_taspan;
       end
       default: return null;
     endcase
