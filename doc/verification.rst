@@ -999,7 +999,7 @@ sector count, the late cycles, dT, dphi and the NCO period.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 120 runs of the tests in section
+and ends with a count of each. It covers the 126 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -1153,13 +1153,15 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were last run on both builds with seed 1 by ``make
-test-top``, four runs at once, on commit 53c878a, which adds the SLIP event
-to the sources of an earlier run on commit 0303dda (98 of 112 runs passed,
-the same 14 failed). Of the 114 runs of 57 tests, 100 pass, and the 14 that
-fail are listed with their reasons in ``dv/tests/known_issues.txt``, so none
-fails unlisted. The block and the model agree on every beat, read and
-interrupt edge of every run, failing or not. Every sector that slipped
-against the written bits raised SLIP, so no run reports a silent slip. The
+test-top``, eight runs at once, on the sources that add entrydrop, tasweep
+and taspan and the tracker's flag history. Of the 126 runs of 63 tests, 106
+pass, and the 20 that fail are listed with their reasons in
+``dv/tests/known_issues.txt``, so none fails unlisted. Tasweep on urn_tdmr2
+is listed for its failure at seed 2 and passes at seed 1. The block and the
+model agree on every beat, read and interrupt edge of every run, failing or
+not. One sector of entrydrop on urn_tdmr3 at seed 2 slips three times without
+SLIP (section 12.10 leaves a few slips in a short sector unflagged), and no
+run at seed 1 reports a silent slip. The
 table gives the failing runs.
 
 ============  ==========================================  ==========================================
@@ -1195,6 +1197,14 @@ weakstep      Fails: the zone at ``coef_mu`` 9 and        Fails: 8.00 dB at 9 an
               ``coef_mu_trk`` 12 is 11.01 dB from the     and 4
               solver in its last sector, the zone at 4
               and 4 passes with 2.70 dB
+lonereturn    Fails: sectors 12 to 14 without sync, the   Passes
+              lone reader's branch scaled by 3 to about
+              2.5 times the level in the mark lanes
+lockedge      Fails: sectors 10, 11, 24 and 25 without    Passes
+              sync, as in lonereturn
+entrydrop     Fails: no flag at any drop, but drop        Fails: no flag at any drop, but reader 1
+              sector 15 without sync on the noisy         stays above 7/8 of reader 0, so no drop
+              readers                                     tells the two rules apart
 ============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
