@@ -630,10 +630,12 @@ known-issues list names every one that fails.
        92 ps to 226 and 159 ps past the clock.
      - Moderate
      - Runs with five synthesis seeds spread by up to 176 ps on one commit,
-       so the rise was within the spread. The present sources miss by 106
-       and 95 ps. Gating the late products in the correlators and picking
+       so the rise was within the spread. Commit 8f378a4 missed by 106 and
+       95 ps, and the present sources, which add only the tracker's flag
+       history, by 162 and 189 ps, with the latest paths in the alignment
+       estimator. Gating the late products in the correlators and picking
        the frequency shift one-hot shortened the two latest paths but gave
        108 and 163 ps, with new latest paths in the frequency CORDIC, and
        was not merged.
-     - ``make synth`` and ``make gls`` on the present sources (gls passes),
-       seed runs outside the make targets.
+     - ``make synth`` on commit 8f378a4 and on the present sources, ``make
+       gls`` on commit 8f378a4 (passes), seed runs outside the make targets.
