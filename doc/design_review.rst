@@ -638,4 +638,4 @@ known-issues list names every one that fails.
        108 and 163 ps, with new latest paths in the frequency CORDIC, and
        was not merged.
      - ``make synth`` on commit 8f378a4 and on the present sources, ``make
-       gls`` on commit 8f378a4 (passes), seed runs outside the make targets.
+       gls`` on both (passes), seed runs outside the make targets.
