@@ -17,6 +17,13 @@ package urn_tests_era_pkg;
   import urn_tests_ref_pkg::*;
   import urn_tests_lock_pkg::*;
 
+  // signed number with its sign always shown, because Verilator takes no + flag
+  function automatic string signed_text(real value, bit four_places);
+    string sign = value < 0.0 ? "-" : "+";
+    real   size = value < 0.0 ? -value : value;
+    return four_places ? $sformatf("%s%.4f", sign, size) : $sformatf("%s%.0f", sign, size);
+  endfunction
+
   // ===========================================================================
   // taend: the first lanes after an erasure ends, against the written bits
   // ===========================================================================
@@ -686,8 +693,8 @@ package urn_tests_era_pkg;
         if (ta_n[c] == 0) begin
           continue;
         end
-        log.info($sformatf("TASPAN %s: mean %+.4f bit, %.4f bit RMS, %.4f bit worst, %0d readings",
-                           name[c], ta_sum[c] / ta_n[c], $sqrt(ta_sq[c] / ta_n[c]), ta_max[c],
+        log.info($sformatf("TASPAN %s: mean %s bit, %.4f bit RMS, %.4f bit worst, %0d readings",
+                           name[c], signed_text(ta_sum[c] / ta_n[c], 1'b1), $sqrt(ta_sq[c] / ta_n[c]), ta_max[c],
                            ta_n[c]));
       end
       if (ta_n[0] == 0) begin
@@ -1242,8 +1249,8 @@ package urn_tests_era_pkg;
                 off_erased++;
               end
               cases.push_back($sformatf(
-                              "sector %0d zone %0d %.0f%%%+.0f%% taps %0d/%0d/%0d readers %b clip %0d end %s: data sample %0d%s K %0d of %0d, %0d against %.1f (bound %.1f)",
-                              i, 1 + z, 100.0 * zone_rate[z], 100.0 * zone_offset[z],
+                              "sector %0d zone %0d %.0f%%%s%% taps %0d/%0d/%0d readers %b clip %0d end %s: data sample %0d%s K %0d of %0d, %0d against %.1f (bound %.1f)",
+                              i, 1 + z, 100.0 * zone_rate[z], signed_text(100.0 * zone_offset[z], 1'b0),
                               zone_taps[z][0], zone_taps[z][1], zone_taps[z][2], mask_of[i],
                               clip_of[i], place_name[place_of[i]], m,
                               beat.tuser[2] ? " flagged," : " unflagged,", kk, nn, o, y, lim));
@@ -1274,8 +1281,8 @@ package urn_tests_era_pkg;
                             i, lanes_off, beats_off, note), 1'b1);
       end
       table_rows.push_back($sformatf(
-                           "TASWEEP  %6d  %4d  %3.0f%%%+2.0f  %2d %2d %2d  %4b  %4d  %4s %s  %5d  %5d  %5.1f %5.1f  %6.1f  %4d",
-                           i, 1 + z, 100.0 * zone_rate[z], 100.0 * zone_offset[z],
+                           "TASWEEP  %6d  %4d  %3.0f%%%2s  %2d %2d %2d  %4b  %4d  %4s %s  %5d  %5d  %5.1f %5.1f  %6.1f  %4d",
+                           i, 1 + z, 100.0 * zone_rate[z], signed_text(100.0 * zone_offset[z], 1'b0),
                            zone_taps[z][0], zone_taps[z][1], num_readers > 2 ? zone_taps[z][2] : 0,
                            mask_of[i], clip_of[i], place_name[place_of[i]], ta, flagged,
                            last_flag, worst_flag_free[0], worst_flag_free[1], worst_erased, bad));
@@ -1300,8 +1307,8 @@ package urn_tests_era_pkg;
       $display("TASWEEP  zone  rate      fir_taps  clean worst   clean RMS    bound        worst unflagged");
       $display("TASWEEP                                0     +-2    0    +-2     0     +-2     0     +-2");
       for (int z = 0; z < Zones; z++) begin
-        $display("TASWEEP  %4d  %3.0f%%%+2.0f  %2d %2d %2d  %5.1f %5.1f  %4.1f %4.1f  %5.1f %5.1f  %5.1f %5.1f",
-                 1 + z, 100.0 * zone_rate[z], 100.0 * zone_offset[z], zone_taps[z][0],
+        $display("TASWEEP  %4d  %3.0f%%%2s  %2d %2d %2d  %5.1f %5.1f  %4.1f %4.1f  %5.1f %5.1f  %5.1f %5.1f",
+                 1 + z, 100.0 * zone_rate[z], signed_text(100.0 * zone_offset[z], 1'b0), zone_taps[z][0],
                  zone_taps[z][1], num_readers > 2 ? zone_taps[z][2] : 0, clean_worst[z][0],
                  clean_worst[z][1], clean_rms[z][0], clean_rms[z][1], bound[z][0], bound[z][1],
                  worst_unflagged[z][0], worst_unflagged[z][1]);
