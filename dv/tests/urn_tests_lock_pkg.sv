@@ -700,27 +700,6 @@ package urn_tests_lock_pkg;
       void'($value$plusargs("URN_NOISE=%f", noise));
     endfunction
 
-    // The model's mask follows the rewritten entry from the next start only.
-    task write_entry(int k, int mask, bit preset);
-      int now = int'(urn_model_probe(env.model, PROBE_MASK));
-      urn_prog_zone_field(Zone, ZF_READER_EN, 0, mask);
-      urn_prog_zone_write(Zone);
-      void'(env.apb.push_prog());
-      while (env.apb.busy()) begin
-        @(env.tick);
-      end
-      urn_prog_commit();
-      if (preset) begin
-        urn_prog_cmd(0, 0, 1, 0, 0);
-      end
-      apb_flush();
-      check_staged($sformatf("sector %0d, after the commit", k), 0);
-      if (urn_model_probe(env.model, PROBE_MASK) != now) begin
-        log.error($sformatf("sector %0d: mask %0b right after the commit, expected %0b until the next start",
-                            k, urn_model_probe(env.model, PROBE_MASK), now), 1'b1);
-      end
-    endtask
-
     virtual task run();
       int s[$];
       int sectors = Round * drops;
@@ -782,21 +761,12 @@ package urn_tests_lock_pkg;
 
         // figures cleared by the preset load, and the dropped reader's by its mask
         wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + LoadBeats);
-        if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
-          log.error($sformatf("sector %0d: mask %0b after the start, the entry gives %0b", k,
-                              urn_model_probe(env.model, PROBE_MASK), mask));
-        end
-        if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != (preset ? 0 : known & mask))
-        begin
-          log.error($sformatf("sector %0d: figures known %0b after the start, expected %0b", k,
-                              (urn_model_probe(env.model, PROBE_QUAL) >> 8) & all,
-                              preset ? 0 : known & mask));
-        end
+        check_start(k, mask, known, preset);
 
         // entry of the next sector, written in the data
         if (k + 1 < sectors && (drop || k % Round == Round - 2)) begin
           wait_beat(bit_beat(s[k], SEC_DATA, data_len / 2));
-          write_entry(k, drop ? all : live, drop);
+          write_reader_en(Zone, k, drop ? all : live, drop);
         end
 
         // no held period or unqualified phase at any load

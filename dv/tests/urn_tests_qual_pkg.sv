@@ -478,24 +478,6 @@ package urn_tests_qual_pkg;
       return p;
     endfunction
 
-    // The model's mask follows a rewritten entry from the next sector start.
-    task write_mask(int k, int mask);
-      int now = int'(urn_model_probe(env.model, PROBE_MASK));
-      urn_prog_zone_field(Zone, ZF_READER_EN, 0, mask);
-      urn_prog_zone_write(Zone);
-      void'(env.apb.push_prog());
-      while (env.apb.busy()) begin
-        @(env.tick);
-      end
-      urn_prog_commit();
-      apb_flush();
-      check_staged($sformatf("sector %0d, after the commit", k), 0);
-      if (urn_model_probe(env.model, PROBE_MASK) != now) begin
-        log.error($sformatf("sector %0d: mask %0b right after the commit, expected %0b until the next start",
-                            k, urn_model_probe(env.model, PROBE_MASK), now), 1'b1);
-      end
-    endtask
-
     virtual task run();
       int s[Sectors];
       int all = (1 << num_readers) - 1;
@@ -593,16 +575,7 @@ package urn_tests_qual_pkg;
         // A load keeps the offset of the anchor and of every reader that is
         // not both clean and qualified.
         wait_beat(urn_gen_sector_beat(env.gen, s[k], SEC_RISE) + LoadBeats);
-        if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
-          log.error($sformatf("sector %0d: mask %0b after the start, the entry gives %0b", k,
-                              urn_model_probe(env.model, PROBE_MASK), mask));
-        end
-        if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != (preset ? 0 : known & mask))
-        begin
-          log.error($sformatf("sector %0d: figures known %0b after the start, expected %0b", k,
-                              (urn_model_probe(env.model, PROBE_QUAL) >> 8) & all,
-                              preset ? 0 : known & mask));
-        end
+        check_start(k, mask, known, preset);
         moved = 0;
         for (int r = 0; r < num_readers; r++) begin
           moved |= int'(urn_model_probe(env.model, probe_reader(PROBE_OFFSET, r)) != ofs[r]) << r;
@@ -615,7 +588,7 @@ package urn_tests_qual_pkg;
         // the entry for the next sector, written in the data
         if (k + 1 < Sectors && sector_mask(k + 1) != mask) begin
           wait_beat(bit_beat(s[k], SEC_DATA, data_len / 2));
-          write_mask(k, sector_mask(k + 1));
+          write_reader_en(Zone, k, sector_mask(k + 1));
         end
 
         wait_beat(bit_beat(s[k], SEC_END, -160));

@@ -114,6 +114,42 @@ package urn_tests_rel_pkg;
         log.error($sformatf("%s: STAGE_MASK %04h, expected %04h", where, v[31:16], want));
       end
     endtask
+
+    // The model's mask follows a rewritten entry from the next sector start.
+    task write_reader_en(int zone, int k, int mask, bit preset = 1'b0);
+      int now = int'(urn_model_probe(env.model, PROBE_MASK));
+      urn_prog_zone_field(zone, ZF_READER_EN, 0, mask);
+      urn_prog_zone_write(zone);
+      void'(env.apb.push_prog());
+      while (env.apb.busy()) begin
+        @(env.tick);
+      end
+      urn_prog_commit();
+      if (preset) begin
+        urn_prog_cmd(0, 0, 1, 0, 0);
+      end
+      apb_flush();
+      check_staged($sformatf("sector %0d, after the commit", k), 0);
+      if (urn_model_probe(env.model, PROBE_MASK) != now) begin
+        log.error($sformatf("sector %0d: mask %0b right after the commit, expected %0b until the next start",
+                            k, urn_model_probe(env.model, PROBE_MASK), now), 1'b1);
+      end
+    endtask
+
+    // mask and known figures of the model once a sector start has been taken
+    function void check_start(int k, int mask, int known, bit preset);
+      int all = (1 << num_readers) - 1;
+      if (urn_model_probe(env.model, PROBE_MASK) != mask) begin
+        log.error($sformatf("sector %0d: mask %0b after the start, the entry gives %0b", k,
+                            urn_model_probe(env.model, PROBE_MASK), mask));
+      end
+      if (((urn_model_probe(env.model, PROBE_QUAL) >> 8) & all) != (preset ? 0 : known & mask))
+      begin
+        log.error($sformatf("sector %0d: figures known %0b after the start, expected %0b", k,
+                            (urn_model_probe(env.model, PROBE_QUAL) >> 8) & all,
+                            preset ? 0 : known & mask));
+      end
+    endfunction
   endclass
 
   // ===========================================================================
