@@ -20,6 +20,9 @@ TOP_TESTS     += tatwo weakrdr slipflag weakstep
 # erased lanes where an erasure ends
 TOP_TESTS     += taend tasweep taspan
 
+# own-track figures after erasures that end at the data start
+TOP_TESTS     += tablock
+
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c

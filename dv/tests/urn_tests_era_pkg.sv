@@ -24,6 +24,17 @@ package urn_tests_era_pkg;
     return four_places ? $sformatf("%s%.4f", sign, size) : $sformatf("%s%.0f", sign, size);
   endfunction
 
+  // readers of a mask, as "0,1"
+  function automatic string reader_list(int mask);
+    string text = "";
+    for (int r = 0; r < MaxReaders; r++) begin
+      if (((mask >> r) & 1) != 0) begin
+        text = text == "" ? $sformatf("%0d", r) : $sformatf("%s,%0d", text, r);
+      end
+    end
+    return text == "" ? "-" : text;
+  endfunction
+
   // ===========================================================================
   // taend: the first lanes after an erasure ends, against the written bits
   // ===========================================================================
@@ -410,7 +421,7 @@ package urn_tests_era_pkg;
       off_erased += bad_erased;
       table_rows.push_back($sformatf(
                            "TAEND  %6d  %3.0f%%  %5s  %4d  %3d-%-3d  %3d-%-3d  %5d  %2d  %4d  %5.1f  %5.1f  %4d  %4d  %4.1f %4.1f  %4.1f %4.1f  %4.1f %4.1f %4.2f %s",
-                           i, 100.0 * plan[i].ratio, $countones(ta_mask[i]) == 2 ? "0,1" : "0",
+                           i, 100.0 * plan[i].ratio, reader_list(ta_mask[i]),
                            ofs_last[i], ta_first[i][0], ta_end[i][0] - 1, ta_first[i][1],
                            ta_end[i][1] < 0 ? -1 : ta_end[i][1] - 1, z_end,
                            z_end >= 0 ? z_end % 8 : -1, last_flag, worst_clean, worst_erased,
@@ -1340,6 +1351,220 @@ package urn_tests_era_pkg;
   endclass
 
   // ===========================================================================
+  // tablock: readers overloaded in turn up to the data start, and the
+  // own-track figures and load flags of the sectors after them
+  // ===========================================================================
+
+  // After the zone's clean first sector every sector clips one set of readers
+  // from beat 14 after its sos beat to the beat of the first mark bit, the
+  // beat of the first data bit or a few beats later. The tracker's first data
+  // blocks after such an erasure keep few contributing lanes (section 6.10.4).
+  // Every reader is on the centre track alone at one noise level, so the
+  // readers are of equal quality. Every reader must therefore be qualified at
+  // every sector start after the first (section 6.10.9), and no sector may
+  // raise PERIOD_HELD or PHASE_UNQUAL, because a clean reader is always live
+  // (sections 6.6 and 6.6.1). The data are judged by the level checks of
+  // taend as well as by the written-bit checks of every test.
+
+  class urn_test_tablock extends urn_test_taend;
+    localparam int Zone    = 1;
+    localparam int Erased  = 14;  // sectors after the clean first one
+    localparam int Home    = 0;
+    localparam int MarkEnd = -1;
+    localparam int Flags   = (1 << PeriodHeldBit) | (1 << PhaseUnqualBit);
+
+    // last offset beat of each erased sector, in beats after the one that
+    // carries the first data bit, or MarkEnd for the first mark bit's beat
+    int    end_after[Erased] = '{0, 0, 0, 0, MarkEnd, MarkEnd, 1, 1, 0, 0, 3, 3, 0, 0};
+
+    // results
+    int    flagged;
+    int    unqualified;
+    real   least_ratio = 1.0;
+    string block_rows[$];
+
+    function new(urn_env env);
+      super.new(env);
+      delay[1] = 34.75;
+    endfunction
+
+    // readers clipped in erased sector j, alternating between two sets
+    function int clip_set(int j);
+      if (num_readers > 2) begin
+        return (j & 1) == 0 ? 6 : 1;
+      end
+      return (j & 1) == 0 ? 1 : 2;
+    endfunction
+
+    function int last_offset_beat(int s, int j);
+      return end_after[j] == MarkEnd ? bit_beat(s, SEC_SYNC) : bit_beat(s, SEC_DATA) + end_after[j];
+    endfunction
+
+    // The model's qualification shows the figures of three cycles before,
+    // so the figures are read again until they have stood still that long.
+    task read_steady(output longint fig[MaxReaders], output longint w[MaxReaders], output int bits);
+      longint fig_was[MaxReaders], w_was[MaxReaders];
+      bit     still;
+      bits = read_figures(fig_was, w_was);
+      do begin
+        wait_cycles(3);
+        bits  = read_figures(fig, w);
+        still = 1'b1;
+        for (int r = 0; r < MaxReaders; r++) begin
+          still &= fig[r] == fig_was[r] && w[r] == w_was[r];
+          fig_was[r] = fig[r];
+          w_was[r]   = w[r];
+        end
+      end while (!still);
+    endtask
+
+    virtual task run();
+      int          all = (1 << num_readers) - 1;
+      int          s[$];
+      int          ta_total[MaxReaders] = '{default: 0};
+      logic [31:0] v;
+      fork
+        watch_ta(all);
+      join_none
+      bring_up(1701, 0);
+
+      // equal one-tap presets on a 1 + D target
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+      make_channel(1702);
+      decision_delay = OneTap;
+      one_plus_d(env.gen);
+      program_ta_zone(Zone, Zone, 2, TaOvlThr, TaHang, bit_instant_level(1712));
+      enter_zone(Zone);
+      clear_sticky();
+
+      // The first four sectors keep their bits in place, and the later ones
+      // move them by one more bit each, so their erasures end at other lane
+      // phases.
+      for (int k = 0; k <= Erased; k++) begin
+        int sector = k == 0 ? add_sector(DataBits, OutDone) :
+            add_sector_after(Gap, DataBits, OutDone, -1, k < 4 ? 0 : k);
+        int rise = urn_gen_sector_beat(env.gen, sector, SEC_RISE);
+        int mask = k == 0 ? 0 : clip_set(k - 1);
+        int last = k == 0 ? rise - 1 : last_offset_beat(sector, k - 1);
+        plan_one_tap();
+        s.push_back(sector);
+        zone_of.push_back(Zone);
+        preset_of.push_back(Zone);
+        ta_mask.push_back(mask);
+        ofs_last.push_back(last - rise);
+        rise_beat.push_back(rise);
+        data_beat.push_back(bit_beat(sector, SEC_DATA));
+        ta_first.push_back('{default: -1});
+        ta_end.push_back('{default: -1});
+        for (int r = 0; r < num_readers; r++) begin
+          if (((mask >> r) & 1) != 0) begin
+            urn_gen_add_offset(env.gen, r, rise + OfsFirst, last, OfsLsb);
+            ta_total[r]++;
+          end
+        end
+      end
+
+      for (int k = 0; k <= Erased; k++) begin
+        longint fig[MaxReaders], w[MaxReaders];
+        int     bits, known, qual;
+        int     n0[MaxReaders];
+        real    least = 1.0;
+        string  place = k == 0 ? "-" : end_after[k-1] == MarkEnd ? "mark" :
+            $sformatf("data+%0d", end_after[k-1]);
+
+        // figures as the sector's acquisition will take them
+        wait_beat(rise_beat[k] - 8);
+        foreach (n0[r]) begin
+          n0[r] = ta_rise[r].size();
+        end
+        read_steady(fig, w, bits);
+        known = (bits >> 8) & all;
+        qual  = quality_level(fig, w, known, QualThr, QualShift);
+        if ((bits & all) != qual) begin
+          string raw = "";
+          for (int r = 0; r < num_readers; r++) begin
+            raw = {raw, $sformatf(" %0d/%0d", fig[r], w[r])};
+          end
+          log.error($sformatf("sector %0d: qualified %0b in the model, %0b by section 6.10.9 from its figures Q/W%s",
+                              k, bits & all, qual, raw));
+        end
+        for (int r = 0; r < num_readers; r++) begin
+          for (int o = 0; o < num_readers; o++) begin
+            if (((known >> r) & 1) != 0 && ((known >> o) & 1) != 0 && fig[o] * w[r] != 0) begin
+              real share = (real'(fig[r]) / real'(w[r])) / (real'(fig[o]) / real'(w[o]));
+              least = share < least ? share : least;
+            end
+          end
+        end
+        least_ratio = least < least_ratio ? least : least_ratio;
+
+        // every reader of equal quality qualified from the second start on
+        if (k > 0 && known != all) begin
+          log.error($sformatf("sector %0d: figures known %0b at the start, expected %0b", k, known,
+                              all), 1'b1);
+        end else if (k > 0 && qual != all) begin
+          unqualified++;
+          log.error($sformatf("sector %0d: readers %0b qualified at the start with figures%s, expected %0b",
+                              k, qual, figure_text(fig, w, known), all), 1'b1);
+        end
+
+        wait_beat(bit_beat(s[k], SEC_END, -160));
+        check_anchor($sformatf("sector %0d near its end", k), Home);
+
+        // events of the sector, then cleared for the next
+        wait_beat(sector_end_beat(s[k]) + 16);
+        rd("STICKY", 0, v);
+        if ((v & Flags) != 0) begin
+          flagged++;
+          log.error($sformatf("sector %0d (readers %s clipped to the %s): STICKY %08h, PERIOD_HELD %0b and PHASE_UNQUAL %0b, expected clear",
+                              k, reader_list(ta_mask[k]), place, v, v[PeriodHeldBit],
+                              v[PhaseUnqualBit]), 1'b1);
+        end
+        if ((v & bit_of(EV_NO_SYNC)) != 0) begin
+          log.error($sformatf("sector %0d: STICKY %08h, NO_SYNC set", k, v));
+        end
+        for (int r = 0; r < num_readers; r++) begin
+          if (((v & bit_of(EV_TA, r)) != 0) != (((ta_mask[k] >> r) & 1) != 0)) begin
+            log.error($sformatf("sector %0d: STICKY %08h, TA[%0d] %s expected", k, v, r,
+                                ((ta_mask[k] >> r) & 1) != 0 ? "set" : "clear"));
+          end
+        end
+        clear_sticky();
+        note_ta(k, n0);
+        block_rows.push_back($sformatf("TABLOCK  %6d  %5s  %7s  %-22s  %9s  %5.3f  %11d  %12d",
+                                       k, reader_list(ta_mask[k]), place,
+                                       figure_text(fig, w, known), $sformatf("%0b", qual), least,
+                                       v[PeriodHeldBit], v[PhaseUnqualBit]));
+      end
+      run_sectors(100);
+      drain();
+
+      // one TA start per clipped sector
+      for (int r = 0; r < num_readers; r++) begin
+        rd("TA_COUNT", r, v);
+        if (int'(v) != ta_total[r]) begin
+          log.error($sformatf("TA_COUNT%0d %0d, expected %0d", r, v, ta_total[r]));
+        end
+      end
+    endtask
+
+    // The table gives, per sector, the readers clipped and where their
+    // offset ends, the figure ratios Q_r / W_r and the readers qualified at
+    // the sector start, the least ratio of one figure to another there, and
+    // the load flags of the sector.
+    virtual function void finish();
+      super.finish();
+      $display("TABLOCK  urn_tdmr%0d, figures at each sector start and load flags", num_readers);
+      $display("TABLOCK  sector  in TA  ends at  figures (reader:Q/W)      qualified  least  PERIOD_HELD  PHASE_UNQUAL");
+      foreach (block_rows[i]) begin
+        $display("%s", block_rows[i]);
+      end
+      log.info($sformatf("TABLOCK %0d of %0d sectors with PERIOD_HELD or PHASE_UNQUAL, %0d starts with a reader unqualified, least ratio of two figures %.3f",
+                         flagged, Erased + 1, unqualified, least_ratio));
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -1347,6 +1572,7 @@ package urn_tests_era_pkg;
     urn_test_taend   t_taend;
     urn_test_tasweep t_tasweep;
     urn_test_taspan  t_taspan;
+    urn_test_tablock t_tablock;
     case (name)
       "taend": begin
         t_taend = new(env);
@@ -1359,6 +1585,10 @@ package urn_tests_era_pkg;
       "taspan": begin
         t_taspan = new(env);
         return t_taspan;
+      end
+      "tablock": begin
+        t_tablock = new(env);
+        return t_tablock;
       end
       default: return null;
     endcase
