@@ -641,6 +641,16 @@ tasweep       Seven zones from 40% - 1% to 97% - 1% with            Lane flags o
               1, 5 or 28 beats and its end in the preamble, mark    bound (N / K times it for erased
               or data, and on urn_tdmr3 pairs of readers in         lanes), every planned TA, sync in
               overlapping TAs                                       every sector, bit-exact
+tablock       Fifteen 600-bit sectors at 40% - 1% in one zone, erf  Every reader qualified by section    14 s
+              channel on the centre track alone at 0.5 LSB of       6.10.9 from the model's figures at
+              noise, delays of 0 and 34.75 samples (16.9 for        every start after the first, the
+              reader 2), equal one-tap presets, 1 + D target,       model's qualification as the rule
+              ``ta_ovl_thr`` 2 and ``ta_hang`` 4. From the second   gives it, PERIOD_HELD, PHASE_UNQUAL
+              sector readers 0 and 1 in turn (readers 1 and 2,      and NO_SYNC clear, ANCHOR reader 0,
+              then reader 0, on urn_tdmr3) clip from beat 14 after  TA[r] and one TA for each clipped
+              the sos beat to the beat of the first data bit, of    reader alone, TA_COUNTr, the data
+              the first mark bit, or one or three beats after the   levels of taend, sync, no-loss
+              first data bit                                        count and written bits, bit-exact
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -655,7 +665,8 @@ timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
 included. Tasweep and entrysir were timed with two runs at once, compilation
-included, and taspan alone.
+included, and taspan alone. Tablock was timed with two runs at once,
+compilation included.
 
 In taspan the combiner flags the 11 lanes after an erased sample, while the
 offset tracker's lags reach 15 back, so the tracker must keep its own flag
@@ -665,6 +676,19 @@ tracked offsets with and without that history differ by less than 0.003 bit,
 well inside the limit, so the limit checks the tracking through the
 erasures, and only the comparison with the model tells the two lane rules
 apart.
+
+Tablock clips the readers in turn, so that the tracker's first data blocks
+after each erasure keep few contributing lanes (sections 6.10.2 and 6.10.4)
+while the other readers are clean. Its readers are of equal quality, so the
+figure of each must stay within 7/8 of every other (section 6.10.9). The
+figures are read from the model from eight beats before each rise until they
+have stood still for three cycles, because the model's qualification shows
+the figures of three cycles before, and the last block of a sector can still
+update them close to the next rise. The data of every sector are held to the
+level check of taend, which compares every data sample with the target on
+the written bits. The test prints, in lines beginning with TABLOCK, the
+readers clipped in each sector, where the clipping ends, the figures and the
+qualification at the sector start, and the load flags of the sector.
 
 Unless a test sets its own format, every sector has a 160-bit preamble, the
 20-bit mark 0xB4C73 with a tolerance of 2 and a sync window of 64 bits. Bit 0
@@ -977,6 +1001,7 @@ TA and a masked reader inside the late phasor         refine
 Refinement beyond its limit, dropped                  refine
 Sector start inside the refinement schedule           refine
 Slips at 97% + 1% and 98%, one clean reader           lockedge
+Readers clipped in turn to the first data bit        tablock
 ====================================================  ==============
 
 14.7 Running the tests
@@ -1161,8 +1186,9 @@ is listed for its failure at seed 2 and passes at seed 1. The block and the
 model agree on every beat, read and interrupt edge of every run, failing or
 not. One sector of entrydrop on urn_tdmr3 at seed 2 slips three times without
 SLIP (section 12.10 leaves a few slips in a short sector unflagged), and no
-run at seed 1 reports a silent slip. The
-table gives the failing runs.
+run at seed 1 reports a silent slip. Tablock was added after that run and
+was run alone on both builds at seed 1, where it fails on both. The table
+gives the failing runs.
 
 ============  ==========================================  ==========================================
 Test          urn_tdmr3                                   urn_tdmr2
@@ -1205,6 +1231,10 @@ lockedge      Fails: sectors 10, 11, 24 and 25 without    Passes
 entrydrop     Fails: no flag at any drop, but drop        Fails: no flag at any drop, but reader 1
               sector 15 without sync on the noisy         stays above 7/8 of reader 0, so no drop
               readers                                     tells the two rules apart
+tablock       Fails: sectors 10 and 14 raise PERIOD_HELD  Fails: sectors 3, 5, 7, 9 and 11 raise
+              and PHASE_UNQUAL, reader 0's figure 1.557   both flags, reader 0's figure up to 1.649
+              and 1.471 against 1.153 to 1.175 for        against reader 1's 1.155 (0.701 of it)
+              readers 1 and 2
 ============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
