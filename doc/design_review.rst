@@ -590,7 +590,8 @@ known-issues list names every one that fails.
        channel the tracked offsets with and without the history differ by
        less than 0.003 bit, so only the comparison with the model tells the
        two rules apart there. ``test-top-tablock`` fails on both builds
-       since the fix (listed, and passes on the sources of commit 8f378a4),
+       since the fix (listed, and passes at seed 1 on the sources of commit
+       8f378a4),
        because the first data blocks after an erasure that ends at the data
        start keep few contributing lanes and still update the clean readers'
        own-track figures (section 6.10.9), so that a later sector with the
