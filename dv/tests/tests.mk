@@ -24,7 +24,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade gen-weak \
+.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade gen-weak gen-side \
         test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
@@ -111,6 +111,15 @@ gen-weak:
 	$(BUILD)/gen/urn_weak readers=3 model=1 $(WEAK_ARGS)
 	$(BUILD)/gen/urn_weak readers=2 $(WEAK_ARGS)
 	$(BUILD)/gen/urn_weak readers=2 model=1 $(WEAK_ARGS)
+
+# The align test's reader with the adjacent-track preamble on the generator
+# alone, outside the test target: the turn of its phasor and the best shifted
+# copy of its own preamble, both builds
+gen-side:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_side \
+	  $(URN_ROOT)/dv/gen/urn_side.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
+	$(BUILD)/gen/urn_side
 
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
