@@ -897,6 +897,58 @@ The alignment error is read from the model's reader offsets on the cycle its
 sequencer enters DATA, relative to reader 0, against the generator's true
 delays. It equals the block's figure only as long as the stream is bit-exact.
 
+In align the last reader also reads an adjacent-track preamble of 0.3 at the
+frequency of its own, so the two add up to one tone of another phase and
+level, and its phasor is turned by a fixed angle. ``make gen-side`` rebuilds
+the eight zones of align at seed 1 on the generator alone. For that reader it
+gives the turn of the whole-window phasor, and it fits the preamble with the
+adjacent track to the best scaled and shifted copy of the reader's own
+preamble. The table compares the turn with the model's error at the move to
+DATA in ``make test-top-align-urn_tdmr3`` and ``-urn_tdmr2`` at seed 1 (0.1045
+and 0.1448 bit RMS over all readers), and it gives the residual of the fit on
+urn_tdmr3 (urn_tdmr2 lies within 0.002 LSB of it). Turns and errors are in
+bits.
+
+====  ========  =====  ===========  ===========  ===========  ===========  ==========
+Zone  Rate      Side   Turn,        Error,       Turn,        Error,       Fit, LSB
+                phase  urn_tdmr3    urn_tdmr3    urn_tdmr2    urn_tdmr2    RMS
+====  ========  =====  ===========  ===========  ===========  ===========  ==========
+1     97% + 1%  2.265  +0.1115      +0.1039      +0.1158      +0.1379      0.0047
+2     97% + 1%  0.451  -0.1027      -0.1266      -0.1033      -0.1172      0.0054
+3     97% + 1%  1.199  -0.2264      -0.2019      -0.2095      -0.1840      0.0097
+4     97% + 1%  2.263  +0.1005      +0.0852      +0.0998      +0.0995      0.0037
+5     40% - 1%  2.913  +0.2064      +0.2306      +0.1997      +0.2210      0.0860
+6     40% - 1%  0.373  -0.0940      -0.0642      -0.0827      -0.0842      0.0211
+7     40% - 1%  0.571  -0.1385      -0.1034      -0.1296      -0.1229      0.0437
+8     40% - 1%  2.322  +0.1587      +0.1689      +0.1391      +0.1418      0.0285
+====  ========  =====  ===========  ===========  ===========  ===========  ==========
+
+The side phase is the generator's, in bits behind the centre track's
+preamble. The error less the turn is 0.023 bit RMS on urn_tdmr3 and 0.015 on
+urn_tdmr2, against 0.021 for reader 1 of urn_tdmr3, so the residual of the
+test is the turn.
+
+Nothing in the window tells the turn from a delay at 97% + 1%. The third
+harmonic of the preamble lies above half the sample rate at every rate above
+66.7%, and here it is 61 dB below the fundamental at the ADC. The copy
+therefore leaves at most 0.017 LSB on the 99 window samples, against 0.68 to
+0.86 LSB RMS of noise, jitter and quantization. The three sub-windows of the
+preamble alone give the same turn within 0.001 bit, so the early and late
+parts of the window agree. The reader's level is 0.70 to 1.30 of that without
+the adjacent preamble, but side phases of x and 4 - x bits give the same
+level and opposite turns, so the level cannot give the sign of the turn.
+Keeping the reader on its zone delay would leave that delay's error, up to
+0.4 sample in the test (0.23 bit RMS at 97% + 1%). The sync mark starts 23.7
+bits or more after the apply beat (section 6.3), so the load never sees it.
+
+At 40% - 1% the third harmonic is 41.8 dB below the fundamental, as at every
+rate below 74%, where the generator's low-pass cutoff is half the baud rate.
+The fit then leaves 0.021 to 0.086 LSB RMS on 263 samples against 0.54 to
+0.64 LSB of noise. With the turn removed from those four zones alone, the
+test would still give 0.071 bit RMS on urn_tdmr3 and 0.098 on urn_tdmr2. The
+requirement of 1/16 bit RMS cannot therefore be met from the preamble when
+every reader has rank 0 on a zone's first sector.
+
 14.6 Cover points
 =================
 
