@@ -54,9 +54,16 @@ typedef struct {
     int    delay;        /* update latency, else immediate */
     int    report;       /* bits per report line */
     int    model;        /* reference model on the test's sectors instead */
+    int    update;       /* 0 plain, 1 per-branch power, 2 decorrelated */
 } weak_cfg_t;
 
 static weak_cfg_t cfg;
+
+/* gradient weights of the update variants: mean branch power over the
+   branch's own, and the inverse correlation of the whole run times its
+   largest eigenvalue, so that every mode moves at the fastest one's rate */
+static double branch_weight[READERS_MAX];
+static double *decorrelate;
 
 /* samples at the true instants, ADC LSB, and the bits */
 static double *xs[READERS_MAX];
@@ -330,6 +337,9 @@ static void modes(double preset[READERS_MAX][TAPS], double target[READERS_MAX][T
     }
     for (int i = 0; i < n * n; i++)
         a[i] /= (double)(to - from);
+    double *power_of = malloc(sizeof(double) * (size_t)n);
+    for (int u = 0; u < n; u++)
+        power_of[u] = a[u * n + u];
     for (int r = 0; r < cfg.readers; r++)
         for (int t = 0; t < TAPS; t++)
             d[r * TAPS + t] = preset[r][t] - target[r][t];
@@ -347,29 +357,77 @@ static void modes(double preset[READERS_MAX][TAPS], double target[READERS_MAX][T
             order[j - 1] = t;
         }
 
+    /* weights of the update variants */
+    double largest = a[order[0] * n + order[0]], trace = 0.0;
+    double power[READERS_MAX] = {0.0};
+    for (int r = 0; r < cfg.readers; r++) {
+        for (int t = 0; t < TAPS; t++)
+            power[r] += power_of[r * TAPS + t];
+        trace += power[r];
+    }
+    printf("branch power, sum over taps:");
+    for (int r = 0; r < cfg.readers; r++) {
+        branch_weight[r] = trace / cfg.readers / power[r];
+        printf("  r%d %.0f", r, power[r]);
+    }
+    printf("\n");
+    free(decorrelate);
+    decorrelate = calloc((size_t)(n * n), sizeof(double));
+    for (int u = 0; u < n; u++)
+        for (int q = 0; q < n; q++)
+            for (int i = 0; i < n; i++)
+                decorrelate[u * n + q] += v[u * n + i] * v[q * n + i] * largest / a[i * n + i];
+
+    /* kind of mode: all branches in phase, reader 0 against the rest, or the
+       rest among themselves */
     double tau_acq = ldexp(1.0, cfg.coef_mu + 21), tau_trk = ldexp(1.0, cfg.coef_mu_trk + 21);
     int acq = cfg.mu_switch < cfg.bits ? cfg.mu_switch : cfg.bits;
     double total_start = 0.0, total_end = 0.0;
-    printf("%4s %12s %14s %14s %12s %12s\n", "Mode", "Eigenvalue", "Tau acq, bits",
-           "Tau trk, bits", "Excess start", "Excess end");
+    double group_start[3] = {0.0}, group_end[3] = {0.0}, group_low[3], group_high[3] = {0.0};
+    static const char *const group_name[3] = {"common", "reader 0", "others"};
+    for (int g = 0; g < 3; g++)
+        group_low[g] = 1.0e30;
+    printf("%4s %12s %14s %14s %12s %12s %9s %-8s\n", "Mode", "Eigenvalue", "Tau acq, bits",
+           "Tau trk, bits", "Excess start", "Excess end", "Share r0", "Kind");
     for (int j = 0; j < n; j++) {
         int i = order[j];
         double lam = a[i * n + i];
         double start = lam * w[i] * w[i] / (norm * norm);
         double left = pow(fabs(1.0 - lam / tau_acq), 2.0 * acq) *
                       pow(fabs(1.0 - lam / tau_trk), 2.0 * (cfg.bits - acq));
+        double share = 0.0, cross = 0.0;
+        for (int t = 0; t < TAPS; t++) {
+            share += v[t * n + i] * v[t * n + i];
+            for (int r = 1; r < cfg.readers; r++)
+                cross += v[t * n + i] * v[(r * TAPS + t) * n + i];
+        }
+        int g = share < 0.15 ? 2 : (cross >= 0.0 ? 0 : 1);
         total_start += start;
         total_end += start * left;
+        group_start[g] += start;
+        group_end[g] += start * left;
+        group_low[g] = fmin(group_low[g], lam);
+        group_high[g] = fmax(group_high[g], lam);
         if (start > 1e-4)
-            printf("%4d %12.1f %14.0f %14.0f %12.5f %12.5f\n", j, lam, tau_acq / lam,
-                   tau_trk / lam, start, start * left);
+            printf("%4d %12.1f %14.0f %14.0f %12.5f %12.5f %9.2f %-8s\n", j, lam, tau_acq / lam,
+                   tau_trk / lam, start, start * left, share, group_name[g]);
     }
-    printf("modes: largest eigenvalue %.0f, smallest %.2f, excess MSE %.4f at the presets, "
-           "%.4f predicted after the run (main tap 1)\n",
-           a[order[0] * n + order[0]], a[order[n - 1] * n + order[n - 1]], total_start,
-           total_end);
+    printf("modes: largest eigenvalue %.0f, smallest %.2f, trace %.0f, excess MSE %.4f at the "
+           "presets, %.4f predicted after the run (main tap 1)\n",
+           largest, a[order[n - 1] * n + order[n - 1]], trace, total_start, total_end);
+    printf("%-9s %22s %20s %20s %12s %12s\n", "Kind", "Eigenvalues", "Tau acq, bits",
+           "Tau trk, bits", "Excess start", "Excess end");
+    for (int g = 0; g < 3; g++) {
+        if (group_high[g] == 0.0)
+            continue;
+        printf("%-9s %10.0f to %8.0f %9.0f to %8.0f %9.0f to %8.0f %12.4f %12.4f\n",
+               group_name[g], group_low[g], group_high[g], tau_acq / group_high[g],
+               tau_acq / group_low[g], tau_trk / group_high[g], tau_trk / group_low[g],
+               group_start[g], group_end[g]);
+    }
     free(a);
     free(v);
+    free(power_of);
 }
 
 /* ============================================================================
@@ -463,6 +521,24 @@ static void run_lms(double preset[READERS_MAX][TAPS], double result[READERS_MAX]
             err_n++;
         }
         bits_done += n;
+
+        /* gradient of the variant */
+        if (cfg.update == 1) {
+            for (int r = 0; r < nr; r++)
+                for (int t = 0; t < TAPS; t++)
+                    g[r][t] *= branch_weight[r];
+        } else if (cfg.update == 2) {
+            double plain[READERS_MAX * TAPS];
+            int size = nr * TAPS;
+            for (int u = 0; u < size; u++)
+                plain[u] = g[u / TAPS][u % TAPS];
+            for (int u = 0; u < size; u++) {
+                double sum = 0.0;
+                for (int q = 0; q < size; q++)
+                    sum += decorrelate[u * size + q] * plain[q];
+                g[u / TAPS][u % TAPS] = sum;
+            }
+        }
 
         /* update of the beat */
         for (int r = 0; r < nr; r++) {
@@ -680,12 +756,14 @@ int main(int argc, char **argv)
         else if (!strcmp(key, "delay")) cfg.delay = (int)v;
         else if (!strcmp(key, "report")) cfg.report = (int)v;
         else if (!strcmp(key, "model")) cfg.model = (int)v;
+        else if (!strcmp(key, "update")) cfg.update = (int)v;
         else {
             fprintf(stderr, "unknown key %s\n", key);
             return 2;
         }
     }
-    if (cfg.readers < 2 || cfg.readers > READERS_MAX || cfg.bits < 2000 || cfg.report < 100) {
+    if (cfg.readers < 2 || cfg.readers > READERS_MAX || cfg.bits < 2000 || cfg.report < 100 ||
+        cfg.update < 0 || cfg.update > 2) {
         fprintf(stderr, "bad settings\n");
         return 2;
     }
@@ -704,9 +782,9 @@ int main(int argc, char **argv)
     printf("urn_tdmr%d, side %.2f, %d bits, coef_mu %d, coef_mu_trk %d after %d, centre %d, "
            "mean |x| %.2f ADC LSB\n", cfg.readers, cfg.side, cfg.bits, cfg.coef_mu,
            cfg.coef_mu_trk, cfg.mu_switch, cfg.centre, mean_abs);
-    printf("flags: exact %d centroid %d own %d limit %d round %d clamp %d delay %d mmse %d\n",
-           cfg.exact, cfg.centroid, cfg.own, cfg.limit, cfg.round, cfg.clamp, cfg.delay,
-           cfg.mmse_presets);
+    printf("flags: exact %d centroid %d own %d limit %d round %d clamp %d delay %d mmse %d "
+           "update %d\n", cfg.exact, cfg.centroid, cfg.own, cfg.limit, cfg.round, cfg.clamp,
+           cfg.delay, cfg.mmse_presets, cfg.update);
 
     int one_tap = (int)floor(128.0 * MAIN_TAP / (4.0 * cfg.readers * mean_abs) + 0.5);
     memset(preset, 0, sizeof(preset));

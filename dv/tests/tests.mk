@@ -102,7 +102,9 @@ gen-fade:
 
 # The weakrdr test's zone on the model alone, outside the test target: the
 # coefficient update of the datasheet against the solver, its eigenmodes and
-# the reference model at the same steps, both builds
+# the reference model at the same steps, both builds. WEAK_ARGS=update=1
+# scales the replica's gradient by branch power and update=2 decorrelates it,
+# and neither reaches the reference model.
 WEAK_ARGS ?=
 
 gen-weak:
