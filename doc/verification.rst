@@ -1276,12 +1276,58 @@ Weakrdr fails on both builds. From equal one-tap presets at ``coef_mu`` 9 and
 ``coef_mu_trk`` 12 the coefficients do not converge within the 16,000 bits of
 the test. With reader 0 clean (``+URN_SIDE_LEVEL=0``) the gap to the solver is
 still 9.5 dB on urn_tdmr2 and 10.5 dB on urn_tdmr3, and from the solver's
-presets (``+URN_MMSE_PRESETS``) it is 0.1 to 0.4 dB and 0.5 to 1.8 dB. The
-eigenmodes of the reader inputs that carry the presets' excess error settle in
-45,000 to several million adapted bits at these steps. A plain
-double-precision LMS with the same steps on the same samples leaves the same
-gap within 0.02 dB in the replica of ``make gen-weak``, so no rule of section
-8 (Adaptation engine) holds the coefficients away from the solution.
+presets (``+URN_MMSE_PRESETS``) it is 0.1 to 0.4 dB and 0.5 to 1.8 dB. A
+plain double-precision LMS with the same steps on the same samples leaves the
+same gap within 0.02 dB in the replica of ``make gen-weak``, so no rule of
+section 8 (Adaptation engine) holds the coefficients away from the solution.
+
+The replica splits the presets' excess error over the eigenmodes of the
+correlation of the branch inputs, 16 taps per branch. Modes common to every
+branch follow the readback spectrum. Modes that set reader 0 against the
+others lie below them, because reader 0 differs from the others only by its
+adjacent track and its lower own level. On urn_tdmr3 a third kind, reader 1
+against reader 2, holds 6% of the excess at eigenvalues of 150 to 315. A mode
+of eigenvalue lambda settles in 2^(mu_c + 21) / lambda adapted bits. The
+table gives the two main kinds.
+
+=========  =========  =================  ======  ==================  ====================
+Build      Kind       Eigenvalues        Excess  Bits at shift 9     Bits at shift 12
+=========  =========  =================  ======  ==================  ====================
+urn_tdmr3  Common     21,352 to 177,458  41%     6,051 to 50,287     48,405 to 402,298
+urn_tdmr3  Reader 0   1,720 to 12,664    53%     84,788 to 624,171   678,307 to 4,993,369
+urn_tdmr2  Common     12,745 to 106,358  40%     10,096 to 84,250    80,764 to 673,998
+urn_tdmr2  Reader 0   1,698 to 12,611    60%     85,143 to 632,287   681,143 to 5,058,295
+=========  =========  =================  ======  ==================  ====================
+
+Even the fastest mode needs 48,405 bits (urn_tdmr3) and 80,764 bits
+(urn_tdmr2) at a shift of 12, so no update whose fastest mode keeps its
+present gain brings the zone within 3 dB at shifts of 9 and 12. The replica
+has two variants of the gradient (``WEAK_ARGS=update=1`` and ``2``). The
+first scales every branch's step by the mean branch input power over its own,
+which is 1.52 (urn_tdmr3) and 1.43 (urn_tdmr2) for reader 0 and 0.82 to 0.89
+for the others. The second multiplies the gradient by the inverse correlation
+of the whole run times its largest eigenvalue, so every mode settles at the
+fastest mode's rate. It bounds every decorrelated update at the same
+stability margin. The table gives the gap to the solver in dB over the last
+4,000 of 16,000 bits, in the arithmetic of section 8.6, at the shifts
+``coef_mu`` and ``coef_mu_trk`` with the switch after 2,000 bits (``make
+gen-weak WEAK_ARGS="update=U mu=M mu_trk=K"``).
+
+=========  ============  =====  =====  =====  =====  =====
+Build      Update        9, 12  8, 11  7, 10  6, 6   5, 5
+=========  ============  =====  =====  =====  =====  =====
+urn_tdmr3  Section 8.6   10.38  9.80   9.00   4.08   2.74
+urn_tdmr3  Branch power  10.47  9.89   9.04   3.47   2.35
+urn_tdmr3  Decorrelated  6.55   2.94   0.29   0.06   0.35
+urn_tdmr2  Section 8.6   7.49   7.00   6.27   1.64   0.44
+urn_tdmr2  Branch power  7.59   7.17   6.47   1.52   0.36
+urn_tdmr2  Decorrelated  5.55   3.45   1.00   0.01   0.05
+=========  ============  =====  =====  =====  =====  =====
+
+With the update of section 8.6 the zone needs shifts of 5 and 5 on urn_tdmr3
+and 6 and 6 on urn_tdmr2 to come within 3 dB. An ideal decorrelated update
+would need 7 and 10 on both builds, and it needs the inverse of the 48 by 48
+input correlation.
 
 Weakstep was added after that run and was run alone on both builds at seeds
 1 to 5. Its zone at ``coef_mu`` and ``coef_mu_trk`` 4 ends 2.40 to 2.70 dB
