@@ -1307,11 +1307,11 @@ first scales every branch's step by the mean branch input power over its own,
 which is 1.52 (urn_tdmr3) and 1.43 (urn_tdmr2) for reader 0 and 0.82 to 0.89
 for the others. The second multiplies the gradient by the inverse correlation
 of the whole run times its largest eigenvalue, so every mode settles at the
-fastest mode's rate. It bounds every decorrelated update at the same
-stability margin. The table gives the gap to the solver in dB over the last
-4,000 of 16,000 bits, in the arithmetic of section 8.6, at the shifts
-``coef_mu`` and ``coef_mu_trk`` with the switch after 2,000 bits (``make
-gen-weak WEAK_ARGS="update=U mu=M mu_trk=K"``).
+fastest mode's rate, which bounds every decorrelated update whose fastest
+mode keeps the gain of its shift. The table gives the gap to the solver in dB
+over the last 4,000 of 16,000 bits, in the arithmetic of section 8.6, at the
+shifts ``coef_mu`` and ``coef_mu_trk`` with the switch after 2,000 bits
+(``make gen-weak WEAK_ARGS="update=U mu=M mu_trk=K"``).
 
 =========  ============  =====  =====  =====  =====  =====
 Build      Update        9, 12  8, 11  7, 10  6, 6   5, 5
