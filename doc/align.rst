@@ -1527,6 +1527,20 @@ nothing. An ``sos`` beat adds nothing, closes no block, clears the counter and
 starts a new block. The counter is zero after reset, and the first block after
 reset starts from zero sums.
 
+The count m (u8) of the contributing lanes over the data beats of a block is
+about 90 at the longest bit period and up to 248 at the shortest. The first
+block after an erasure that ends in the data keeps fewer, because a lane
+counts only once its 16 lags are clear. Each lag of R_r(i) holds estimation
+noise of about m times the mean-square sample, while its response grows
+with m^2, so the noise weighs about 1 / m against the response. A block
+with m below 64 (TRACK_MIN_LANES) therefore updates neither the noise values
+of section 6.10.5 nor the own-track figures of section 6.10.9. Its steps are
+taken, because they scale with m^2 and so weigh no more than the lanes they
+hold. The limit lies below the lanes of a full block at every rate, and at
+64 lanes one update raises a figure on average by about 0.02 more than a full
+block of 248 lanes does, less than the 0.029 by which the least clean ratio of section
+6.10.9 clears 7/8.
+
 6.10.5 Step and residue
 -----------------------
 
@@ -1573,7 +1587,8 @@ noise shift is taken from N_r and U_r as they stand before the close:
 
 After the step is formed, N_r takes N_r + ((abs(P_r - Pold_r) - N_r) >>> 4)
 if v_r is set, and then Pold_r takes P_r, U_r takes U'_r and v_r is set. A
-reader that is not enabled keeps all four. They are cleared with the residues
+reader that is not enabled keeps all four, and so does every reader at a
+block with m below 64 (section 6.10.4). They are cleared with the residues
 on an ``sos`` beat and after reset, so the first two blocks of a sector use
 x_r = 0. The anchor's own noise enters P_r through g(i), so it slows every
 reader that follows a noisy anchor. On the standard channel of the top-level
@@ -1672,9 +1687,10 @@ D + 20, at least 31 cycles later.
 
 The sample power runs beside the correlations. On cycle D + 1 the squares of
 the contributing lanes are formed, on D + 2 their sums over four lanes, on
-D + 3 the block sums, on D + 4 the product M_r and on D + 5 and D + 6 its
-bit length and W'_r. The squares of R'_r(i) follow the products of P_r one
-lag per cycle and give E_r on cycle D + 20, where the shift of E_r is formed.
+D + 3 the block sums, on D + 4 the product M_r and the test of m against 64,
+and on D + 5 and D + 6 the bit length of M_r and W'_r. The squares of R'_r(i)
+follow the products of P_r one lag per cycle and give E_r on cycle D + 20,
+where the shift of E_r is formed.
 
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 18
@@ -1756,8 +1772,7 @@ products, and it drives the quality outputs.
 
 At the close of a block, with the closing beat on ``deep_i`` on cycle D, the
 unit forms for every reader r the values of the table. The block's
-contributing lanes are those of section 6.10.4, and m is their count over the
-block (u8).
+contributing lanes and their count m are those of section 6.10.4.
 
 ==========  ======  ==============================================================
 Value       Format  Definition
@@ -1766,7 +1781,7 @@ X_r         u26     sum over the contributing lanes of the block of x_r[k]^2
 M_r         u34     m x X_r
 E_r         u35     sum over i = 1 to 14 of R'_r(i)^2
 s_r         u5      max(0, b - 17), with b the bit length of M_r
-W'_r        u17     M_r >> s_r when r is clean over the block, else 0
+W'_r        u17     M_r >> s_r when r is clean over the block and m >= 64, else 0
 Q'_r        u20     min((E_r x 256) >> s_r, 2^20 - 1)
 ==========  ======  ==============================================================
 
@@ -1780,7 +1795,8 @@ The flag of section 6.10.3, which lasts to the end of the sector, serves the
 tracking anchor alone.
 
 For a reader whose response and noise are stationary, Q'_r / W'_r is the part
-of its sample power that the bits of its own track explain. Each reader has a
+of its sample power that the bits of its own track explain, raised by about
+13 / m by the estimation noise of section 6.10.4. Each reader has a
 figure Q_r (u20), a weight W_r (u17) and a flag k_r. A block with W'_r of at
 least 2^16 updates them. When k_r is clear, Q_r takes Q'_r and W_r takes W'_r,
 and otherwise
@@ -1914,32 +1930,35 @@ The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
 this section on every cycle, and closes the loop in the testbench on a channel
 with a Lorentzian transition response and on one with an erf transition
-response. With seed 1 it runs 120,603 cycles with 3,487 step cycles, and the
-outputs equal the model on every cycle. On both channels readers with delay errors of +0.3 and -0.25 sample move by -808
-and +927 offset LSBs (erf) and by -1,040 and +1,015 (Lorentzian) in their
-first 400 beats, which confirms the negative sign of section 6.10.5, and the
-delay errors settle within 0.0043 sample mean and 0.0060 sample RMS in every
-run of the test. A reader with six times the noise of the others takes the
-noise shift in 146 blocks, the other readers in none, and settles within
-0.0095 sample mean and 0.0127 sample RMS. That reader is ranked below the
-other two by ``qual_better_o`` and lies above the threshold, but with its
-figure below 7/8 of theirs (``qual_near_o``) it is not qualified by the rule
-of section 6.6.1. A preset load clears every figure, 200 beats later every
+response. With seed 1 it runs 120,999 cycles with 3,487 step cycles, and the
+outputs equal the model on every cycle. On both channels readers with delay
+errors of +0.3 and -0.25 sample move by -804 and +909 offset LSBs (erf) and by
+-986 and +1,039 (Lorentzian) in their first 400 beats, which confirms the
+negative sign of section 6.10.5, and the delay errors settle within 0.0029
+sample mean and 0.0076 sample RMS in every run of the test. A reader with six
+times the noise of the others takes the noise shift in 131 blocks, the other
+readers in none, and settles within 0.0066 sample mean and 0.0087 sample RMS.
+That reader is ranked below the other two by ``qual_better_o`` and lies above
+the threshold, but with its figure below 7/8 of theirs (``qual_near_o``) it is
+not qualified by the rule of section 6.6.1. A preset load clears every figure, 200 beats later every
 reader is measured, and 1,000 beats after that every reader is qualified.
 After a preset load and a TA of one beat on reader 1, that reader has a figure
 again 200 beats later. A masked reader loses its figure, the other two stay
 qualified, and 200 beats after its return it is measured and 1,000 beats
 later qualified again. The qualification waits for about 30 blocks because
 two readers at equal noise can differ by more than 1/8 on a figure of a few
-blocks. An ``sos`` beat on cycle D + 1, D + 10 or D + 20 cancels the block's
-step.
+blocks. After a preset load every lane is flagged up to ten beats before a
+block closes, so that block keeps 38 lanes. Every reader is clean over it
+and would have a W'_r of at least 2^16, but no reader takes a figure from it,
+and the next block (199 lanes) gives each of them one. An ``sos`` beat on
+cycle D + 1, D + 10 or D + 20 cancels the block's step.
 
 In one sector reader 2 reads zero over bursts of 4 samples every 64, and each
 burst is flagged over the 11 samples after it as by a combiner with 8 active
 taps. Lags 12 to 15 of 3,200 clear lanes reach a zeroed sample, the flag
-history keeps them out, and both readers hold within 0.0016 sample mean and
-0.0032 sample RMS with seed 1. The sector starts after fully flagged beats, so a flag
-history that an ``sos`` beat does not clear changes the steps.
+history keeps them out, and both readers hold within 0.0029 sample mean and
+0.0041 sample RMS with seed 1. The sector starts after fully flagged beats, so
+a flag history that an ``sos`` beat does not clear changes the steps.
 
 A combiner flags at least the reach of its taps after an erased sample, so
 the case with erased lanes starts a run of 11 flagged lanes on 5% of the

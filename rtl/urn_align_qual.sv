@@ -29,7 +29,8 @@ module urn_align_qual
   output logic           [NUM_READERS-1:0]                  qual_known_o,
   output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_better_o,
   output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_near_o,
-  output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer_o
+  output logic           [NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer_o,
+  output logic                                              enough_lanes_o
 );
 
   // ===========================================================================
@@ -107,6 +108,7 @@ module urn_align_qual
   ms_t    [NUM_READERS-1:0]      ms_q;  // M_r
   logic   [NUM_READERS-1:0][4:0] norm_q;  // s_r
   wn_t    [NUM_READERS-1:0]      wn_block_q;
+  logic                          enough_lanes_q;  // m of at least TRACK_MIN_LANES
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,10 +160,12 @@ module urn_align_qual
   // responses is complete, long before the next block closes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ms_q       <= '0;
-      norm_q     <= '0;
-      wn_block_q <= '0;
+      ms_q           <= '0;
+      norm_q         <= '0;
+      wn_block_q     <= '0;
+      enough_lanes_q <= 1'b0;
     end else begin
+      enough_lanes_q <= lanes_q >= lanes_t'(TRACK_MIN_LANES);
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         int unsigned length;
         length = 0;
@@ -190,7 +194,8 @@ module urn_align_qual
   logic [NUM_READERS-1:0] known_q;
   logic                   preset_clear;
 
-  assign preset_clear = sos_i && load_preset_i;
+  assign preset_clear   = sos_i && load_preset_i;
+  assign enough_lanes_o = enough_lanes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,8 +205,8 @@ module urn_align_qual
     end
   end
 
-  // A reader that was not clean over the block gets a zero weight, which the
-  // update skips.
+  // A reader that was not clean over the block, and every reader of a block
+  // of few lanes, gets a zero weight, which the update skips.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quality_live_q <= 1'b0;
@@ -213,7 +218,7 @@ module urn_align_qual
         logic [ENERGY_W+EN_SHIFT-1:0] scaled;
         scaled = {energy_i[r], EN_SHIFT'(0)} >> norm_q[r];
         en_q[r] <= (scaled >> EN_W) != '0 ? '1 : en_t'(scaled);
-        wn_q[r] <= block_measure_q[r] ? wn_block_q[r] : '0;
+        wn_q[r] <= block_measure_q[r] && enough_lanes_q ? wn_block_q[r] : '0;
       end
     end
   end
@@ -353,6 +358,7 @@ module urn_align_qual
   // ===========================================================================
 
   `URN_STATIC_ASSERT(lane_count_fits, TRACK_BLOCK * LANES < (1 << LANE_CNT_W))
+  `URN_STATIC_ASSERT(lane_limit_fits, TRACK_MIN_LANES < TRACK_BLOCK * LANES)
   `URN_ASSERT(qualified_known, (qual_o & ~qual_known_o) == '0)
   `URN_ASSERT(back_qualified, (qual_back_o & ~qual_o) == '0)
   `URN_ASSERT(back_near, (qual_nearer_o & ~qual_near_o) == '0)

@@ -564,10 +564,13 @@ module urn_align_track
   logic   [NUM_READERS-1:0]            change_valid_q;
   logic   [NUM_READERS-1:0]            size_valid_q;
   logic   [NUM_READERS-1:0]            gap_valid_q;
+  logic                                enough_lanes;
 
   // The noise average takes one wide add per cycle: the change of the slope
   // term, its magnitude, the gap to N_r and then N_r itself. No block reads
   // N_r before its own close, and an sos beat clears every stage.
+  // A block below TRACK_MIN_LANES still steps but leaves N_r, U_r, Pold_r and
+  // v_r as they are, because its slope terms scale with the square of m.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_q       <= '0;
@@ -582,7 +585,7 @@ module urn_align_track
       change_valid_q <= '0;
     end else begin
       change_valid_q <= '0;
-      if (cross_done_q && block_live) begin
+      if (cross_done_q && block_live && enough_lanes) begin
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           if (block_enable_q[r]) begin
             change_q[r]       <= $unsigned(NOISE_W'(cross_q[r]) - NOISE_W'(prev_q[r]));
@@ -706,25 +709,26 @@ module urn_align_track
     .NUM_READERS(NUM_READERS),
     .ENERGY_W   (ENERGY_W)
   ) u_qual (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .x_i          (x_q),
-    .lane_on_i    (lane_on_q),
-    .close_i      (close),
-    .sos_beat_i   (sos1_q),
-    .clean_i      (block_clean),
-    .mask_i       (mask_i),
-    .close2_i     (close2),
-    .energy_i     (energy_q),
-    .live_i       (block_done),
-    .sos_i        (sos_in),
-    .load_preset_i(cfg_i.load_preset),
-    .qual_o       (qual_o),
-    .qual_back_o  (qual_back_o),
-    .qual_known_o (qual_known_o),
-    .qual_better_o(qual_better_o),
-    .qual_near_o  (qual_near_o),
-    .qual_nearer_o(qual_nearer_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .x_i           (x_q),
+    .lane_on_i     (lane_on_q),
+    .close_i       (close),
+    .sos_beat_i    (sos1_q),
+    .clean_i       (block_clean),
+    .mask_i        (mask_i),
+    .close2_i      (close2),
+    .energy_i      (energy_q),
+    .live_i        (block_done),
+    .sos_i         (sos_in),
+    .load_preset_i (cfg_i.load_preset),
+    .qual_o        (qual_o),
+    .qual_back_o   (qual_back_o),
+    .qual_known_o  (qual_known_o),
+    .qual_better_o (qual_better_o),
+    .qual_near_o   (qual_near_o),
+    .qual_nearer_o (qual_nearer_o),
+    .enough_lanes_o(enough_lanes)
   );
   // ===========================================================================
   // Assertions

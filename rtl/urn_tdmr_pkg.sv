@@ -115,6 +115,11 @@ package urn_tdmr_pkg;
   localparam int unsigned TRACK_RESP_W = 16;  // R'_r(i), s16
   localparam int unsigned TRACK_STEP_LAT = 21;  // closing beat on deep_i to step_o
 
+  // The estimation noise of the 14 lag sums adds about 13 / m to a block's
+  // figure, so a block of fewer contributing lanes (a full one holds 90 to 248)
+  // updates neither the own-track figures nor the noise measure.
+  localparam int unsigned TRACK_MIN_LANES = 64;
+
   // acquisition: x round(2^18 / C) with C of 8 or 8.75 preamble cycles per
   // sub-window (align)
   localparam int unsigned SCALE_NARROW = 29959;  // 2^18 / 8.75, and 2^15 for 8

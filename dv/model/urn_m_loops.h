@@ -136,6 +136,7 @@ static inline uint8_t urn_m_zone_anchor(const urn_align_t *a)
 #define TRACK_LAGS      16
 #define TRACK_STEP_LAT  21
 #define TRACK_QUAL_LAT  21
+#define TRACK_MIN_LANES 64    /* contributing lanes of a block that is measured */
 #define TRACK_RESP_LAT  3     /* closing beat on deep_i to resp_valid_o */
 
 typedef struct {

@@ -66,7 +66,7 @@ static void block_quality(urn_model_t *m, urn_track_qual_t *q, const int64_t acc
         }
         scaled = (energy << FIGURE_SHIFT) >> s;
         q->energy[r] = scaled >= (1u << FIGURE_BITS) ? (1 << FIGURE_BITS) - 1 : (int64_t)scaled;
-        q->weight[r] = clean[r] ? (int64_t)(ms >> s) : 0;
+        q->weight[r] = clean[r] && lanes >= TRACK_MIN_LANES ? (int64_t)(ms >> s) : 0;
     }
 }
 
@@ -96,7 +96,8 @@ void urn_m_track_rank(const urn_track_t *t, int readers, urn_track_rank_t *out)
 
 /* steps of one block close, residues and noise values updated */
 static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_READERS][TRACK_LAGS],
-                        int a, const uint8_t *clean, uint8_t mask, uint8_t any_ta, int32_t *step)
+                        uint32_t lanes, int a, const uint8_t *clean, uint8_t mask, uint8_t any_ta,
+                        int32_t *step)
 {
     const urn_track_t *pt = &m->p.track;
     int64_t rs[MAX_READERS][TRACK_LAGS];
@@ -134,7 +135,9 @@ static void block_close(urn_model_t *m, urn_track_t *nt, const int64_t acc[MAX_R
         nt->residue[r] = t - q * ((int64_t)1 << h);
         step[r] = (int32_t)urn_clamp(q, STEP_MIN, STEP_MAX);
 
-        /* noise of the slope term after the step */
+        /* noise of the slope term after the step, from blocks of enough lanes */
+        if (lanes < TRACK_MIN_LANES)
+            continue;
         if (pt->slope_seen[r]) {
             change = pr - pt->slope_old[r];
             change = change < 0 ? -change : change;
@@ -266,7 +269,8 @@ void urn_m_track_cycle(urn_model_t *m)
             power[r] += pt->power[r];
         lanes += pt->lanes;
         if (pt->count + 1 == BLOCK_BEATS) {
-            block_close(m, nt, (const int64_t (*)[TRACK_LAGS])sum, a, clean, mask, any_ta, step);
+            block_close(m, nt, (const int64_t (*)[TRACK_LAGS])sum, lanes, a, clean, mask, any_ta,
+                        step);
             block_quality(m, &nt->qpend[0], (const int64_t (*)[TRACK_LAGS])sum, power, lanes,
                           block_clean);
             memset(nt->acc, 0, sizeof(nt->acc));

@@ -45,6 +45,9 @@ module tb_track;
     output int nearer[9]
   );
   import "DPI-C" function int trk_count(input int inst);
+  import "DPI-C" function int trk_block_lanes(input int inst);
+  import "DPI-C" function int trk_block_weight(input int inst, input int r);
+  import "DPI-C" function int trk_block_energy(input int inst, input int r);
   import "DPI-C" function int trk_slowed(input int inst, input int r);
   import "DPI-C" function void chan_seed(input int seed);
   import "DPI-C" function void chan_shape(input int shape);
@@ -126,6 +129,10 @@ module tb_track;
   localparam int BURST_PERIOD = 64;
   localparam int FLAG_REACH   = 11;
   localparam int BURST_READER = 2;
+
+  // a flagged run that ends this many beats before a block closes leaves the
+  // block about 40 lanes
+  localparam int SHORT_BEATS = 10;
 
   // ===========================================================================
   // Clock, reset and DUTs
@@ -1163,6 +1170,62 @@ module tb_track;
       errors++;
     end
     $display("one-beat TA and masked reader: known %b and qualified %b", known3, qualified3('1));
+
+    // -------------------------------------------------------------------------
+    // A block of few lanes after an erasure measures no reader
+    // -------------------------------------------------------------------------
+
+    // Every lane is flagged from the preset load until SHORT_BEATS beats before
+    // a close, so the first block after the erasure keeps few lanes.
+    erase_pct       = 100;
+    cfg.load_preset = 1'b1;
+    new_sector(ALIGN_MU, 1'b0, 0);
+    cfg.load_preset = 1'b0;
+    run(SETTLE);
+    while (trk_count(0) != int'(TRACK_BLOCK) - SHORT_BEATS) begin
+      run(1);
+    end
+    erase_pct = 0;
+    while (trk_count(0) != int'(TRACK_BLOCK) - 1) begin
+      run(1);
+    end
+    run(1);
+    run(STEP_LAT + 5);
+    begin
+      int  lanes;
+      int  weight [READERS];
+      real figure [READERS];
+      lanes = trk_block_lanes(0);
+      for (int r = 0; r < READERS; r++) begin
+        weight[r] = trk_block_weight(0, r);
+        figure[r] = real'(trk_block_energy(0, r)) / real'(weight[r] > 0 ? weight[r] : 1);
+      end
+      $display("block of few lanes: %0d lanes, W' of %p without the lane limit, Q' / W' of %0.2f, %0.2f and %0.2f, known %b and %b",
+               lanes, weight, figure[0], figure[1], figure[2], known3, known2);
+      if (lanes == 0 || lanes >= int'(TRACK_MIN_LANES)) begin
+        $error("block of few lanes: the block after the erasure has %0d lanes", lanes);
+        errors++;
+      end
+      for (int r = 0; r < READERS; r++) begin
+        if (weight[r] < (1 << 16)) begin
+          $error("block of few lanes: reader %0d would not be measured without the limit", r);
+          errors++;
+        end
+      end
+      if (known3 != '0 || known2 != '0) begin
+        $error("block of few lanes: figures known for readers %b and %b", known3, known2);
+        errors++;
+      end
+    end
+    run(200);
+    $display("next blocks: %0d lanes, Q' / W' of %0.2f, %0.2f and %0.2f", trk_block_lanes(0),
+             real'(trk_block_energy(0, 0)) / real'(trk_block_weight(0, 0)),
+             real'(trk_block_energy(0, 1)) / real'(trk_block_weight(0, 1)),
+             real'(trk_block_energy(0, 2)) / real'(trk_block_weight(0, 2)));
+    if (known3 != '1 || known2 != 2'b11) begin
+      $error("block of few lanes: after the next block known %b and %b", known3, known2);
+      errors++;
+    end
 
     // -------------------------------------------------------------------------
     // Common shift of every reader: only delays against the anchor count

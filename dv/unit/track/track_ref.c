@@ -24,6 +24,7 @@
 #define STEP_LAT   21
 #define QUAL_LAT   21
 #define WEIGHT_BITS 17
+#define MIN_LANES  64
 #define FIGURE_BITS 20
 #define QUAL_THR   24
 #define BACK_THR   30
@@ -51,6 +52,9 @@ typedef struct {
   int     pipe[STEP_LAT][READERS];  /* pipe[j] formed j cycles ago */
   int64_t power[READERS];           /* x^2 of the open block */
   int64_t lanes;
+  int64_t closed_lanes;             /* m of the last closed block */
+  int64_t closed_weight[READERS];   /* its W'_r without the lane limit */
+  int64_t closed_energy[READERS];   /* its Q'_r */
   int     qvalid[QUAL_LAT];         /* block figures on their way */
   int64_t qenergy[QUAL_LAT][READERS];
   int64_t qweight[QUAL_LAT][READERS];
@@ -267,8 +271,11 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
         }
         sc = (e << 8) >> sh;
         nx.qenergy[0][r] = sc >= (1u << FIGURE_BITS) ? (1 << FIGURE_BITS) - 1 : (int64_t)sc;
-        nx.qweight[0][r] = measured[r] ? (int64_t)(ms >> sh) : 0;
+        nx.closed_energy[r] = nx.qenergy[0][r];
+        nx.closed_weight[r] = measured[r] ? (int64_t)(ms >> sh) : 0;
+        nx.qweight[0][r] = lanes >= MIN_LANES ? nx.closed_weight[r] : 0;
       }
+      nx.closed_lanes = lanes;
     }
     if (closes) {
       for (int r = 0; r < nr; r++) {
@@ -298,6 +305,9 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
         nx.res[r] = total - q * ((int64_t)1 << h);
         formed[r] = (int)(q < -256 ? -256 : (q > 255 ? 255 : q));
 
+        if (lanes < MIN_LANES) {
+          continue;
+        }
         if (t->seen[r]) {
           int64_t d = slope - t->prev[r];
           d = d < 0 ? -d : d;
@@ -380,6 +390,21 @@ void trk_cycle(int inst, int align_mu, int freeze_align, int mask, int ta, int f
 /* data beats of the open block */
 int trk_count(int inst) {
   return trk[inst].count;
+}
+
+/* contributing lanes of the last closed block */
+int trk_block_lanes(int inst) {
+  return (int)trk[inst].closed_lanes;
+}
+
+/* W'_r of the last closed block as it would be without the lane limit */
+int trk_block_weight(int inst, int r) {
+  return (int)trk[inst].closed_weight[r];
+}
+
+/* Q'_r of the last closed block */
+int trk_block_energy(int inst, int r) {
+  return (int)trk[inst].closed_energy[r];
 }
 
 /* ============================================================================
