@@ -1930,12 +1930,12 @@ The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
 this section on every cycle, and closes the loop in the testbench on a channel
 with a Lorentzian transition response and on one with an erf transition
-response. With seed 1 it runs 120,999 cycles with 3,487 step cycles, and the
+response. With seed 1 it runs 120,957 cycles with 3,491 step cycles, and the
 outputs equal the model on every cycle. On both channels readers with delay
-errors of +0.3 and -0.25 sample move by -804 and +909 offset LSBs (erf) and by
--986 and +1,039 (Lorentzian) in their first 400 beats, which confirms the
-negative sign of section 6.10.5, and the delay errors settle within 0.0029
-sample mean and 0.0076 sample RMS in every run of the test. A reader with six
+errors of +0.3 and -0.25 sample move by -811 and +913 offset LSBs (erf) and by
+-993 and +1,040 (Lorentzian) in their first 400 beats, which confirms the
+negative sign of section 6.10.5, and the delay errors settle within 0.0033
+sample mean and 0.0079 sample RMS in every run of the test. A reader with six
 times the noise of the others takes the noise shift in 131 blocks, the other
 readers in none, and settles within 0.0066 sample mean and 0.0087 sample RMS.
 That reader is ranked below the other two by ``qual_better_o`` and lies above
@@ -1947,17 +1947,18 @@ again 200 beats later. A masked reader loses its figure, the other two stay
 qualified, and 200 beats after its return it is measured and 1,000 beats
 later qualified again. The qualification waits for about 30 blocks because
 two readers at equal noise can differ by more than 1/8 on a figure of a few
-blocks. After a preset load every lane is flagged up to ten beats before a
-block closes, so that block keeps 38 lanes. Every reader is clean over it
-and would have a W'_r of at least 2^16, but no reader takes a figure from it,
-and the next block (199 lanes) gives each of them one. An ``sos`` beat on
+blocks. Reader 2 is then masked for five beats, which clears its figure, and
+every lane is flagged for three blocks and up to ten beats before a block
+closes, so that block keeps 38 lanes. Reader 2 is clean over it and would
+have a W'_r of at least 2^16, but it takes no figure from the block, and the
+next block (198 lanes) gives it one. An ``sos`` beat on
 cycle D + 1, D + 10 or D + 20 cancels the block's step.
 
 In one sector reader 2 reads zero over bursts of 4 samples every 64, and each
 burst is flagged over the 11 samples after it as by a combiner with 8 active
-taps. Lags 12 to 15 of 3,200 clear lanes reach a zeroed sample, the flag
-history keeps them out, and both readers hold within 0.0029 sample mean and
-0.0041 sample RMS with seed 1. The sector starts after fully flagged beats, so
+taps. Lags 12 to 15 of 3,196 clear lanes reach a zeroed sample, the flag
+history keeps them out, and both readers hold within 0.0033 sample mean and
+0.0044 sample RMS with seed 1. The sector starts after fully flagged beats, so
 a flag history that an ``sos`` beat does not clear changes the steps.
 
 A combiner flags at least the reach of its taps after an erased sample, so

@@ -1172,16 +1172,18 @@ module tb_track;
     $display("one-beat TA and masked reader: known %b and qualified %b", known3, qualified3('1));
 
     // -------------------------------------------------------------------------
-    // A block of few lanes after an erasure measures no reader
+    // A block of few lanes after an erasure in the data measures no reader and
+    // leaves the noise measure as the full blocks before it left it
     // -------------------------------------------------------------------------
 
-    // Every lane is flagged from the preset load until SHORT_BEATS beats before
-    // a close, so the first block after the erasure keeps few lanes.
-    erase_pct       = 100;
-    cfg.load_preset = 1'b1;
-    new_sector(ALIGN_MU, 1'b0, 0);
-    cfg.load_preset = 1'b0;
-    run(SETTLE);
+    // Reader 2 loses its figure while masked for a few beats. Every lane is
+    // then flagged for three blocks and up to SHORT_BEATS beats before a close,
+    // so the first block after the erasure keeps few lanes.
+    mask = 3'b011;
+    run(5);
+    mask      = 3'b111;
+    erase_pct = 100;
+    run(3 * int'(TRACK_BLOCK));
     while (trk_count(0) != int'(TRACK_BLOCK) - SHORT_BEATS) begin
       run(1);
     end
@@ -1200,30 +1202,28 @@ module tb_track;
         weight[r] = trk_block_weight(0, r);
         figure[r] = real'(trk_block_energy(0, r)) / real'(weight[r] > 0 ? weight[r] : 1);
       end
-      $display("block of few lanes: %0d lanes, W' of %p without the lane limit, Q' / W' of %0.2f, %0.2f and %0.2f, known %b and %b",
-               lanes, weight, figure[0], figure[1], figure[2], known3, known2);
+      $display("block of few lanes: %0d lanes, W' of %p without the lane limit, Q' / W' of %0.2f, %0.2f and %0.2f, known %b",
+               lanes, weight, figure[0], figure[1], figure[2], known3);
       if (lanes == 0 || lanes >= int'(TRACK_MIN_LANES)) begin
         $error("block of few lanes: the block after the erasure has %0d lanes", lanes);
         errors++;
       end
-      for (int r = 0; r < READERS; r++) begin
-        if (weight[r] < (1 << 16)) begin
-          $error("block of few lanes: reader %0d would not be measured without the limit", r);
-          errors++;
-        end
+      if (weight[2] < (1 << 16)) begin
+        $error("block of few lanes: reader 2 would not be measured without the limit");
+        errors++;
       end
-      if (known3 != '0 || known2 != '0) begin
-        $error("block of few lanes: figures known for readers %b and %b", known3, known2);
+      if (known3 != 3'b011) begin
+        $error("block of few lanes: figures known for readers %b", known3);
         errors++;
       end
     end
     run(200);
-    $display("next blocks: %0d lanes, Q' / W' of %0.2f, %0.2f and %0.2f", trk_block_lanes(0),
-             real'(trk_block_energy(0, 0)) / real'(trk_block_weight(0, 0)),
+    $display("next blocks: %0d lanes, Q' / W' of %0.2f, %0.2f and %0.2f, known %b",
+             trk_block_lanes(0), real'(trk_block_energy(0, 0)) / real'(trk_block_weight(0, 0)),
              real'(trk_block_energy(0, 1)) / real'(trk_block_weight(0, 1)),
-             real'(trk_block_energy(0, 2)) / real'(trk_block_weight(0, 2)));
-    if (known3 != '1 || known2 != 2'b11) begin
-      $error("block of few lanes: after the next block known %b and %b", known3, known2);
+             real'(trk_block_energy(0, 2)) / real'(trk_block_weight(0, 2)), known3);
+    if (known3 != '1) begin
+      $error("block of few lanes: after the next block known %b", known3);
       errors++;
     end
 
