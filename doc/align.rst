@@ -1901,12 +1901,11 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               50,476
-Registers           8,320
-Slack at 1,739 ps   +35 ps
+Cells               50,563
+Registers           8,321
+Slack at 1,739 ps   +42 ps
 Slack for speed     592 ps, estimated without loads
-Worst path          Lane count of the block to the product M_r of the sample
-                    power
+Worst path          Pold_r to the change P_r - Pold_r of the noise measure
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
@@ -1924,7 +1923,10 @@ The unit gave the same cells, registers and slack before and after the
 quality measure moved into ``urn_align_qual``, and again after the lag
 correlations moved into ``urn_align_track_lags``. The flag history of the lags
 (section 6.10.2) added 217 cells and 15 registers against the same run on the
-sources before it (50,259 cells, 8,305 registers, +48 ps).
+sources before it (50,259 cells, 8,305 registers, +48 ps). The lane limit of
+section 6.10.4 added 87 cells and one register against the sources before it
+(50,476 cells, 8,320 registers, +35 ps, with the latest path from the lane
+count of the block to the product M_r).
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
