@@ -361,10 +361,11 @@ about 0.7 unit RMS (0.00001 cycle). For smaller sums, where the floor holds
 the shift at 4, the error grows to 18 units RMS at a magnitude of 2^13
 (``make test-gen-cordic``).
 
-The reader CORDICs make the shift, the prerotation and two iterations in
-their first register stage and two iterations in each of the other four, on
-cycles L + 3 to L + 7. The frequency CORDIC makes four iterations in its
-first stage and three in each of the other two.
+The reader CORDICs make the shift, the prerotation and one iteration in
+their first register stage, two iterations in each of the next two, three in
+the fourth and two in the fifth, on cycles L + 3 to L + 7. The frequency CORDIC makes the shift of its
+normalization and three iterations in its first stage, three iterations in
+its second and four in its third.
 
 The frequency sum S (s31, section 6.6) is normalized before its CORDIC, so that
 the precision of the angle does not depend on the signal level. Each part v is
@@ -372,9 +373,11 @@ folded to a = v for v >= 0 and a = -v - 1 (its one's complement) for v < 0.
 With M = max(a_re, a_im) and n the bit length of M (the smallest n with
 M < 2^n, zero for M = 0), the shift is s = max(0, n - 14), and the inputs are
 x = S_re >>> s and y = S_im >>> s, both in [-2^14, 2^14). The fold keeps a
-negation off the path and still bounds both inputs. This CORDIC has 16-bit x
-and y inputs (18 bits inside), and its angle read as s16 is e, the phase
-advance per sub-window in units of 2^-16 cycle.
+negation off the path and still bounds both inputs. This CORDIC has 15-bit x
+and y inputs (17 bits inside, where its largest x is below 1.65 x 2^15), and
+its angle read as s16 is e, the phase advance per sub-window in units of 2^-16
+cycle. The prerotation's one's complement is taken on S before the shift,
+which gives the same inputs because ~(v >>> s) = (~v) >>> s.
 
 6.6 Estimates
 =============
@@ -709,14 +712,20 @@ refinement in progress. The table gives the pipeline relative to L and V.
 Cycle      Action
 =========  ==============================================================
 L          Candidates taken
-L + 1      n and the remaining candidates formed
-L + 2      E and the thresholds of F and F + 5 formed
-L + 2 ..   Late sums updated with beats L to F, two cycles after each
-F + 2      beat is on ``adc_i``
-F + 3      Products of the parts of y and z01 formed
-F + 4      Parts of y conj(z01) of every reader formed
-V          W formed over the refinement members and normalized
-V + 1      Frequency CORDIC starts
+L + 1      n, the remaining candidates and E formed
+L + 2      Threshold of F + 5 formed
+L .. F     Late lanes of each beat chosen while the beat is on ``adc_i``
+L + 1 ..   Late products of beats L to F formed
+F + 1
+L + 2 ..   Late products of each beat summed over its lanes
+F + 2
+L + 3 ..   Late sums updated with beats L to F
+F + 3
+F + 4      Products of the parts of y and z01 formed
+F + 5      Parts of y conj(z01) of every reader formed
+V          W formed over the refinement members with the shift of its
+           normalization
+V + 1      W shifted, frequency CORDIC starts
 V + 4      a leaves the frequency CORDIC, e2 formed
 V + 5      Limit test, p1' and e6' formed
 V + 6      p2' and T_lin' formed
@@ -762,8 +771,8 @@ t      Action
 2      Sub-window and whole-window sums updated with beat L
 3      Conjugate products formed, reader CORDICs start
 4      Member flags and the held-period flag taken, frequency sum S
-       formed and normalized
-5      Frequency CORDIC starts
+       formed with the shift of its normalization
+5      S shifted, frequency CORDIC starts
 8      psi, psi2 and mag of every reader, strength and pairwise
        magnitude comparisons formed, e leaves the frequency CORDIC,
        p1, e6, kd and X formed
@@ -781,9 +790,10 @@ t      Action
 =====  ==============================================================
 
 The members are known on cycle L + 4 and e is needed on cycle L + 8, so the
-sum over the members shares a stage with its normalization and the frequency
-CORDIC has three stages. The first stage of each reader CORDIC also holds the
-prerotation. These stages are longer than the others of the unit.
+sum over the members shares a stage with the bit length of its normalization,
+and the frequency CORDIC, which makes the shift in its first stage, has three
+stages. The first stage of each reader CORDIC also holds the prerotation.
+These stages are longer than the others of the unit.
 
 6.8 Accuracy
 ============

@@ -55,6 +55,10 @@ module urn_align
   localparam int unsigned CONJ_W = 28;
   localparam int unsigned SUM_W = 31;
   localparam int unsigned NORM_W = 16;
+  localparam int unsigned FREQ_W = 15;  // frequency CORDIC input, below 2^14 in magnitude
+  localparam int unsigned FREQ_PICKS = SUM_W - FREQ_W + 2;  // shifts 0 to 17
+  localparam int unsigned REF_SUM_W = 2 * (SUB_W - 8) + 3;  // refinement sum W
+  localparam int unsigned REF_PICKS = REF_SUM_W - FREQ_W + 2;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned MAG_W = WHOLE_W + 2;
   localparam int unsigned BETA_W = 33;  // bit position, 2^-24 bit, to bit 256
@@ -83,6 +87,8 @@ module urn_align
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [CONJ_W-1:0] conj_t;
   typedef logic [SHIFT_W-1:0] norm_shift_t;
+  typedef logic signed [FREQ_W-1:0] freq_t;
+  typedef logic [FREQ_PICKS-1:0] freq_pick_t;
 
   localparam ofs_t OfsMin = ofs_t'(-(2 <<< OFS_FRAC_W));
   localparam ofs_t OfsMax = ofs_t'(D_MAX <<< OFS_FRAC_W);
@@ -578,6 +584,7 @@ module urn_align
   logic        [NUM_READERS-1:0][MAG_W-1:0] mag;
 
   // toward the period refinement
+  logic        [      LANES-1:0]                             late_gate;
   logic signed [NUM_READERS-1:0][LANES-1:0][ADC_W+REF_W-2:0] late_prod_re;
   logic signed [NUM_READERS-1:0][LANES-1:0][ADC_W+REF_W-2:0] late_prod_im;
   logic signed [NUM_READERS-1:0][SUB_W-9:0]                  early_re;
@@ -607,6 +614,7 @@ module urn_align
       .fresh_i        (fresh_q),
       .closed_i       (closed_q),
       .take_i         (event_now[3]),
+      .late_i         (late_gate),
       .whole_re_o     (whole_re[r]),
       .whole_im_o     (whole_im[r]),
       .whole_shift_o  (whole_shift[r]),
@@ -630,6 +638,7 @@ module urn_align
       .rst_ni (rst_ni),
       .re_i   (whole_re[r]),
       .im_i   (whole_im[r]),
+      .turn_i (1'b0),
       .shift_i(whole_shift[r]),
       .phase_o(psi[r]),
       .mag_o  (mag[r])
@@ -648,6 +657,7 @@ module urn_align
       .rst_ni (rst_ni),
       .re_i   (last_re[r]),
       .im_i   (last_im[r]),
+      .turn_i (1'b0),
       .shift_i(last_shift[r]),
       .phase_o(psi_last[r]),
       .mag_o  (last_mag)
@@ -658,23 +668,30 @@ module urn_align
   // Frequency sum over the members, normalization and its CORDIC
   // ===========================================================================
 
-  norm_t norm_re_q;
-  norm_t norm_im_q;
+  sum_t       turned_re_q;
+  sum_t       turned_im_q;
+  logic       turn_q;
+  freq_pick_t pick_q;
 
-  // The sum and its normalization share one stage, because the members are
-  // known only on cycle L + 4 and the advance is due on L + 8. The bit length
-  // is taken on the one's complement of negative parts, which keeps both
-  // shifted parts in_span 15 bits without a negation.
+  // The sum over the members is registered with its normalization shift as a
+  // one-hot pick, and the shift is made in the first CORDIC stage. The sum
+  // shares its stage with the bit length, because the members are known only on
+  // cycle L + 4 and the advance is due on L + 8. The bit length is taken on the
+  // one's complement of negative parts, and the complement by the real part's
+  // sign is also the CORDIC's prerotation, which commutes with the shift.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      norm_re_q <= '0;
-      norm_im_q <= '0;
+      turned_re_q <= '0;
+      turned_im_q <= '0;
+      turn_q      <= 1'b0;
+      pick_q      <= '0;
     end else begin
-      sum_t                    sum_re;
-      sum_t                    sum_im;
-      logic        [SUM_W-1:0] folded;
-      int unsigned             length;
-      int unsigned             shift;
+      sum_t        sum_re;
+      sum_t        sum_im;
+      sum_t        folded_re;
+      sum_t        folded_im;
+      int unsigned length;
+      int unsigned shift;
       sum_re = '0;
       sum_im = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -686,35 +703,68 @@ module urn_align
         end
       end
 
-      folded = (unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}})
-               | (unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
-      length = bit_length(64'(folded));
-      shift = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
-      norm_re_q <= norm_t'(sum_re >>> shift);
-      norm_im_q <= norm_t'(sum_im >>> shift);
+      folded_re = sum_t'(unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}});
+      folded_im = sum_t'(unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
+      length    = bit_length(64'(unsigned'(folded_re) | unsigned'(folded_im)));
+      shift     = (length > FREQ_W - 1) ? length - (FREQ_W - 1) : 0;
+      turned_re_q <= folded_re;
+      turned_im_q <= sum_t'(unsigned'(sum_im) ^ {SUM_W{sum_re[SUM_W-1]}});
+      turn_q      <= sum_re < 0;
+      pick_q      <= freq_pick_t'(1) << shift;
     end
   end
 
-  logic  ref_select;
-  norm_t ref_norm_re;
-  norm_t ref_norm_im;
+  freq_t                       freq_re;
+  freq_t                       freq_im;
+  logic                        ref_select;
+  logic signed [REF_SUM_W-1:0] ref_turned_re;
+  logic signed [REF_SUM_W-1:0] ref_turned_im;
+  logic                        ref_turn;
+  logic        [REF_PICKS-1:0] ref_pick;
+  freq_t                       refined_re;
+  freq_t                       refined_im;
+
+  always_comb begin
+    logic [FREQ_W-1:0] picked_re;
+    logic [FREQ_W-1:0] picked_im;
+    picked_re = '0;
+    picked_im = '0;
+    for (int unsigned k = 0; k < FREQ_PICKS; k++) begin
+      picked_re |= {FREQ_W{pick_q[k]}} & unsigned'(freq_t'(turned_re_q >>> k));
+      picked_im |= {FREQ_W{pick_q[k]}} & unsigned'(freq_t'(turned_im_q >>> k));
+    end
+    freq_re = signed'(picked_re);
+    freq_im = signed'(picked_im);
+
+    picked_re = '0;
+    picked_im = '0;
+    for (int unsigned k = 0; k < REF_PICKS; k++) begin
+      picked_re |= {FREQ_W{ref_pick[k]}} & unsigned'(freq_t'(ref_turned_re >>> k));
+      picked_im |= {FREQ_W{ref_pick[k]}} & unsigned'(freq_t'(ref_turned_im >>> k));
+    end
+    refined_re = signed'(picked_re);
+    refined_im = signed'(picked_im);
+  end
 
   logic [      15:0] advance;
   // the magnitude of the frequency sum is not used
   // verilator lint_off UNUSEDSIGNAL
-  logic [NORM_W+1:0] advance_mag;
+  logic [FREQ_W+1:0] advance_mag;
   // verilator lint_on UNUSEDSIGNAL
 
-  // four iterations in the first stage and three in the others
+  // three iterations in the first two stages and four in the last
   urn_align_cordic #(
-    .IN_W   (NORM_W),
+    .IN_W   (FREQ_W),
     .SHIFT_W(1),
-    .STAGES (3)
+    .STAGES (3),
+    .SPLIT  (20'h00433),
+    .TURNED (1'b1)
   ) u_freq_cordic (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (ref_select ? ref_norm_re : norm_re_q),
-    .im_i   (ref_select ? ref_norm_im : norm_im_q),
+    .re_i   (ref_select ? refined_re : freq_re),
+    .im_i   (ref_select ? refined_im : freq_im),
+    .turn_i (ref_select ? ref_turn : turn_q),
     .shift_i(1'b0),
     .phase_o(advance),
     .mag_o  (advance_mag)
@@ -796,7 +846,7 @@ module urn_align
     .PROD_W     (ADC_W + REF_W - 1),
     .PART_W     (SUB_W - 8),
     .BETA_W     (BETA_W),
-    .NORM_W     (NORM_W)
+    .NORM_W     (FREQ_W)
   ) u_ref (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -808,7 +858,7 @@ module urn_align
     .shift_i       (shift_q),
     .p6_i          (p6),
     .base_i        (base_q),
-    .beta_i        (beta_q),
+    .lane_rate_i   (lane_rate_q),
     .last_i        (event_now[0]),
     .estimate_i    (event_now[8]),
     .valid_i       (adc_valid),
@@ -819,6 +869,7 @@ module urn_align
     .qualified_i   (qualified_q),
     .member_i      (member_q),
     .coherent_i    (coherent),
+    .gate_o        (late_gate),
     .prod_re_i     (late_prod_re),
     .prod_im_i     (late_prod_im),
     .early_re_i    (early_re),
@@ -829,8 +880,10 @@ module urn_align
     .t_est_i       (est_period),
     .lever_i       (anchor_lever),
     .select_o      (ref_select),
-    .norm_re_o     (ref_norm_re),
-    .norm_im_o     (ref_norm_im),
+    .turned_re_o   (ref_turned_re),
+    .turned_im_o   (ref_turned_im),
+    .turn_o        (ref_turn),
+    .pick_o        (ref_pick),
     .ref_load_o    (ref_load_o),
     .ref_period_o  (ref_period_o),
     .ref_phase_o   (ref_phase_o)

@@ -8,15 +8,20 @@
 module urn_align_cordic
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned IN_W    = 16,
-  parameter int unsigned SHIFT_W = 4,
-  parameter int unsigned MAG_W   = IN_W + 2,
-  parameter int unsigned STAGES  = 5          // fewer puts the extra iterations in the first stages
+  parameter int unsigned        IN_W    = 16,
+  parameter int unsigned        SHIFT_W = 4,
+  parameter int unsigned        MAG_W   = IN_W + 2,
+  parameter int unsigned        STAGES  = 5,
+  parameter logic        [19:0] SPLIT   = 20'h23221,  // iterations per stage, stage 0 lowest
+  parameter bit                 TURNED  = 1'b0        // inputs arrive prerotated, with turn_i
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
   input  logic signed [   IN_W-1:0] re_i,
   input  logic signed [   IN_W-1:0] im_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic                      turn_i,   // x and y were complemented
+  // verilator lint_on UNUSEDSIGNAL
   input  logic        [SHIFT_W-1:0] shift_i,  // normalization shift, restored on the magnitude
   output logic        [       15:0] phase_o,
   output logic        [  MAG_W-1:0] mag_o
@@ -43,28 +48,35 @@ module urn_align_cordic
   angle_t z_in;
 
   // one's complement keeps the prerotation off the adder path
-  always_comb begin
-    x_in = xy_t'(re_i);
-    y_in = xy_t'(im_i);
-    z_in = '0;
-    if (x_in < 0) begin
-      x_in = ~x_in;
-      y_in = ~y_in;
-      z_in = 16'h8000;
+  if (TURNED) begin : g_turned
+    assign x_in = xy_t'(re_i);
+    assign y_in = xy_t'(im_i);
+    assign z_in = turn_i ? 16'h8000 : '0;
+  end else begin : g_prerotate
+    always_comb begin
+      x_in = xy_t'(re_i);
+      y_in = xy_t'(im_i);
+      z_in = '0;
+      if (x_in < 0) begin
+        x_in = ~x_in;
+        y_in = ~y_in;
+        z_in = 16'h8000;
+      end
     end
   end
 
   // ===========================================================================
-  // Iterations, two to four per stage
+  // Iterations, one to four per stage
   // ===========================================================================
 
   // first iteration of stage s
   function automatic int unsigned first_iter(input int unsigned s);
-    int unsigned each;
-    int unsigned extra;
-    each  = ITERS / STAGES;
-    extra = ITERS % STAGES;
-    return each * s + ((s < extra) ? s : extra);
+    int unsigned first;
+    first = 0;
+    for (int unsigned k = 0; k < s; k++) begin
+      first += 32'(SPLIT[4*k+:4]);
+    end
+    return first;
   endfunction
 
   xy_t    [  STAGES:0] x_q;
@@ -89,22 +101,31 @@ module urn_align_cordic
     localparam int unsigned First = first_iter(s);
     localparam int unsigned Count = first_iter(s + 1) - First;
 
+    // Both directions are formed and the sign of y only selects between
+    // them, which keeps its large fan-out beside the adders rather than
+    // in front of them.
     always_comb begin
-      xy_t x_next;
+      xy_t x_up;
+      xy_t x_down;
+      xy_t y_up;
+      xy_t y_down;
       x_d = x_q[s];
       y_d = y_q[s];
       z_d = z_q[s];
       for (int unsigned step = 0; step < Count; step++) begin
+        x_up   = x_d + (y_d >>> (First + step));
+        x_down = x_d - (y_d >>> (First + step));
+        y_up   = y_d + (x_d >>> (First + step));
+        y_down = y_d - (x_d >>> (First + step));
         if (y_d >= 0) begin
-          x_next = x_d + (y_d >>> (First + step));
-          y_d    = y_d - (x_d >>> (First + step));
-          z_d    = z_d + Atan[First+step];
+          x_d = x_up;
+          y_d = y_down;
+          z_d = z_d + Atan[First+step];
         end else begin
-          x_next = x_d - (y_d >>> (First + step));
-          y_d    = y_d + (x_d >>> (First + step));
-          z_d    = z_d - Atan[First+step];
+          x_d = x_down;
+          y_d = y_up;
+          z_d = z_d - Atan[First+step];
         end
-        x_d = x_next;
       end
     end
 
@@ -155,7 +176,7 @@ module urn_align_cordic
   // Assertions
   // ===========================================================================
 
-  `URN_STATIC_ASSERT(iterations_fit, STAGES >= 3 && STAGES <= 5)
+  `URN_STATIC_ASSERT(iterations_fit, STAGES >= 3 && STAGES <= 5 && first_iter(STAGES) == ITERS)
   `URN_STATIC_ASSERT(magnitude_fits, MAG_W >= XY_W - 1)
   `URN_ASSERT(magnitude_positive, !x_q[STAGES][XY_W-1])
   `URN_ASSERT_KNOWN(phase_known, phase_o)

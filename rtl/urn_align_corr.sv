@@ -30,6 +30,7 @@ module urn_align_corr
   input logic [SLOTS-1:0] fresh_i,  // a period starts in the slot
   input logic [SLOTS-1:0] closed_i,  // the slot's period ends
   input logic take_i,  // cycle L + 3
+  input logic [LANES-1:0] late_i,  // lanes of the late span, with the samples
   output logic signed [NORM_W-1:0] whole_re_o,
   output logic signed [NORM_W-1:0] whole_im_o,
   output logic [SHIFT_W-1:0] whole_shift_o,
@@ -38,7 +39,7 @@ module urn_align_corr
   output logic [SHIFT_W-1:0] last_shift_o,
   output logic signed [7:0][CONJ_W-1:0] conj_o,
   output logic coherent_o,
-  // products toward the late phasor, and the first two sub-windows
+  // late products toward the period refinement, and the first two sub-windows
   output logic signed [LANES-1:0][ADC_W+REF_W-2:0] prod_re_o,
   output logic signed [LANES-1:0][ADC_W+REF_W-2:0] prod_im_o,
   output logic signed [SUB_W-9:0] early_re_o,  // (I[0] + I[1]) >>> 9
@@ -96,15 +97,26 @@ module urn_align_corr
 
   prod_t [LANES-1:0] prod_re_q;
   prod_t [LANES-1:0] prod_im_q;
+  prod_t [LANES-1:0] late_re_q;
+  prod_t [LANES-1:0] late_im_q;
 
+  // the late products are kept apart, zero outside the late span
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prod_re_q <= '0;
       prod_im_q <= '0;
+      late_re_q <= '0;
+      late_im_q <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
-        prod_re_q[l] <= prod_t'(sample_i[l]) * prod_t'(signed'(ref_re_i[l]));
-        prod_im_q[l] <= prod_t'(sample_i[l]) * prod_t'(signed'(ref_im_i[l]));
+        prod_t product_re;
+        prod_t product_im;
+        product_re = prod_t'(sample_i[l]) * prod_t'(signed'(ref_re_i[l]));
+        product_im = prod_t'(sample_i[l]) * prod_t'(signed'(ref_im_i[l]));
+        prod_re_q[l] <= product_re;
+        prod_im_q[l] <= product_im;
+        late_re_q[l] <= (late_i[l] && !clear_i) ? product_re : prod_t'(0);
+        late_im_q[l] <= (late_i[l] && !clear_i) ? product_im : prod_t'(0);
       end
     end
   end
@@ -383,15 +395,30 @@ module urn_align_corr
   // Outputs toward the period refinement
   // ===========================================================================
 
-  logic signed [SUB_W:0] early_re;
-  logic signed [SUB_W:0] early_im;
+  logic signed [      SUB_W:0] early_re;
+  logic signed [      SUB_W:0] early_im;
+  logic signed [SUB_W-SHIFT:0] early_re_q;
+  logic signed [SUB_W-SHIFT:0] early_im_q;
 
-  assign early_re   = (SUB_W + 1)'(acc_re_q[0]) + (SUB_W + 1)'(acc_re_q[1]);
-  assign early_im   = (SUB_W + 1)'(acc_im_q[0]) + (SUB_W + 1)'(acc_im_q[1]);
-  assign early_re_o = (SUB_W - SHIFT + 1)'(early_re >>> SHIFT);
-  assign early_im_o = (SUB_W - SHIFT + 1)'(early_im >>> SHIFT);
-  assign prod_re_o  = prod_re_q;
-  assign prod_im_o  = prod_im_q;
+  assign early_re = (SUB_W + 1)'(acc_re_q[0]) + (SUB_W + 1)'(acc_re_q[1]);
+  assign early_im = (SUB_W + 1)'(acc_im_q[0]) + (SUB_W + 1)'(acc_im_q[1]);
+
+  // the first two sub-windows are complete long before the late span, so their
+  // sum is registered to keep it off the refinement's products
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_re_q <= '0;
+      early_im_q <= '0;
+    end else begin
+      early_re_q <= (SUB_W - SHIFT + 1)'(early_re >>> SHIFT);
+      early_im_q <= (SUB_W - SHIFT + 1)'(early_im >>> SHIFT);
+    end
+  end
+
+  assign early_re_o = early_re_q;
+  assign early_im_o = early_im_q;
+  assign prod_re_o  = late_re_q;
+  assign prod_im_o  = late_im_q;
 
   // ===========================================================================
   // Assertions

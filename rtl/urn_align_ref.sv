@@ -12,7 +12,7 @@ module urn_align_ref
   parameter int unsigned PROD_W      = 12,
   parameter int unsigned PART_W      = 15,
   parameter int unsigned BETA_W      = 33,
-  parameter int unsigned NORM_W      = 16
+  parameter int unsigned NORM_W      = 15   // below 2^(NORM_W - 1) in magnitude
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -24,9 +24,9 @@ module urn_align_ref
   input period_t period_i,
   input logic [NUM_READERS-1:0][5:0] shift_i,  // D
   input logic [23:0] p6_i,  // P6
-  // positions, beat c in cycle c and its lanes in cycle c + 1
+  // position of beat c in cycle c, and lane l's offset l R from it
   input logic [BETA_W-1:0] base_i,
-  input logic [LANES-1:0][BETA_W-1:0] beta_i,
+  input logic [LANES-1:0][BETA_W-1:0] lane_rate_i,
   input logic last_i,  // cycle L
   input logic estimate_i,  // cycle L + 8
   // reader flags
@@ -38,7 +38,9 @@ module urn_align_ref
   input logic [NUM_READERS-1:0] qualified_i,
   input logic [NUM_READERS-1:0] member_i,  // present on cycle L + 4
   input logic [NUM_READERS-1:0] coherent_i,
-  // correlator products of beat c in cycle c + 2, and the first two sub-windows
+  // late lanes of beat c, taken by gate_o in cycle c + 1, and the first two
+  // sub-windows
+  output logic [LANES-1:0] gate_o,
   input logic signed [NUM_READERS-1:0][LANES-1:0][PROD_W-1:0] prod_re_i,
   input logic signed [NUM_READERS-1:0][LANES-1:0][PROD_W-1:0] prod_im_i,
   input logic signed [NUM_READERS-1:0][PART_W-1:0] early_re_i,
@@ -51,8 +53,10 @@ module urn_align_ref
   input logic signed [17:0] lever_i,  // lambda of the anchor
   // frequency CORDIC input
   output logic select_o,
-  output logic signed [NORM_W-1:0] norm_re_o,
-  output logic signed [NORM_W-1:0] norm_im_o,
+  output logic signed [2*PART_W+2:0] turned_re_o,  // W, complemented when negative
+  output logic signed [2*PART_W+2:0] turned_im_o,
+  output logic turn_o,
+  output logic [2*PART_W-NORM_W+4:0] pick_o,  // normalization shift, one-hot
   output logic ref_load_o,
   output logic signed [24:0] ref_period_o,
   output logic signed [21:0] ref_phase_o
@@ -63,11 +67,13 @@ module urn_align_ref
   // ===========================================================================
 
   localparam int unsigned LATE_W = 24;
+  localparam int unsigned BEAT_W = PROD_W + unsigned'($clog2(LANES));
   localparam int unsigned SHIFT = 9;
   localparam int unsigned WEIGHT_SHIFT = 3;  // weight 8
   localparam int unsigned TERM_W = 2 * PART_W;
   localparam int unsigned PAIR_W = TERM_W + 1;
   localparam int unsigned SUM_W = PAIR_W + 2;
+  localparam int unsigned PICKS = SUM_W - NORM_W + 2;
   localparam int unsigned STEP_W = 6;
   localparam int unsigned SPAN_W = 5;
   localparam int unsigned SPAN_MIN = 4;
@@ -82,11 +88,12 @@ module urn_align_ref
   typedef logic [BETA_W-1:0] beta_t;
   typedef logic [SPAN_W-1:0] span_t;
   typedef logic signed [LATE_W-1:0] late_t;
+  typedef logic signed [BEAT_W-1:0] beat_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [NORM_W-1:0] norm_t;
+  typedef logic [PICKS-1:0] pick_t;
   typedef logic signed [15:0] angle_t;
   typedef logic [14:0] gain_t;
 
@@ -158,7 +165,7 @@ module urn_align_ref
   logic  [NUM_READERS-1:0] chosen_q;
   span_t                   cycles_q;
   logic                    on_q;
-  beta_t                   end_q;  // E
+  beta_t                   end_q;  // E, from cycle L + 2
   beta_t                   ta_end_q;  // E + 40 R, reached on cycle F + 6
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,18 +199,19 @@ module urn_align_ref
             most = span_q[r];
           end
         end
+        if (most < span_t'(SPAN_MIN)) begin
+          most = '0;
+        end
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
           chosen_q[r] <= cand_q[r] && span_q[r] >= most;
         end
-        cycles_q <= most >= span_t'(SPAN_MIN) ? most : '0;
+        cycles_q <= most;
+        end_q    <= win_end + (beta_t'(most) << (RATE_W + 2));
       end
 
       if (after_q && step_q == 6'd2) begin
-        beta_t span_end;
-        span_end = win_end + (beta_t'(cycles_q) << (RATE_W + 2));
         on_q     <= cycles_q != '0;
-        end_q    <= span_end;
-        ta_end_q <= span_end + (beta_t'(rate_i) << 5) + (beta_t'(rate_i) << 3);
+        ta_end_q <= end_q + (beta_t'(rate_i) << 5) + (beta_t'(rate_i) << 3);
       end
     end
   end
@@ -212,8 +220,10 @@ module urn_align_ref
   // Late sums
   // ===========================================================================
 
-  // Beats up to L + 1 end below bit 3 S + 16, inside every span of four
-  // cycles or more, so their lanes are taken before E is known.
+  // The lanes of beat c are chosen in cycle c, so that the correlators take
+  // the late products as they form them. Beats up to L + 1 end below bit
+  // 3 S + 16, inside every span of four cycles or more, so their lanes are
+  // taken before E is known.
   logic [LANES-1:0] gate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,14 +231,19 @@ module urn_align_ref
       gate_q <= '0;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
-        gate_q[l] <= !sos_i && beta_i[l] >= win_end
-                     && (beta_i[l] < win_end + FirstSpan || beta_i[l] < end_q);
+        beta_t beta;
+        beta = base_i + lane_rate_i[l];
+        gate_q[l] <= !sos_i && beta >= win_end && (beta < win_end + FirstSpan || beta < end_q);
       end
     end
   end
 
+  assign gate_o = gate_q;
+
   late_t [NUM_READERS-1:0]      late_re_q;
   late_t [NUM_READERS-1:0]      late_im_q;
+  beat_t [NUM_READERS-1:0]      beat_re_q;
+  beat_t [NUM_READERS-1:0]      beat_im_q;
   term_t [NUM_READERS-1:0][3:0] term_q;
   pair_t [NUM_READERS-1:0]      pair_re_q;
   pair_t [NUM_READERS-1:0]      pair_im_q;
@@ -241,37 +256,43 @@ module urn_align_ref
   assign in_ta_span = base_i < ta_end_q;
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_reader
-    late_t late_re_d;
-    late_t late_im_d;
+    beat_t beat_re_d;
+    beat_t beat_im_d;
     part_t late_re;
     part_t late_im;
 
     always_comb begin
-      late_re_d = late_re_q[r];
-      late_im_d = late_im_q[r];
+      beat_re_d = '0;
+      beat_im_d = '0;
       for (int unsigned l = 0; l < LANES; l++) begin
-        if (gate_q[l]) begin
-          late_re_d = late_re_d + (late_t'(signed'(prod_re_i[r][l])) <<< WEIGHT_SHIFT);
-          late_im_d = late_im_d + (late_t'(signed'(prod_im_i[r][l])) <<< WEIGHT_SHIFT);
-        end
+        beat_re_d = beat_re_d + beat_t'(signed'(prod_re_i[r][l]));
+        beat_im_d = beat_im_d + beat_t'(signed'(prod_im_i[r][l]));
       end
     end
 
     assign late_re = part_t'(late_re_q[r] >>> SHIFT);
     assign late_im = part_t'(late_im_q[r] >>> SHIFT);
 
+    // A beat's gated lanes are summed in a stage of their own, so the late
+    // sums take each beat three cycles after it is on adc_i.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        beat_re_q[r] <= '0;
+        beat_im_q[r] <= '0;
         late_re_q[r] <= '0;
         late_im_q[r] <= '0;
         bad_q[r]     <= 1'b0;
       end else if (sos_i) begin
+        beat_re_q[r] <= '0;
+        beat_im_q[r] <= '0;
         late_re_q[r] <= '0;
         late_im_q[r] <= '0;
         bad_q[r]     <= 1'b0;
       end else begin
-        late_re_q[r] <= late_re_d;
-        late_im_q[r] <= late_im_d;
+        beat_re_q[r] <= beat_re_d;
+        beat_im_q[r] <= beat_im_d;
+        late_re_q[r] <= late_re_q[r] + (late_t'(beat_re_q[r]) <<< WEIGHT_SHIFT);
+        late_im_q[r] <= late_im_q[r] + (late_t'(beat_im_q[r]) <<< WEIGHT_SHIFT);
         if (after_q && in_span && !valid_i[r]) begin
           bad_q[r] <= 1'b1;
         end
@@ -307,8 +328,10 @@ module urn_align_ref
   logic  [     STAGES-1:0] stage_q;
   logic  [NUM_READERS-1:0] use_now;
   logic                    any_q;
-  norm_t                   norm_re_q;
-  norm_t                   norm_im_q;
+  sum_t                    turned_re_q;
+  sum_t                    turned_im_q;
+  logic                    turn_q;
+  pick_t                   pick_q;
   logic  [     STEP_W-1:0] beats_q;
 
   assign use_now = member_i & qualified_i & coherent_i & chosen_q & ~bad_q;
@@ -316,23 +339,26 @@ module urn_align_ref
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q    <= 1'b0;
-      stage_q   <= '0;
-      any_q     <= 1'b0;
-      norm_re_q <= '0;
-      norm_im_q <= '0;
-      beats_q   <= '0;
+      done_q      <= 1'b0;
+      stage_q     <= '0;
+      any_q       <= 1'b0;
+      turned_re_q <= '0;
+      turned_im_q <= '0;
+      turn_q      <= 1'b0;
+      pick_q      <= '0;
+      beats_q     <= '0;
     end else if (sos_i) begin
       done_q  <= 1'b0;
       stage_q <= '0;
     end else begin
       stage_q <= {stage_q[STAGES-2:0], sum_now};
       if (sum_now) begin
-        sum_t                    sum_re;
-        sum_t                    sum_im;
-        logic        [SUM_W-1:0] folded;
-        int unsigned             length;
-        int unsigned             shift;
+        sum_t        sum_re;
+        sum_t        sum_im;
+        sum_t        folded_re;
+        sum_t        folded_im;
+        int unsigned length;
+        int unsigned shift;
         sum_re = '0;
         sum_im = '0;
         for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -341,22 +367,27 @@ module urn_align_ref
             sum_im = sum_im + sum_t'(pair_im_q[r]);
           end
         end
-        folded = (unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}})
-                 | (unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
-        length = bit_length(64'(folded));
-        shift = (length > NORM_W - 2) ? length - (NORM_W - 2) : 0;
-        done_q    <= 1'b1;
-        any_q     <= use_now != '0;
-        norm_re_q <= norm_t'(sum_re >>> shift);
-        norm_im_q <= norm_t'(sum_im >>> shift);
-        beats_q   <= step_q - STEP_W'(APPLY_OFFSET);
+        // as the frequency sum, the shift is made in the CORDIC's first stage
+        folded_re = sum_t'(unsigned'(sum_re) ^ {SUM_W{sum_re[SUM_W-1]}});
+        folded_im = sum_t'(unsigned'(sum_im) ^ {SUM_W{sum_im[SUM_W-1]}});
+        length    = bit_length(64'(unsigned'(folded_re) | unsigned'(folded_im)));
+        shift     = (length > NORM_W - 1) ? length - (NORM_W - 1) : 0;
+        done_q      <= 1'b1;
+        any_q       <= use_now != '0;
+        turned_re_q <= folded_re;
+        turned_im_q <= sum_t'(unsigned'(sum_im) ^ {SUM_W{sum_re[SUM_W-1]}});
+        turn_q      <= sum_re < 0;
+        pick_q      <= pick_t'(1) << shift;
+        beats_q     <= step_q - STEP_W'(APPLY_OFFSET);
       end
     end
   end
 
-  assign select_o  = stage_q[0];
-  assign norm_re_o = norm_re_q;
-  assign norm_im_o = norm_im_q;
+  assign select_o    = stage_q[0];
+  assign turned_re_o = turned_re_q;
+  assign turned_im_o = turned_im_q;
+  assign turn_o      = turn_q;
+  assign pick_o      = pick_q;
 
   // ===========================================================================
   // Values of the load

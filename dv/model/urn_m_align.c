@@ -20,7 +20,7 @@
 #define READER_CORDIC_W 18
 #define NORM_IN_W       14
 #define NORM_FLOOR      4
-#define FREQ_CORDIC_W   18
+#define FREQ_CORDIC_W   17
 #define FREQ_IN_W       14
 #define Z_SHIFT         9
 #define CYC_COHERENT    3
