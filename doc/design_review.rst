@@ -630,12 +630,14 @@ known-issues list names every one that fails.
        92 ps to 226 and 159 ps past the clock.
      - Moderate
      - Runs with five synthesis seeds spread by up to 176 ps on one commit,
-       so the rise was within the spread. Commit 8f378a4 missed by 106 and
-       95 ps, and the present sources, which add only the tracker's flag
-       history, by 162 and 189 ps, with the latest paths in the alignment
-       estimator. Gating the late products in the correlators and picking
-       the frequency shift one-hot shortened the two latest paths but gave
-       108 and 163 ps, with new latest paths in the frequency CORDIC, and
-       was not merged.
-     - ``make synth`` on commit 8f378a4 and on the present sources, ``make
-       gls`` on both (passes), seed runs outside the make targets.
+       so the rise was within the spread. The latest paths of the alignment
+       estimator are shortened in the RTL: the period refinement's
+       late products are chosen in the correlators and summed over their
+       lanes in a stage of their own, the normalization shift of the
+       frequency sum and of W is made in the frequency CORDIC's first stage,
+       and the CORDIC iterations select between both directions. The present
+       sources miss by 100 and 38 ps, within the limits, with the latest
+       paths in CORDIC stages of three iterations.
+     - ``make synth`` on the present sources and on commit 4631dab, ``make
+       gls`` on the present sources (passes), seed runs on earlier commits
+       outside the make targets.
