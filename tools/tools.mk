@@ -34,6 +34,9 @@ SYN_STAGES   ?= $(URN_ROOT)/tools/syn_stages.sh
 SYN_TOP      ?= $(URN_ROOT)/tools/syn_top.sh
 SYN_TOP_DEPS := $(URN_ROOT)/tools/syn_top.sh $(URN_ROOT)/tools/syn_top.tcl
 
+# a whole build's estimate against its allowed miss: SYN_CHECK OUTDIR TOP PS
+SYN_CHECK    ?= $(URN_ROOT)/tools/syn_check.sh
+
 # every tool the targets call, checked before a run
 TOOLS_NEEDED := poppy gatesyn verilator verilator_coverage slang sby yosys gcc python3 shuf openssl
 
