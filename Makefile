@@ -288,6 +288,16 @@ SYN_NETLISTS := $(foreach b,$(BUILDS),$(BUILD)/synth/$(b)/$(b).syn.v)
 # both builds whole, with cells, timing and failing paths by unit
 synth: $(SYN_NETLISTS)
 
+# allowed miss of each build's whole-design estimate, in ps
+SYN_LIMIT_urn_tdmr3 := 150
+SYN_LIMIT_urn_tdmr2 := 92
+
+.PHONY: synth-check
+synth-check: $(SYN_NETLISTS)
+	@fail=0; \
+	$(foreach b,$(BUILDS),$(SYN_CHECK) $(BUILD)/synth $(b) $(SYN_LIMIT_$(b)) || fail=1;) \
+	exit $$fail
+
 build_sources = $(subst $${URN_ROOT},$(URN_ROOT),$(filter $${URN_ROOT}/%.sv,$(file < $(URN_ROOT)/rtl/$(1).f)))
 
 .SECONDEXPANSION:
