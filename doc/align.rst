@@ -363,9 +363,9 @@ the shift at 4, the error grows to 18 units RMS at a magnitude of 2^13
 
 The reader CORDICs make the shift, the prerotation and one iteration in
 their first register stage, two iterations in each of the next two, three in
-the fourth and two in the fifth, on cycles L + 3 to L + 7. The frequency CORDIC makes the shift of its
-normalization and three iterations in its first stage, three iterations in
-its second and four in its third.
+the fourth and two in the fifth, on cycles L + 3 to L + 7. The frequency
+CORDIC makes the shift of its normalization and three iterations in its
+first stage, three iterations in its second and four in its third.
 
 The frequency sum S (s31, section 6.6) is normalized before its CORDIC, so that
 the precision of the angle does not depend on the signal level. Each part v is
