@@ -921,6 +921,58 @@ The alignment error is read from the model's reader offsets on the cycle its
 sequencer enters DATA, relative to reader 0, against the generator's true
 delays. It equals the block's figure only as long as the stream is bit-exact.
 
+In align the last reader also reads an adjacent-track preamble of 0.3 at the
+frequency of its own, so the two add up to one tone of another phase and
+level, and its phasor is turned by a fixed angle. ``make gen-side`` rebuilds
+the eight zones of align at seed 1 on the generator alone. For that reader it
+gives the turn of the whole-window phasor, and it fits the preamble with the
+adjacent track to the best scaled and shifted copy of the reader's own
+preamble. The table compares the turn with the model's error at the move to
+DATA in ``make test-top-align-urn_tdmr3`` and ``-urn_tdmr2`` at seed 1 (0.1045
+and 0.1448 bit RMS over all readers), and it gives the residual of the fit on
+urn_tdmr3 (urn_tdmr2 lies within 0.002 LSB of it). Turns and errors are in
+bits.
+
+====  ========  =====  ===========  ===========  ===========  ===========  ==========
+Zone  Rate      Side   Turn,        Error,       Turn,        Error,       Fit, LSB
+                phase  urn_tdmr3    urn_tdmr3    urn_tdmr2    urn_tdmr2    RMS
+====  ========  =====  ===========  ===========  ===========  ===========  ==========
+1     97% + 1%  2.265  +0.1115      +0.1039      +0.1158      +0.1379      0.0047
+2     97% + 1%  0.451  -0.1027      -0.1266      -0.1033      -0.1172      0.0054
+3     97% + 1%  1.199  -0.2264      -0.2019      -0.2095      -0.1840      0.0097
+4     97% + 1%  2.263  +0.1005      +0.0852      +0.0998      +0.0995      0.0037
+5     40% - 1%  2.913  +0.2064      +0.2306      +0.1997      +0.2210      0.0860
+6     40% - 1%  0.373  -0.0940      -0.0642      -0.0827      -0.0842      0.0211
+7     40% - 1%  0.571  -0.1385      -0.1034      -0.1296      -0.1229      0.0437
+8     40% - 1%  2.322  +0.1587      +0.1689      +0.1391      +0.1418      0.0285
+====  ========  =====  ===========  ===========  ===========  ===========  ==========
+
+The side phase is the generator's, in bits behind the centre track's
+preamble. The error less the turn is 0.023 bit RMS on urn_tdmr3 and 0.015 on
+urn_tdmr2, against 0.021 for reader 1 of urn_tdmr3, so the residual of the
+test is the turn.
+
+Nothing in the window tells the turn from a delay at 97% + 1%. The third
+harmonic of the preamble lies above half the sample rate at every rate above
+66.7%, and here it is 61 dB below the fundamental at the ADC. The copy
+therefore leaves at most 0.017 LSB on the 99 window samples, against 0.68 to
+0.86 LSB RMS of noise, jitter and quantization. The three sub-windows of the
+preamble alone give the same turn within 0.001 bit, so the early and late
+parts of the window agree. The reader's level is 0.70 to 1.30 of that without
+the adjacent preamble, but side phases of x and 4 - x bits give the same
+level and opposite turns, so the level cannot give the sign of the turn.
+Keeping the reader on its zone delay would leave that delay's error, up to
+0.4 sample in the test (0.23 bit RMS at 97% + 1%). The sync mark starts 23.7
+bits or more after the apply beat (section 6.3), so the load never sees it.
+
+At 40% - 1% the third harmonic is 41.8 dB below the fundamental, as at every
+rate below 74%, where the generator's low-pass cutoff is half the baud rate.
+The fit then leaves 0.021 to 0.086 LSB RMS on 263 samples against 0.54 to
+0.64 LSB of noise. With the turn removed from those four zones alone, the
+test would still give 0.071 bit RMS on urn_tdmr3 and 0.098 on urn_tdmr2. The
+requirement of 1/16 bit RMS cannot therefore be met from the preamble when
+every reader has rank 0 on a zone's first sector.
+
 14.6 Cover points
 =================
 
@@ -1306,12 +1358,58 @@ Weakrdr fails on both builds. From equal one-tap presets at ``coef_mu`` 9 and
 ``coef_mu_trk`` 12 the coefficients do not converge within the 16,000 bits of
 the test. With reader 0 clean (``+URN_SIDE_LEVEL=0``) the gap to the solver is
 still 9.5 dB on urn_tdmr2 and 10.5 dB on urn_tdmr3, and from the solver's
-presets (``+URN_MMSE_PRESETS``) it is 0.1 to 0.4 dB and 0.5 to 1.8 dB. The
-eigenmodes of the reader inputs that carry the presets' excess error settle in
-45,000 to several million adapted bits at these steps. A plain
-double-precision LMS with the same steps on the same samples leaves the same
-gap within 0.02 dB in the replica of ``make gen-weak``, so no rule of section
-8 (Adaptation engine) holds the coefficients away from the solution.
+presets (``+URN_MMSE_PRESETS``) it is 0.1 to 0.4 dB and 0.5 to 1.8 dB. A
+plain double-precision LMS with the same steps on the same samples leaves the
+same gap within 0.02 dB in the replica of ``make gen-weak``, so no rule of
+section 8 (Adaptation engine) holds the coefficients away from the solution.
+
+The replica splits the presets' excess error over the eigenmodes of the
+correlation of the branch inputs, 16 taps per branch. Modes common to every
+branch follow the readback spectrum. Modes that set reader 0 against the
+others lie below them, because reader 0 differs from the others only by its
+adjacent track and its lower own level. On urn_tdmr3 a third kind, reader 1
+against reader 2, holds 6% of the excess at eigenvalues of 150 to 315. A mode
+of eigenvalue lambda settles in 2^(mu_c + 21) / lambda adapted bits. The
+table gives the two main kinds.
+
+=========  =========  =================  ======  ==================  ====================
+Build      Kind       Eigenvalues        Excess  Bits at shift 9     Bits at shift 12
+=========  =========  =================  ======  ==================  ====================
+urn_tdmr3  Common     21,352 to 177,458  41%     6,051 to 50,287     48,405 to 402,298
+urn_tdmr3  Reader 0   1,720 to 12,664    53%     84,788 to 624,171   678,307 to 4,993,369
+urn_tdmr2  Common     12,745 to 106,358  40%     10,096 to 84,250    80,764 to 673,998
+urn_tdmr2  Reader 0   1,698 to 12,611    60%     85,143 to 632,287   681,143 to 5,058,295
+=========  =========  =================  ======  ==================  ====================
+
+Even the fastest mode needs 48,405 bits (urn_tdmr3) and 80,764 bits
+(urn_tdmr2) at a shift of 12, so no update whose fastest mode keeps its
+present gain brings the zone within 3 dB at shifts of 9 and 12. The replica
+has two variants of the gradient (``WEAK_ARGS=update=1`` and ``2``). The
+first scales every branch's step by the mean branch input power over its own,
+which is 1.52 (urn_tdmr3) and 1.43 (urn_tdmr2) for reader 0 and 0.82 to 0.89
+for the others. The second multiplies the gradient by the inverse correlation
+of the whole run times its largest eigenvalue, so every mode settles at the
+fastest mode's rate, which bounds every decorrelated update whose fastest
+mode keeps the gain of its shift. The table gives the gap to the solver in dB
+over the last 4,000 of 16,000 bits, in the arithmetic of section 8.6, at the
+shifts ``coef_mu`` and ``coef_mu_trk`` with the switch after 2,000 bits
+(``make gen-weak WEAK_ARGS="update=U mu=M mu_trk=K"``).
+
+=========  ============  =====  =====  =====  =====  =====
+Build      Update        9, 12  8, 11  7, 10  6, 6   5, 5
+=========  ============  =====  =====  =====  =====  =====
+urn_tdmr3  Section 8.6   10.38  9.80   9.00   4.08   2.74
+urn_tdmr3  Branch power  10.47  9.89   9.04   3.47   2.35
+urn_tdmr3  Decorrelated  6.55   2.94   0.29   0.06   0.35
+urn_tdmr2  Section 8.6   7.49   7.00   6.27   1.64   0.44
+urn_tdmr2  Branch power  7.59   7.17   6.47   1.52   0.36
+urn_tdmr2  Decorrelated  5.55   3.45   1.00   0.01   0.05
+=========  ============  =====  =====  =====  =====  =====
+
+With the update of section 8.6 the zone needs shifts of 5 and 5 on urn_tdmr3
+and 6 and 6 on urn_tdmr2 to come within 3 dB. An ideal decorrelated update
+would need 7 and 10 on both builds, and it needs the inverse of the 48 by 48
+input correlation.
 
 Weakstep was added after that run and was run alone on both builds at seeds
 1 to 5. Its zone at ``coef_mu`` and ``coef_mu_trk`` 4 ends 2.40 to 2.70 dB
@@ -1834,8 +1932,11 @@ within its 900 s, and the row is waived. That makes three waived rows. Row
 M71 was written by hand rather than drawn. It removes the mask of the
 sector-start cycle from the figures that the estimator compares, so a reader
 that the zone entry drops at a start is still compared with the live ones,
-and it runs the top-level entrysir test. The table gives the result of the
-61 rows. The rows of the register, timing and
+and it runs the top-level entrysir test. Row M72 was drawn from the lines of
+the tracker's flag history. Rows M73 and M74 were written by hand. Each
+removes the lane limit of section 6.10.4, M73 from the own-track figures and
+M74 from the noise measure. All three run the tracking unit test. The table
+gives the result of the 64 rows. The rows of the register, timing and
 tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
 M46 and M47) were run again one at a time after the checks below were added,
 and all were killed.
@@ -1853,7 +1954,9 @@ M67 to M70   4      3       0           1       The four rows alone through
                                                 ``scripts/mutants_run.sh``
 M71          1      1       0           0       The row alone through
                                                 ``scripts/mutants_run.sh``
-Total        61     57      1           3
+M72 to M74   3      3       0           0       One row at a time through
+                                                ``scripts/mutants_run.sh``
+Total        64     60      1           3
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks

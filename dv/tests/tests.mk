@@ -27,7 +27,7 @@ TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \
                  $(URN_ROOT)/dv/gen/urn_solve.c $(URN_ROOT)/dv/tb/urn_prog.c
 
-.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade gen-weak \
+.PHONY: test-top test-gen test-gen-interp test-gen-cordic test-gen-budget gen-tune test-gen-anchor test-gen-accuracy gen-fade gen-weak gen-side \
         test-top-accuracy-seeds vl-top $(addprefix test-top-,$(TOP_TESTS))
 
 # =============================================================================
@@ -105,7 +105,9 @@ gen-fade:
 
 # The weakrdr test's zone on the model alone, outside the test target: the
 # coefficient update of the datasheet against the solver, its eigenmodes and
-# the reference model at the same steps, both builds
+# the reference model at the same steps, both builds. WEAK_ARGS=update=1
+# scales the replica's gradient by branch power and update=2 decorrelates it,
+# and neither reaches the reference model.
 WEAK_ARGS ?=
 
 gen-weak:
@@ -114,6 +116,15 @@ gen-weak:
 	$(BUILD)/gen/urn_weak readers=3 model=1 $(WEAK_ARGS)
 	$(BUILD)/gen/urn_weak readers=2 $(WEAK_ARGS)
 	$(BUILD)/gen/urn_weak readers=2 model=1 $(WEAK_ARGS)
+
+# The align test's reader with the adjacent-track preamble on the generator
+# alone, outside the test target: the turn of its phasor and the best shifted
+# copy of its own preamble, both builds
+gen-side:
+	@mkdir -p $(BUILD)/gen
+	$(GEN_CC) -std=c11 -O2 -Wall -Wextra -o $(BUILD)/gen/urn_side \
+	  $(URN_ROOT)/dv/gen/urn_side.c $(URN_ROOT)/dv/gen/urn_gen.c $(URN_ROOT)/dv/gen/urn_solve.c -lm
+	$(BUILD)/gen/urn_side
 
 # =============================================================================
 # One test on one build: test-top-NAME-BUILD
