@@ -589,13 +589,12 @@ known-issues list names every one that fails.
        sample), layout and equivalence of ``urn_align_track``. On taspan's
        channel the tracked offsets with and without the history differ by
        less than 0.003 bit, so only the comparison with the model tells the
-       two rules apart there. ``test-top-tablock`` fails on both builds
-       since the fix (listed, and passes at seed 1 on the sources of commit
-       8f378a4),
-       because the first data blocks after an erasure that ends at the data
-       start keep few contributing lanes and still update the clean readers'
-       own-track figures (section 6.10.9), so that a later sector with the
-       lifted reader in TA raises PERIOD_HELD and PHASE_UNQUAL.
+       two rules apart there. ``test-top-tablock`` on both builds at
+       seeds 1 to 3 passes with the lane limit of section 6.10.4 and fails
+       on the sources with the flag history before that limit, because the
+       first data blocks after an erasure that ends at the data start keep
+       few contributing lanes and lift the clean readers' own-track figures,
+       so that a later sector raises PERIOD_HELD and PHASE_UNQUAL.
    * - D12
      - A reader dropped from the zone entry at a sector start was still
        compared with its old figure in that sector, which raised PERIOD_HELD

@@ -1239,8 +1239,8 @@ model agree on every beat, read and interrupt edge of every run, failing or
 not. One sector of entrydrop on urn_tdmr3 at seed 2 slips three times without
 SLIP (section 12.10 leaves a few slips in a short sector unflagged), and no
 run at seed 1 reports a silent slip. Tablock was added after that run and
-was run alone on both builds at seed 1, where it fails on both. The table
-gives the failing runs.
+passes alone on both builds at seeds 1 to 3. The table gives the failing
+runs.
 
 ============  ==========================================  ==========================================
 Test          urn_tdmr3                                   urn_tdmr2
@@ -1283,10 +1283,6 @@ lockedge      Fails: sectors 10, 11, 24 and 25 without    Passes
 entrydrop     Fails: no flag at any drop, but drop        Fails: no flag at any drop, but reader 1
               sector 15 without sync on the noisy         stays above 7/8 of reader 0, so no drop
               readers                                     tells the two rules apart
-tablock       Fails: sectors 10 and 14 raise PERIOD_HELD  Fails: sectors 3, 5, 7, 9 and 11 raise
-              and PHASE_UNQUAL, reader 0's figure 1.557   both flags, reader 0's figure up to 1.649
-              and 1.471 against 1.153 to 1.175 for        against reader 1's 1.155 (0.701 of it)
-              readers 1 and 2
 ============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
