@@ -8,7 +8,8 @@
 module urn_adapt
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned NUM_READERS = 3
+  parameter  int unsigned NUM_READERS = 3,
+  localparam int unsigned SUBSETS     = 1 << NUM_READERS
 ) (
   input  logic                                                                clk_i,
   input  logic                                                                rst_ni,
@@ -33,7 +34,9 @@ module urn_adapt
   output urn_err_beat_t                                                       err_o,
   output interp_sample_t  [NUM_READERS-1:0][     LANES-1:0]                   x_deep_o,
   output logic            [NUM_READERS-1:0]                                   coef_sat_o,
-  output logic                                                                target_sat_o
+  output logic                                                                target_sat_o,
+  output share_scale_t    [    SUBSETS-1:0]                                   scale_o,
+  output logic            [NUM_READERS-1:0]                                   scale_mask_o
 );
 
   // ===========================================================================
@@ -275,10 +278,12 @@ module urn_adapt
   // gain restore, written in place of the updates of stage 7
   localparam int unsigned GROUP = 4;
 
-  logic [NUM_READERS-1:0][FIR_TAPS-1:0]                 restore_write;
-  logic [NUM_READERS-1:0][   GROUP-1:0][COEF_ACC_W-1:0] restore_value;
-  logic [NUM_READERS-1:0][   GROUP-1:0]                 restore_clamp;
-  logic                                                 restore_done;
+  logic [NUM_READERS-1:0][  FIR_TAPS-1:0]                   restore_write;
+  logic [NUM_READERS-1:0][     GROUP-1:0][  COEF_ACC_W-1:0] restore_value;
+  logic [NUM_READERS-1:0][     GROUP-1:0]                   restore_clamp;
+  logic                                                     restore_done;
+  logic                                                     restore_busy;
+  logic [NUM_READERS-1:0][TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp_avg;
 
   // ===========================================================================
   // Branch centroid
@@ -329,7 +334,24 @@ module urn_adapt
     .write_o      (restore_write),
     .value_o      (restore_value),
     .clamp_o      (restore_clamp),
-    .done_o       (restore_done)
+    .done_o       (restore_done),
+    .busy_o       (restore_busy),
+    .resp_avg_o   (resp_avg)
+  );
+
+  urn_adapt_share #(
+    .NUM_READERS(NUM_READERS)
+  ) u_share (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .mask_i        (mask_i),
+    .load_i        (load),
+    .restore_busy_i(restore_busy),
+    .tap_en_i      (tap_en_q),
+    .acc_i         ($unsigned(coef_acc_q)),
+    .resp_i        (resp_avg),
+    .scale_o       (scale_o),
+    .scale_mask_o  (scale_mask_o)
   );
 
   // a sector start discards the updates of earlier beats

@@ -23,7 +23,9 @@ module urn_adapt_restore
   output logic [NUM_READERS-1:0][  FIR_TAPS-1:0]                   write_o,
   output logic [NUM_READERS-1:0][     GROUP-1:0][  COEF_ACC_W-1:0] value_o,
   output logic [NUM_READERS-1:0][     GROUP-1:0]                   clamp_o,
-  output logic                                                     done_o
+  output logic                                                     done_o,
+  output logic                                                     busy_o,
+  output logic [NUM_READERS-1:0][TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp_avg_o
 );
 
   // ===========================================================================
@@ -102,6 +104,7 @@ module urn_adapt_restore
   // used, so neither carries a term for it. That keeps the load, with its
   // fanout into every accumulator, off the outputs of this unit.
   assign done_o        = busy_q && (count_q == ScaleDone);
+  assign busy_o        = busy_q;
 
   // a returning reader with a record, the lowest first
   assign join_record = mask_i & ~live_set_q & record_valid_q;
@@ -194,6 +197,14 @@ module urn_adapt_restore
               - (resp_avg_q[r][lag] >>> AVG_SHIFT);
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      for (int unsigned lag = 0; lag < TRACK_LAGS; lag++) begin
+        resp_avg_o[r][lag] = $unsigned(resp_t'(resp_avg_q[r][lag] >>> AVG_SHIFT));
       end
     end
   end

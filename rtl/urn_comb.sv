@@ -8,7 +8,8 @@
 module urn_comb
   import urn_tdmr_pkg::*;
 #(
-  parameter int unsigned NUM_READERS = 3
+  parameter  int unsigned NUM_READERS = 3,
+  localparam int unsigned SUBSETS     = 1 << NUM_READERS
 ) (
   input  logic                                            clk_i,
   input  logic                                            rst_ni,
@@ -21,6 +22,8 @@ module urn_comb
   input  logic            [NUM_READERS-1:0]               erase_i,
   input  logic            [NUM_READERS-1:0]               mask_i,
   input  coef_t           [NUM_READERS-1:0][FIR_TAPS-1:0] coef_i,
+  input  share_scale_t    [    SUBSETS-1:0]               scale_i,
+  input  logic            [NUM_READERS-1:0]               scale_mask_i,
   output urn_comb_beat_t                                  comb_o,
   output logic            [      LANES-1:0]               empty_o,
   output logic                                            sat_o
@@ -37,15 +40,24 @@ module urn_comb
   localparam int unsigned ROW_W = COEF_W + 1;
   localparam int unsigned PROD_W = COEF_W + INTERP_W;
   localparam int unsigned SUM_W = PROD_W + 4;
-  localparam int unsigned TOTAL_W = SUM_W + 5;
+  localparam int unsigned TREE_W = SUM_W + 5;
+  localparam int unsigned TOTAL_W = SUM_W + 2 + SHARE_SCALE_W + 1;
   localparam int unsigned COUNT_W = $clog2(NUM_READERS + 1);
+  localparam int unsigned SCALE_DIGITS = SHARE_SCALE_W / 2 + 1;
+  localparam int unsigned ROUND_SHIFT = COEF_FRAC_W + SHARE_SCALE_FRAC;
 
   typedef logic [PROD_W-1:0] part_t;
+  typedef logic [TREE_W-1:0] tree_word_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic [FIR_TAPS-1:0] tap_mask_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  // a value held as the sum of two words, modulo 2^TOTAL_W
+  // a value held as the sum of two words, modulo 2^TREE_W or 2^TOTAL_W
+  typedef struct packed {
+    tree_word_t sum;
+    tree_word_t carry;
+  } tree_pair_t;
+
   typedef struct packed {
     total_t sum;
     total_t carry;
@@ -60,16 +72,7 @@ module urn_comb
   } booth_t;
 
   typedef booth_t [DIGITS-1:0] digits_t;
-
-  // Stage 3 forms twice the scaled sum, so that every case drops the same
-  // ten bits. A contributing reader enters as 2 S_r (unscaled), 4 S_r (one
-  // of two), 2 S_r + 4 S_r (one of three) or S_r + 2 S_r (two of three).
-  typedef struct packed {
-    logic [NUM_READERS-1:0] first_x1;
-    logic [NUM_READERS-1:0] first_x2;
-    logic [NUM_READERS-1:0] second_x2;
-    logic [NUM_READERS-1:0] second_x4;
-  } weight_t;
+  typedef booth_t [SCALE_DIGITS-1:0] scale_digits_t;
 
   // a product held as two words whose sum is the product plus ProdBias
   typedef struct packed {
@@ -84,10 +87,16 @@ module urn_comb
 
   localparam total_t CombMax = total_t'((1 << (COMB_W - 1)) - 1);
   localparam total_t CombMin = total_t'(-(1 << (COMB_W - 1)));
-  localparam total_t RoundBit = total_t'(1 << (COEF_FRAC_W - 1));
+  localparam total_t RoundBit = total_t'(1 << (ROUND_SHIFT - 1));
 
-  // stage-3 operands: two scaled pairs of every reader and the rounding bit
-  localparam int unsigned OPERANDS = 4 * NUM_READERS + 1;
+  localparam share_scale_t ScaleOne = share_scale_t'(1 << SHARE_SCALE_FRAC);
+  localparam share_scale_t ScaleTwo = share_scale_t'(2 << SHARE_SCALE_FRAC);
+  localparam share_scale_t ScaleThree = share_scale_t'(3 << SHARE_SCALE_FRAC);
+  localparam share_scale_t ScaleHalves = share_scale_t'(3 << (SHARE_SCALE_FRAC - 1));
+
+  // stage-3 operands: C times each scale digit as two words, and one word
+  // with the rounding bit and the negation ones
+  localparam int unsigned OPERANDS = 2 * SCALE_DIGITS + 1;
 
   // ===========================================================================
   // Helpers
@@ -113,10 +122,54 @@ module urn_comb
     add3.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
   endfunction
 
-  function automatic redundant_t add4(input redundant_t x, input redundant_t y);
-    redundant_t partial;
-    partial = add3(x.sum, x.carry, y.sum);
-    add4    = add3(partial.sum, partial.carry, y.carry);
+  function automatic tree_pair_t tree_add3(input tree_word_t a, input tree_word_t b,
+                                           input tree_word_t c);
+    tree_add3.sum   = a ^ b ^ c;
+    tree_add3.carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic tree_pair_t add4(input tree_pair_t x, input tree_pair_t y);
+    tree_pair_t partial;
+    partial = tree_add3(x.sum, x.carry, y.sum);
+    add4    = tree_add3(partial.sum, partial.carry, y.carry);
+  endfunction
+
+  function automatic count_t ones(input logic [NUM_READERS-1:0] set);
+    ones = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      ones = ones + count_t'(set[r]);
+    end
+  endfunction
+
+  // N / K, the scale while the shares of the live set are unknown
+  function automatic share_scale_t even_scale(input count_t live, input count_t clean);
+    even_scale = ScaleOne;
+    if ((clean == count_t'(1)) && (live == count_t'(2))) begin
+      even_scale = ScaleTwo;
+    end else if ((clean == count_t'(1)) && (live == count_t'(3))) begin
+      even_scale = ScaleThree;
+    end else if ((clean == count_t'(2)) && (live == count_t'(3))) begin
+      even_scale = ScaleHalves;
+    end
+  endfunction
+
+  function automatic scale_digits_t scale_booth(input share_scale_t value);
+    logic [2*SCALE_DIGITS:0] bits;
+    bits = {(2 * SCALE_DIGITS)'(value), 1'b0};
+    for (int unsigned i = 0; i < SCALE_DIGITS; i++) begin
+      scale_booth[i].one = bits[2*i+1] ^ bits[2*i];
+      scale_booth[i].two = (bits[2*i+2] & ~bits[2*i+1] & ~bits[2*i])
+                         | (~bits[2*i+2] & bits[2*i+1] & bits[2*i]);
+      scale_booth[i].neg = bits[2*i+2] & ~(bits[2*i+1] & bits[2*i]);
+    end
+  endfunction
+
+  // One Booth row of C, complemented for a negative digit. The ones that
+  // complete the negation are added in the constant word.
+  function automatic total_t scale_row(input total_t value, input booth_t digit);
+    total_t multiple;
+    multiple  = pick(value, digit.one, digit.two);
+    scale_row = digit.neg ? ~multiple : multiple;
   endfunction
 
   function automatic digits_t booth(input interp_sample_t value);
@@ -276,12 +329,12 @@ module urn_comb
   tap_mask_t     [NUM_READERS-1:0]                                reach;
   logic          [      LANES-1:0][NUM_READERS-1:0]               spoilt;
   logic          [      LANES-1:0][NUM_READERS-1:0]               contrib;
-  count_t                                                         live_count;
-  count_t        [      LANES-1:0]                                clean_count;
-  weight_t       [      LANES-1:0]                                weight_d;
-  weight_t       [      LANES-1:0]                                weight_s1_q;
+  logic          [      LANES-1:0][NUM_READERS-1:0]               contrib_s1_q;
   logic          [      LANES-1:0]                                erase_d;
   logic          [      LANES-1:0]                                erase_s1_q;
+  logic          [NUM_READERS-1:0]                                live_s1_q;
+  share_scale_t  [    SUBSETS-1:0]                                table_s1_q;
+  logic                                                           shares_s1_q;
 
   // tap window and empty history of a first beat
   always_comb begin
@@ -332,42 +385,31 @@ module urn_comb
     end
   end
 
-  // scale of the contributing branches, lane by lane
+  // contributing branches, lane by lane
   always_comb begin
-    live_count = '0;
-    for (int unsigned r = 0; r < NUM_READERS; r++) begin
-      live_count = live_count + count_t'(mask_i[r]);
-    end
-
     for (int unsigned k = 0; k < LANES; k++) begin
-      contrib[k]     = mask_i & ~spoilt[k];
-      erase_d[k]     = |(mask_i & spoilt[k]);
-      clean_count[k] = '0;
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        clean_count[k] = clean_count[k] + count_t'(contrib[k][r]);
-      end
-
-      weight_d[k] = '{first_x1: '0, first_x2: contrib[k], second_x2: '0, second_x4: '0};
-      if ((clean_count[k] == count_t'(1)) && (live_count > count_t'(1))) begin
-        weight_d[k].first_x2  = (live_count == count_t'(3)) ? contrib[k] : '0;
-        weight_d[k].second_x4 = contrib[k];
-      end else if ((clean_count[k] == count_t'(2)) && (live_count == count_t'(3))) begin
-        weight_d[k].first_x1  = contrib[k];
-        weight_d[k].first_x2  = '0;
-        weight_d[k].second_x2 = contrib[k];
-      end
+      contrib[k] = mask_i & ~spoilt[k];
+      erase_d[k] = |(mask_i & spoilt[k]);
     end
   end
 
+  // The scale table is taken with the beat, so that a table published while
+  // the beat is in stage 1 does not reach it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_s1_q    <= '0;
-      weight_s1_q <= '0;
-      erase_s1_q  <= '0;
+      ctl_s1_q     <= '0;
+      contrib_s1_q <= '0;
+      erase_s1_q   <= '0;
+      live_s1_q    <= '0;
+      table_s1_q   <= '0;
+      shares_s1_q  <= 1'b0;
     end else begin
-      ctl_s1_q    <= ctl_i;
-      weight_s1_q <= weight_d;
-      erase_s1_q  <= erase_d;
+      ctl_s1_q     <= ctl_i;
+      contrib_s1_q <= contrib;
+      erase_s1_q   <= erase_d;
+      live_s1_q    <= mask_i;
+      table_s1_q   <= scale_i;
+      shares_s1_q  <= (scale_mask_i == mask_i);
     end
   end
 
@@ -377,31 +419,71 @@ module urn_comb
 
   localparam int unsigned TREE_LEVELS = $clog2(FIR_TAPS);
 
-  redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_d;
-  redundant_t    [NUM_READERS-1:0][   LANES-1:0] sum_q;
-  redundant_t    [  TREE_LEVELS:0][FIR_TAPS-1:0] node;
-  urn_baud_ctl_t                                 ctl_s2_q;
-  weight_t       [      LANES-1:0]               weight_s2_q;
-  logic          [      LANES-1:0]               erase_s2_q;
+  typedef logic [TOTAL_W-1:0] word_t;
+
+  redundant_t    [NUM_READERS-1:0][        LANES-1:0] branch_sum;
+  tree_pair_t    [  TREE_LEVELS:0][     FIR_TAPS-1:0] node;
+  word_t         [      LANES-1:0][2*NUM_READERS-1:0] branch_word;
+  word_t         [      LANES-1:0][              1:0] sum_d;
+  word_t         [      LANES-1:0][              1:0] sum_q;
+  share_scale_t  [      LANES-1:0]                    lane_scale;
+  scale_digits_t [      LANES-1:0]                    digits_s2_q;
+  urn_baud_ctl_t                                      ctl_s2_q;
+  logic          [      LANES-1:0]                    erase_s2_q;
+  logic          [      LANES-1:0]                    empty_s2_q;
 
   // The two words of a product start as one redundant pair, and pairs are
-  // merged by 4:2 compressors. The biases of the 16 products leave with one
-  // more 3:2 level. The stage ends without a carry-propagate add, which the
-  // next stage does once for the sum.
+  // merged by 4:2 compressors. Every word of the tree is a positive value
+  // below the sum of the products and their biases, so no carry leaves the
+  // tree and the pair widens to the scaled range without a sign fix. The
+  // biases of the 16 products leave with one 3:2 level at that width.
   always_comb begin
     node = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       for (int unsigned k = 0; k < LANES; k++) begin
         for (int unsigned t = 0; t < FIR_TAPS; t++) begin
-          node[0][t].sum   = total_t'(prod_q[r][k][t].sum);
-          node[0][t].carry = total_t'(prod_q[r][k][t].carry);
+          node[0][t].sum   = tree_word_t'(prod_q[r][k][t].sum);
+          node[0][t].carry = tree_word_t'(prod_q[r][k][t].carry);
         end
         for (int unsigned level = 1; level <= TREE_LEVELS; level++) begin
           for (int unsigned i = 0; i < (FIR_TAPS >> level); i++) begin
             node[level][i] = add4(node[level-1][2*i], node[level-1][2*i+1]);
           end
         end
-        sum_d[r][k] = add3(node[TREE_LEVELS][0].sum, node[TREE_LEVELS][0].carry, -TreeBias);
+        branch_sum[r][k] =
+          add3(total_t'(node[TREE_LEVELS][0].sum), total_t'(node[TREE_LEVELS][0].carry), -TreeBias);
+      end
+    end
+  end
+
+  // C as one pair per lane from the contributing branches
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      for (int unsigned r = 0; r < NUM_READERS; r++) begin
+        branch_word[k][2*r]   = contrib_s1_q[k][r] ? branch_sum[r][k].sum : '0;
+        branch_word[k][2*r+1] = contrib_s1_q[k][r] ? branch_sum[r][k].carry : '0;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < LANES; k++) begin : g_branch_tree
+    urn_csa_tree #(
+      .WIDTH(TOTAL_W),
+      .WORDS(2 * NUM_READERS),
+      .KEEP (2)
+    ) u_tree (
+      .words_i(branch_word[k]),
+      .words_o(sum_d[k])
+    );
+  end
+
+  // scale of each lane, from the shares when the table fits the live set
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      lane_scale[k] = ScaleOne;
+      if (erase_s1_q[k] && (contrib_s1_q[k] != '0)) begin
+        lane_scale[k] = shares_s1_q ? table_s1_q[contrib_s1_q[k]] :
+          even_scale(ones(live_s1_q), ones(contrib_s1_q[k]));
       end
     end
   end
@@ -413,20 +495,22 @@ module urn_comb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_s2_q    <= '0;
-      weight_s2_q <= '0;
+      digits_s2_q <= '0;
       erase_s2_q  <= '0;
+      empty_s2_q  <= '0;
     end else begin
-      ctl_s2_q    <= ctl_s1_q;
-      weight_s2_q <= weight_s1_q;
-      erase_s2_q  <= erase_s1_q;
+      ctl_s2_q <= ctl_s1_q;
+      for (int unsigned k = 0; k < LANES; k++) begin
+        digits_s2_q[k] <= scale_booth(lane_scale[k]);
+        erase_s2_q[k]  <= erase_s1_q[k];
+        empty_s2_q[k]  <= erase_s1_q[k] && (contrib_s1_q[k] == '0);
+      end
     end
   end
 
   // ===========================================================================
   // Stage 3: combined sum
   // ===========================================================================
-
-  typedef logic [TOTAL_W-1:0] word_t;
 
   word_t          [LANES-1:0][OPERANDS-1:0] operand;
   word_t          [LANES-1:0][         1:0] operand_pair;
@@ -437,22 +521,18 @@ module urn_comb
   logic           [LANES-1:0]               empty_d;
   logic                                     sat_d;
 
-  // The scale enters the carry-save sum as operand selects, and the shared
-  // compressor tree reduces the words, so the stage keeps a single
-  // carry-propagate add and a fixed shift.
+  // The scale enters as Booth rows of C, and one compressor tree reduces
+  // them, so the stage keeps a single carry-propagate add and a fixed shift.
+  // A negated row needs 4^d for each of its two words, which is bit 2d + 1
+  // of the constant word.
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
-      for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        operand[k][4*r] =
-          pick(sum_q[r][k].sum, weight_s2_q[k].first_x1[r], weight_s2_q[k].first_x2[r]);
-        operand[k][4*r+1] =
-          pick(sum_q[r][k].carry, weight_s2_q[k].first_x1[r], weight_s2_q[k].first_x2[r]);
-        operand[k][4*r+2] =
-          pick(sum_q[r][k].sum <<< 1, weight_s2_q[k].second_x2[r], weight_s2_q[k].second_x4[r]);
-        operand[k][4*r+3] =
-          pick(sum_q[r][k].carry <<< 1, weight_s2_q[k].second_x2[r], weight_s2_q[k].second_x4[r]);
+      operand[k][OPERANDS-1] = RoundBit;
+      for (int unsigned d = 0; d < SCALE_DIGITS; d++) begin
+        operand[k][2*d]               = scale_row(sum_q[k][0], digits_s2_q[k][d]) <<< (2 * d);
+        operand[k][2*d+1]             = scale_row(sum_q[k][1], digits_s2_q[k][d]) <<< (2 * d);
+        operand[k][OPERANDS-1][2*d+1] = digits_s2_q[k][d].neg;
       end
-      operand[k][OPERANDS-1] = RoundBit <<< 1;
     end
   end
 
@@ -475,11 +555,11 @@ module urn_comb
     for (int unsigned k = 0; k < LANES; k++) begin
       lane_valid[k] = cnt_t'(k) < ctl_s2_q.n;
       total[k]      = total_t'(operand_pair[k][0] + operand_pair[k][1]);
-      rounded[k]    = total[k] >>> (COEF_FRAC_W + 1);
+      rounded[k]    = total[k] >>> ROUND_SHIFT;
       if (lane_valid[k]) begin
         comb_d.sample[k] = round_sat(rounded[k]);
         comb_d.erase[k]  = erase_s2_q[k];
-        empty_d[k]       = erase_s2_q[k] && (weight_s2_q[k] == '0);
+        empty_d[k]       = empty_s2_q[k];
         sat_d            = sat_d | saturates(rounded[k]);
       end
     end
@@ -513,10 +593,10 @@ module urn_comb
     end
   endfunction
 
-  // lanes whose branches are scaled up, which only an erased lane may be
-  function automatic logic [LANES-1:0] scaled_lanes(input weight_t [LANES-1:0] weight);
+  // lanes with a scale other than one, which only an erased lane may have
+  function automatic logic [LANES-1:0] scaled_lanes(input share_scale_t [LANES-1:0] scale);
     for (int unsigned k = 0; k < LANES; k++) begin
-      scaled_lanes[k] = (weight[k].first_x1 | weight[k].second_x2 | weight[k].second_x4) != '0;
+      scaled_lanes[k] = scale[k] != ScaleOne;
     end
   endfunction
 
@@ -529,6 +609,6 @@ module urn_comb
   `URN_ASSERT_IMPLY(sat_needs_lane_a, sat_o, comb_o.ctl.n != cnt_t'(0))
   `URN_STATIC_ASSERT(latency_matches_a, LAT_COMB == 3)
   `URN_STATIC_ASSERT(readers_scaled_a, NUM_READERS <= 3)
-  `URN_ASSERT(scale_needs_erase_a, (scaled_lanes(weight_s2_q) & ~erase_s2_q) == '0)
+  `URN_ASSERT(scale_needs_erase_a, (scaled_lanes(lane_scale) & ~erase_s1_q) == '0)
 
 endmodule

@@ -33,6 +33,7 @@ ${URN_ROOT}/rtl/urn_pdet.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
 ${URN_ROOT}/rtl/urn_adapt_step.sv
 ${URN_ROOT}/rtl/urn_adapt_restore.sv
+${URN_ROOT}/rtl/urn_adapt_share.sv
 ${URN_ROOT}/rtl/urn_adapt_centroid.sv
 ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/rtl/urn_seq.sv

@@ -107,31 +107,33 @@ module urn_tdmr_core
   urn_seq_state_e                              seq_state;
 
   // loops
-  coef_t       [NUM_READERS-1:0][   FIR_TAPS-1:0] coef;
-  tap_t        [TARGET_TAPS-1:0]                  target;
-  logic        [NUM_READERS-1:0]                  coef_sat;
-  logic                                           target_sat;
-  logic                                           acq_load;
-  phase_t                                         acq_phase;
-  period_t                                        acq_period;
-  logic                                           ref_load;
-  logic signed [           24:0]                  ref_period;
-  logic signed [           21:0]                  ref_phase;
-  logic                                           anchor_load;
-  logic        [   READER_W-1:0]                  acq_anchor;
-  logic        [   READER_W-1:0]                  home;
-  logic        [   READER_W-1:0]                  track_anchor;
-  logic                                           ofs_limit;
-  logic        [NUM_READERS-1:0]                  qual;
-  logic        [NUM_READERS-1:0]                  qual_back;
-  logic        [NUM_READERS-1:0]                  qual_known;
-  logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
-  logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_near;
-  logic        [NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer;
-  period_t                                        timing_period;
-  logic                                           period_held;
-  logic                                           phase_unqual;
-  logic                                           no_load;
+  coef_t        [       NUM_READERS-1:0][   FIR_TAPS-1:0] coef;
+  share_scale_t [(1 << NUM_READERS)-1:0]                  share_scale;
+  logic         [       NUM_READERS-1:0]                  share_mask;
+  tap_t         [       TARGET_TAPS-1:0]                  target;
+  logic         [       NUM_READERS-1:0]                  coef_sat;
+  logic                                                   target_sat;
+  logic                                                   acq_load;
+  phase_t                                                 acq_phase;
+  period_t                                                acq_period;
+  logic                                                   ref_load;
+  logic signed  [                  24:0]                  ref_period;
+  logic signed  [                  21:0]                  ref_phase;
+  logic                                                   anchor_load;
+  logic         [          READER_W-1:0]                  acq_anchor;
+  logic         [          READER_W-1:0]                  home;
+  logic         [          READER_W-1:0]                  track_anchor;
+  logic                                                   ofs_limit;
+  logic         [       NUM_READERS-1:0]                  qual;
+  logic         [       NUM_READERS-1:0]                  qual_back;
+  logic         [       NUM_READERS-1:0]                  qual_known;
+  logic         [       NUM_READERS-1:0][NUM_READERS-1:0] qual_better;
+  logic         [       NUM_READERS-1:0][NUM_READERS-1:0] qual_near;
+  logic         [       NUM_READERS-1:0][NUM_READERS-1:0] qual_nearer;
+  period_t                                                timing_period;
+  logic                                                   period_held;
+  logic                                                   phase_unqual;
+  logic                                                   no_load;
 
   // sequencer and output events
   logic ev_sync_found;
@@ -384,17 +386,19 @@ module urn_tdmr_core
   urn_comb #(
     .NUM_READERS(NUM_READERS)
   ) u_comb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_n),
-    .cfg_i   (sector_cfg),
-    .ctl_i   (interp_ctl),
-    .sample_i(interp_sample),
-    .erase_i (interp_erase),
-    .mask_i  (reader_mask),
-    .coef_i  (coef),
-    .comb_o  (comb_beat),
-    .empty_o (comb_empty),
-    .sat_o   (comb_sat)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .cfg_i       (sector_cfg),
+    .ctl_i       (interp_ctl),
+    .sample_i    (interp_sample),
+    .erase_i     (interp_erase),
+    .mask_i      (reader_mask),
+    .coef_i      (coef),
+    .scale_i     (share_scale),
+    .scale_mask_i(share_mask),
+    .comb_o      (comb_beat),
+    .empty_o     (comb_empty),
+    .sat_o       (comb_sat)
   );
 
   urn_pdet u_pdet (
@@ -430,7 +434,9 @@ module urn_tdmr_core
     .err_o         (err_beat),
     .x_deep_o      (x_deep),
     .coef_sat_o    (coef_sat),
-    .target_sat_o  (target_sat)
+    .target_sat_o  (target_sat),
+    .scale_o       (share_scale),
+    .scale_mask_o  (share_mask)
   );
 
   // ===========================================================================

@@ -41,6 +41,8 @@ package urn_tdmr_pkg;
   localparam int unsigned TAP_W = 10;
   localparam int unsigned TAP_ACC_W = 22;
   localparam int unsigned TARGET_LEAK = 16;  // leak of the target toward the zone's, right shift
+  localparam int unsigned SHARE_SCALE_W = 10;  // erased-lane scale, u4.6
+  localparam int unsigned SHARE_SCALE_FRAC = 6;
 
   // active FIR taps: N clamped to 8..16, window of N taps centred on tap 8 (comb, adapt)
   function automatic logic [FIR_TAPS-1:0] fir_window(input logic [TAPCNT_W-1:0] taps);
@@ -175,6 +177,7 @@ package urn_tdmr_pkg;
   typedef logic signed [OUT_W-1:0] out_sample_t;
   typedef logic signed [ERR_W-1:0] err_sample_t;
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic [SHARE_SCALE_W-1:0] share_scale_t;
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef logic [PERIOD_W-1:0] period_t;
   typedef logic signed [PHASE_W-1:0] phase_t;

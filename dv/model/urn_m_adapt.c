@@ -32,6 +32,26 @@ void urn_m_adapt_coef(const urn_model_t *m, int16_t coef[MAX_READERS][FIR_TAPS])
     memcpy(coef, m->p.adapt.live, sizeof(m->p.adapt.live));
 }
 
+/* N / K in the format of the erased-lane scale */
+int urn_m_share_even(int live, int clean)
+{
+    if (clean == 1 && live == 2)
+        return 2 * SHARE_ONE;
+    if (clean == 1 && live == 3)
+        return 3 * SHARE_ONE;
+    if (clean == 2 && live == 3)
+        return 3 * SHARE_ONE / 2;
+    return SHARE_ONE;
+}
+
+static int ones(unsigned set)
+{
+    int n = 0;
+    for (; set; set >>= 1)
+        n += (int)(set & 1);
+    return n;
+}
+
 /* target_o: zero at and above the registered target length */
 int32_t urn_m_adapt_target(const urn_state_t *p, int j)
 {
@@ -377,6 +397,60 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 na->resp_u[r][t] = pa->resp_u[r][t] + pa->resp_q[r][t] - urn_asr(pa->resp_u[r][t], 3);
                 na->resp_q[r][t] = m->p.track.resp_dly[TRACK_RESP_LAT - 1][r][t];
             }
+        }
+    }
+
+    /* ---- erased-lane scales: a sweep of the branch gains every 31 cycles ---- */
+    {
+        int step = pa->share_step;
+        int ok = pa->share_clean && mask == pa->share_sweep_mask && !pa->rescale_busy;
+        na->share_step = (uint8_t)(step == SHARE_PUBLISH ? 0 : step + 1);
+        if (step == 0) {
+            na->share_sweep_mask = mask;
+            na->share_clean = !pa->rescale_busy;
+        } else {
+            na->share_clean = (uint8_t)ok;
+        }
+        if (step <= SHARE_READ_LAST) {
+            for (r = 0; r < m->readers; r++) {
+                int64_t v = 0;
+                if (step >= pa->first[r] && step <= pa->last[r])
+                    v = urn_asr(pa->acc[r][step], COEF_ACC_W - COEF_W + 2) *
+                        urn_asr(pa->resp_u[r][step], 3);
+                na->share_gain[r] = (step == 0 ? 0 : pa->share_gain[r]) + v;
+            }
+        }
+        if (step == SHARE_PUBLISH && ok) {
+            uint8_t live = pa->share_sweep_mask;
+            int64_t all = 0;
+            unsigned set;
+            for (r = 0; r < m->readers; r++)
+                if ((live >> r) & 1)
+                    all += pa->share_gain[r];
+            for (set = 0; set < (1u << m->readers); set++) {
+                int64_t part = 0;
+                if (set == 0 || (set & ~live) || set == live) {
+                    na->share_scale[set] = SHARE_ONE;
+                    continue;
+                }
+                for (r = 0; r < m->readers; r++)
+                    if ((set >> r) & 1)
+                        part += pa->share_gain[r];
+                if (part <= 0 || all <= 0)
+                    na->share_scale[set] = (uint16_t)urn_m_share_even(ones(live), ones(set));
+                else if (all >= 16 * part)
+                    na->share_scale[set] = SHARE_MAX;
+                else
+                    na->share_scale[set] = (uint16_t)((all << SHARE_FRAC) / part);
+            }
+            na->share_mask = live;
+        }
+        if (load) {
+            na->share_step = 0;
+            na->share_clean = 0;
+            na->share_mask = 0;
+            na->share_sweep_mask = pa->share_sweep_mask;
+            memcpy(na->share_scale, pa->share_scale, sizeof(na->share_scale));
         }
     }
 

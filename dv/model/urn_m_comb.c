@@ -18,6 +18,9 @@ void urn_m_comb_cycle(urn_model_t *m)
     int r, k, t, n = in->ctl.n > LANES ? LANES : in->ctl.n;
     int masked = 0;
     uint8_t first[MAX_READERS], last[MAX_READERS];
+    /* scale table of the adaptation engine, taken with the beat */
+    const uint16_t *table = m->p.adapt.share_scale;
+    int shares = m->p.adapt.share_mask == mask;
 
     urn_m_adapt_coef(m, coef);
     memset(&o, 0, sizeof(o));
@@ -45,7 +48,7 @@ void urn_m_comb_cycle(urn_model_t *m)
     for (k = 0; k < n; k++) {
         int64_t total = 0;
         int sat = 0, clean = 0;
-        uint8_t er = 0, live = 0;
+        uint8_t er = 0, live = 0, feed = 0;
         for (r = 0; r < m->readers; r++) {
             int64_t acc = 0;
             uint8_t spoilt = 0;
@@ -74,19 +77,19 @@ void urn_m_comb_cycle(urn_model_t *m)
                 total += acc;
                 clean++;
                 live = 1;
+                feed |= (uint8_t)(1u << r);
             }
             if ((mask >> r) & 1)
                 er |= spoilt;
         }
         {
-            int64_t c;
-            if (clean == 1 && masked > 1)
-                c = urn_asr(masked * total + 256, 9);
-            else if (clean == 2 && masked == 3)
-                c = urn_asr(3 * total + 512, 10);
-            else
-                c = urn_asr(total + 256, 9);
-            int64_t cs = urn_sat(c, COMB_W);
+            /* section 7.3: an erased lane scaled by the reciprocal of the
+               shares of the branches that feed it, or by N / K */
+            int64_t scale = SHARE_ONE, c, cs;
+            if (er && clean > 0)
+                scale = shares ? table[feed] : urn_m_share_even(masked, clean);
+            c = urn_asr(total * scale + (1 << (8 + SHARE_FRAC)), 9 + SHARE_FRAC);
+            cs = urn_sat(c, COMB_W);
             sat |= (cs != c);
             o.beat.sample[k] = (int16_t)cs;
         }

@@ -437,6 +437,12 @@ typedef struct {
 #define RESCALE_FRAC    8
 #define RESCALE_GAIN    8    /* restore count with both gains formed */
 #define RESCALE_MAX     4095
+#define SHARE_FRAC      6    /* erased-lane scale, u4.6 */
+#define SHARE_ONE       (1 << SHARE_FRAC)
+#define SHARE_MAX       1023
+#define SHARE_SUBSETS   (1 << MAX_READERS)
+#define SHARE_READ_LAST (FIR_TAPS - 1)       /* sweep step of the last tap read */
+#define SHARE_PUBLISH   (FIR_TAPS + 14)      /* sweep step that publishes the table */
 
 typedef struct {
     uint8_t  valid;
@@ -512,6 +518,14 @@ typedef struct {
     int64_t         rec_w[MAX_READERS];
     int16_t         resp_q[MAX_READERS][FIR_TAPS];      /* Q_r(i), newest block */
     int32_t         resp_u[MAX_READERS][FIR_TAPS];      /* U_r(i), average */
+
+    /* erased-lane scales from the branch shares */
+    uint8_t         share_step;
+    uint8_t         share_sweep_mask;  /* live set of the sweep */
+    uint8_t         share_clean;
+    int64_t         share_gain[MAX_READERS];
+    uint16_t        share_scale[SHARE_SUBSETS];        /* scale_o */
+    uint8_t         share_mask;                        /* scale_mask_o */
 } urn_adapt_t;
 
 /* ============================================================================
@@ -769,6 +783,7 @@ void urn_m_comb_cycle(urn_model_t *m);
 void urn_m_adapt_reset(urn_adapt_t *a);
 void urn_m_adapt_cycle(urn_model_t *m);
 void urn_m_adapt_coef(const urn_model_t *m, int16_t coef[MAX_READERS][FIR_TAPS]);
+int urn_m_share_even(int live, int clean);
 int32_t urn_m_adapt_target(const urn_state_t *p, int j);
 void urn_m_pdet_reset(urn_pdet_t *d);
 void urn_m_pdet_cycle(urn_model_t *m);

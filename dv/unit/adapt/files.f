@@ -7,6 +7,7 @@ ${URN_ROOT}/rtl/urn_csa_tree.sv
 ${URN_ROOT}/rtl/urn_adapt_grad.sv
 ${URN_ROOT}/rtl/urn_adapt_step.sv
 ${URN_ROOT}/rtl/urn_adapt_restore.sv
+${URN_ROOT}/rtl/urn_adapt_share.sv
 ${URN_ROOT}/rtl/urn_adapt_centroid.sv
 ${URN_ROOT}/rtl/urn_adapt.sv
 ${URN_ROOT}/dv/unit/adapt/tb_adapt.sv

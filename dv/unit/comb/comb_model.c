@@ -11,6 +11,8 @@
 #define TAPS      16
 #define HIST_MAX  4096
 #define COEF_FRAC 9
+#define SCALE_FRAC 6
+#define SUBSETS   (1 << READERS)
 
 static int64_t history[READERS][HIST_MAX];
 static int     erased[READERS][HIST_MAX];  /* erasure flag of every history sample */
@@ -22,7 +24,8 @@ static int     coef_in[READERS][TAPS];
 static int     out_comb[LANES];
 static int     out_erase[LANES];
 static int     out_empty[LANES];
-static int     out_scale[LANES];           /* 0, or 1 to 3 for the scaled rows */
+static int     scale_table[SUBSETS];       /* scale_i, u4.6 */
+static int     out_scale[LANES];           /* 0, 1 to 3 for N / K, 4 from the shares */
 static int     out_tail[LANES];            /* spoilt by the history alone */
 static int     out_sat;
 
@@ -67,8 +70,14 @@ void comb_model_set_coef(int reader, int tap, int value)
     coef_in[reader][tap] = value;
 }
 
+void comb_model_set_scale(int set, int value)
+{
+    scale_table[set] = value;
+}
+
 /* one beat entering the combiner */
-void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, int erase)
+void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, int erase,
+                     int scale_mask)
 {
     int taps[READERS] = {taps0, taps1, taps2};
 
@@ -101,6 +110,7 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
     for (int k = 0; k < n; k++) {
         int64_t total = 0;
         int clean = 0;
+        int feed = 0;
         for (int r = 0; r < READERS; r++) {
             int64_t sum = 0;
             int live = (mask >> r) & 1;
@@ -129,22 +139,25 @@ void comb_model_step(int sos, int n, int taps0, int taps1, int taps2, int mask, 
             if (live && !spoilt) {
                 total += sum;
                 clean++;
+                feed |= 1 << r;
             }
         }
         out_empty[k] = out_erase[k] && clean == 0;
 
-        /* an erased lane with clean readers is scaled up to the level of all */
-        int64_t scale = 1;
-        int shift = COEF_FRAC;
-        if (clean == 1 && masked > 1) {
-            scale = masked;
+        /* an erased lane with clean readers is scaled by the table when it
+           was made for this mask, and by N / K otherwise */
+        int64_t scale = 1 << SCALE_FRAC;
+        if (out_erase[k] && clean > 0 && scale_mask == mask) {
+            scale = scale_table[feed];
+            out_scale[k] = 4;
+        } else if (out_erase[k] && clean == 1 && masked > 1) {
+            scale = masked << SCALE_FRAC;
             out_scale[k] = masked - 1;
-        } else if (clean == 2 && masked == 3) {
-            scale = 3;
-            shift = COEF_FRAC + 1;
+        } else if (out_erase[k] && clean == 2 && masked == 3) {
+            scale = 3 << (SCALE_FRAC - 1);
             out_scale[k] = 3;
         }
-        out_comb[k] = round_sat12(scale * total, shift, &out_sat);
+        out_comb[k] = round_sat12(scale * total, COEF_FRAC + SCALE_FRAC, &out_sat);
     }
     for (int r = 0; r < READERS; r++) {
         count[r] += n;

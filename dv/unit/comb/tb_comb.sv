@@ -23,6 +23,10 @@ module tb_comb;
     input int tap,
     input int value
   );
+  import "DPI-C" function void comb_model_set_scale(
+    input int set,
+    input int value
+  );
   import "DPI-C" function void comb_model_step(
     input int sos,
     input int n,
@@ -30,7 +34,8 @@ module tb_comb;
     input int taps1,
     input int taps2,
     input int mask,
-    input int erase
+    input int erase,
+    input int scale_mask
   );
   import "DPI-C" function int comb_model_comb(input int lane);
   import "DPI-C" function int comb_model_erase(input int lane);
@@ -42,6 +47,7 @@ module tb_comb;
   localparam int unsigned Readers = 3;
   localparam int unsigned Beats = 20000;
   localparam int unsigned ResetAt = 9000;
+  localparam int unsigned Subsets = 1 << Readers;
 
   // ===========================================================================
   // DUT
@@ -55,6 +61,9 @@ module tb_comb;
   logic            [Readers-1:0]               erase;
   logic            [Readers-1:0]               mask;
   coef_t           [Readers-1:0][FIR_TAPS-1:0] coef;
+  share_scale_t    [Subsets-1:0]               scale;
+  logic            [Readers-1:0]               scale_mask;
+  logic            [Readers-2:0]               scale_mask2;
   urn_comb_beat_t                              comb;
   logic            [  LANES-1:0]               empty;
   logic                                        sat;
@@ -70,6 +79,8 @@ module tb_comb;
     .erase_i (erase),
     .mask_i  (mask),
     .coef_i  (coef),
+    .scale_i (scale),
+    .scale_mask_i(scale_mask),
     .comb_o  (comb),
     .empty_o (empty),
     .sat_o   (sat)
@@ -91,10 +102,16 @@ module tb_comb;
     .erase_i (erase[Readers-2:0]),
     .mask_i  (mask[Readers-2:0]),
     .coef_i  (coef[Readers-2:0]),
+    .scale_i (scale[Subsets/2-1:0]),
+    .scale_mask_i(scale_mask2),
     .comb_o  (comb2),
     .empty_o (empty2),
     .sat_o   (sat2)
   );
+
+  // The table of the two-reader build fits its mask exactly when the
+  // three-reader table fits a mask without reader 2.
+  assign scale_mask2 = (scale_mask == mask) ? mask[Readers-2:0] : ~mask[Readers-2:0];
 
   initial clk = 1'b0;
   always #0.87 clk = ~clk;
@@ -118,12 +135,16 @@ module tb_comb;
   int      sat_beats;
   int      erase_beats;
   int      empty_beats;
-  int      scaled_lanes     [3];
+  int      scaled_lanes     [4];  // N / K one of two, one of three, two of three, and shares
   int      tail_lanes       [17];  // lanes spoilt by the history alone, by the widest window
   int      mixed_beats;           // beats with erased and clean lanes
   int      sos_after_erase;       // first beats whose previous beat was erased
   int      sectors;
   int      checked2;
+  int      share_misses;
+  int      share_lanes;
+
+  localparam int ShareLevel = 100;
 
   task automatic check_beat(input int index);
     expect_t e;
@@ -197,12 +218,14 @@ module tb_comb;
 
   initial begin
     errors            = 0;
+    share_misses      = 0;
+    share_lanes       = 0;
     checked           = 0;
     checked2          = 0;
     sat_beats         = 0;
     erase_beats       = 0;
     empty_beats       = 0;
-    scaled_lanes      = '{0, 0, 0};
+    scaled_lanes      = '{0, 0, 0, 0};
     tail_lanes        = '{default: 0};
     mixed_beats       = 0;
     sos_after_erase   = 0;
@@ -216,6 +239,8 @@ module tb_comb;
     erase             = '0;
     mask              = '1;
     coef              = '0;
+    scale             = '0;
+    scale_mask        = '0;
     to_sos            = 3;
     big               = 0;
     rst_n             = 1'b0;
@@ -292,6 +317,19 @@ module tb_comb;
 
       if ($urandom_range(0, 15) == 0) mask = 3'($urandom_range(0, 7));
 
+      // A new scale table now and then, mostly made for the present mask, with
+      // values over the whole range so that scaled lanes also saturate.
+      if ($urandom_range(0, 11) == 0) begin
+        scale_mask = ($urandom_range(0, 3) == 0) ? 3'($urandom_range(0, 7)) : mask;
+        for (int set = 0; set < int'(Subsets); set++) begin
+          scale[set] = ($urandom_range(0, 7) == 0) ? share_scale_t'($urandom_range(0, 1023)) :
+              share_scale_t'($urandom_range(40, 400));
+        end
+      end
+      for (int set = 0; set < int'(Subsets); set++) begin
+        comb_model_set_scale(set, int'(scale[set]));
+      end
+
       // Erasures come as single beats on random readers and as bursts of one
       // to eight beats per reader, so that they end while the erased samples
       // are still inside the taps' reach of the following lanes.
@@ -309,7 +347,7 @@ module tb_comb;
       erase_prev = erase;
 
       comb_model_step(int'(ctl.mark.sos), int'(ctl.n), int'(taps[0]), int'(taps[1]), int'(taps[2]),
-                      int'(mask), int'(erase));
+                      int'(mask), int'(erase), int'(scale_mask));
       expected[beat].ctl         = ctl;
       expected[beat].sat         = logic'(comb_model_sat());
       expected[beat].last_masked = !mask[Readers-1];
@@ -323,7 +361,6 @@ module tb_comb;
         expected[beat].erase[k] = logic'(comb_model_erase(k));
         expected[beat].empty[k] = logic'(comb_model_empty(k));
         if (k < int'(ctl.n)) begin
-          // scaled cases: one of two, one of three, two of three
           if (comb_model_scale(k) != 0) scaled_lanes[comb_model_scale(k)-1]++;
           if (comb_model_tail(k) != 0) tail_lanes[widest]++;
         end
@@ -340,16 +377,60 @@ module tb_comb;
       @(negedge clk);
     end
 
-    if (errors == 0 && sat_beats > 0 && erase_beats > 0 && empty_beats > 0 &&
+    // Unequal shares: reader 0 carries 0.8 of the level and readers 1 and 2
+    // 0.1 each, all on tap 0 and the same samples, with the table that the
+    // engine forms from those shares. The lanes that follow an erasure of
+    // reader 0 must come back to the level of the clean lanes, where N / K
+    // would put them at 0.3 of it.
+    mask       = '1;
+    scale_mask = '1;
+    scale      = '0;
+    scale[3'b001] = 10'd79;
+    scale[3'b010] = 10'd642;
+    scale[3'b100] = 10'd642;
+    scale[3'b011] = 10'd71;
+    scale[3'b101] = 10'd71;
+    scale[3'b110] = 10'd321;
+    scale[3'b111] = 10'd64;
+    coef       = '0;
+    coef[0][0] = coef_t'(410);
+    coef[1][0] = coef_t'(51);
+    coef[2][0] = coef_t'(51);
+    for (int beat = 0; beat < 15; beat++) begin
+      @(negedge clk);
+      if (beat >= 3) begin
+        for (int k = 0; k < int'(comb.ctl.n); k++) begin
+          if ((int'(comb.sample[k]) < ShareLevel - 1) || (int'(comb.sample[k]) > ShareLevel + 1))
+          begin
+            share_misses++;
+            $display("unequal shares, beat %0d lane %0d: %0d against the level %0d, erased %b",
+                     beat - 3, k, comb.sample[k], ShareLevel, comb.erase[k]);
+          end
+          if (comb.erase[k]) share_lanes++;
+        end
+      end
+      ctl                = '0;
+      ctl.mark.in_sector = 1'b1;
+      ctl.mark.sos       = (beat == 0);
+      ctl.n              = (beat < 12) ? cnt_t'(LANES) : cnt_t'(0);
+      cfg.zone.fir_taps  = '{default: TAPCNT_W'(16)};
+      sample             = '{default: '{default: interp_sample_t'(ShareLevel)}};
+      erase              = (beat == 5) ? 3'b001 : 3'b000;
+    end
+
+    if (errors == 0 && share_misses == 0 && share_lanes > 0 && sat_beats > 0 && erase_beats > 0 && empty_beats > 0 &&
         empty_beats < erase_beats && checked > Beats - 10
         && checked2 > Beats / 4 && scaled_lanes[0] > 0 && scaled_lanes[1] > 0
-        && scaled_lanes[2] > 0 && mixed_beats > 0 && sos_after_erase > 0
+        && scaled_lanes[2] > 0 && scaled_lanes[3] > 0 && mixed_beats > 0 && sos_after_erase > 0
         && tail_lanes[8] > 0 && tail_lanes[12] > 0 && tail_lanes[16] > 0) begin
       $display(
           "PASS tb_comb: %0d beats, %0d sectors, %0d saturated, %0d erased, %0d empty, %0d sums of the two-reader build",
           checked, sectors, sat_beats, erase_beats, empty_beats, checked2);
-      $display("PASS tb_comb: scaled lanes %0d one of two, %0d one of three, %0d two of three",
-               scaled_lanes[0], scaled_lanes[1], scaled_lanes[2]);
+      $display(
+          "PASS tb_comb: scaled lanes %0d one of two, %0d one of three, %0d two of three by N / K, %0d by the shares",
+          scaled_lanes[0], scaled_lanes[1], scaled_lanes[2], scaled_lanes[3]);
+      $display("PASS tb_comb: unequal shares, %0d erased lanes at the clean lanes' level",
+               share_lanes);
       $display(
           "PASS tb_comb: %0d beats with erased and clean lanes, %0d lanes erased by the history alone (%0d with 8 taps, %0d with 16 at most), %0d sector starts after an erased beat",
           mixed_beats, tail_lanes.sum(), tail_lanes[8], tail_lanes[16], sos_after_erase);
@@ -358,6 +439,10 @@ module tb_comb;
                errors, checked, sat_beats, erase_beats, empty_beats);
       $display("FAIL tb_comb: %0d mixed beats, %0d history lanes, %0d sos after erasure",
                mixed_beats, tail_lanes.sum(), sos_after_erase);
+      $display("FAIL tb_comb: unequal shares, %0d of %0d erased lanes off the level",
+               share_misses, share_lanes);
+      $display("FAIL tb_comb: scaled lanes %0d, %0d, %0d by N / K, %0d by the shares",
+               scaled_lanes[0], scaled_lanes[1], scaled_lanes[2], scaled_lanes[3]);
       $error("combiner mismatch");
     end
     $finish;
