@@ -85,6 +85,16 @@ static int64_t gain_all, gain_keep, scale;
 static int64_t scale_in[TAPS][READERS];
 static int64_t resp_last[READERS][TAPS], resp_avg[READERS][TAPS];
 
+/* erased-lane scales from the branch shares */
+#define SUBSETS     (1 << READERS)
+#define SHARE_FRAC  6
+#define SHARE_ONE   (1 << SHARE_FRAC)
+#define SHARE_MAX   1023
+#define SHARE_LAST  30   /* sweep step that publishes */
+static int share_step, share_sweep_mask, share_clean, share_mask;
+static int64_t share_gain[READERS];
+static int share_scale[SUBSETS];
+
 /* registered outputs */
 static int out_err[LANES], out_sample[LANES], out_erase[LANES];
 static int out_coef_sat[READERS], out_target_sat;
@@ -134,6 +144,9 @@ void adapt_model_reset(void)
     memset(corr, 0, sizeof(corr));
     live_set = old_set = keep_set = busy = count = 0;
     undo = record_valid = 0;
+    share_step = share_sweep_mask = share_clean = share_mask = 0;
+    memset(share_gain, 0, sizeof(share_gain));
+    memset(share_scale, 0, sizeof(share_scale));
     memset(record_num, 0, sizeof(record_num));
     memset(record_den, 0, sizeof(record_den));
     memset(branch_gain, 0, sizeof(branch_gain));
@@ -333,6 +346,59 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
             moment_ref[r] = moment_part[r];
         }
         moment_part[r] = moment_of(r, tap_en[r], 0);
+    }
+
+    /* erased-lane scales: the branch gains one tap a cycle, then one scale
+       per proper subset of the sweep's live set, P_N / P_K */
+    {
+        int ok = share_clean && mask == share_sweep_mask && !busy;
+        int step = share_step;
+        if (step < TAPS) {
+            for (int r = 0; r < READERS; r++) {
+                int64_t v = tap_en[r][step] ? asr(acc[r][step], 14) * asr(resp_avg[r][step], 3) : 0;
+                share_gain[r] = (step == 0 ? 0 : share_gain[r]) + v;
+            }
+        }
+        if (step == SHARE_LAST && ok && !load) {
+            int64_t all = 0;
+            for (int r = 0; r < READERS; r++) {
+                all += ((share_sweep_mask >> r) & 1) ? share_gain[r] : 0;
+            }
+            for (int set = 0; set < SUBSETS; set++) {
+                int64_t part = 0;
+                int live_n = 0, clean_n = 0;
+                for (int r = 0; r < READERS; r++) {
+                    part += ((set >> r) & 1) ? share_gain[r] : 0;
+                    live_n += (share_sweep_mask >> r) & 1;
+                    clean_n += (set >> r) & 1;
+                }
+                if (set == 0 || (set & ~share_sweep_mask) || set == share_sweep_mask) {
+                    share_scale[set] = SHARE_ONE;
+                } else if (part <= 0 || all <= 0) {
+                    /* N / K */
+                    share_scale[set] = live_n == 2 ? 2 * SHARE_ONE
+                                     : (clean_n == 1 ? 3 * SHARE_ONE : 3 * SHARE_ONE / 2);
+                } else if (all >= 16 * part) {
+                    share_scale[set] = SHARE_MAX;
+                } else {
+                    share_scale[set] = (int)((all << SHARE_FRAC) / part);
+                }
+            }
+            share_mask = share_sweep_mask;
+        }
+        if (load) {
+            share_step = 0;
+            share_clean = 0;
+            share_mask = 0;
+        } else {
+            share_step = step == SHARE_LAST ? 0 : step + 1;
+            if (step == 0) {
+                share_sweep_mask = mask;
+                share_clean = !busy;
+            } else {
+                share_clean = ok;
+            }
+        }
     }
 
     /* gain restore, from the accumulators before this edge */
@@ -562,6 +628,8 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
 }
 
 int adapt_model_coef(int reader, int tap) { return live[reader][tap]; }
+int adapt_model_share_scale(int set) { return share_scale[set]; }
+int adapt_model_share_mask(void) { return share_mask; }
 int adapt_model_target(int tap) { return target_out(tap); }
 int adapt_model_err(int lane) { return out_err[lane]; }
 int adapt_model_sample(int lane) { return out_sample[lane]; }

@@ -80,8 +80,11 @@ module tb_adapt;
   import "DPI-C" function int adapt_model_tracking();
   import "DPI-C" function int adapt_model_shift_c();
   import "DPI-C" function int adapt_model_shift_t();
+  import "DPI-C" function int adapt_model_share_scale(input int set);
+  import "DPI-C" function int adapt_model_share_mask();
 
   localparam int unsigned Readers = 3;
+  localparam int unsigned Subsets = 1 << Readers;
   localparam int unsigned Group = 12;  // carry-over sectors of one zone at the start
   localparam int unsigned Sectors = Group + 8;
   localparam int unsigned DataAt = 40;  // beats of a sector before SEQ_DATA
@@ -120,6 +123,8 @@ module tb_adapt;
   urn_err_beat_t                                   err;
   logic            [    Readers-1:0]               coef_sat;
   logic                                            target_sat;
+  share_scale_t    [    Subsets-1:0]               scale;
+  logic            [    Readers-1:0]               scale_mask;
   logic [Readers-1:0][TRACK_LAGS-1:0][TRACK_RESP_W-1:0] resp;
   logic                                                 resp_valid;
   int                                                   resp_gap;
@@ -135,6 +140,8 @@ module tb_adapt;
     .erase_i (interp_erase),
     .mask_i  (mask),
     .coef_i  (coef),
+    .scale_i (scale),
+    .scale_mask_i(scale_mask),
     .comb_o  (comb),
     .empty_o (comb_empty),
     .sat_o   (comb_sat)
@@ -161,7 +168,9 @@ module tb_adapt;
     .target_o      (target),
     .err_o         (err),
     .coef_sat_o    (coef_sat),
-    .target_sat_o  (target_sat)
+    .target_sat_o  (target_sat),
+    .scale_o       (scale),
+    .scale_mask_o  (scale_mask)
   );
 
   initial clk = 1'b0;
@@ -225,6 +234,10 @@ module tb_adapt;
   // schedule and centroid bookkeeping
   int                               switches;
   int                               gain_restores;
+  int                               share_tables;
+  share_scale_t [Subsets-1:0]       scale_prev;
+  logic         [Readers-1:0]       scale_mask_prev;
+  int                               unequal_shares;
   int                               gain_undos;
   int                               frozen_restores;
   int                               held_undos;
@@ -267,6 +280,14 @@ module tb_adapt;
   logic [TARGET_TAPS-1:0][TAP_ACC_W-1:0]               tacc_last;
   logic                                                live_ready;
   int                                                  live_checked;
+
+  // N / K in the scale's format
+  function automatic int even_scale(input int live, input int clean);
+    if (clean == 1 && live == 2) return 128;
+    if (clean == 1 && live == 3) return 192;
+    if (clean == 2 && live == 3) return 96;
+    return 64;
+  endfunction
 
   function automatic int rand_range(input int low, input int high);
     return low + int'($urandom_range(0, high - low));
@@ -373,6 +394,21 @@ module tb_adapt;
         errors++;
         if (errors < 10) begin
           $display("%0t target[%0d] %0d, expected %0d", $time, j, target[j], adapt_model_target(j));
+        end
+      end
+    end
+    if (int'(scale_mask) != adapt_model_share_mask()) begin
+      errors++;
+      if (errors < 10) begin
+        $display("%0t scale mask %b, expected %0d", $time, scale_mask, adapt_model_share_mask());
+      end
+    end
+    for (int set = 0; set < int'(Subsets); set++) begin
+      if (int'(scale[set]) != adapt_model_share_scale(set)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("%0t scale[%0d] %0d, expected %0d", $time, set, scale[set],
+                   adapt_model_share_scale(set));
         end
       end
     end
@@ -486,6 +522,20 @@ module tb_adapt;
     // schedule events seen by the model after the last edge
     if (adapt_model_tracking() == 1 && last_tracking == 0 && cur_beat > 2) switches++;
     if (u_dut.u_restore.done_o && !u_dut.u_restore.undo_q) gain_restores++;
+    // published tables, and their entries that N / K misses by more than 1/8
+    if (scale_mask != '0 && (scale_mask != scale_mask_prev || scale != scale_prev)) begin
+      share_tables++;
+      for (int set = 1; set < int'(Subsets) - 1; set++) begin
+        int even;
+        if ((set & ~int'(scale_mask)) != 0 || set == int'(scale_mask)) continue;
+        even = even_scale($countones(scale_mask), $countones(set));
+        if (8 * (int'(scale[set]) - even) > even || 8 * (even - int'(scale[set])) > even) begin
+          unequal_shares++;
+        end
+      end
+    end
+    scale_prev      = scale;
+    scale_mask_prev = scale_mask;
     if (u_dut.u_restore.done_o && u_dut.u_restore.undo_q) gain_undos++;
 
     // losses held by the freeze, and undos that leave another record held
@@ -614,6 +664,10 @@ module tb_adapt;
     live_checked    = 0;
     switches         = 0;
     gain_restores    = 0;
+    share_tables     = 0;
+    scale_prev       = '0;
+    scale_mask_prev  = '0;
+    unequal_shares   = 0;
     gain_undos       = 0;
     frozen_restores  = 0;
     held_undos       = 0;
@@ -780,6 +834,8 @@ module tb_adapt;
     $display("tb_adapt: %0d switches, %0d restarts, %0d carried, %0d saturated cycles",
              switches, restarts, carried_tracking, saturated);
     $display("tb_adapt: %0d gain restores, %0d undone", gain_restores, gain_undos);
+    $display("tb_adapt: %0d scale tables, %0d entries more than 1/8 from N / K", share_tables,
+             unequal_shares);
     $display("tb_adapt: %0d restores of a loss under the freeze, %0d undos with a record left held",
              frozen_restores, held_undos);
     $display("tb_adapt: centroid drift %0.4f tap per sector, excursion %0.4f tap", centroid_rate,
@@ -788,7 +844,7 @@ module tb_adapt;
              delay_worst, delays_measured, live_checked);
     if (errors == 0 && delays_measured >= 4 && live_checked > 0 && coef_sats > 0 && target_sats > 0
         && mse_last * 20.0 < mse_first && max_drift <= MaxDrift && switches >= 3
-        && restarts >= 1 && carried_tracking >= 2 && gain_restores >= 1 && gain_undos >= 1 && frozen_restores >= 1 && held_undos >= 1 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
+        && restarts >= 1 && carried_tracking >= 2 && gain_restores >= 1 && gain_undos >= 1 && share_tables >= 1 && unequal_shares >= 1 && frozen_restores >= 1 && held_undos >= 1 && saturated > 0 && centroid_rate < DriftPerSector && centroid_max < DriftMax) begin
       $display(
           "PASS tb_adapt: %0d cycles, %0d coefficient clamps, %0d target clamps, MSE %0.1f to %0.1f, centroid moment within %0d",
           checked, coef_sats, target_sats, mse_first, mse_last, max_drift);
