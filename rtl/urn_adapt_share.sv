@@ -9,6 +9,7 @@ module urn_adapt_share
   import urn_tdmr_pkg::*;
 #(
   parameter  int unsigned NUM_READERS = 3,
+  parameter  int unsigned GROUP       = 4,
   localparam int unsigned SUBSETS     = 1 << NUM_READERS
 ) (
   input  logic                                                             clk_i,
@@ -32,6 +33,7 @@ module urn_adapt_share
   localparam int unsigned GAIN_W = PROD_W + 6;
   localparam int unsigned STEP_W = 5;
   localparam int unsigned COUNT_W = $clog2(NUM_READERS + 1);
+  localparam int unsigned READS = FIR_TAPS / GROUP;
 
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [TRACK_RESP_W-1:0] resp_t;
@@ -42,13 +44,15 @@ module urn_adapt_share
 
   localparam share_scale_t ScaleOne = share_scale_t'(1 << SHARE_SCALE_FRAC);
   localparam share_scale_t ScaleMax = '1;
-  localparam step_t ReadLast = step_t'(FIR_TAPS - 1);
-  localparam step_t GainFirst = step_t'(2);
-  localparam step_t GainLast = step_t'(FIR_TAPS + 1);
-  localparam step_t SumStep = step_t'(FIR_TAPS + 2);
-  localparam step_t CheckStep = step_t'(FIR_TAPS + 3);
-  localparam step_t DivideLast = step_t'(FIR_TAPS + 3 + SHARE_SCALE_W);
-  localparam step_t PublishStep = step_t'(FIR_TAPS + 4 + SHARE_SCALE_W);
+  localparam step_t ReadLast = step_t'(READS - 1);
+  localparam step_t CoefFirst = step_t'(2);
+  localparam step_t CoefLast = step_t'(READS + 1);
+  localparam step_t GainFirst = step_t'(3);
+  localparam step_t GainLast = step_t'(READS + 2);
+  localparam step_t SelectStep = step_t'(READS + 3);
+  localparam step_t CheckStep = step_t'(READS + 4);
+  localparam step_t DivideLast = step_t'(READS + 4 + SHARE_SCALE_W);
+  localparam step_t PublishStep = step_t'(READS + 5 + SHARE_SCALE_W);
 
   function automatic count_t ones(input logic [NUM_READERS-1:0] set);
     ones = '0;
@@ -102,34 +106,80 @@ module urn_adapt_share
   end
 
   // ===========================================================================
-  // Gain of every branch, one tap a cycle
+  // Gain of every branch, four taps a cycle
   // ===========================================================================
 
-  part_t [NUM_READERS-1:0] part_q;
-  resp_t [NUM_READERS-1:0] resp_part_q;
-  prod_t [NUM_READERS-1:0] prod_q;
-  gain_t [NUM_READERS-1:0] gain_q;
-  logic  [     STEP_W-2:0] tap;
+  // The averaged responses are zero from a preset load until the second
+  // block of data, which the first sector of a zone may never reach. The
+  // sums of the coefficients then stand in for the gains, which gives the
+  // shares of readers with the same response.
+  part_t [NUM_READERS-1:0][GROUP-1:0]             part_q;
+  logic  [NUM_READERS-1:0][GROUP-1:0][COEF_W-1:0] coef_q;
+  resp_t [NUM_READERS-1:0][GROUP-1:0]             resp_part_q;
+  prod_t [NUM_READERS-1:0][GROUP-1:0]             prod_q;
+  gain_t [NUM_READERS-1:0]                        group_q;
+  gain_t [NUM_READERS-1:0]                        coef_group_q;
+  gain_t [NUM_READERS-1:0]                        gain_q;
+  gain_t [NUM_READERS-1:0]                        coef_sum_q;
+  gain_t                                          resp_all_q;
+  gain_t [NUM_READERS-1:0]                        group;
+  gain_t [NUM_READERS-1:0]                        coef_group;
+  gain_t                                          resp_group;
 
-  assign tap = step_q[STEP_W-2:0];
+  always_comb begin
+    resp_group = '0;
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      group[r]      = '0;
+      coef_group[r] = '0;
+      for (int unsigned k = 0; k < GROUP; k++) begin
+        group[r]      = group[r] + gain_t'(prod_q[r][k]);
+        coef_group[r] = coef_group[r] + gain_t'($signed(coef_q[r][k]));
+      end
+      if (sweep_mask_q[r]) begin
+        resp_group = resp_group + group_q[r];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_q      <= '0;
-      resp_part_q <= '0;
-      prod_q      <= '0;
-      gain_q      <= '0;
+      part_q       <= '0;
+      coef_q       <= '0;
+      resp_part_q  <= '0;
+      prod_q       <= '0;
+      group_q      <= '0;
+      coef_group_q <= '0;
+      gain_q       <= '0;
+      coef_sum_q   <= '0;
+      resp_all_q   <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
-        if (step_q <= ReadLast) begin
-          part_q[r]      <= tap_en_i[r][tap] ? part_t'(acc_i[r][tap][COEF_ACC_W-1-:PART_W]) : '0;
-          resp_part_q[r] <= $signed(resp_i[r][tap]);
+        for (int unsigned k = 0; k < GROUP; k++) begin
+          logic [3:0] t;
+          t = {step_q[1:0], 2'(k)};
+          part_q[r][k]      <= tap_en_i[r][t] ? part_t'(acc_i[r][t][COEF_ACC_W-1-:PART_W]) : '0;
+          coef_q[r][k]      <= tap_en_i[r][t] ? acc_i[r][t][COEF_ACC_W-1-:COEF_W] : '0;
+          resp_part_q[r][k] <= $signed(resp_i[r][t]);
+          prod_q[r][k]      <= prod_t'(part_q[r][k]) * prod_t'(resp_part_q[r][k]);
         end
-        prod_q[r] <= prod_t'(part_q[r]) * prod_t'(resp_part_q[r]);
-        if (step_q == '0) begin
-          gain_q[r] <= '0;
-        end else if ((step_q >= GainFirst) && (step_q <= GainLast)) begin
-          gain_q[r] <= gain_q[r] + gain_t'(prod_q[r]);
+      end
+      group_q      <= group;
+      coef_group_q <= coef_group;
+      if (step_q == '0) begin
+        gain_q     <= '0;
+        coef_sum_q <= '0;
+        resp_all_q <= '0;
+      end else begin
+        for (int unsigned r = 0; r < NUM_READERS; r++) begin
+          if ((step_q >= CoefFirst) && (step_q <= CoefLast)) begin
+            coef_sum_q[r] <= coef_sum_q[r] + coef_group_q[r];
+          end
+          if ((step_q >= GainFirst) && (step_q <= GainLast)) begin
+            gain_q[r] <= gain_q[r] + group_q[r];
+          end
+        end
+        if ((step_q >= GainFirst) && (step_q <= GainLast)) begin
+          resp_all_q <= resp_all_q + resp_group;
         end
       end
     end
@@ -139,9 +189,12 @@ module urn_adapt_share
   // Scale of every subset, one quotient bit a cycle
   // ===========================================================================
 
-  // Every subset has its own divider, so the sweep is short enough to follow
-  // the coefficients through a sector. A ratio of 16 or more takes the
-  // largest scale, and a gain that is not positive gives N / K.
+  // Every subset has its own divider, so that the first table after a preset
+  // load is out before the sync mark of the sector. A ratio of 16 or more
+  // takes the largest scale, and a gain that is not positive gives N / K.
+  gain_t        [  NUM_READERS-1:0]             branch_gain;
+  gain_t                                        gain_all;
+  gain_t        [      SUBSETS-1:0]             gain_part;
   gain_t                                        gain_all_q;
   gain_t        [      SUBSETS-1:0]             gain_part_q;
   logic         [      SUBSETS-1:0]             even_q;
@@ -151,21 +204,22 @@ module urn_adapt_share
   share_scale_t [      SUBSETS-1:0]             quot_q;
   logic         [      SUBSETS-1:0][GAIN_W-1:0] rem_shift;
   logic         [      SUBSETS-1:0][  GAIN_W:0] trial;
-  gain_t                                        gain_all;
-  gain_t        [      SUBSETS-1:0]             gain_part;
 
   always_comb begin
+    for (int unsigned r = 0; r < NUM_READERS; r++) begin
+      branch_gain[r] = (resp_all_q > gain_t'(0)) ? gain_q[r] : coef_sum_q[r];
+    end
     gain_all = '0;
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
       if (sweep_mask_q[r]) begin
-        gain_all = gain_all + gain_q[r];
+        gain_all = gain_all + branch_gain[r];
       end
     end
     for (int unsigned j = 0; j < SUBSETS; j++) begin
       gain_part[j] = '0;
       for (int unsigned r = 0; r < NUM_READERS; r++) begin
         if (j[r]) begin
-          gain_part[j] = gain_part[j] + gain_q[r];
+          gain_part[j] = gain_part[j] + branch_gain[r];
         end
       end
       rem_shift[j] = {rem_q[j], num_q[SHARE_SCALE_W-1]};
@@ -182,7 +236,7 @@ module urn_adapt_share
       rem_q       <= '0;
       num_q       <= '0;
       quot_q      <= '0;
-    end else if (step_q == SumStep) begin
+    end else if (step_q == SelectStep) begin
       gain_all_q  <= gain_all;
       gain_part_q <= gain_part;
     end else if (step_q == CheckStep) begin
@@ -207,8 +261,8 @@ module urn_adapt_share
   // ===========================================================================
 
   // Entries outside the proper subsets of the live set are never used and
-  // hold one. A preset load clears the shares, so the combiner takes N / K
-  // until the next sweep.
+  // hold one. A preset load clears the table's live set, so the combiner
+  // takes N / K until the first sweep after it.
   logic [SUBSETS-1:0] proper;
 
   always_comb begin
@@ -242,5 +296,6 @@ module urn_adapt_share
 
   `URN_COVER(share_publish_c, (step_q == PublishStep) && sweep_ok && !load_i)
   `URN_STATIC_ASSERT(share_steps_a, PublishStep < (1 << STEP_W))
+  `URN_STATIC_ASSERT(share_group_a, GROUP * 4 == FIR_TAPS)
 
 endmodule

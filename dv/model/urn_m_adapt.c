@@ -411,22 +411,34 @@ void urn_m_adapt_cycle(urn_model_t *m)
         } else {
             na->share_clean = (uint8_t)ok;
         }
-        if (step <= SHARE_READ_LAST) {
+        if (step < SHARE_READS) {
             for (r = 0; r < m->readers; r++) {
-                int64_t v = 0;
-                if (step >= pa->first[r] && step <= pa->last[r])
-                    v = urn_asr(pa->acc[r][step], COEF_ACC_W - COEF_W + 2) *
-                        urn_asr(pa->resp_u[r][step], 3);
+                int64_t v = 0, c = 0;
+                for (t = step * RESCALE_GROUP; t < (step + 1) * RESCALE_GROUP; t++) {
+                    if (t < pa->first[r] || t > pa->last[r])
+                        continue;
+                    v += urn_asr(pa->acc[r][t], COEF_ACC_W - COEF_W + 2) *
+                         urn_asr(pa->resp_u[r][t], 3);
+                    c += urn_asr(pa->acc[r][t], COEF_ACC_W - COEF_W);
+                }
                 na->share_gain[r] = (step == 0 ? 0 : pa->share_gain[r]) + v;
+                na->share_coef[r] = (step == 0 ? 0 : pa->share_coef[r]) + c;
             }
         }
         if (step == SHARE_PUBLISH && ok) {
             uint8_t live = pa->share_sweep_mask;
-            int64_t all = 0;
+            int64_t all = 0, resp_all = 0;
+            const int64_t *gain = pa->share_gain;
             unsigned set;
+            /* the coefficient sums stand in until a response is known */
             for (r = 0; r < m->readers; r++)
                 if ((live >> r) & 1)
-                    all += pa->share_gain[r];
+                    resp_all += pa->share_gain[r];
+            if (resp_all <= 0)
+                gain = pa->share_coef;
+            for (r = 0; r < m->readers; r++)
+                if ((live >> r) & 1)
+                    all += gain[r];
             for (set = 0; set < (1u << m->readers); set++) {
                 int64_t part = 0;
                 if (set == 0 || (set & ~live) || set == live) {
@@ -435,7 +447,7 @@ void urn_m_adapt_cycle(urn_model_t *m)
                 }
                 for (r = 0; r < m->readers; r++)
                     if ((set >> r) & 1)
-                        part += pa->share_gain[r];
+                        part += gain[r];
                 if (part <= 0 || all <= 0)
                     na->share_scale[set] = (uint16_t)urn_m_share_even(ones(live), ones(set));
                 else if (all >= 16 * part)

@@ -441,8 +441,8 @@ typedef struct {
 #define SHARE_ONE       (1 << SHARE_FRAC)
 #define SHARE_MAX       1023
 #define SHARE_SUBSETS   (1 << MAX_READERS)
-#define SHARE_READ_LAST (FIR_TAPS - 1)       /* sweep step of the last tap read */
-#define SHARE_PUBLISH   (FIR_TAPS + 14)      /* sweep step that publishes the table */
+#define SHARE_READS     (FIR_TAPS / RESCALE_GROUP)  /* sweep steps reading four taps */
+#define SHARE_PUBLISH   (SHARE_READS + 15)          /* sweep step that publishes the table */
 
 typedef struct {
     uint8_t  valid;
@@ -524,6 +524,7 @@ typedef struct {
     uint8_t         share_sweep_mask;  /* live set of the sweep */
     uint8_t         share_clean;
     int64_t         share_gain[MAX_READERS];
+    int64_t         share_coef[MAX_READERS];        /* coefficient sums */
     uint16_t        share_scale[SHARE_SUBSETS];        /* scale_o */
     uint8_t         share_mask;                        /* scale_mask_o */
 } urn_adapt_t;

@@ -90,9 +90,9 @@ static int64_t resp_last[READERS][TAPS], resp_avg[READERS][TAPS];
 #define SHARE_FRAC  6
 #define SHARE_ONE   (1 << SHARE_FRAC)
 #define SHARE_MAX   1023
-#define SHARE_LAST  30   /* sweep step that publishes */
+#define SHARE_LAST  19   /* sweep step that publishes */
 static int share_step, share_sweep_mask, share_clean, share_mask;
-static int64_t share_gain[READERS];
+static int64_t share_gain[READERS], share_coef[READERS];
 static int share_scale[SUBSETS];
 
 /* registered outputs */
@@ -146,6 +146,7 @@ void adapt_model_reset(void)
     undo = record_valid = 0;
     share_step = share_sweep_mask = share_clean = share_mask = 0;
     memset(share_gain, 0, sizeof(share_gain));
+    memset(share_coef, 0, sizeof(share_coef));
     memset(share_scale, 0, sizeof(share_scale));
     memset(record_num, 0, sizeof(record_num));
     memset(record_den, 0, sizeof(record_den));
@@ -353,22 +354,34 @@ void adapt_model_cycle(int ahead_sos, int x_sos, int x_n, int deep_sos, int deep
     {
         int ok = share_clean && mask == share_sweep_mask && !busy;
         int step = share_step;
-        if (step < TAPS) {
+        if (step < TAPS / 4) {
             for (int r = 0; r < READERS; r++) {
-                int64_t v = tap_en[r][step] ? asr(acc[r][step], 14) * asr(resp_avg[r][step], 3) : 0;
+                int64_t v = 0, c = 0;
+                for (int t = 4 * step; t < 4 * step + 4; t++) {
+                    v += tap_en[r][t] ? asr(acc[r][t], 14) * asr(resp_avg[r][t], 3) : 0;
+                    c += tap_en[r][t] ? asr(acc[r][t], 12) : 0;
+                }
                 share_gain[r] = (step == 0 ? 0 : share_gain[r]) + v;
+                share_coef[r] = (step == 0 ? 0 : share_coef[r]) + c;
             }
         }
         if (step == SHARE_LAST && ok && !load) {
-            int64_t all = 0;
+            int64_t all = 0, resp_all = 0;
+            const int64_t *gain = share_gain;
             for (int r = 0; r < READERS; r++) {
-                all += ((share_sweep_mask >> r) & 1) ? share_gain[r] : 0;
+                resp_all += ((share_sweep_mask >> r) & 1) ? share_gain[r] : 0;
+            }
+            if (resp_all <= 0) {
+                gain = share_coef;  /* no response known yet */
+            }
+            for (int r = 0; r < READERS; r++) {
+                all += ((share_sweep_mask >> r) & 1) ? gain[r] : 0;
             }
             for (int set = 0; set < SUBSETS; set++) {
                 int64_t part = 0;
                 int live_n = 0, clean_n = 0;
                 for (int r = 0; r < READERS; r++) {
-                    part += ((set >> r) & 1) ? share_gain[r] : 0;
+                    part += ((set >> r) & 1) ? gain[r] : 0;
                     live_n += (share_sweep_mask >> r) & 1;
                     clean_n += (set >> r) & 1;
                 }
