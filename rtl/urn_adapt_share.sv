@@ -44,7 +44,6 @@ module urn_adapt_share
 
   localparam share_scale_t ScaleOne = share_scale_t'(1 << SHARE_SCALE_FRAC);
   localparam share_scale_t ScaleMax = '1;
-  localparam step_t ReadLast = step_t'(READS - 1);
   localparam step_t CoefFirst = step_t'(2);
   localparam step_t CoefLast = step_t'(READS + 1);
   localparam step_t GainFirst = step_t'(3);
@@ -189,8 +188,8 @@ module urn_adapt_share
   // Scale of every subset, one quotient bit a cycle
   // ===========================================================================
 
-  // Every subset has its own divider, so that the first table after a preset
-  // load is out before the sync mark of the sector. A ratio of 16 or more
+  // Every proper subset has its own divider, so that the first table after a
+  // preset load is out before the sync mark of the sector. A ratio of 16 or more
   // takes the largest scale, and a gain that is not positive gives N / K.
   gain_t        [  NUM_READERS-1:0]             branch_gain;
   gain_t                                        gain_all;
@@ -241,7 +240,7 @@ module urn_adapt_share
       gain_part_q <= gain_part;
     end else if (step_q == CheckStep) begin
       num_q <= {gain_all_q[3:0], (SHARE_SCALE_W - 4)'(0)};
-      for (int unsigned j = 0; j < SUBSETS; j++) begin
+      for (int unsigned j = 1; j < SUBSETS - 1; j++) begin
         even_q[j] <= (gain_part_q[j] <= gain_t'(0)) || (gain_all_q <= gain_t'(0));
         high_q[j] <= (GAIN_W + 4)'(gain_all_q) >= ((GAIN_W + 4)'(gain_part_q[j]) << 4);
         rem_q[j]  <= (GAIN_W - 1)'($unsigned(gain_all_q) >> 4);
@@ -249,7 +248,7 @@ module urn_adapt_share
       end
     end else if ((step_q > CheckStep) && (step_q <= DivideLast)) begin
       num_q <= num_q << 1;
-      for (int unsigned j = 0; j < SUBSETS; j++) begin
+      for (int unsigned j = 1; j < SUBSETS - 1; j++) begin
         rem_q[j]  <= trial[j][GAIN_W] ? rem_shift[j][GAIN_W-2:0] : trial[j][GAIN_W-2:0];
         quot_q[j] <= {quot_q[j][SHARE_SCALE_W-2:0], !trial[j][GAIN_W]};
       end
