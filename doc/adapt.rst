@@ -37,6 +37,8 @@ err_o           out   urn_err_beat_t                      Error and combined sam
 x_deep_o        out   interp_sample_t [reader][lane]      FIR input samples of the beat on ``deep_i``
 coef_sat_o      out   logic [reader]                      Pulse: a coefficient of the branch was clamped
 target_sat_o    out   logic                               Pulse: a target tap was clamped
+scale_o         out   share_scale_t [subset]              Erased-lane scale of every reader subset
+scale_mask_o    out   logic [reader]                      Live set that ``scale_o`` was formed for
 ==============  ====  ==================================  ==================================================
 
 8.2 Timing reference
@@ -664,6 +666,65 @@ The restore misses on ``urn_tdmr2`` at 95%. Its shares are right, a scale of
 to 0.862 of the level while the reader is out, and 0.898 to 0.929 after its
 return, because the undo halves the clamped tap. The zones at 45% and 70%
 give 0.983 to 1.006 on that build.
+
+8.9.7 Erased-lane scales
+------------------------
+
+The combiner scales a lane that only the readers of a set K feed by the
+reciprocal of their share of the level (section 7.3). The engine forms that
+scale for every proper subset of the live readers from the branch gains of
+section 8.9.2 on a sweep of 20 cycles, which runs without a pause from reset
+and restarts on the cycle after a preset load. Let s be the step of the sweep
+(0 to 19). On step 0 the engine registers M = ``mask_i``. For every reader r
+and tap t, on the step s = floor(t / 4),
+
+   g_r = sum over taps t of c_r[t] x Rm_r(t)      (s32)
+
+   d_r = sum over taps t of a_r[t]      (s32)
+
+with c_r[t] and Rm_r(t) as in section 8.9.2 and a_r[t] the accumulator's
+upper 12 bits (A[23:12], floor), both zero outside the branch's active
+window. The averaged response is zero from a preset load until the second
+block of data, so when the sum of g_r over M is not positive the engine
+takes d_r in place of g_r, which gives the shares of readers with the same
+response. With the chosen gains, P_M is their sum over M and P_K their sum
+over K. The scale m of K, an unsigned 10-bit value with 6 fractional bits,
+is
+
+* 64 x N / |K| when P_K or P_M is zero or negative, with N the number of
+  readers in M (128, 192 or 96),
+* 1023 when P_M >= 16 x P_K, and
+* floor(64 x P_M / P_K) otherwise.
+
+The table is published on step 19 when M still equals ``mask_i``, no gain
+restore ran (section 8.9.5) and ``mask_i`` did not change on any step of
+the sweep. Then ``scale_o[K]`` takes m for every proper subset K of M,
+every other entry takes 64, and ``scale_mask_o`` takes M. A sweep that
+fails these conditions publishes nothing, because its gains mix
+coefficients of two scalings. A preset load clears ``scale_mask_o``, so the
+combiner uses N / K until the first sweep after the load is published, which
+is 21 cycles after the load and before the sync mark of the sector. After
+reset ``scale_o`` and ``scale_mask_o`` are zero.
+
+The table gives the work of each step.
+
+=========  ============================================================
+Step       Work
+=========  ============================================================
+0          M registered, gains cleared
+0 to 3     Taps 4s to 4s + 3 of every branch read and windowed, with
+           their lags of the averaged response
+1 to 4     c_r[t] x Rm_r(t) of the four taps
+2 to 5     Sums over the four taps, d_r accumulated
+3 to 6     g_r and its sum over M accumulated
+7          Gains chosen, P_M and P_K of every subset registered
+8          Checks, remainder P_M >>> 4
+9 to 18    One quotient bit per cycle, a divider per subset
+19         Table published
+=========  ============================================================
+
+With three readers the sweep holds 12 multipliers of 10 x 16 bits and six
+dividers of 33 bits, and with two readers 8 multipliers and two dividers.
 
 8.10 Synthesis and verification
 ===============================

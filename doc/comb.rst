@@ -13,19 +13,21 @@ n) unchanged.
 
 The table lists the ports. All outputs are registered.
 
-==========  ====  ==================================  ==========================================
-Port        Dir   Type                                Meaning
-==========  ====  ==================================  ==========================================
-cfg_i       in    urn_sector_cfg_t                    Active configuration (``fir_taps``)
-ctl_i       in    urn_baud_ctl_t                      Marker and count n of the beat
-sample_i    in    interp_sample_t [reader][lane]      Interpolated samples, lanes 0 to n-1 valid
-erase_i     in    logic [reader]                      Reader's beat is erased
-mask_i      in    logic [reader]                      Reader enabled and not dead (live)
-coef_i      in    coef_t [reader][tap]                Live coefficients
-comb_o      out   urn_comb_beat_t                     Combined beat
-empty_o     out   logic [lane]                        Erased lane with no contributing reader
-sat_o       out   logic                               Pulse: the beat on comb_o saturated
-==========  ====  ==================================  ==========================================
+============  ====  ==================================  ============================================
+Port          Dir   Type                                Meaning
+============  ====  ==================================  ============================================
+cfg_i         in    urn_sector_cfg_t                    Active configuration (``fir_taps``)
+ctl_i         in    urn_baud_ctl_t                      Marker and count n of the beat
+sample_i      in    interp_sample_t [reader][lane]      Interpolated samples, lanes 0 to n-1 valid
+erase_i       in    logic [reader]                      Reader's beat is erased
+mask_i        in    logic [reader]                      Reader enabled and not dead (live)
+coef_i        in    coef_t [reader][tap]                Live coefficients
+scale_i       in    share_scale_t [subset]              Erased-lane scale per set of feeding readers
+scale_mask_i  in    logic [reader]                      Live set that ``scale_i`` was formed for
+comb_o        out   urn_comb_beat_t                     Combined beat
+empty_o       out   logic [lane]                        Erased lane with no contributing reader
+sat_o         out   logic                               Pulse: the beat on comb_o saturated
+============  ====  ==================================  ============================================
 
 7.2 Branch filter
 =================
@@ -64,8 +66,9 @@ Value        Format  Definition
 product      s22     c_r[t] x x_r[k - t], exact
 S_r          s26     sum of the 16 products of the branch, exact
 C            s28     sum of S_r over the contributing readers, exact
-C_s          s30     C scaled to the level of the live readers, exact
-combined     s12     sat_12((C_s + 256) >>> 9), or as given below
+M            u4.6    scale of the lane, M = m / 64 with m from 0 to 1023
+C_s          s38     C x m, exact
+combined     s12     sat_12((C_s + 2^14) >>> 15)
 ===========  ======  =============================================================
 
 A baud sample x_r[j] is erased when ``erase_i[r]`` was high on the beat that
@@ -80,26 +83,29 @@ and every lane of a beat with ``erase_i[r]`` high is spoilt.
 
 A reader is live when its ``mask_i`` is high on the cycle the beat enters, and
 it contributes to C for lane k when it is live and lane k of the reader is not
-spoilt. Let N be the number of live readers and K the number of readers that
-contribute to the lane. When only some of the live
-readers contribute, C is scaled by N / K so that an erased lane keeps the level
-of the target. The scale keeps that level exactly when every live branch
-carries an equal share of it. A contributing branch that carries a larger
-share is raised above the level, for example one clean reader whose presets
-weigh the other readers little. The table gives the scaled sum and the
-combined sample for each case.
+spoilt. Let N be the number of live readers and K the set of readers that
+contribute to the lane. Each live branch carries a share of the target's
+level, and when only the readers of K contribute, C is scaled by the
+reciprocal of their summed shares so that the erased lane keeps that level.
+The adaptation engine forms the scale of every proper subset of the live
+readers from the branch gains (section 8.9.7) and presents it on
+``scale_i``, indexed by the subset as a reader mask, together with the live
+set it was formed for on ``scale_mask_i``. The table gives m for each case.
+Both ports, ``mask_i`` and the spoilt flags are taken on the cycle the beat
+enters.
 
-==================  =========  ==========================================
-Readers             C_s        Combined sample
-==================  =========  ==========================================
-K = 0 or K = N      C          sat_12((C_s + 256) >>> 9)
-K = 1, N = 2 or 3   N x C      sat_12((C_s + 256) >>> 9)
-K = 2, N = 3        3 x C      sat_12((C_s + 512) >>> 10)
-==================  =========  ==========================================
+==================================================  ========================================================================
+Lane                                                m
+==================================================  ========================================================================
+Not erased, or no reader contributes                64 (1.0)
+Erased, ``scale_mask_i`` equal to ``mask_i``        ``scale_i[K]``
+Erased, ``scale_mask_i`` not equal to ``mask_i``    64 x N / \|K\|: 128 (one of two), 192 (one of three), 96 (two of three)
+==================================================  ========================================================================
 
-In the last row the combined sample is 3/2 x C rounded with the rule of the
-other rows. Rounding is to nearest with ties toward plus infinity. The combined
-sample is rounded once from the exact scaled sum C_s.
+The last row is the scale of equal shares, which the lane takes while no
+table has been formed for the present live set. Rounding is to nearest with
+ties toward plus infinity. The combined sample is rounded once from the exact
+scaled sum C_s.
 
 7.4 Output beat
 ===============
@@ -139,11 +145,14 @@ Stage  Cycle      Work
                   carry-save words each, products outside the tap window or
                   before the sector start set to their bias as they are
                   registered, spoilt flags of every lane from the erasure
-                  history, scale of each lane from N and K
-2      c+1        Carry-save tree of the 32 words per branch and lane, S_r
-                  registered as a sum word and a carry word
-3      c+2        Carry-save sum of the scaled branches and the rounding
-                  bit, carry-propagate add, saturation, erasure, empty and
+                  history, contributing set K of each lane, ``scale_i`` and
+                  ``scale_mask_i`` registered
+2      c+1        Carry-save tree of the 32 words per branch and lane, sum of
+                  the contributing branches, C registered as a sum word and a
+                  carry word, scale m of each lane looked up and registered as
+                  six radix-4 Booth digits
+3      c+2        Carry-save sum of the six Booth rows of C and the constant
+                  word, carry-propagate add, saturation, erasure, empty and
                   saturation flags
 =====  =========  ==========================================================
 
@@ -154,26 +163,21 @@ digit takes the complement of its multiple and a +1 in a sixth word. The six
 words of a product, row i shifted by 2i, are reduced by 3:2 compressors to two
 positive 22-bit words, whose sum is the product plus the bias 2^12 x 341. A
 product outside the window is registered as the bias alone. Stage 2 adds the
-32 words of a branch with 4:2 compressors modulo 2^31, removes the sixteen
-biases with one 3:2 level and registers the result as two words whose sum is
-S_r. Stage 3 forms 2 x C_s, so that every case drops ten bits. The table gives
-the two word pairs that each contributing reader adds to a lane, selected by
-AND-OR gates from the lane's flags decoded in stage 1.
+32 words of a branch with 4:2 compressors modulo 2^31. Every word of that
+tree is positive and below the sum of the products and their biases, which
+is below 2^26, so the pair is exact and is widened to 39 bits without a sign
+correction. One 3:2 level at 39 bits removes the sixteen biases, AND gates
+drop the branches that do not contribute to the lane, and a tree of three
+3:2 levels (two with two readers) reduces the six words (four) to the pair
+of C.
 
-==================  ==============  ==============
-Readers             First pair      Second pair
-==================  ==============  ==============
-K = 0 or K = N      2 x S_r         zero
-K = 1, N = 2        zero            4 x S_r
-K = 1, N = 3        2 x S_r         4 x S_r
-K = 2, N = 3        S_r             2 x S_r
-==================  ==============  ==============
-
-The rounding bit 512 is a constant word. A tree of five levels of 3:2
-compressors (four with two readers) reduces the 13 words (9) to two, and one
-carry-propagate add and a fixed shift by 10 bits give the sample. The words
-carry three bits above S_r, so every value stays exact and the results of
-section 7.3 are unchanged.
+Stage 3 multiplies C by m as six radix-4 Booth rows of the pair, row d
+shifted by 2d. A negative digit takes the complement of its multiple, and
+the 4^d of each of its two words is bit 2d + 1 of a constant word, which
+also holds the rounding bit 2^14. A tree of five levels of 3:2 compressors
+reduces the 13 words to two, and one carry-propagate add and a fixed shift
+by 15 bits give the sample. The words are 39 bits wide, so every value stays
+exact modulo 2^39 and C_s is the exact product of section 7.3.
 
 Each branch keeps the erasure flags of its 15 history samples in a register
 beside the samples, shifted by the same nine-way select and cleared by an
@@ -182,11 +186,12 @@ beside the samples, shifted by the same nine-way select and cleared by an
 and a reach mask that is high for the taps up to L_r. The mask comes from the
 registered window, because the history of an ``sos`` beat is empty, so
 ``cfg_i`` does not reach the flags. From the spoilt flags and ``mask_i``,
-stage 1 counts K for every lane and registers, per lane, the four scale
-selects of every reader and the erasure flag, which stage 2 carries to
-stage 3. Stage 3 therefore reads registered flags only. Each select drives
-the words of one lane instead of all eight, and the empty flag of a lane is
-its erasure flag with all of its selects clear.
+stage 1 registers the contributing set and the erasure flag of every lane,
+and the comparison of ``scale_mask_i`` with ``mask_i``. The table lookup, the
+N / K scale and the Booth recoding of m are done in stage 2, off the path of
+the branch sums, so stage 3 reads registered digits only. The empty flag of
+a lane is registered in stage 2 as its erasure flag with an empty
+contributing set.
 
 Products of beat b use the coefficients on ``coef_i`` on cycle c. The
 adaptation engine's update latency (section 8) is stated against this cycle.
@@ -213,22 +218,26 @@ as estimated by synthesis before layout.
 ==============================  ==================================
 Measure                         Value
 ==============================  ==================================
-Cells                           154,304
-Registers                       16,948
-Slack at 1,739 ps               +9 ps
-Slack at 1,539 ps               +2 ps
-Worst path at 1,739 ps          ``sample_i`` to the product registers
-Worst path at 1,539 ps          stage-3 scale flags to ``sat_o``
+Cells                           161,862
+Registers                       16,334
+Slack at 1,739 ps               +28 ps
+Slack at 1,539 ps               -2 ps
+Worst path at 1,739 ps          product registers to C (stage 2)
+Worst path at 1,539 ps          product registers to C (stage 2)
 ==============================  ==================================
 
 Synthesis trades spare time for area, so the slack it reports at 1,739 ps
 stays small whatever the logic depth. The second slack is that of the same
 unit with the clock shortened by 200 ps and the port delays kept at 40% of
 1,739 ps (``make syn-stages UNIT=urn_comb PERIOD=1539``), so the margin is
-more than 200 ps. The
-per-lane erasure flags of sections 7.3 and 7.4 add 450 cells and 185
-registers (the erasure history, and the scale selects and erasure flag of
-every lane in stages 1 and 2), and the paths into the stage-1 flag
+about 200 ps. The multiply by the lane's scale costs about 8,000 cells. It
+saves 614 registers, because stage 2 registers one pair of C per lane in
+place of one pair of S_r per reader and lane. The sum of the branches moved
+the latest path into stage 2, and stage 3, with its six Booth rows, has
+more room at 1,539 ps than the three-row select it replaced. The per-lane
+erasure flags of sections 7.3 and 7.4 add 450 cells (the erasure history,
+the contributing set and erasure flag of every lane in stage 1, and the
+scale digits and flags in stage 2), and the paths into the stage-1 flag
 registers have 143 ps to spare at 1,539 ps before any repair. The
 carry-save products add 1,800 registers to the unit against the two registered
 parts of each product, and take the carry-propagate add out of stage 1. The
@@ -241,12 +250,17 @@ written from this section, with random lane counts from 0 to 8, coefficients
 changing on every beat, random tap windows including counts outside 8 to 16,
 sector starts 64 to 300 beats apart, random masks, erasures on single beats
 and in bursts of one to eight beats per reader that end while their samples
-are still within the taps' reach, every scale of section 7.3 lane by lane,
-stretches with full-scale samples and coefficients that saturate, and a reset
-in mid-traffic. Every output lane, erasure and empty flag and ``sat_o`` is
+are still within the taps' reach, scale tables drawn at random over the
+whole range of m, three in four of them for the present mask, every case of
+section 7.3 lane by lane, stretches with full-scale samples and coefficients
+that saturate, and a reset in mid-traffic. Every output lane, erasure and empty flag and ``sat_o`` is
 compared on every beat. The run must hold beats with both erased and clean
-lanes (872), lanes erased by the history alone with the widest live window at
-8, 12 and 16 taps (19,614 in all) and sector starts right after an erased
-beat (23). A second instance built for two readers takes readers 0 and 1 of
+lanes (918), lanes erased by the history alone with the widest live window at
+8, 12 and 16 taps (20,109 in all) and sector starts right after an erased
+beat (30). A second instance built for two readers takes readers 0 and 1 of
 the same stimulus, and its combined beat is compared on the beats on which
-reader 2 is masked (9,846 of them).
+reader 2 is masked (10,016 of them). After the random beats, a sector with
+the shares 0.8, 0.1 and 0.1 on one tap and equal samples on every reader
+erases reader 0 for one beat, with the table the engine forms from those
+shares. Every lane, the 23 erased ones included, must lie within 1 LSB of
+the clean level of 100. The N / K scale puts the erased lanes at 30.

@@ -408,9 +408,11 @@ known-issues list names every one that fails.
        rescaling, so the lane carried half the level, where the levels of a
        1 + D target tie.
      - Serious
-     - When only K of the N live readers contribute to a lane, their sum is
-       scaled by N / K, so an erased lane keeps the target's level (section
-       7.3, Word lengths and rounding, and section 7.6, Pipeline).
+     - When only the readers of a set K contribute to a lane, their sum is
+       scaled by the reciprocal of their share of the level, which the
+       adaptation engine forms from the branch gains, so an erased lane keeps
+       the target's level (section 7.3, Word lengths and rounding, section
+       7.6, Pipeline, and section 8.9.7).
      - ``test-top-tatwo`` on both builds (sync and the written bits in six of
        six sectors, the mark's lanes erased, passes, and on the sources before
        the fix no sync in six of six sectors on ``urn_tdmr2`` and two of six
@@ -580,11 +582,7 @@ known-issues list names every one that fails.
        while all 16 of its lags are clear (sections 6.10.2 and 6.10.4).
      - ``test-top-taend`` on both builds (passes, and fails on the sources
        before the fix), ``test-unit-comb``, layout and equivalence of
-       ``urn_comb``. ``lonereturn`` and ``lockedge`` on ``urn_tdmr3`` lose
-       three and four sectors since the fix (listed), because the N / K scale
-       lifts the lone clean reader's branch to about 2.5 times the target's
-       level in the mark lanes after the other readers' erasure, and the
-       detector's branch metrics clamp there. ``test-top-taspan`` on both
+       ``urn_comb``. ``test-top-taspan`` on both
        builds, ``test-unit-track`` (bursts whose lags 12 to 15 reach a zeroed
        sample), layout and equivalence of ``urn_align_track``. On taspan's
        channel the tracked offsets with and without the history differ by

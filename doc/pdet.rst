@@ -125,15 +125,12 @@ lane therefore adds nothing to any path, and its bit is decided from the
 neighbouring lanes through the target.
 
 A lane that is erased but not empty keeps its branch metrics, because its
-sample then holds the clean readers' branches scaled to the level of the live
-readers (section 7.3), which matches the target levels when the live branches
-carry equal shares. While some readers are in TA the decisions then follow the
-bits, and a sync mark under such an asperity can still be found (section
-10.5). A lane that the scale raises far above the target's levels gives the
-trellis nothing, because every one of its branch metrics clamps at 255, so a
-mark that lies mostly in such lanes can be missed. The erasure flags pass to
-``fast_o`` and ``deep_o`` unchanged, so adaptation, timing recovery and the
-output still treat the lane as erased.
+sample then holds the clean readers' branches scaled by the reciprocal of
+their share of the level (section 7.3), so it lies at the target's levels.
+While some readers are in TA the decisions then follow the bits, and a sync
+mark under such an asperity can still be found (section 10.5). The erasure
+flags pass to ``fast_o`` and ``deep_o`` unchanged, so adaptation, timing
+recovery and the output still treat the lane as erased.
 
 Lanes are summed in pairs p = 0 to 3 (lanes 2p and 2p+1). The pair window u is
 a 6-bit number whose bit 0 is d[2p+1] and bit 5 is d[2p-4], and the pair sum is

@@ -1161,8 +1161,10 @@ is listed for its failure at seed 2 and passes at seed 1. The block and the
 model agree on every beat, read and interrupt edge of every run, failing or
 not. One sector of entrydrop on urn_tdmr3 at seed 2 slips three times without
 SLIP (section 12.10 leaves a few slips in a short sector unflagged), and no
-run at seed 1 reports a silent slip. The
-table gives the failing runs.
+run at seed 1 reports a silent slip. Lonereturn and lockedge failed on
+urn_tdmr3 in that run and pass on both builds since the erased-lane scale
+takes the branches' shares (section 7.3), which was run for those tests
+alone. The table gives the failing runs.
 
 ============  ==========================================  ==========================================
 Test          urn_tdmr3                                   urn_tdmr2
@@ -1197,11 +1199,6 @@ weakstep      Fails: the zone at ``coef_mu`` 9 and        Fails: 8.00 dB at 9 an
               ``coef_mu_trk`` 12 is 11.01 dB from the     and 4
               solver in its last sector, the zone at 4
               and 4 passes with 2.70 dB
-lonereturn    Fails: sectors 12 to 14 without sync, the   Passes
-              lone reader's branch scaled by 3 to about
-              2.5 times the level in the mark lanes
-lockedge      Fails: sectors 10, 11, 24 and 25 without    Passes
-              sync, as in lonereturn
 entrydrop     Fails: no flag at any drop, but drop        Fails: no flag at any drop, but reader 1
               sector 15 without sync on the noisy         stays above 7/8 of reader 0, so no drop
               readers                                     tells the two rules apart
@@ -1330,10 +1327,8 @@ first run on its model before its RTL was merged, with the sectors judged on
 the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). In refine every sector
 but the one cut by read gate found sync on the written bits and reached the
 corner it was built for. None of the 64 sectors of lockedge slipped or missed
-sync on either build then. On the present sources sectors 10, 11, 24 and 25
-of lockedge find no sync on urn_tdmr3, where a lone reader's branch is
-scaled far above the target's level (section 7.3), and the test is listed
-in section 14.9. In the first runs after the merge of its RTL, the NCO
+sync on either build then. On the present sources every sector of lockedge finds sync
+on both builds. In the first runs after the merge of its RTL, the NCO
 period on the cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13%
 (urn_tdmr2) from the written rate, and within 0.05% after it. In the two
 sectors of refine whose written rate lies 0.6% off the zone's, it lay only
