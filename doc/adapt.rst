@@ -847,7 +847,10 @@ delay times 12 with noise of up to 8 LSB. Besides the comparisons, the run
 fails unless it sees at least three switches to the tracking steps, one
 restart by a preset load, two carry-over sector starts that keep the tracking
 steps, a saturated count, a gain restore, an undo, a restore of a loss held
-by the freeze and an undo that leaves another record held.
+by the freeze and an undo that leaves another record held. The scale table of
+section 8.9.7 and its live set are compared with the model on every cycle,
+and the run fails unless a table is published with an entry more than 1/8
+away from N / K (2,373 such entries in 832 tables).
 
 The target adapts far enough from the zone's taps that the leak of section
 8.6 acts, and the run fails against a model whose leak shift is 15.

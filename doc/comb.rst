@@ -250,17 +250,17 @@ written from this section, with random lane counts from 0 to 8, coefficients
 changing on every beat, random tap windows including counts outside 8 to 16,
 sector starts 64 to 300 beats apart, random masks, erasures on single beats
 and in bursts of one to eight beats per reader that end while their samples
-are still within the taps' reach, scale tables drawn at random over the
-whole range of m, three in four of them for the present mask, every case of
-section 7.3 lane by lane, stretches with full-scale samples and coefficients
-that saturate, and a reset in mid-traffic. Every output lane, erasure and empty flag and ``sat_o`` is
-compared on every beat. The run must hold beats with both erased and clean
-lanes (918), lanes erased by the history alone with the widest live window at
-8, 12 and 16 taps (20,109 in all) and sector starts right after an erased
-beat (30). A second instance built for two readers takes readers 0 and 1 of
-the same stimulus, and its combined beat is compared on the beats on which
-reader 2 is masked (10,016 of them). After the random beats, a sector with
-the shares 0.8, 0.1 and 0.1 on one tap and equal samples on every reader
-erases reader 0 for one beat, with the table the engine forms from those
-shares. Every lane, the 23 erased ones included, must lie within 1 LSB of
-the clean level of 100. The N / K scale puts the erased lanes at 30.
+are still within the taps' reach, scale tables drawn at random over the whole
+range of m, three in four of them for the present mask, every case of section
+7.3 lane by lane, stretches with full-scale samples and coefficients that
+saturate, and a reset in mid-traffic. Every output lane, erasure and empty
+flag and ``sat_o`` is compared on every beat. The run must hold beats with
+both erased and clean lanes (918), lanes erased by the history alone with the
+widest live window at 8, 12 and 16 taps (20,109 in all) and sector starts
+right after an erased beat (30). A second instance built for two readers takes
+readers 0 and 1 of the same stimulus, and its combined beat is compared on the
+beats on which reader 2 is masked (10,016 of them). After the random beats, a
+sector with the shares 0.8, 0.1 and 0.1 on one tap and equal samples on every
+reader erases reader 0 for one beat, with the table the engine forms from
+those shares. Every lane, the 23 erased ones included, must lie within 1 LSB
+of the clean level of 100. The N / K scale puts the erased lanes at 30.
