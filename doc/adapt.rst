@@ -703,8 +703,8 @@ every other entry takes 64, and ``scale_mask_o`` takes M. A sweep that
 fails these conditions publishes nothing, because its gains mix
 coefficients of two scalings. A preset load clears ``scale_mask_o``, so the
 combiner uses N / K until the first sweep after the load is published, which
-is 21 cycles after the load and before the sync mark of the sector. After
-reset ``scale_o`` and ``scale_mask_o`` are zero.
+is 21 cycles after the load, about 168 samples into the sector. After reset
+``scale_o`` and ``scale_mask_o`` are zero.
 
 The table gives the work of each step.
 
