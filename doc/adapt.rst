@@ -697,14 +697,14 @@ is
 * floor(64 x P_M / P_K) otherwise.
 
 The table is published on step 19 when M still equals ``mask_i``, no gain
-restore ran (section 8.9.5) and ``mask_i`` did not change on any step of
-the sweep. Then ``scale_o[K]`` takes m for every proper subset K of M,
-every other entry takes 64, and ``scale_mask_o`` takes M. A sweep that
-fails these conditions publishes nothing, because its gains mix
-coefficients of two scalings. A preset load clears ``scale_mask_o``, so the
-combiner uses N / K until the first sweep after the load is published, which
-is 21 cycles after the load, about 168 samples into the sector. After reset
-``scale_o`` and ``scale_mask_o`` are zero.
+restore ran (section 8.9.5) and ``mask_i`` did not change on any step of the
+sweep. Then ``scale_o[K]`` takes m for every proper subset K of M, every other
+entry takes 64, and ``scale_mask_o`` takes M. A sweep that fails these
+conditions publishes nothing, because its gains mix coefficients of two
+scalings. A preset load clears ``scale_mask_o``, so the combiner uses N / K
+until the first sweep after the load is published, which is 21 cycles after
+the load, so at most 168 baud samples into the sector. After reset ``scale_o``
+and ``scale_mask_o`` are zero.
 
 The table gives the work of each step.
 
