@@ -189,20 +189,22 @@ module urn_adapt_share
   // ===========================================================================
 
   // Every proper subset has its own divider, so that the first table after a
-  // preset load is out before the sync mark of the sector. A ratio of 16 or more
+  // preset load is out before the sync mark of the sector. Each divider has
+  // its own copy of the dividend's low bits, because one register that fed
+  // all six subtractions set the unit's longest path. A ratio of 16 or more
   // takes the largest scale, and a gain that is not positive gives N / K.
-  gain_t        [  NUM_READERS-1:0]             branch_gain;
-  gain_t                                        gain_all;
-  gain_t        [      SUBSETS-1:0]             gain_part;
-  gain_t                                        gain_all_q;
-  gain_t        [      SUBSETS-1:0]             gain_part_q;
-  logic         [      SUBSETS-1:0]             even_q;
-  logic         [      SUBSETS-1:0]             high_q;
-  logic         [      SUBSETS-1:0][GAIN_W-2:0] rem_q;
-  logic         [SHARE_SCALE_W-1:0]             num_q;
-  share_scale_t [      SUBSETS-1:0]             quot_q;
-  logic         [      SUBSETS-1:0][GAIN_W-1:0] rem_shift;
-  logic         [      SUBSETS-1:0][  GAIN_W:0] trial;
+  gain_t        [NUM_READERS-1:0]                    branch_gain;
+  gain_t                                             gain_all;
+  gain_t        [    SUBSETS-1:0]                    gain_part;
+  gain_t                                             gain_all_q;
+  gain_t        [    SUBSETS-1:0]                    gain_part_q;
+  logic         [    SUBSETS-1:0]                    even_q;
+  logic         [    SUBSETS-1:0]                    high_q;
+  logic         [    SUBSETS-1:0][       GAIN_W-2:0] rem_q;
+  (* keep *)logic         [    SUBSETS-1:0][SHARE_SCALE_W-1:0] num_q;
+  share_scale_t [    SUBSETS-1:0]                    quot_q;
+  logic         [    SUBSETS-1:0][       GAIN_W-1:0] rem_shift;
+  logic         [    SUBSETS-1:0][         GAIN_W:0] trial;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_READERS; r++) begin
@@ -221,7 +223,7 @@ module urn_adapt_share
           gain_part[j] = gain_part[j] + branch_gain[r];
         end
       end
-      rem_shift[j] = {rem_q[j], num_q[SHARE_SCALE_W-1]};
+      rem_shift[j] = {rem_q[j], num_q[j][SHARE_SCALE_W-1]};
       trial[j]     = {1'b0, rem_shift[j]} - {1'b0, gain_part_q[j]};
     end
   end
@@ -239,16 +241,16 @@ module urn_adapt_share
       gain_all_q  <= gain_all;
       gain_part_q <= gain_part;
     end else if (step_q == CheckStep) begin
-      num_q <= {gain_all_q[3:0], (SHARE_SCALE_W - 4)'(0)};
       for (int unsigned j = 1; j < SUBSETS - 1; j++) begin
+        num_q[j]  <= {gain_all_q[3:0], (SHARE_SCALE_W - 4)'(0)};
         even_q[j] <= (gain_part_q[j] <= gain_t'(0)) || (gain_all_q <= gain_t'(0));
         high_q[j] <= (GAIN_W + 4)'(gain_all_q) >= ((GAIN_W + 4)'(gain_part_q[j]) << 4);
         rem_q[j]  <= (GAIN_W - 1)'($unsigned(gain_all_q) >> 4);
         quot_q[j] <= '0;
       end
     end else if ((step_q > CheckStep) && (step_q <= DivideLast)) begin
-      num_q <= num_q << 1;
       for (int unsigned j = 1; j < SUBSETS - 1; j++) begin
+        num_q[j]  <= num_q[j] << 1;
         rem_q[j]  <= trial[j][GAIN_W] ? rem_shift[j][GAIN_W-2:0] : trial[j][GAIN_W-2:0];
         quot_q[j] <= {quot_q[j][SHARE_SCALE_W-2:0], !trial[j][GAIN_W]};
       end
