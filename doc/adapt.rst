@@ -730,19 +730,33 @@ dividers of 33 bits, and with two readers 8 multipliers and two dividers.
 ===============================
 
 The unit was synthesized alone with three readers at the slow corner for the
-1,739 ps clock (``make syn-unit UNIT=urn_adapt``), with the gain restore of
-section 8.9. The table gives the result as estimated by synthesis before
-layout.
+1,739 ps clock (``make syn-unit UNIT=urn_adapt``), with the gain restore and
+the erased-lane scales of section 8.9. The table gives the result as
+estimated by synthesis before layout.
 
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           227,473
-Registers                       31,979
-Slack at 1,739 ps               +12 ps
-Slack at 1,539 ps               +21 ps
-Worst path at 1,539 ps          Window register into the moment tree
+Cells                           239,230
+Registers                       33,612
+Slack at 1,739 ps               -41 ps
+Slack at 1,539 ps               -59 ps
+Worst path at 1,739 ps          Quotient step of the gain restore
+Worst path at 1,539 ps          Quotient step of the erased-lane scales
 ==============================  =======================================
+
+The layout of the unit (``make pnr-urn_adapt``) meets 1,739 ps with 14.8 ps
+to spare at the slow corner. The quotient steps of sections 8.9.5 and 8.9.7
+are the longest paths, because each is one 33-bit subtraction, which
+synthesis builds as a ripple chain, and the six dividers of the scales make
+the unit larger, which lengthens the estimated wires. Without the
+erased-lane scales the unit had 227,473 cells and 31,979 registers, with
++12 ps at 1,739 ps and +21 ps at 1,539 ps. The erased-lane scales
+synthesized alone (``make syn-unit UNIT=urn_adapt_share``) have 10,944
+cells and 1,633 registers and meet 1,739 ps with 18 ps to spare. Each of
+their dividers has its own copy of the dividend's low bits, because one
+register that fed all six set the latest path of ``urn_adapt`` at 36 ps
+past 1,739 ps.
 
 Before the gain restore the unit had 198,881 cells and 27,498 registers, with
 +15 ps at 1,739 ps and +3 ps at 1,539 ps, where the worst path ran from the
@@ -762,8 +776,9 @@ quotient bit per cycle, so its longest path is one 33-bit subtraction.
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured with the
 clock shortened by 200 ps, the port delays kept at 40% of 1,739 ps (``make
-syn-stages UNIT=urn_adapt PERIOD=1539``). The unit met that clock with 21 ps
-to spare, so its margin at 1,739 ps is about 200 ps. Before stage 6 of
+syn-stages UNIT=urn_adapt PERIOD=1539``). Without the erased-lane scales the
+unit met that clock with 21 ps to spare, so its margin at 1,739 ps was about
+200 ps, and with them it is about 140 ps. Before stage 6 of
 section 8.7 it missed the shortened clock by 15 ps in stage 2 of the
 gradients, with 183,851 cells and 25,965 registers. Before the live copies
 had a stage of their own it met that clock with 12 ps to spare, with the worst
@@ -787,8 +802,9 @@ flags leave a cycle after the clamp because the sixteen-input OR behind the
 accumulator add missed by 2 ps. The delay lines, the error, the target sums
 and stages 4 to 6 are in ``urn_adapt_step``, which holds the gradient
 products and lane sums in ``urn_adapt_grad``. The branch centroid of section
-8.8 is in ``urn_adapt_centroid`` and the gain restore of section 8.9 in
-``urn_adapt_restore``. The sector fields, the accumulators of stage 7 and the
+8.8 is in ``urn_adapt_centroid``, the gain restore of section 8.9 in
+``urn_adapt_restore`` and the erased-lane scales of section 8.9.7 in
+``urn_adapt_share``. The sector fields, the accumulators of stage 7 and the
 live copies stay in ``urn_adapt``. The offset tracker takes the delayed FIR input samples
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
