@@ -634,8 +634,10 @@ known-issues list names every one that fails.
        lanes in a stage of their own, the normalization shift of the
        frequency sum and of W is made in the frequency CORDIC's first stage,
        and the CORDIC iterations select between both directions. The present
-       sources miss by 100 and 38 ps, within the limits, with the latest
-       paths in CORDIC stages of three iterations.
-     - ``make synth`` on the present sources and on commit 4631dab, ``make
-       gls`` on the present sources (passes), seed runs on earlier commits
-       outside the make targets.
+       sources, with the erased-lane scale of section 7.3, miss by 142 and
+       60 ps, within the limits, with the latest path of ``urn_tdmr3`` in a
+       reader CORDIC stage of three iterations. ``make synth-check`` fails a
+       run past the limits.
+     - ``make synth`` and ``make synth-check`` on the present sources and on
+       commits 4d69c60 and 4631dab, ``make gls`` on the present sources
+       (passes), seed runs on earlier commits outside the make targets.
