@@ -639,5 +639,5 @@ known-issues list names every one that fails.
        reader CORDIC stage of three iterations. ``make synth-check`` fails a
        run past the limits.
      - ``make synth`` and ``make synth-check`` on the present sources and on
-       commits 4d69c60 and 4631dab, ``make gls`` on the present sources
+       commits 4d69c60 and 72f8cab, ``make gls`` on the present sources
        (passes), seed runs on earlier commits outside the make targets.
