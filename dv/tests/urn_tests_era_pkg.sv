@@ -25,66 +25,19 @@ package urn_tests_era_pkg;
   endfunction
 
   // ===========================================================================
-  // taend: the first lanes after an erasure ends, against the written bits
+  // Base: centre-track channel, the model's lane flags and stream
   // ===========================================================================
 
-  // A reader held in TA by a DC offset that clips it returns in the data. The
-  // branch taps of the first lanes after its erasure reach back up to L =
-  // 15 samples (16 taps) into the zeroed samples of its erased beats, and
-  // the main tap 8 samples, so a lane that takes the reader as contributing
-  // there lacks part of its branch (sections 7.3 and 7.4). Every data sample
-  // is compared with the target on the written bits: an unflagged sample
-  // must be at the level of every live reader, and an erased one at the
-  // level that the clean readers give after the N / K scale.
-  //
-  // At 40% the channel is the erf transition of PW50 one bit without the
-  // analog low-pass, so a single tap at the bit instant gives 1 + D of the
-  // written bits, and the presets put every branch on tap 8 (urn_lock_test).
-  // At 97% the same channel aliases (an ideal interpolator of its ADC samples
-  // is 0.25 of the level off), so that zone keeps the low-pass of
-  // make_channel, after which a single tap leaves up to 0.69 of the level as
-  // ISI; its presets are the solver's combiner for the fixed 1 + D target.
+  class urn_era_test extends urn_lock_test;
+    localparam int LevelBits = 2000;
 
-  class urn_test_taend extends urn_lock_test;
-    localparam int  Zones     = 2;
-    localparam int  Sectors   = 8;  // per zone
-    localparam int  DataBits  = 600;
-    localparam int  Gap       = 40;
-    localparam int  OfsFirst  = 14;  // first offset beat after the sos beat
-    localparam real OfsLsb    = 56.0;
-    localparam real Sigma     = 0.5;
-    localparam real PhaseErr  = 1.0 / 16.0;  // bit, alignment limit of section 6
-    localparam real NoiseK    = 5.0;  // noise term of the tolerance, in sigma
-    localparam int  Dump      = 24;  // samples shown around an erasure end
-    localparam int  LevelBits = 2000;
-
-    // per sector, in plan order
-    int  zone_of[$];
-    int  preset_of[$];
-    int  ta_mask[$];
-    int  ofs_last[$];  // last offset beat of reader 0, from the sos beat
-    int  rise_beat[$];
-    int  data_beat[$];
-    int  ta_first[$][MaxReaders];  // TA of each TA reader, from the sos beat
-    int  ta_end[$][MaxReaders];  // first clear beat, from the sos beat
-
-    // results
-    int  off_clean;  // unflagged data samples off level
-    int  off_erased;  // flagged data samples off level
-    int  checked_clean;
-    int  checked_erased;
-    string table_rows[$];
+    // the model's lane flags at the combiner output, from each sector start
+    int model_first[$];
+    bit model_flag[$];
+    bit model_empty[$];
 
     function new(urn_env env);
       super.new(env);
-      ratio_nominal = 0.40;
-      offset        = -0.01;
-      sigma         = Sigma;
-      data_len      = DataBits;
-      delay[0]      = 0.0;
-      delay[1]      = 33.8;
-      delay[2]      = 16.9;
-      covers.push_back("erased_beat");
     endfunction
 
     // readers on the centre track alone, no analog low-pass
@@ -118,6 +71,113 @@ package urn_tests_era_pkg;
       end
       urn_gen_free(g);
       return sum / (LevelBits * num_readers);
+    endfunction
+
+    // lane flags and empty flags of every sector beat
+    task record_lanes();
+      bit out_sector = 1'b0;
+      forever begin
+        longint o;
+        @(env.tick);
+        o = urn_model_probe(env.model, PROBE_COMB_LANES);
+        if (o[20]) begin
+          out_sector = 1'b1;
+          model_first.push_back(model_flag.size());
+        end else if (!o[21]) begin
+          out_sector = 1'b0;
+        end
+        if (out_sector) begin
+          for (int k = 0; k < int'((o >> 16) & 15); k++) begin
+            model_flag.push_back(o[k]);
+            model_empty.push_back(o[8+k]);
+          end
+        end
+      end
+    endtask
+
+    // the model's samples of stream sector i, from its data or from its start
+    function void model_samples(int i, output int q[$], input bit data_only = 1'b1);
+      bit data = !data_only;
+      q.delete();
+      if (i >= env.sb.exp_sector_first.size()) begin
+        return;
+      end
+      for (int b = env.sb.exp_sector_first[i]; b < env.sb.exp_log.size(); b++) begin
+        urn_beat_t beat = env.sb.exp_log[b];
+        if (b != env.sb.exp_sector_first[i] && beat.tuser[0]) begin
+          break;
+        end
+        data |= beat.tuser[1];
+        for (int lane = 0; data && lane < $countones(beat.tkeep); lane++) begin
+          q.push_back(int'(signed'(beat.tdata[8*lane+:8])));
+        end
+        if (beat.tlast) begin
+          break;
+        end
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // taend: the first lanes after an erasure ends, against the written bits
+  // ===========================================================================
+
+  // A reader held in TA by a DC offset that clips it returns in the data. The
+  // branch taps of the first lanes after its erasure reach back up to L =
+  // 15 samples (16 taps) into the zeroed samples of its erased beats, and
+  // the main tap 8 samples, so a lane that takes the reader as contributing
+  // there lacks part of its branch (sections 7.3 and 7.4). Every data sample
+  // is compared with the target on the written bits: an unflagged sample
+  // must be at the level of every live reader, and an erased one at the
+  // level that the clean readers give after the N / K scale.
+  //
+  // At 40% the channel is the erf transition of PW50 one bit without the
+  // analog low-pass, so a single tap at the bit instant gives 1 + D of the
+  // written bits, and the presets put every branch on tap 8 (urn_lock_test).
+  // At 97% the same channel aliases (an ideal interpolator of its ADC samples
+  // is 0.25 of the level off), so that zone keeps the low-pass of
+  // make_channel, after which a single tap leaves up to 0.69 of the level as
+  // ISI; its presets are the solver's combiner for the fixed 1 + D target.
+
+  class urn_test_taend extends urn_era_test;
+    localparam int  Zones     = 2;
+    localparam int  Sectors   = 8;  // per zone
+    localparam int  DataBits  = 600;
+    localparam int  Gap       = 40;
+    localparam int  OfsFirst  = 14;  // first offset beat after the sos beat
+    localparam real OfsLsb    = 56.0;
+    localparam real Sigma     = 0.5;
+    localparam real PhaseErr  = 1.0 / 16.0;  // bit, alignment limit of section 6
+    localparam real NoiseK    = 5.0;  // noise term of the tolerance, in sigma
+    localparam int  Dump      = 24;  // samples shown around an erasure end
+
+    // per sector, in plan order
+    int  zone_of[$];
+    int  preset_of[$];
+    int  ta_mask[$];
+    int  ofs_last[$];  // last offset beat of reader 0, from the sos beat
+    int  rise_beat[$];
+    int  data_beat[$];
+    int  ta_first[$][MaxReaders];  // TA of each TA reader, from the sos beat
+    int  ta_end[$][MaxReaders];  // first clear beat, from the sos beat
+
+    // results
+    int  off_clean;  // unflagged data samples off level
+    int  off_erased;  // flagged data samples off level
+    int  checked_clean;
+    int  checked_erased;
+    string table_rows[$];
+
+    function new(urn_env env);
+      super.new(env);
+      ratio_nominal = 0.40;
+      offset        = -0.01;
+      sigma         = Sigma;
+      data_len      = DataBits;
+      delay[0]      = 0.0;
+      delay[1]      = 33.8;
+      delay[2]      = 16.9;
+      covers.push_back("erased_beat");
     endfunction
 
     // readers in TA in sector i of a zone: reader 0, and on three readers
@@ -732,7 +792,7 @@ package urn_tests_era_pkg;
   // and a lane that every live reader feeds must lie within it, and a lane
   // fed by K of N readers within N / K times it.
 
-  class urn_test_tasweep extends urn_lock_test;
+  class urn_test_tasweep extends urn_era_test;
     localparam int  Zones     = 7;
     localparam int  Clean     = 2;  // clean sectors at the start of a zone
     localparam int  DataBits  = 320;
@@ -764,14 +824,12 @@ package urn_tests_era_pkg;
     int  ta_count[$][MaxReaders];  // TA episodes in the sector
 
     // lane flags of every sector from the sos beat: the rule's prediction
-    // with its contributing and live counts, and the model's
+    // with its contributing and live counts
     int  window_last[MaxReaders];
     int  pred_first[$];
     bit  pred_flag[$];
     byte pred_k[$];
     byte pred_n[$];
-    int  model_first[$];
-    bit  model_flag[$];
 
     // bounds of each zone, target 0 and +-2
     real bound[Zones][2];
@@ -818,32 +876,6 @@ package urn_tests_era_pkg;
       for (int r = 0; r < num_readers; r++) begin
         urn_gen_set_reader(env.gen, r, delay[r], 0.0, 0.0, 1.0, 0.0);
       end
-    endfunction
-
-    // The mean absolute noiseless sample at the bit instants, as in taend,
-    // on a scratch generator of the zone's channel.
-    function real bit_instant_level(int seed);
-      chandle g = urn_gen_create(num_readers, seed);
-      int     s;
-      longint d;
-      real    sum = 0.0;
-      urn_gen_set_channel(g, ratio(), pw50, shape);
-      urn_gen_set_amplitude(g, amp);
-      urn_gen_set_noise(g, 0.0, jitter);
-      urn_gen_set_filter(g, 0, GEN_CTF_CUTOFF, GEN_CTF_CAP);
-      for (int r = 0; r < num_readers; r++) begin
-        urn_gen_set_reader(g, r, delay[r], 0.0, 0.0, 1.0, 0.0);
-      end
-      s = urn_gen_add_sector(g, lead_bits, preamble_len, sync_pattern, sync_len, 2000);
-      d = urn_gen_sector_bit(g, s, SEC_DATA);
-      for (int k = 0; k < 2000; k++) begin
-        for (int r = 0; r < num_readers; r++) begin
-          real v = urn_gen_clean(g, r, urn_gen_reader_instant(g, r, d + k));
-          sum += v < 0.0 ? -v : v;
-        end
-      end
-      urn_gen_free(g);
-      return sum / (2000 * num_readers);
     endfunction
 
     // The solver's branches for the fixed 1 + D target, solved on the
@@ -970,16 +1002,15 @@ package urn_tests_era_pkg;
     task predict();
       int since[MaxReaders];
       int sectors = 0;
-      bit in_sector = 1'b0, out_sector = 1'b0;
+      bit in_sector = 1'b0;
       foreach (since[r]) begin
         since[r] = Far;
       end
       forever begin
-        longint v, o;
+        longint v;
         int     n, mask, live;
         @(env.tick);
         v    = urn_model_probe(env.model, PROBE_COMB_IN);
-        o    = urn_model_probe(env.model, PROBE_COMB_LANES);
         n    = int'(v & 15);
         mask = int'((v >> 12) & 7);
         live = $countones(mask);
@@ -1017,19 +1048,6 @@ package urn_tests_era_pkg;
             pred_n.push_back(byte'(live));
           end
         end
-
-        // the model's own lane flags at the combiner output
-        if (o[20]) begin
-          out_sector = 1'b1;
-          model_first.push_back(model_flag.size());
-        end else if (!o[21]) begin
-          out_sector = 1'b0;
-        end
-        if (out_sector) begin
-          for (int k = 0; k < int'((o >> 16) & 15); k++) begin
-            model_flag.push_back(o[k]);
-          end
-        end
       end
     endtask
 
@@ -1037,6 +1055,7 @@ package urn_tests_era_pkg;
       fork
         watch_ta((1 << num_readers) - 1);
         predict();
+        record_lanes();
       join_none
       bring_up(1501, 0);
       target = '{1.0, 1.0, 0.0, 0.0, 0.0};
@@ -1069,28 +1088,6 @@ package urn_tests_era_pkg;
     // Checks
     // -------------------------------------------------------------------------
 
-    // the model's data samples of stream sector i
-    function void model_data(int i, output int q[$]);
-      bit data = 1'b0;
-      q.delete();
-      if (i >= env.sb.exp_sector_first.size()) begin
-        return;
-      end
-      for (int b = env.sb.exp_sector_first[i]; b < env.sb.exp_log.size(); b++) begin
-        urn_beat_t beat = env.sb.exp_log[b];
-        if (b != env.sb.exp_sector_first[i] && beat.tuser[0]) begin
-          break;
-        end
-        data |= beat.tuser[1];
-        for (int lane = 0; data && lane < $countones(beat.tkeep); lane++) begin
-          q.push_back(int'(signed'(beat.tdata[8*lane+:8])));
-        end
-        if (beat.tlast) begin
-          break;
-        end
-      end
-    endfunction
-
     // 1 + D of the written bits at the output scale, for data sample k
     function real level(int i, int k);
       urn_plan_t p = plan[i];
@@ -1119,7 +1116,7 @@ package urn_tests_era_pkg;
         if (mask_of[i] != 0) begin
           continue;
         end
-        model_data(i, q);
+        model_samples(i, q);
         foreach (q[k]) begin
           real y = level(i, k);
           real d = real'(q[k]) - y;
