@@ -11,7 +11,7 @@ and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
 failing mixed and align tests rather than from a review, and row C6, the
-NO_LOAD event, from the known-issues list. Rows D1 to D15 came from lists of
+NO_LOAD event, from the known-issues list. Rows D1 to D16 came from lists of
 defects found in runs after those reviews, not from a review. The table keeps
 each finding with its severity, the fix or the reason for none, and the test
 or run that covers it. For the C rows the last column says which of those were
@@ -639,3 +639,14 @@ known-issues list names every one that fails.
        was not merged.
      - ``make synth`` on commit 8f378a4 and on the present sources, ``make
        gls`` on both (passes), seed runs outside the make targets.
+   * - D16
+     - With one-tap presets at the maximum-ratio shares of the readers'
+       noise (reader 0 at 0.80 of the level), an asperity on reader 0 over
+       the sync mark lost every sector on both builds. The N / K scale put
+       the mark's erased lanes at 0.30 (``urn_tdmr3``) and 0.40
+       (``urn_tdmr2``) of the level, and reader 0 left alone at 1.6 to 2.7
+       times it.
+     - Serious
+     - None on these sources. The N / K scale of section 7.3 keeps the
+       level only when the live branches carry equal shares.
+     - ``test-top-tashare`` on both builds at seeds 1 to 4 (fails, listed).

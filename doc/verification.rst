@@ -641,6 +641,16 @@ tasweep       Seven zones from 40% - 1% to 97% - 1% with            Lane flags o
               1, 5 or 28 beats and its end in the preamble, mark    bound (N / K times it for erased
               or data, and on urn_tdmr3 pairs of readers in         lanes), every planned TA, sync in
               overlapping TAs                                       every sector, bit-exact
+tashare       One zone at 50.8% - 0.45% of fourteen 600-bit         Sync, data count, no-loss count and  6 s
+              sectors (eight on urn_tdmr2), delays 0, 15.75 and     written bits in every sector,
+              14.42 samples, erf transition response, target        NO_SYNC clear and TA events as
+              frozen at 1 + D, ``coef_mu`` 9, one-tap presets at    built, each clipped reader in TA
+              the maximum-ratio shares of reader 0 at 0.53 LSB      over the whole mark, erased lanes
+              (0.75 LSB on urn_tdmr2) and the others at 1.5 LSB.    at the clean lanes' level within
+              After two clean sectors reader 0, reader 1, reader    10% and every erased sample within
+              2 and readers 1 and 2 are clipped in turn (56 LSB,    half that level of its own,
+              ``ta_ovl_thr`` 2, ``ta_hang`` 4) from four beats      bit-exact
+              before the mark to the first data bit
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -654,8 +664,8 @@ at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
-included. Tasweep and entrysir were timed with two runs at once, compilation
-included, and taspan alone.
+included. Tasweep, entrysir and tashare were timed with two runs at once,
+compilation included, and taspan alone.
 
 In taspan the combiner flags the 11 lanes after an erased sample, while the
 offset tracker's lags reach 15 back, so the tracker must keep its own flag
@@ -824,6 +834,43 @@ readers within N / K times it. The test prints the bounds of every zone and
 every sector in lines beginning with TASWEEP, and ``+URN_TASWEEP_DUMP=i``
 prints the data samples of sector i. The bounds from the clean sectors were
 10.6 to 33.6 LSB at target 0 and 6.5 to 15.8 LSB at +-2 over seeds 1 to 3.
+
+Tashare gives the branches unequal shares of the level. Every branch is one
+tap on tap 8, and the sum of the taps that puts the output on the target's
+level, found as in taend, is split at the maximum-ratio shares of the
+readers' noise. Reader 0 then carries 0.80 of the level and the others 0.10
+each (0.20 on urn_tdmr2), with presets of 1,126, 141 and 141 on urn_tdmr3 and
+1,125 and 281 on urn_tdmr2. The offset clips every sample of the beats from
+four before the beat of the first mark bit to the beat of the first data bit,
+so on urn_tdmr3 the sectors with reader 0 clipped leave two weak branches to
+feed the mark's lanes, and those with readers 1 and 2 clipped leave reader 0
+alone. On urn_tdmr2 the sectors with reader 1 clipped leave reader 0 alone.
+Each clipped reader must enter TA once, no later than the beat of the first
+mark bit, and leave it after the beat of the last one, and STICKY must show
+TA for the clipped readers alone.
+
+The erased lanes' level is judged on the model's stream with the model's
+lane flags. Every output sample is given its written bit from the model's
+NCO instants, as for the no-loss count, with the sector's mean phase taken
+from 64 bits before the mark, and lanes from that bit on are counted. The
+table gives the rule.
+
+==========================  ===================================================
+Quantity                    Rule
+==========================  ===================================================
+Clean level                 Least-squares gain of the unflagged lanes against
+                            the 1 + D target on the written bits, 0.5 or more
+Erased level                Least-squares gain of the erased lanes whose
+                            target is nonzero, 0.9 to 1.1 times the clean level
+Erased sample               Within 0.5 of the clean level from its own level
+Lanes                       At least 8 clean lanes, at least 8 erased lanes
+                            when a reader is clipped and none otherwise
+==========================  ===================================================
+
+The test prints every sector in lines beginning with TASHARE, with the TA
+beats of each reader against the mark's and the output error of the data
+against the written bits, and ``+URN_TASHARE_DUMP=i`` prints the samples of
+sector i from 64 bits before the mark.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -1257,6 +1304,10 @@ lockedge      Fails: sectors 10, 11, 24 and 25 without    Passes
 entrydrop     Fails: no flag at any drop, but drop        Fails: no flag at any drop, but reader 1
               sector 15 without sync on the noisy         stays above 7/8 of reader 0, so no drop
               readers                                     tells the two rules apart
+tashare       Fails: every sector with reader 0 clipped   Fails: every sector with reader 0 clipped
+              without sync, its erased lanes at 0.30 to   without sync, its erased lanes at 0.40 to
+              0.33 of the clean level, and reader 0       0.45 of the clean level, and reader 0
+              alone at 2.40 to 2.69                       alone at 1.57 to 1.60
 ============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
@@ -1482,6 +1533,21 @@ seed 2 slips three times without SLIP. On urn_tdmr2 reader 1 at 5.5 LSB lies
 at 0.878 to 0.894 of reader 0's figure, above 7/8, so no drop tells the rules
 apart, and at seed 2 the drop sectors 7 and 31 find no sync. With reader 1
 at 7.0 LSB (``TOP_PLUSARGS=+URN_NOISE=7.0``) every drop tells them apart.
+
+Tashare was run on both builds with seeds 1 to 4
+(``make test-top-tashare-BUILD SIM_SEED=N``). All eight runs fail and are
+listed as known issues, with the block and the model equal on every beat and
+read. Every sector with reader 0 clipped ends NO_SYNC, three in each run. Its
+erased lanes lie at 0.296 to 0.330 of the clean lanes' level on urn_tdmr3 and
+at 0.396 to 0.449 on urn_tdmr2, which is the weak branches' 0.2 of the level
+scaled by 3/2 and by 2 (section 7.3). With reader 1 or 2 clipped every sector
+finds sync, but its erased lanes lie at 1.33 to 1.38 of the clean level on
+urn_tdmr3 and at 1.57 to 1.60 on urn_tdmr2, and its data give -15.2 to
+-11.9 dB and -11.1 to -9.6 dB against the written bits, where the clean
+sectors give -20.4 to -16.2 dB. With readers 1 and 2 clipped on urn_tdmr3,
+reader 0's branch alone lies at 2.40 to 2.69 of the clean level, and 11 of
+those 12 sectors end NO_SYNC. The clean lanes lie at 0.89 to 1.01 of the
+target's level in every sector.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it. They are from the run on commit 0303dda and equal

@@ -18,7 +18,7 @@ TOP_TESTS     += freezeloss freezemask twoloss restorelevel
 TOP_TESTS     += tatwo weakrdr slipflag weakstep
 
 # erased lanes where an erasure ends
-TOP_TESTS     += taend tasweep taspan
+TOP_TESTS     += taend tasweep taspan tashare
 
 TOP_BUILDS    := urn_tdmr3 urn_tdmr2
 TOP_C_SOURCES  = $(wildcard $(URN_ROOT)/dv/model/*.c) $(URN_ROOT)/dv/gen/urn_gen.c \

@@ -1,6 +1,6 @@
 // =============================================================================
 // urn_tests_era_pkg.sv
-// Erased-lane tests where an erasure ends
+// Erased-lane tests at erasure ends and with unequal shares
 // =============================================================================
 
 package urn_tests_era_pkg;
@@ -1337,6 +1337,392 @@ package urn_tests_era_pkg;
   endclass
 
   // ===========================================================================
+  // tashare: an asperity over the mark with unequal branch shares
+  // ===========================================================================
+
+  // Every branch is one tap on tap 8 at the maximum-ratio share of its
+  // reader's noise, so reader 0 carries 0.80 of the level. After two clean
+  // sectors, an offset clips reader 0, reader 1, reader 2 or readers 1 and 2
+  // together from four beats before the beat of the first mark bit to the
+  // beat of the first data bit. Section 7.3 keeps an erased lane that live
+  // readers still feed at the target's level, and section 9.5 decides it
+  // against the target's levels, so every sector must find its mark and
+  // deliver the written bits.
+  //
+  // The level is judged on the model's stream and its lane flags. Each
+  // sample takes its written bit from the model's NCO instants, as in the
+  // no-loss count, with the sector's mean phase taken from LevelLead bits
+  // before the mark. The least-squares level of the erased lanes at a
+  // nonzero target over that of the clean lanes from the same bits on must
+  // lie within LevelTol of 1, and every such erased sample must lie within
+  // SampleTol of the clean level from its own level.
+
+  class urn_test_tashare extends urn_era_test;
+    localparam int  Clean     = 2;
+    localparam int  Rounds    = 3;
+    localparam int  DataBits  = 600;
+    localparam int  Gap       = 40;
+    localparam int  CoefMu    = 9;
+    localparam int  OfsLead   = 4;  // offset beats before the beat of the first mark bit
+    localparam real OfsLsb    = 56.0;
+    localparam real WeakSigma = 1.5;
+    localparam real LevelTol  = 0.10;
+    localparam real SampleTol = 0.5;
+    localparam int  LevelLead = 64;
+    localparam int  MinLanes  = 8;
+
+    real strong_sigma;
+    int  share_coef[MaxReaders];
+    int  cases[$];
+
+    // per sector, in plan order
+    int  mask_of[$];
+    int  rise_beat[$];
+    int  mark_beat[$];
+    int  mark_end_beat[$];
+    int  data_beat[$];
+    int  ta_count[$][MaxReaders];
+    int  ta_first[$][MaxReaders];
+    int  ta_last[$][MaxReaders];
+    int  clip_gaps[$][MaxReaders];
+    logic [31:0] sticky_of[$];
+
+    // results
+    int    sectors_off;
+    int    level_off;
+    int    samples_off;
+    string table_rows[$];
+
+    function new(urn_env env);
+      super.new(env);
+      ratio_nominal = 0.508;
+      offset        = -0.0045;
+      preamble_len  = 176;
+      data_len      = DataBits;
+      sigma         = WeakSigma;
+      delay[0]      = 0.0;
+      delay[1]      = 15.75;
+      delay[2]      = 14.42;
+      strong_sigma  = num_readers > 2 ? 0.53 : 0.75;
+      cases         = num_readers > 2 ? '{1, 2, 4, 6} : '{1, 2};
+      covers.push_back("erased_beat");
+    endfunction
+
+    // One tap on tap 8 per branch, whose sum N x one_tap_coef puts the
+    // output on the target's level, split at the maximum-ratio shares of
+    // the readers' noise (0.80 and 0.10 or 0.20)
+    function void share_presets(int preset_set);
+      real inverse[MaxReaders];
+      real total = 0.0;
+      for (int r = 0; r < num_readers; r++) begin
+        real s = r == 0 ? strong_sigma : WeakSigma;
+        inverse[r] = 1.0 / (s * s);
+        total += inverse[r];
+      end
+      for (int r = 0; r < MaxReaders; r++) begin
+        share_coef[r] = r < num_readers ?
+            int'($floor(num_readers * one_tap_coef * inverse[r] / total + 0.5)) : 0;
+        for (int t = 0; t < 16; t++) begin
+          urn_prog_preset(preset_set, r, t, t == OneTap ? share_coef[r] : 0);
+        end
+      end
+      urn_prog_preset_write(preset_set);
+      notes.push_back($sformatf("reader 0 at %.2f LSB, the others at %.2f LSB, share of reader 0 %.3f, presets %0d %0d %0d",
+                                strong_sigma, WeakSigma, inverse[0] / total, share_coef[0],
+                                share_coef[1], share_coef[2]));
+    endfunction
+
+    function void plan_sector(int i);
+      int s = i == 0 ? add_sector(DataBits, OutDone) :
+          add_sector_after(Gap, DataBits, OutDone, -1, i % 8);
+      int mask = i < Clean ? 0 : cases[(i - Clean) % cases.size()];
+      plan_one_tap();
+      mask_of.push_back(mask);
+      rise_beat.push_back(urn_gen_sector_beat(env.gen, s, SEC_RISE));
+      mark_beat.push_back(bit_beat(s, SEC_SYNC));
+      mark_end_beat.push_back(bit_beat(s, SEC_SYNC, sync_len - 1));
+      data_beat.push_back(bit_beat(s, SEC_DATA));
+      ta_count.push_back('{default: 0});
+      ta_first.push_back('{default: -1});
+      ta_last.push_back('{default: -1});
+      clip_gaps.push_back('{default: 0});
+      for (int r = 0; r < num_readers; r++) begin
+        if (((mask >> r) & 1) != 0) begin
+          urn_gen_add_offset(env.gen, r, mark_beat[i] - OfsLead, data_beat[i], OfsLsb);
+        end
+      end
+    endfunction
+
+    // TA episodes and clipped beats of sector i, then its events
+    task watch_sector(int i);
+      int          n0[MaxReaders];
+      logic [31:0] v;
+      wait_beat(rise_beat[i] - 1);
+      foreach (n0[r]) begin
+        n0[r] = ta_rise[r].size();
+      end
+      wait_beat(sector_end_beat(gen_sector[i]) + 10);
+      for (int r = 0; r < num_readers; r++) begin
+        ta_count[i][r] = ta_rise[r].size() - n0[r];
+        if (ta_count[i][r] > 0) begin
+          ta_first[i][r] = ta_rise[r][n0[r]];
+          ta_last[i][r]  = n0[r] < ta_fall[r].size() ? ta_fall[r][n0[r]] - 1 : -1;
+        end
+        if (((mask_of[i] >> r) & 1) != 0) begin
+          for (int b = mark_beat[i] - OfsLead; b <= data_beat[i]; b++) begin
+            clip_gaps[i][r] += !clipped[r].exists(b);
+          end
+        end
+      end
+
+      // the block's STICKY is compared with the model's on the read
+      wait_beat(sector_end_beat(gen_sector[i]) + 16);
+      rd("STICKY", 0, v);
+      sticky_of.push_back(v);
+      clear_sticky();
+    endtask
+
+    virtual task run();
+      int sectors = Clean + Rounds * cases.size();
+      fork
+        watch_ta((1 << num_readers) - 1);
+        record_lanes();
+      join_none
+      bring_up(1601, 0);
+      target = '{1.0, 1.0, 0.0, 0.0, 0.0};
+
+      // centre-track erf channel, target frozen, coefficients adapting
+      make_channel(1602);
+      one_plus_d(env.gen);
+      urn_gen_set_reader_noise(env.gen, 0, strong_sigma / WeakSigma);
+      program_ta_zone(1, 1, 2, TaOvlThr, TaHang, bit_instant_level(1612));
+      share_presets(1);
+      urn_prog_zone_field(1, ZF_COEF_MU, 0, CoefMu);
+      urn_prog_zone_write(1);
+      urn_prog_ctrl(1, FREEZE_TARGET, 8);
+      enter_zone(1);
+      clear_sticky();
+
+      for (int i = 0; i < sectors; i++) begin
+        plan_sector(i);
+      end
+      for (int i = 0; i < sectors; i++) begin
+        watch_sector(i);
+      end
+      run_sectors(100);
+      drain();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Checks
+    // -------------------------------------------------------------------------
+
+    function string readers_text(int mask);
+      string t = "";
+      for (int r = 0; r < num_readers; r++) begin
+        if (((mask >> r) & 1) != 0) begin
+          t = {t, t == "" ? "" : ",", $sformatf("%0d", r)};
+        end
+      end
+      return t == "" ? "-" : t;
+    endfunction
+
+    // the TAs and events that sector i was built for
+    function string check_events(int i);
+      string note = "";
+      bit    no_sync = (sticky_of[i] & urn_prog_event_mask(EV_NO_SYNC, 0)) != 0;
+      if (no_sync) begin
+        note = {note, " NO_SYNC"};
+      end
+      for (int r = 0; r < num_readers; r++) begin
+        bit want = ((mask_of[i] >> r) & 1) != 0;
+        bit ta = (sticky_of[i] & urn_prog_event_mask(EV_TA, r)) != 0;
+        if (ta_count[i][r] != int'(want) || ta != want) begin
+          note = {note, $sformatf(" reader %0d in TA %0d times, TA event %0b", r, ta_count[i][r],
+                                  ta)};
+        end
+        if (want && (clip_gaps[i][r] != 0 || ta_first[i][r] > mark_beat[i] ||
+                     ta_last[i][r] < mark_end_beat[i])) begin
+          note = {note, $sformatf(" reader %0d: %0d offset beats without overload, TA on beats %0d to %0d, mark on %0d to %0d",
+                                  r, clip_gaps[i][r], ta_first[i][r], ta_last[i][r],
+                                  mark_beat[i], mark_end_beat[i])};
+        end
+      end
+      return note;
+    endfunction
+
+    // Level of the erased lanes of sector i against the clean lanes, on the
+    // model's stream: clean and erased levels, samples counted and off
+    function void check_level(int i, output real clean_level, output real erased_level,
+                              output int clean_n, output int erased_n, output int empty_n,
+                              output int off, output real worst);
+      urn_plan_t p = plan[i];
+      int        q[$];
+      real       pos[$];
+      int        taps[2];
+      real       t0 = urn_gen_instant(p.gen, 0);
+      real       baud = 1.0 / p.ratio;
+      longint    mark = urn_gen_sector_bit(p.gen, p.sector, SEC_SYNC);
+      real       from = urn_gen_instant(p.gen, mark - LevelLead);
+      real       sum_c = 0.0, sum_s = 0.0, theta;
+      real       cy = 0.0, cyy = 0.0, ey = 0.0, eyy = 0.0;
+      real       erased_y[$], erased_q[$];
+      int        f0;
+      string     dump = "";
+      int        dump_sector = -1;
+      clean_level  = 0.0;
+      erased_level = 0.0;
+      clean_n      = 0;
+      erased_n     = 0;
+      empty_n      = 0;
+      off          = 0;
+      worst        = 0.0;
+      model_samples(i, q, 1'b0);
+      if (i >= model_first.size() || model_first[i] + q.size() > model_flag.size()) begin
+        log.error($sformatf("sector %0d: %0d samples on the model's stream, fewer lane flags", i,
+                            q.size()), 1'b1);
+        return;
+      end
+      if (!sector_instants(i, pos) || pos.size() < q.size()) begin
+        log.error($sformatf("sector %0d: no NCO instants for its %0d samples", i, q.size()), 1'b1);
+        return;
+      end
+      f0 = model_first[i];
+      foreach (taps[j]) begin
+        taps[j] = urn_prog_zone_value(p.zone, ZF_TARGET, j);
+      end
+
+      // mean phase of the instants from LevelLead bits before the mark
+      foreach (q[k]) begin
+        if (pos[k] >= from) begin
+          real a = 2.0 * 3.14159265358979 * (pos[k] - t0) / baud;
+          sum_c += $cos(a);
+          sum_s += $sin(a);
+        end
+      end
+      theta = $atan2(sum_s, sum_c) / (2.0 * 3.14159265358979) * baud;
+
+      // +URN_TASHARE_DUMP=i shows the samples of sector i from there
+      void'($value$plusargs("URN_TASHARE_DUMP=%d", dump_sector));
+      foreach (q[k]) begin
+        longint m = longint'($floor((pos[k] - theta - t0) / baud + 0.5)) - p.centre;
+        real    y;
+        if (m < mark - LevelLead) begin
+          continue;
+        end
+        y = (taps[0] * (urn_gen_bit(p.gen, m) ? 1.0 : -1.0) +
+             taps[1] * (urn_gen_bit(p.gen, m - 1) ? 1.0 : -1.0)) / 16.0;
+        if (dump_sector == i) begin
+          dump = {dump, $sformatf(" %0d%s:%0d/%.0f", k, model_empty[f0+k] ? "z" :
+                                  model_flag[f0+k] ? "e" : "", q[k], y)};
+        end
+        if (model_empty[f0+k]) begin
+          empty_n++;
+        end else if (y == 0.0) begin
+          continue;
+        end else if (model_flag[f0+k]) begin
+          erased_n++;
+          ey += q[k] * y;
+          eyy += y * y;
+          erased_y.push_back(y);
+          erased_q.push_back(q[k]);
+        end else begin
+          clean_n++;
+          cy += q[k] * y;
+          cyy += y * y;
+        end
+      end
+      if (dump_sector == i) begin
+        log.info($sformatf("TASHARE sector %0d samples from mark bit -%0d (e erased, z empty, got/target):%s",
+                           i, LevelLead, dump));
+      end
+      clean_level  = cyy > 0.0 ? cy / cyy : 0.0;
+      erased_level = eyy > 0.0 ? ey / eyy : 0.0;
+      foreach (erased_q[k]) begin
+        real d = (erased_q[k] - clean_level * erased_y[k]) / (clean_level * erased_y[k]);
+        d = d < 0.0 ? -d : d;
+        worst = d > worst ? d : worst;
+        off += d > SampleTol;
+      end
+    endfunction
+
+    // The table gives per sector the readers clipped, the TA beats of each
+    // reader against the mark's, sync and NO_SYNC, the lanes counted from
+    // LevelLead bits before the mark, the clean lanes' level against the
+    // target's, the erased lanes' level against the clean lanes', the worst
+    // erased sample from its level as a fraction of the clean level, and the
+    // data against the written bits.
+    virtual function void finish();
+      int n = plan.size();
+      super.finish();
+      for (int i = 0; i < n; i++) begin
+        real   clean_level, erased_level, worst, ratio_e = 0.0, mse = 999.0, gain;
+        int    clean_n, erased_n, empty_n, off, lag, count = 0;
+        bit    found = i < env.sb.sectors.size() && env.sb.sectors[i].sync_found;
+        string note = i < sticky_of.size() ? check_events(i) : " no STICKY read";
+        string ta = "";
+        check_level(i, clean_level, erased_level, clean_n, erased_n, empty_n, off, worst);
+        if (clean_level > 0.0) begin
+          ratio_e = erased_level / clean_level;
+        end
+        if (found) begin
+          urn_sector_rec_t rec = env.sb.sectors[i];
+          mse = sector_mse(i, rec.data_first - rec.first_sample, lag, count, gain);
+        end
+        for (int r = 0; r < num_readers; r++) begin
+          ta = {ta, ta_count[i][r] == 0 ? "        -" :
+                $sformatf(" %4s/%-4s", signed_text(ta_first[i][r] - mark_beat[i], 1'b0),
+                          signed_text(ta_last[i][r] - mark_end_beat[i], 1'b0))};
+        end
+        if (note != "") begin
+          sectors_off++;
+          log.error($sformatf("sector %0d, clipped readers %s:%s", i, readers_text(mask_of[i]),
+                              note), 1'b1);
+        end
+        if (clean_n < MinLanes || clean_level < 0.5) begin
+          log.error($sformatf("sector %0d: %0d clean lanes at level %.3f of the target's, so the written bits do not fit",
+                              i, clean_n, clean_level), 1'b1);
+        end
+        if (mask_of[i] == 0 && erased_n + empty_n != 0) begin
+          log.error($sformatf("sector %0d: %0d erased lanes in a clean sector", i,
+                              erased_n + empty_n), 1'b1);
+        end
+        if (mask_of[i] != 0) begin
+          if (erased_n < MinLanes) begin
+            log.error($sformatf("sector %0d: %0d erased lanes at a nonzero target", i, erased_n),
+                      1'b1);
+          end else if (ratio_e < 1.0 - LevelTol || ratio_e > 1.0 + LevelTol) begin
+            level_off++;
+            log.error($sformatf("sector %0d, clipped readers %s: erased lanes at %.3f of the clean lanes' level, limit 1 +- %.2f",
+                                i, readers_text(mask_of[i]), ratio_e, LevelTol), 1'b1);
+          end
+          if (off != 0) begin
+            samples_off += off;
+            log.error($sformatf("sector %0d: %0d of %0d erased samples more than %.2f of the clean level from their own, worst %.3f",
+                                i, off, erased_n, SampleTol, worst), 1'b1);
+          end
+        end
+        table_rows.push_back($sformatf(
+                             "TASHARE  %6d  %7s %s  %4s  %7s  %5d  %6d  %5d  %5.3f  %6.3f  %5.3f  %7s",
+                             i, readers_text(mask_of[i]), ta, found ? "yes" : "no",
+                             i < sticky_of.size() ? ((sticky_of[i] & urn_prog_event_mask(
+                             EV_NO_SYNC, 0)) != 0 ? "set" : "clear") : "-", clean_n, erased_n,
+                             empty_n, clean_level, ratio_e, worst,
+                             count != 0 ? $sformatf("%.2f", mse) : "-"));
+      end
+      $display("TASHARE  urn_tdmr%0d, presets %0d %0d %0d, levels on the model's stream from mark bit -%0d",
+               num_readers, share_coef[0], share_coef[1], share_coef[2], LevelLead);
+      $display("TASHARE  sector  clipped  TA from mark first / to mark last   sync  NO_SYNC  clean  erased  empty  clean  erased  worst  data");
+      $display("TASHARE                   (beats, per reader)                                lanes  lanes   lanes  level  level   erased  dB");
+      foreach (table_rows[i]) begin
+        $display("%s", table_rows[i]);
+      end
+      log.info($sformatf("TASHARE %0d sectors off their TAs or events, %0d with erased lanes off the level, %0d erased samples off",
+                         sectors_off, level_off, samples_off));
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
 
@@ -1344,6 +1730,7 @@ package urn_tests_era_pkg;
     urn_test_taend   t_taend;
     urn_test_tasweep t_tasweep;
     urn_test_taspan  t_taspan;
+    urn_test_tashare t_tashare;
     case (name)
       "taend": begin
         t_taend = new(env);
@@ -1356,6 +1743,10 @@ package urn_tests_era_pkg;
       "taspan": begin
         t_taspan = new(env);
         return t_taspan;
+      end
+      "tashare": begin
+        t_tashare = new(env);
+        return t_tashare;
       end
       default: return null;
     endcase
