@@ -1344,9 +1344,9 @@ package urn_tests_era_pkg;
   // reader's noise, so reader 0 carries 0.80 of the level. After two clean
   // sectors, an offset clips reader 0, reader 1, reader 2 or readers 1 and 2
   // together from four beats before the beat of the first mark bit to the
-  // beat of the first data bit. Section 7.3 keeps an erased lane that live
-  // readers still feed at the target's level, and section 9.5 decides it
-  // against the target's levels, so every sector must find its mark and
+  // beat of the first data bit. An erased lane that live readers still feed
+  // is scaled to the target's level (section 7.3) and decided against the
+  // target's levels (section 9.5), so every sector must find its mark and
   // deliver the written bits.
   //
   // The level is judged on the model's stream and its lane flags. Each
@@ -1373,7 +1373,7 @@ package urn_tests_era_pkg;
 
     real strong_sigma;
     int  share_coef[MaxReaders];
-    int  cases[$];
+    int  cases[$];  // readers clipped in turn after the clean sectors
 
     // per sector, in plan order
     int  mask_of[$];
