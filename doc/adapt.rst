@@ -37,6 +37,8 @@ err_o           out   urn_err_beat_t                      Error and combined sam
 x_deep_o        out   interp_sample_t [reader][lane]      FIR input samples of the beat on ``deep_i``
 coef_sat_o      out   logic [reader]                      Pulse: a coefficient of the branch was clamped
 target_sat_o    out   logic                               Pulse: a target tap was clamped
+scale_o         out   share_scale_t [subset]              Erased-lane scale of every reader subset
+scale_mask_o    out   logic [reader]                      Live set that ``scale_o`` was formed for
 ==============  ====  ==================================  ==================================================
 
 8.2 Timing reference
@@ -665,23 +667,96 @@ to 0.862 of the level while the reader is out, and 0.898 to 0.929 after its
 return, because the undo halves the clamped tap. The zones at 45% and 70%
 give 0.983 to 1.006 on that build.
 
+8.9.7 Erased-lane scales
+------------------------
+
+The combiner scales a lane that only the readers of a set K feed by the
+reciprocal of their share of the level (section 7.3). The engine forms that
+scale for every proper subset of the live readers from the branch gains of
+section 8.9.2 on a sweep of 20 cycles, which runs without a pause from reset
+and restarts on the cycle after a preset load. Let s be the step of the sweep
+(0 to 19). On step 0 the engine registers M = ``mask_i``. For every reader r
+and tap t, on the step s = floor(t / 4),
+
+   g_r = sum over taps t of c_r[t] x Rm_r(t)      (s32)
+
+   d_r = sum over taps t of a_r[t]      (s32)
+
+with c_r[t] and Rm_r(t) as in section 8.9.2 and a_r[t] the accumulator's
+upper 12 bits (A[23:12], floor), both zero outside the branch's active
+window. The averaged response is zero from a preset load until the second
+block of data, so when the sum of g_r over M is not positive the engine
+takes d_r in place of g_r, which gives the shares of readers with the same
+response. With the chosen gains, P_M is their sum over M and P_K their sum
+over K. The scale m of K, an unsigned 10-bit value with 6 fractional bits,
+is
+
+* 64 x N / |K| when P_K or P_M is zero or negative, with N the number of
+  readers in M (128, 192 or 96),
+* 1023 when P_M >= 16 x P_K, and
+* floor(64 x P_M / P_K) otherwise.
+
+The table is published on step 19 when M still equals ``mask_i``, no gain
+restore ran (section 8.9.5) and ``mask_i`` did not change on any step of the
+sweep. Then ``scale_o[K]`` takes m for every proper subset K of M, every other
+entry takes 64, and ``scale_mask_o`` takes M. A sweep that fails these
+conditions publishes nothing, because its gains mix coefficients of two
+scalings. A preset load clears ``scale_mask_o``, so the combiner uses N / K
+until the first sweep after the load is published, which is 21 cycles after
+the load, so at most 168 baud samples into the sector. After reset ``scale_o``
+and ``scale_mask_o`` are zero.
+
+The table gives the work of each step.
+
+=========  ============================================================
+Step       Work
+=========  ============================================================
+0          M registered, gains cleared
+0 to 3     Taps 4s to 4s + 3 of every branch read and windowed, with
+           their lags of the averaged response
+1 to 4     c_r[t] x Rm_r(t) of the four taps
+2 to 5     Sums over the four taps, d_r accumulated
+3 to 6     g_r and its sum over M accumulated
+7          Gains chosen, P_M and P_K of every subset registered
+8          Checks, remainder P_M >>> 4
+9 to 18    One quotient bit per cycle, a divider per subset
+19         Table published
+=========  ============================================================
+
+With three readers the sweep holds 12 multipliers of 10 x 16 bits and six
+dividers of 33 bits, and with two readers 8 multipliers and two dividers.
+
 8.10 Synthesis and verification
 ===============================
 
 The unit was synthesized alone with three readers at the slow corner for the
-1,739 ps clock (``make syn-unit UNIT=urn_adapt``), with the gain restore of
-section 8.9. The table gives the result as estimated by synthesis before
-layout.
+1,739 ps clock (``make syn-unit UNIT=urn_adapt``), with the gain restore and
+the erased-lane scales of section 8.9. The table gives the result as
+estimated by synthesis before layout.
 
 ==============================  =======================================
 Measure                         Value
 ==============================  =======================================
-Cells                           227,473
-Registers                       31,979
-Slack at 1,739 ps               +12 ps
-Slack at 1,539 ps               +21 ps
-Worst path at 1,539 ps          Window register into the moment tree
+Cells                           239,230
+Registers                       33,612
+Slack at 1,739 ps               -41 ps
+Slack at 1,539 ps               -59 ps
+Worst path at 1,739 ps          Quotient step of the gain restore
+Worst path at 1,539 ps          Quotient step of the erased-lane scales
 ==============================  =======================================
+
+The layout of the unit (``make pnr-urn_adapt``) meets 1,739 ps with 14.8 ps
+to spare at the slow corner. The quotient steps of sections 8.9.5 and 8.9.7
+are the longest paths, because each is one 33-bit subtraction, which
+synthesis builds as a ripple chain, and the six dividers of the scales make
+the unit larger, which lengthens the estimated wires. Without the
+erased-lane scales the unit had 227,473 cells and 31,979 registers, with
++12 ps at 1,739 ps and +21 ps at 1,539 ps. The erased-lane scales
+synthesized alone (``make syn-unit UNIT=urn_adapt_share``) have 10,944
+cells and 1,633 registers and meet 1,739 ps with 18 ps to spare. Each of
+their dividers has its own copy of the dividend's low bits, because one
+register that fed all six set the latest path of ``urn_adapt`` at 36 ps
+past 1,739 ps.
 
 Before the gain restore the unit had 198,881 cells and 27,498 registers, with
 +15 ps at 1,739 ps and +3 ps at 1,539 ps, where the worst path ran from the
@@ -701,8 +776,9 @@ quotient bit per cycle, so its longest path is one 33-bit subtraction.
 Synthesis spends spare time on smaller cells, so the slack at 1,739 ps stays
 small whatever the logic depth. The margin is therefore measured with the
 clock shortened by 200 ps, the port delays kept at 40% of 1,739 ps (``make
-syn-stages UNIT=urn_adapt PERIOD=1539``). The unit met that clock with 21 ps
-to spare, so its margin at 1,739 ps is about 200 ps. Before stage 6 of
+syn-stages UNIT=urn_adapt PERIOD=1539``). Without the erased-lane scales the
+unit met that clock with 21 ps to spare, so its margin at 1,739 ps was about
+200 ps, and with them it is about 140 ps. Before stage 6 of
 section 8.7 it missed the shortened clock by 15 ps in stage 2 of the
 gradients, with 183,851 cells and 25,965 registers. Before the live copies
 had a stage of their own it met that clock with 12 ps to spare, with the worst
@@ -726,8 +802,9 @@ flags leave a cycle after the clamp because the sixteen-input OR behind the
 accumulator add missed by 2 ps. The delay lines, the error, the target sums
 and stages 4 to 6 are in ``urn_adapt_step``, which holds the gradient
 products and lane sums in ``urn_adapt_grad``. The branch centroid of section
-8.8 is in ``urn_adapt_centroid`` and the gain restore of section 8.9 in
-``urn_adapt_restore``. The sector fields, the accumulators of stage 7 and the
+8.8 is in ``urn_adapt_centroid``, the gain restore of section 8.9 in
+``urn_adapt_restore`` and the erased-lane scales of section 8.9.7 in
+``urn_adapt_share``. The sector fields, the accumulators of stage 7 and the
 live copies stay in ``urn_adapt``. The offset tracker takes the delayed FIR input samples
 (``x_deep_o``, cycle D) from a register of its own. The sixth stage, the
 copies and the split products cost about 6,700 registers over the five-stage
@@ -786,7 +863,10 @@ delay times 12 with noise of up to 8 LSB. Besides the comparisons, the run
 fails unless it sees at least three switches to the tracking steps, one
 restart by a preset load, two carry-over sector starts that keep the tracking
 steps, a saturated count, a gain restore, an undo, a restore of a loss held
-by the freeze and an undo that leaves another record held.
+by the freeze and an undo that leaves another record held. The scale table of
+section 8.9.7 and its live set are compared with the model on every cycle,
+and the run fails unless a table is published with an entry more than 1/8
+away from N / K (2,373 such entries in 832 tables).
 
 The target adapts far enough from the zone's taps that the leak of section
 8.6 acts, and the run fails against a model whose leak shift is 15.

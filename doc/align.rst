@@ -361,10 +361,11 @@ about 0.7 unit RMS (0.00001 cycle). For smaller sums, where the floor holds
 the shift at 4, the error grows to 18 units RMS at a magnitude of 2^13
 (``make test-gen-cordic``).
 
-The reader CORDICs make the shift, the prerotation and two iterations in
-their first register stage and two iterations in each of the other four, on
-cycles L + 3 to L + 7. The frequency CORDIC makes four iterations in its
-first stage and three in each of the other two.
+The reader CORDICs make the shift, the prerotation and one iteration in
+their first register stage, two iterations in each of the next two, three in
+the fourth and two in the fifth, on cycles L + 3 to L + 7. The frequency
+CORDIC makes the shift of its normalization and three iterations in its
+first stage, three iterations in its second and four in its third.
 
 The frequency sum S (s31, section 6.6) is normalized before its CORDIC, so that
 the precision of the angle does not depend on the signal level. Each part v is
@@ -372,9 +373,11 @@ folded to a = v for v >= 0 and a = -v - 1 (its one's complement) for v < 0.
 With M = max(a_re, a_im) and n the bit length of M (the smallest n with
 M < 2^n, zero for M = 0), the shift is s = max(0, n - 14), and the inputs are
 x = S_re >>> s and y = S_im >>> s, both in [-2^14, 2^14). The fold keeps a
-negation off the path and still bounds both inputs. This CORDIC has 16-bit x
-and y inputs (18 bits inside), and its angle read as s16 is e, the phase
-advance per sub-window in units of 2^-16 cycle.
+negation off the path and still bounds both inputs. This CORDIC has 15-bit x
+and y inputs (17 bits inside, where its largest x is below 1.65 x 2^15), and
+its angle read as s16 is e, the phase advance per sub-window in units of 2^-16
+cycle. The prerotation's one's complement is taken on S before the shift,
+which gives the same inputs because ~(v >>> s) = (~v) >>> s.
 
 6.6 Estimates
 =============
@@ -709,14 +712,20 @@ refinement in progress. The table gives the pipeline relative to L and V.
 Cycle      Action
 =========  ==============================================================
 L          Candidates taken
-L + 1      n and the remaining candidates formed
-L + 2      E and the thresholds of F and F + 5 formed
-L + 2 ..   Late sums updated with beats L to F, two cycles after each
-F + 2      beat is on ``adc_i``
-F + 3      Products of the parts of y and z01 formed
-F + 4      Parts of y conj(z01) of every reader formed
-V          W formed over the refinement members and normalized
-V + 1      Frequency CORDIC starts
+L + 1      n, the remaining candidates and E formed
+L + 2      Threshold of F + 5 formed
+L .. F     Late lanes of each beat chosen while the beat is on ``adc_i``
+L + 1 ..   Late products of beats L to F formed
+F + 1
+L + 2 ..   Late products of each beat summed over its lanes
+F + 2
+L + 3 ..   Late sums updated with beats L to F
+F + 3
+F + 4      Products of the parts of y and z01 formed
+F + 5      Parts of y conj(z01) of every reader formed
+V          W formed over the refinement members with the shift of its
+           normalization
+V + 1      W shifted, frequency CORDIC starts
 V + 4      a leaves the frequency CORDIC, e2 formed
 V + 5      Limit test, p1' and e6' formed
 V + 6      p2' and T_lin' formed
@@ -762,8 +771,8 @@ t      Action
 2      Sub-window and whole-window sums updated with beat L
 3      Conjugate products formed, reader CORDICs start
 4      Member flags and the held-period flag taken, frequency sum S
-       formed and normalized
-5      Frequency CORDIC starts
+       formed with the shift of its normalization
+5      S shifted, frequency CORDIC starts
 8      psi, psi2 and mag of every reader, strength and pairwise
        magnitude comparisons formed, e leaves the frequency CORDIC,
        p1, e6, kd and X formed
@@ -781,9 +790,10 @@ t      Action
 =====  ==============================================================
 
 The members are known on cycle L + 4 and e is needed on cycle L + 8, so the
-sum over the members shares a stage with its normalization and the frequency
-CORDIC has three stages. The first stage of each reader CORDIC also holds the
-prerotation. These stages are longer than the others of the unit.
+sum over the members shares a stage with the bit length of its normalization,
+and the frequency CORDIC, which makes the shift in its first stage, has three
+stages. The first stage of each reader CORDIC also holds the prerotation.
+These stages are longer than the others of the unit.
 
 6.8 Accuracy
 ============
@@ -1527,6 +1537,20 @@ nothing. An ``sos`` beat adds nothing, closes no block, clears the counter and
 starts a new block. The counter is zero after reset, and the first block after
 reset starts from zero sums.
 
+The count m (u8) of the contributing lanes over the data beats of a block is
+about 90 at the longest bit period and up to 248 at the shortest. The first
+block after an erasure that ends in the data keeps fewer, because a lane
+counts only once its 16 lags are clear. Each lag of R_r(i) holds estimation
+noise of about m times the mean-square sample, while its response grows
+with m^2, so the noise weighs about 1 / m against the response. A block
+with m below 64 (TRACK_MIN_LANES) therefore updates neither the noise values
+of section 6.10.5 nor the own-track figures of section 6.10.9. Its steps are
+taken, because they scale with m^2 and so weigh no more than the lanes they
+hold. The limit lies below the lanes of a full block at every rate, and at
+64 lanes one update raises a figure on average by about 0.02 more than a full
+block of 248 lanes does, less than the 0.029 by which the least clean ratio of section
+6.10.9 clears 7/8.
+
 6.10.5 Step and residue
 -----------------------
 
@@ -1573,7 +1597,8 @@ noise shift is taken from N_r and U_r as they stand before the close:
 
 After the step is formed, N_r takes N_r + ((abs(P_r - Pold_r) - N_r) >>> 4)
 if v_r is set, and then Pold_r takes P_r, U_r takes U'_r and v_r is set. A
-reader that is not enabled keeps all four. They are cleared with the residues
+reader that is not enabled keeps all four, and so does every reader at a
+block with m below 64 (section 6.10.4). They are cleared with the residues
 on an ``sos`` beat and after reset, so the first two blocks of a sector use
 x_r = 0. The anchor's own noise enters P_r through g(i), so it slows every
 reader that follows a noisy anchor. On the standard channel of the top-level
@@ -1672,9 +1697,10 @@ D + 20, at least 31 cycles later.
 
 The sample power runs beside the correlations. On cycle D + 1 the squares of
 the contributing lanes are formed, on D + 2 their sums over four lanes, on
-D + 3 the block sums, on D + 4 the product M_r and on D + 5 and D + 6 its
-bit length and W'_r. The squares of R'_r(i) follow the products of P_r one
-lag per cycle and give E_r on cycle D + 20, where the shift of E_r is formed.
+D + 3 the block sums, on D + 4 the product M_r and the test of m against 64,
+and on D + 5 and D + 6 the bit length of M_r and W'_r. The squares of R'_r(i)
+follow the products of P_r one lag per cycle and give E_r on cycle D + 20,
+where the shift of E_r is formed.
 
 A front-end beat that the skew buffer takes with the new offsets has its
 decisions on ``deep_i`` LAT_SKEW + LAT_INTERP + LAT_COMB + LAT_PDET_DEEP = 18
@@ -1756,8 +1782,7 @@ products, and it drives the quality outputs.
 
 At the close of a block, with the closing beat on ``deep_i`` on cycle D, the
 unit forms for every reader r the values of the table. The block's
-contributing lanes are those of section 6.10.4, and m is their count over the
-block (u8).
+contributing lanes and their count m are those of section 6.10.4.
 
 ==========  ======  ==============================================================
 Value       Format  Definition
@@ -1766,7 +1791,7 @@ X_r         u26     sum over the contributing lanes of the block of x_r[k]^2
 M_r         u34     m x X_r
 E_r         u35     sum over i = 1 to 14 of R'_r(i)^2
 s_r         u5      max(0, b - 17), with b the bit length of M_r
-W'_r        u17     M_r >> s_r when r is clean over the block, else 0
+W'_r        u17     M_r >> s_r when r is clean over the block and m >= 64, else 0
 Q'_r        u20     min((E_r x 256) >> s_r, 2^20 - 1)
 ==========  ======  ==============================================================
 
@@ -1780,7 +1805,8 @@ The flag of section 6.10.3, which lasts to the end of the sector, serves the
 tracking anchor alone.
 
 For a reader whose response and noise are stationary, Q'_r / W'_r is the part
-of its sample power that the bits of its own track explain. Each reader has a
+of its sample power that the bits of its own track explain, raised by about
+13 / m by the estimation noise of section 6.10.4. Each reader has a
 figure Q_r (u20), a weight W_r (u17) and a flag k_r. A block with W'_r of at
 least 2^16 updates them. When k_r is clear, Q_r takes Q'_r and W_r takes W'_r,
 and otherwise
@@ -1885,12 +1911,11 @@ gives the results as estimated by synthesis before layout.
 ==================  ============================================
 Measure             urn_align_track
 ==================  ============================================
-Cells               50,476
-Registers           8,320
-Slack at 1,739 ps   +35 ps
+Cells               50,563
+Registers           8,321
+Slack at 1,739 ps   +42 ps
 Slack for speed     592 ps, estimated without loads
-Worst path          Lane count of the block to the product M_r of the sample
-                    power
+Worst path          Pold_r to the change P_r - Pold_r of the noise measure
 ==================  ============================================
 
 Synthesis spends spare time on area, so the slack at the target clock stays
@@ -1908,38 +1933,45 @@ The unit gave the same cells, registers and slack before and after the
 quality measure moved into ``urn_align_qual``, and again after the lag
 correlations moved into ``urn_align_track_lags``. The flag history of the lags
 (section 6.10.2) added 217 cells and 15 registers against the same run on the
-sources before it (50,259 cells, 8,305 registers, +48 ps).
+sources before it (50,259 cells, 8,305 registers, +48 ps). The lane limit of
+section 6.10.4 added 87 cells and one register against the sources before it
+(50,476 cells, 8,320 registers, +35 ps, with the latest path from the lane
+count of the block to the product M_r).
 
 The unit test (``dv/unit/track``, ``make test-unit-track``) compares
 ``step_o``, ``anchor_o`` and the quality outputs with a C model written from
 this section on every cycle, and closes the loop in the testbench on a channel
 with a Lorentzian transition response and on one with an erf transition
-response. With seed 1 it runs 120,603 cycles with 3,487 step cycles, and the
-outputs equal the model on every cycle. On both channels readers with delay errors of +0.3 and -0.25 sample move by -808
-and +927 offset LSBs (erf) and by -1,040 and +1,015 (Lorentzian) in their
-first 400 beats, which confirms the negative sign of section 6.10.5, and the
-delay errors settle within 0.0043 sample mean and 0.0060 sample RMS in every
-run of the test. A reader with six times the noise of the others takes the
-noise shift in 146 blocks, the other readers in none, and settles within
-0.0095 sample mean and 0.0127 sample RMS. That reader is ranked below the
-other two by ``qual_better_o`` and lies above the threshold, but with its
-figure below 7/8 of theirs (``qual_near_o``) it is not qualified by the rule
-of section 6.6.1. A preset load clears every figure, 200 beats later every
+response. With seed 1 it runs 120,957 cycles with 3,491 step cycles, and the
+outputs equal the model on every cycle. On both channels readers with delay
+errors of +0.3 and -0.25 sample move by -811 and +913 offset LSBs (erf) and by
+-993 and +1,040 (Lorentzian) in their first 400 beats, which confirms the
+negative sign of section 6.10.5, and the delay errors settle within 0.0033
+sample mean and 0.0079 sample RMS in every run of the test. A reader with six
+times the noise of the others takes the noise shift in 131 blocks, the other
+readers in none, and settles within 0.0066 sample mean and 0.0087 sample RMS.
+That reader is ranked below the other two by ``qual_better_o`` and lies above
+the threshold, but with its figure below 7/8 of theirs (``qual_near_o``) it is
+not qualified by the rule of section 6.6.1. A preset load clears every figure, 200 beats later every
 reader is measured, and 1,000 beats after that every reader is qualified.
 After a preset load and a TA of one beat on reader 1, that reader has a figure
 again 200 beats later. A masked reader loses its figure, the other two stay
 qualified, and 200 beats after its return it is measured and 1,000 beats
 later qualified again. The qualification waits for about 30 blocks because
 two readers at equal noise can differ by more than 1/8 on a figure of a few
-blocks. An ``sos`` beat on cycle D + 1, D + 10 or D + 20 cancels the block's
-step.
+blocks. Reader 2 is then masked for five beats, which clears its figure, and
+every lane is flagged for three blocks and up to ten beats before a block
+closes, so that block keeps 38 lanes. Reader 2 is clean over it and would
+have a W'_r of at least 2^16, but it takes no figure from the block, and the
+next block (198 lanes) gives it one. An ``sos`` beat on
+cycle D + 1, D + 10 or D + 20 cancels the block's step.
 
 In one sector reader 2 reads zero over bursts of 4 samples every 64, and each
 burst is flagged over the 11 samples after it as by a combiner with 8 active
-taps. Lags 12 to 15 of 3,200 clear lanes reach a zeroed sample, the flag
-history keeps them out, and both readers hold within 0.0016 sample mean and
-0.0032 sample RMS with seed 1. The sector starts after fully flagged beats, so a flag
-history that an ``sos`` beat does not clear changes the steps.
+taps. Lags 12 to 15 of 3,196 clear lanes reach a zeroed sample, the flag
+history keeps them out, and both readers hold within 0.0033 sample mean and
+0.0044 sample RMS with seed 1. The sector starts after fully flagged beats, so
+a flag history that an ``sos`` beat does not clear changes the steps.
 
 A combiner flags at least the reach of its taps after an erased sample, so
 the case with erased lanes starts a run of 11 flagged lanes on 5% of the

@@ -408,9 +408,11 @@ known-issues list names every one that fails.
        rescaling, so the lane carried half the level, where the levels of a
        1 + D target tie.
      - Serious
-     - When only K of the N live readers contribute to a lane, their sum is
-       scaled by N / K, so an erased lane keeps the target's level (section
-       7.3, Word lengths and rounding, and section 7.6, Pipeline).
+     - When only the readers of a set K contribute to a lane, their sum is
+       scaled by the reciprocal of their share of the level, which the
+       adaptation engine forms from the branch gains, so an erased lane keeps
+       the target's level (section 7.3, Word lengths and rounding, section
+       7.6, Pipeline, and section 8.9.7).
      - ``test-top-tatwo`` on both builds (sync and the written bits in six of
        six sectors, the mark's lanes erased, passes, and on the sources before
        the fix no sync in six of six sectors on ``urn_tdmr2`` and two of six
@@ -580,11 +582,7 @@ known-issues list names every one that fails.
        while all 16 of its lags are clear (sections 6.10.2 and 6.10.4).
      - ``test-top-taend`` on both builds (passes, and fails on the sources
        before the fix), ``test-unit-comb``, layout and equivalence of
-       ``urn_comb``. ``lonereturn`` and ``lockedge`` on ``urn_tdmr3`` lose
-       three and four sectors since the fix (listed), because the N / K scale
-       lifts the lone clean reader's branch to about 2.5 times the target's
-       level in the mark lanes after the other readers' erasure, and the
-       detector's branch metrics clamp there. ``test-top-taspan`` on both
+       ``urn_comb``. ``test-top-taspan`` on both
        builds, ``test-unit-track`` (bursts whose lags 12 to 15 reach a zeroed
        sample), layout and equivalence of ``urn_align_track``. On taspan's
        channel the tracked offsets with and without the history differ by
@@ -630,15 +628,19 @@ known-issues list names every one that fails.
        92 ps to 226 and 159 ps past the clock.
      - Moderate
      - Runs with five synthesis seeds spread by up to 176 ps on one commit,
-       so the rise was within the spread. Commit 8f378a4 missed by 106 and
-       95 ps, and the present sources, which add only the tracker's flag
-       history, by 162 and 189 ps, with the latest paths in the alignment
-       estimator. Gating the late products in the correlators and picking
-       the frequency shift one-hot shortened the two latest paths but gave
-       108 and 163 ps, with new latest paths in the frequency CORDIC, and
-       was not merged.
-     - ``make synth`` on commit 8f378a4 and on the present sources, ``make
-       gls`` on both (passes), seed runs outside the make targets.
+       so the rise was within the spread. The latest paths of the alignment
+       estimator are shortened in the RTL: the period refinement's
+       late products are chosen in the correlators and summed over their
+       lanes in a stage of their own, the normalization shift of the
+       frequency sum and of W is made in the frequency CORDIC's first stage,
+       and the CORDIC iterations select between both directions. The present
+       sources, with the erased-lane scale of section 7.3, miss by 142 and
+       60 ps, within the limits, with the latest path of ``urn_tdmr3`` in a
+       reader CORDIC stage of three iterations. ``make synth-check`` fails a
+       run past the limits.
+     - ``make synth`` and ``make synth-check`` on the present sources and on
+       commits 4d69c60 and 72f8cab, ``make gls`` on the present sources
+       (passes), seed runs on earlier commits outside the make targets.
    * - D16
      - With one-tap presets at the maximum-ratio shares of the readers'
        noise (reader 0 at 0.80 of the level), an asperity on reader 0 over
@@ -647,6 +649,10 @@ known-issues list names every one that fails.
        (``urn_tdmr2``) of the level, and reader 0 left alone at 1.6 to 2.7
        times it.
      - Serious
-     - None on these sources. The N / K scale of section 7.3 keeps the
-       level only when the live branches carry equal shares.
-     - ``test-top-tashare`` on both builds at seeds 1 to 4 (fails, listed).
+     - An erased lane is scaled by the reciprocal of the summed shares of
+       the branches that feed it, from the adaptation engine's share table
+       (sections 7.3 and 8.9.7), as in row D1.
+     - ``test-top-tashare`` on both builds at seeds 1 to 4 (every sector
+       with sync and the written bits, erased lanes at 0.97 to 1.03 of the
+       clean lanes' level, passes, and on the sources before the fix every
+       sector with reader 0 clipped without sync).

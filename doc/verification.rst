@@ -1260,8 +1260,10 @@ is listed for its failure at seed 2 and passes at seed 1. The block and the
 model agree on every beat, read and interrupt edge of every run, failing or
 not. One sector of entrydrop on urn_tdmr3 at seed 2 slips three times without
 SLIP (section 12.10 leaves a few slips in a short sector unflagged), and no
-run at seed 1 reports a silent slip. The
-table gives the failing runs.
+run at seed 1 reports a silent slip. Lonereturn and lockedge failed on
+urn_tdmr3 in that run and pass on both builds since the erased-lane scale
+takes the branches' shares (section 7.3), which was run for those tests
+alone. The table gives the failing runs.
 
 ============  ==========================================  ==========================================
 Test          urn_tdmr3                                   urn_tdmr2
@@ -1296,18 +1298,9 @@ weakstep      Fails: the zone at ``coef_mu`` 9 and        Fails: 8.00 dB at 9 an
               ``coef_mu_trk`` 12 is 11.01 dB from the     and 4
               solver in its last sector, the zone at 4
               and 4 passes with 2.70 dB
-lonereturn    Fails: sectors 12 to 14 without sync, the   Passes
-              lone reader's branch scaled by 3 to about
-              2.5 times the level in the mark lanes
-lockedge      Fails: sectors 10, 11, 24 and 25 without    Passes
-              sync, as in lonereturn
 entrydrop     Fails: no flag at any drop, but drop        Fails: no flag at any drop, but reader 1
               sector 15 without sync on the noisy         stays above 7/8 of reader 0, so no drop
               readers                                     tells the two rules apart
-tashare       Fails: every sector with reader 0 clipped   Fails: every sector with reader 0 clipped
-              without sync, its erased lanes at 0.30 to   without sync, its erased lanes at 0.40 to
-              0.33 of the clean level, and reader 0       0.45 of the clean level, and reader 0
-              alone at 2.40 to 2.69                       alone at 1.57 to 1.60
 ============  ==========================================  ==========================================
 
 In anchorfade the fading reader is handed over when its figure falls below
@@ -1479,10 +1472,8 @@ first run on its model before its RTL was merged, with the sectors judged on
 the model's stream (``TOP_PLUSARGS=+URN_JUDGE_MODEL``). In refine every sector
 but the one cut by read gate found sync on the written bits and reached the
 corner it was built for. None of the 64 sectors of lockedge slipped or missed
-sync on either build then. On the present sources sectors 10, 11, 24 and 25
-of lockedge find no sync on urn_tdmr3, where a lone reader's branch is
-scaled far above the target's level (section 7.3), and the test is listed
-in section 14.9. In the first runs after the merge of its RTL, the NCO
+sync on either build then. On the present sources every sector of lockedge finds sync
+on both builds. In the first runs after the merge of its RTL, the NCO
 period on the cycle of the step lay up to 0.19% (urn_tdmr3) and 0.13%
 (urn_tdmr2) from the written rate, and within 0.05% after it. In the two
 sectors of refine whose written rate lies 0.6% off the zone's, it lay only
@@ -1535,19 +1526,14 @@ apart, and at seed 2 the drop sectors 7 and 31 find no sync. With reader 1
 at 7.0 LSB (``TOP_PLUSARGS=+URN_NOISE=7.0``) every drop tells them apart.
 
 Tashare was run on both builds with seeds 1 to 4
-(``make test-top-tashare-BUILD SIM_SEED=N``). All eight runs fail and are
-listed as known issues, with the block and the model equal on every beat and
-read. Every sector with reader 0 clipped ends NO_SYNC, three in each run. Its
-erased lanes lie at 0.296 to 0.330 of the clean lanes' level on urn_tdmr3 and
-at 0.396 to 0.449 on urn_tdmr2, which is the weak branches' 0.2 of the level
-scaled by 3/2 and by 2 (section 7.3). With reader 1 or 2 clipped every sector
-finds sync, but its erased lanes lie at 1.33 to 1.38 of the clean level on
-urn_tdmr3 and at 1.57 to 1.60 on urn_tdmr2, and its data give -15.2 to
--11.9 dB and -11.1 to -9.6 dB against the written bits, where the clean
-sectors give -20.4 to -16.2 dB. With readers 1 and 2 clipped on urn_tdmr3,
-reader 0's branch alone lies at 2.40 to 2.69 of the clean level, and 11 of
-those 12 sectors end NO_SYNC. The clean lanes lie at 0.89 to 1.01 of the
-target's level in every sector.
+(``make test-top-tashare-BUILD SIM_SEED=N``). All eight runs pass, with the
+block and the model equal on every beat and read. Every sector finds sync
+and delivers the written bits. The erased lanes lie at 0.985 to 1.030 of the
+clean lanes' level with reader 0 clipped, at 0.970 to 1.004 with reader 1 or
+2 clipped and at 0.970 to 0.997 with readers 1 and 2 clipped, and the worst
+erased sample lies 0.292 of the clean level from its own (urn_tdmr2, reader 0
+clipped). The data give -21.0 to -13.9 dB against the written bits in the
+sectors with a reader clipped and -20.4 to -16.2 dB in the clean sectors.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it. They are from the run on commit 0303dda and equal
@@ -1968,8 +1954,11 @@ within its 900 s, and the row is waived. That makes three waived rows. Row
 M71 was written by hand rather than drawn. It removes the mask of the
 sector-start cycle from the figures that the estimator compares, so a reader
 that the zone entry drops at a start is still compared with the live ones,
-and it runs the top-level entrysir test. The table gives the result of the
-61 rows. The rows of the register, timing and
+and it runs the top-level entrysir test. Row M72 was drawn from the lines of
+the tracker's flag history. Rows M73 and M74 were written by hand. Each
+removes the lane limit of section 6.10.4, M73 from the own-track figures and
+M74 from the noise measure. All three run the tracking unit test. The table
+gives the result of the 64 rows. The rows of the register, timing and
 tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
 M46 and M47) were run again one at a time after the checks below were added,
 and all were killed.
@@ -1987,7 +1976,9 @@ M67 to M70   4      3       0           1       The four rows alone through
                                                 ``scripts/mutants_run.sh``
 M71          1      1       0           0       The row alone through
                                                 ``scripts/mutants_run.sh``
-Total        61     57      1           3
+M72 to M74   3      3       0           0       One row at a time through
+                                                ``scripts/mutants_run.sh``
+Total        64     60      1           3
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks
