@@ -691,7 +691,7 @@ response. With the chosen gains, P_M is their sum over M and P_K their sum
 over K. The scale m of K, an unsigned 10-bit value with 6 fractional bits,
 is
 
-* 64 x N / |K| when P_K or P_M is zero or negative, with N the number of
+* 64 x N / \|K\| when P_K or P_M is zero or negative, with N the number of
   readers in M (128, 192 or 96),
 * 1023 when P_M >= 16 x P_K, and
 * floor(64 x P_M / P_K) otherwise.

@@ -11,7 +11,7 @@ and so was the revision of the offset tracking, the lock margin and the
 closing of the clock (B1 to B4), and the qualification of readers by their
 own-track quality (C1 to C4). Row C5, the zone entry's rank 3, came from the
 failing mixed and align tests rather than from a review, and row C6, the
-NO_LOAD event, from the known-issues list. Rows D1 to D15 came from lists of
+NO_LOAD event, from the known-issues list. Rows D1 to D16 came from lists of
 defects found in runs after those reviews, not from a review. The table keeps
 each finding with its severity, the fix or the reason for none, and the test
 or run that covers it. For the C rows the last column says which of those were
@@ -646,3 +646,18 @@ known-issues list names every one that fails.
      - ``make synth`` and ``make synth-check`` on the present sources and on
        commits 4d69c60 and 72f8cab, ``make gls`` on the present sources
        (passes), seed runs on earlier commits outside the make targets.
+   * - D16
+     - With one-tap presets at the maximum-ratio shares of the readers'
+       noise (reader 0 at 0.80 of the level), an asperity on reader 0 over
+       the sync mark lost every sector on both builds. The N / K scale put
+       the mark's erased lanes at 0.30 (``urn_tdmr3``) and 0.40
+       (``urn_tdmr2``) of the level, and reader 0 left alone at 1.6 to 2.7
+       times it.
+     - Serious
+     - An erased lane is scaled by the reciprocal of the summed shares of
+       the branches that feed it, from the adaptation engine's share table
+       (sections 7.3 and 8.9.7), as in row D1.
+     - ``test-top-tashare`` on both builds at seeds 1 to 4 (every sector
+       with sync and the written bits, erased lanes at 0.97 to 1.03 of the
+       clean lanes' level, passes, and on the sources before the fix every
+       sector with reader 0 clipped without sync).

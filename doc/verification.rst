@@ -651,6 +651,16 @@ tablock       Fifteen 600-bit sectors at 40% - 1% in one zone, erf  Every reader
               the sos beat to the beat of the first data bit, of    reader alone, TA_COUNTr, the data
               the first mark bit, or one or three beats after the   levels of taend, sync, no-loss
               first data bit                                        count and written bits, bit-exact
+tashare       One zone at 50.8% - 0.45% of fourteen 600-bit         Sync, data count, no-loss count and  6 s
+              sectors (eight on urn_tdmr2), delays 0, 15.75 and     written bits in every sector,
+              14.42 samples, erf transition response, target        NO_SYNC clear and TA events as
+              frozen at 1 + D, ``coef_mu`` 9, one-tap presets at    built, each clipped reader in TA
+              the maximum-ratio shares of reader 0 at 0.53 LSB      over the whole mark, erased lanes
+              (0.75 LSB on urn_tdmr2) and the others at 1.5 LSB.    at the clean lanes' level within
+              After two clean sectors reader 0, reader 1, reader    10% and every erased sample within
+              2 and readers 1 and 2 are clipped in turn (56 LSB,    half that level of its own,
+              ``ta_ovl_thr`` 2, ``ta_hang`` 4) from four beats      bit-exact
+              before the mark to the first data bit
 ============  ====================================================  ===================================  =======
 
 The last ten tests before rankout and mixed were timed with two or three runs
@@ -664,9 +674,9 @@ at once, compilation included. The eleven tests from deadqual to weakrdr were
 timed in the run of section 14.9 (Status), three runs at once, from the start
 to the end of each log with compilation included, and the table gives the
 longer of the two builds. Weakstep was timed alone on each build, compilation
-included. Tasweep and entrysir were timed with two runs at once, compilation
-included, and taspan alone. Tablock was timed with two runs at once,
-compilation included.
+included. Tasweep, entrysir and tashare were timed with two runs at once,
+compilation included, and taspan alone. Tablock was timed with two runs at
+once, compilation included.
 
 In taspan the combiner flags the 11 lanes after an erased sample, while the
 offset tracker's lags reach 15 back, so the tracker must keep its own flag
@@ -848,6 +858,43 @@ readers within N / K times it. The test prints the bounds of every zone and
 every sector in lines beginning with TASWEEP, and ``+URN_TASWEEP_DUMP=i``
 prints the data samples of sector i. The bounds from the clean sectors were
 10.6 to 33.6 LSB at target 0 and 6.5 to 15.8 LSB at +-2 over seeds 1 to 3.
+
+Tashare gives the branches unequal shares of the level. Every branch is one
+tap on tap 8, and the sum of the taps that puts the output on the target's
+level, found as in taend, is split at the maximum-ratio shares of the
+readers' noise. Reader 0 then carries 0.80 of the level and the others 0.10
+each (0.20 on urn_tdmr2), with presets of 1,126, 141 and 141 on urn_tdmr3 and
+1,125 and 281 on urn_tdmr2. The offset clips every sample of the beats from
+four before the beat of the first mark bit to the beat of the first data bit,
+so on urn_tdmr3 the sectors with reader 0 clipped leave two weak branches to
+feed the mark's lanes, and those with readers 1 and 2 clipped leave reader 0
+alone. On urn_tdmr2 the sectors with reader 1 clipped leave reader 0 alone.
+Each clipped reader must enter TA once, no later than the beat of the first
+mark bit, and leave it after the beat of the last one, and STICKY must show
+TA for the clipped readers alone.
+
+The erased lanes' level is judged on the model's stream with the model's
+lane flags. Every output sample is given its written bit from the model's
+NCO instants, as for the no-loss count, with the sector's mean phase taken
+from 64 bits before the mark, and lanes from that bit on are counted. The
+table gives the rule.
+
+==========================  ===================================================
+Quantity                    Rule
+==========================  ===================================================
+Clean level                 Least-squares gain of the unflagged lanes against
+                            the 1 + D target on the written bits, 0.5 or more
+Erased level                Least-squares gain of the erased lanes whose
+                            target is nonzero, 0.9 to 1.1 times the clean level
+Erased sample               Within 0.5 of the clean level from its own level
+Lanes                       At least 8 clean lanes, at least 8 erased lanes
+                            when a reader is clipped and none otherwise
+==========================  ===================================================
+
+The test prints every sector in lines beginning with TASHARE, with the TA
+beats of each reader against the mark's and the output error of the data
+against the written bits, and ``+URN_TASHARE_DUMP=i`` prints the samples of
+sector i from 64 bits before the mark.
 
 In the offset tests OFFSETr is read over APB and compared with the
 generator's true delays. The generator's reader r sees the medium d_r samples
@@ -1053,7 +1100,7 @@ TA and a masked reader inside the late phasor         refine
 Refinement beyond its limit, dropped                  refine
 Sector start inside the refinement schedule           refine
 Slips at 97% + 1% and 98%, one clean reader           lockedge
-Readers clipped in turn to the first data bit        tablock
+Readers clipped in turn to the first data bit         tablock
 ====================================================  ==============
 
 14.7 Running the tests
@@ -1076,7 +1123,7 @@ sector count, the late cycles, dT, dphi and the NCO period.
 and judges each run against ``dv/tests/known_issues.txt``. That file holds one
 line per test and build, with the test name, the build and a one-line reason.
 The verdicts are listed below. The target fails on a FAIL or a NOT RUN line
-and ends with a count of each. It covers the 126 runs of the tests in section
+and ends with a count of each. It covers the 130 runs of the tests in section
 14.5, and ``make test`` includes them. ``make test-top-accuracy-urn_tdmr3``
 prints the accuracy table of section 14.9 in lines beginning with ACCURACY.
 
@@ -1503,6 +1550,16 @@ seed 2 slips three times without SLIP. On urn_tdmr2 reader 1 at 5.5 LSB lies
 at 0.878 to 0.894 of reader 0's figure, above 7/8, so no drop tells the rules
 apart, and at seed 2 the drop sectors 7 and 31 find no sync. With reader 1
 at 7.0 LSB (``TOP_PLUSARGS=+URN_NOISE=7.0``) every drop tells them apart.
+
+Tashare was run on both builds with seeds 1 to 4
+(``make test-top-tashare-BUILD SIM_SEED=N``). All eight runs pass, with the
+block and the model equal on every beat and read. Every sector finds sync
+and delivers the written bits. The erased lanes lie at 0.985 to 1.030 of the
+clean lanes' level with reader 0 clipped, at 0.970 to 1.004 with reader 1 or
+2 clipped and at 0.970 to 0.997 with readers 1 and 2 clipped, and the worst
+erased sample lies 0.292 of the clean level from its own (urn_tdmr2, reader 0
+clipped). The data give -21.0 to -13.9 dB against the written bits in the
+sectors with a reader clipped and -20.4 to -16.2 dB in the clean sectors.
 
 The figures measured by the passing runs are listed below, each with the
 target that measured it. They are from the run on commit 0303dda and equal

@@ -18,7 +18,7 @@ TOP_TESTS     += freezeloss freezemask twoloss restorelevel
 TOP_TESTS     += tatwo weakrdr slipflag weakstep
 
 # erased lanes where an erasure ends
-TOP_TESTS     += taend tasweep taspan
+TOP_TESTS     += taend tasweep taspan tashare
 
 # own-track figures after erasures that end at the data start
 TOP_TESTS     += tablock
