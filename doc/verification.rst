@@ -1277,19 +1277,16 @@ results of a zone do not depend on the process that ran it.
 ===========
 
 The tests of section 14.5 were last run on both builds with seed 1 by ``make
-test-top``, eight runs at once, on the sources that add entrydrop, tasweep
-and taspan and the tracker's flag history. Of the 126 runs of 63 tests, 106
-pass, and the 20 that fail are listed with their reasons in
-``dv/tests/known_issues.txt``, so none fails unlisted. Tasweep on urn_tdmr2
-is listed for its failure at seed 2 and passes at seed 1. The block and the
-model agree on every beat, read and interrupt edge of every run, failing or
-not. One sector of entrydrop on urn_tdmr3 at seed 2 slips three times without
-SLIP (section 12.10 leaves a few slips in a short sector unflagged), and no
-run at seed 1 reports a silent slip. Lonereturn and lockedge failed on
-urn_tdmr3 in that run and pass on both builds since the erased-lane scale
-takes the branches' shares (section 7.3), which was run for those tests
-alone. Tablock was added after that run and passes alone on both builds at
-seeds 1 to 3. The table gives the failing runs.
+test-top``, three runs at once, on the sources with the erased-lane scale
+from the branch shares, the tracker's lane limit and the shortened paths of
+the alignment estimator. Of the 130 runs of 65 tests, 112 pass, and the 18
+that fail are listed with their reasons in ``dv/tests/known_issues.txt``, so
+none fails unlisted. Tasweep on urn_tdmr2 is listed for its failure at seed
+2 and passes at seed 1. The block and the model agree on every beat, read
+and interrupt edge of every run, failing or not. One sector of entrydrop on
+urn_tdmr3 at seed 2 slips three times without SLIP (section 12.10 leaves a
+few slips in a short sector unflagged), and no run at seed 1 reports a
+silent slip. The table gives the failing runs.
 
 ============  ==========================================  ==========================================
 Test          urn_tdmr3                                   urn_tdmr2
