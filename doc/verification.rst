@@ -1980,8 +1980,10 @@ that the zone entry drops at a start is still compared with the live ones,
 and it runs the top-level entrysir test. Row M72 was drawn from the lines of
 the tracker's flag history. Rows M73 and M74 were written by hand. Each
 removes the lane limit of section 6.10.4, M73 from the own-track figures and
-M74 from the noise measure. All three run the tracking unit test. The table
-gives the result of the 64 rows. The rows of the register, timing and
+M74 from the noise measure. All three run the tracking unit test. Row M75
+was written by hand. It gives every erased lane the scale N / K in place of
+the share table of section 7.3 and runs the combiner's unit test. The table
+gives the result of the 65 rows. The rows of the register, timing and
 tracking tests among M01 to M51 (M02, M04, M06, M19, M23, M26, M39, M41, M45,
 M46 and M47) were run again one at a time after the checks below were added,
 and all were killed.
@@ -2001,7 +2003,9 @@ M71          1      1       0           0       The row alone through
                                                 ``scripts/mutants_run.sh``
 M72 to M74   3      3       0           0       One row at a time through
                                                 ``scripts/mutants_run.sh``
-Total        64     60      1           3
+M75          1      1       0           0       The row alone through
+                                                ``scripts/mutants_run.sh``
+Total        65     61      1           3
 ===========  =====  ======  ==========  ======  ============================================
 
 Four of the new rows survived their tests at first and are caught by checks
