@@ -1863,11 +1863,12 @@ the detector             40% - 1%, so one instant needs a rate below 25%. The de
 =======================  ===================================================================
 
 The figures below are from the ``make coverage`` run (seed 1) of a
-``.ci/run`` from a clean clone of the present sources, with the SLIP event and
-the mended alignment, gain restore and combiner. It took about 8 minutes on
-eight cores with no other work. The two top-level builds took 153 s and
-130 s, and the longest top-level runs were anchorfade (about 200 s on
-urn_tdmr3 and 137 s on urn_tdmr2). Every unit testbench and every top-level run built and passed,
+``.ci/run`` from a clean clone of the present sources, with the erased-lane
+scale from the branch shares, the tracker's lane limit and the shortened
+paths of the alignment estimator. It took about 14 minutes (856 s) on eight
+cores with no other work. The two top-level builds took 218 s and 194 s, and
+the longest top-level runs were anchorfade (373 s on urn_tdmr3 and 231 s on
+urn_tdmr2). Every unit testbench and every top-level run built and passed,
 except the runs that the known-issues list gives, which fail as listed. The
 reference model self-test contains no RTL and is not part of the run. The top
 files of both builds and the one-read one-write RAM wrapper contain only
@@ -1881,16 +1882,17 @@ urn_adapt.sv             100.0%      100.0%
 urn_adapt_centroid.sv    100.0%      100.0%
 urn_adapt_grad.sv        100.0%      100.0%
 urn_adapt_restore.sv     100.0%      100.0%
+urn_adapt_share.sv       100.0%      99.4%
 urn_adapt_step.sv        98.8%       98.6%
 urn_align.sv             100.0%      99.8%
 urn_align_cordic.sv      100.0%      100.0%
 urn_align_corr.sv        100.0%      100.0%
 urn_align_est.sv         98.6%       98.4%
 urn_align_qual.sv        100.0%      100.0%
-urn_align_ref.sv         98.1%       97.7%
+urn_align_ref.sv         98.2%       97.8%
 urn_align_track.sv       100.0%      100.0%
 urn_align_track_lags.sv  100.0%      100.0%
-urn_comb.sv              99.5%       99.0%
+urn_comb.sv              99.6%       99.3%
 urn_csa_tree.sv          100.0%      100.0%
 urn_fe.sv                98.9%       98.3%
 urn_inreg.sv             100.0%      100.0%
@@ -1918,10 +1920,10 @@ urn_skew.sv              100.0%      100.0%
 urn_tdmr_core.sv         100.0%      100.0%
 urn_timing.sv            97.8%       96.4%
 urn_zone.sv              98.7%       98.9%
-Total                    99.5%       99.2%
+Total                    99.5%       99.3%
 =======================  ==========  ============
 
-Of the 67 cover-point paths, 58 are reached and 9 are excluded, so the target
+Of the 69 cover-point paths, 60 are reached and 9 are excluded, so the target
 is met.
 
 ``make coverage`` builds and runs every testbench, merges the results and
